@@ -719,7 +719,9 @@ spans of a word are formed again with that word's own references.
 The link monitor works on every valid word. It keeps per-level error
 histograms, a windowed sum of squared errors, a self-synchronizing PRBS31Q
 checker on the output bits, saturating counters with a snapshot, and loss of
-lock from the windowed MSE and the frequency accumulator.
+lock from the windowed MSE and the frequency accumulator. The checker expects
+PRBS31 with the polynomial x^31 + x^28 + 1, not inverted, taken two bits per
+symbol with the first bit as bit 1 of the Gray-coded symbol.
 
 The sequencer runs offset, gain, skew, CDR lock, FFE, DFE and MLSE in that
 order. Each phase has a timeout, a settle criterion, a skip bit and status. A
