@@ -311,8 +311,10 @@ Shadow registers         No effect on traffic until committed
 =======================  ====================================================
 
 A sub-ADC code of 0 or 63 in a valid word offered in cycle ``u`` sets that
-interleave's CLIP bit, which a read in cycle ``u+3`` or later returns. The
-interrupt output follows the enabled, set causes one cycle later.
+interleave's CLIP bit and IRQ_STATUS.CLIP at the end of cycle ``u+1``, so a
+read whose access phase is in cycle ``u+2`` or later returns them set, and a
+write-one-to-clear completing in cycle ``u+1`` leaves them set. ``o_irq`` is
+high in cycle ``w+1`` when some bit is set and enabled in cycle ``w``.
 
 6. Resets
 =========
@@ -322,7 +324,10 @@ interrupt output follows the enabled, set causes one cycle later.
 
 ``i_rst_n`` is a synchronous active-low reset of the whole block. While it is
 low, ``o_pready`` is low, so no APB transfer completes, and words on the ADC
-port are discarded. Every register, shadow and active coefficient set, trim
+port are discarded. The APB master need not be reset with the block. A
+transfer whose access phase is held by ``o_pready`` through a hard reset
+completes normally, with its own address and data, in the first cycle after
+the reset ends. Every register, shadow and active coefficient set, trim
 code, residue, counter and loop returns to its reset value. The first cycle
 with ``i_rst_n`` high accepts an APB setup phase and a valid ADC word.
 
