@@ -1,0 +1,996 @@
+// =============================================================================
+// gbk_test_pkg.sv : directed and random tests of the main path
+// =============================================================================
+
+package gbk_test_pkg;
+  import gbk_pkg::*;
+  import gbk_tb_pkg::*;
+
+  // ===========================================================================
+  // Coefficient set
+  // ===========================================================================
+  class gbk_coef_set;
+    typedef enum int {
+      TAPS_SMALL,
+      TAPS_WIDE,
+      TAPS_SATURATING,
+      TAPS_UNIT
+    } taps_e;
+
+    rand int    cursor;
+    rand taps_e taps_style;
+    rand int    dfe_tap;
+    rand bit    precode;
+    rand bit    thresh_prog;
+    rand bit    mlse_en;
+    rand bit    ordered_levels;
+
+    int         tap            [  FFE_TAPS];
+    int         level          [    LEVELS];
+    int         thresh         [THRESHOLDS];
+    int         alpha;
+
+    constraint c_cursor {cursor inside {[0 : 11]};}
+    constraint c_style {
+      taps_style dist {
+        TAPS_SMALL      := 4,
+        TAPS_WIDE       := 3,
+        TAPS_SATURATING := 2,
+        TAPS_UNIT       := 1
+      };
+    }
+    constraint c_dfe {
+      dfe_tap dist {
+        [ -16 :  16] := 6,
+        [ -64 :  63] := 3,
+        [-128 : 127] := 1
+      };
+    }
+    constraint c_levels {
+      ordered_levels dist {
+        1 := 4,
+        0 := 1
+      };
+    }
+
+    // Payloads filled here, not by constraints, to suit Verilator
+    function void post_randomize();
+      int main_tap;
+      for (int k = 0; k < FFE_TAPS; k++) begin
+        case (taps_style)
+          TAPS_SMALL: tap[k] = $urandom_range(24) - 12;
+          TAPS_WIDE: tap[k] = $urandom_range(127) - 64;
+          TAPS_SATURATING:
+          tap[k] = $urandom_range(1) ? 60 + $urandom_range(67) : -128 + $urandom_range(68);
+          default: tap[k] = 0;
+        endcase
+      end
+      case (taps_style)
+        TAPS_SMALL:      main_tap = 40 + $urandom_range(50);
+        TAPS_SATURATING: main_tap = $urandom_range(1) ? 127 : -128;
+        TAPS_UNIT:       main_tap = 64;
+        default:         main_tap = tap[cursor];
+      endcase
+      tap[cursor] = main_tap;
+
+      if (ordered_levels) begin
+        int step = 20 + $urandom_range(50);
+        level[0] = -((3 * step) / 2) - 2 + $urandom_range(4);
+        for (int i = 1; i < LEVELS; i++) level[i] = level[i-1] + step - 4 + $urandom_range(8);
+        for (int i = 0; i < LEVELS; i++) level[i] = clamp8(level[i]);
+      end else begin
+        for (int i = 0; i < LEVELS; i++) level[i] = $urandom_range(255) - 128;
+      end
+      for (int i = 0; i < THRESHOLDS; i++) thresh[i] = $urandom_range(255) - 128;
+      if (ordered_levels) thresh.sort();
+      alpha = $urandom_range(255) - 128;
+    endfunction
+
+    static function int clamp8(int value);
+      return value > 127 ? 127 : value < -128 ? -128 : value;
+    endfunction
+
+    // Set whose FFE output equals its input sample, at any cursor
+    function void make_unit(int position);
+      cursor = position;
+      foreach (tap[k]) tap[k] = 0;
+      tap[position] = 64;
+    endfunction
+
+    function bit [31:0] levels_word();
+      return {8'(level[3]), 8'(level[2]), 8'(level[1]), 8'(level[0])};
+    endfunction
+
+    function bit [31:0] thresh_word();
+      return {8'h00, 8'(thresh[2]), 8'(thresh[1]), 8'(thresh[0])};
+    endfunction
+
+    function bit [31:0] mode_word();
+      return {29'd0, thresh_prog, mlse_en, precode};
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Base test
+  // ===========================================================================
+  class gbk_test;
+    gbk_env env;
+    gbk_cfg cfg;
+
+    function new(gbk_env env);
+      this.env = env;
+      this.cfg = env.cfg;
+    endfunction
+
+    virtual function void configure();
+    endfunction
+
+    virtual task body();
+    endtask
+
+    task run();
+      configure();
+      env.start();
+      env.wait_reset_done();
+      body();
+      env.drain();
+      env.finish();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Register access
+    // -------------------------------------------------------------------------
+    task write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF, int idle = -1);
+      env.apb.write(addr, data, strb, idle);
+    endtask
+
+    task read(bit [15:0] addr, output bit [31:0] data);
+      bit slverr;
+      env.apb.read(addr, data, slverr);
+    endtask
+
+    // Read whose value is checked by the scoreboard only
+    function void post_read(bit [15:0] addr, int idle = -1);
+      void'(env.apb.post(1'b0, addr, 0, 4'h0, idle));
+    endfunction
+
+    function void post_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF,
+                             int idle = -1);
+      void'(env.apb.post(1'b1, addr, data, strb, idle));
+    endfunction
+
+    // Independent check of a value given by the datasheet
+    task expect_read(bit [15:0] addr, bit [31:0] expected, string what);
+      bit [31:0] data;
+      read(addr, data);
+      env.log.checks++;
+      if (data !== expected)
+        env.log.error($sformatf("%s: read 0x%04h = %h, datasheet %h", what, addr, data, expected));
+    endtask
+
+    // Shadow writes of the named groups, queued without waiting
+    function void post_set(gbk_coef_set set, bit [4:0] groups, int idle = -1);
+      if (groups[GROUP_FFE]) begin
+        for (int k = 0; k < FFE_TAPS; k++)
+        post_write(ADDR_FFE_TAP + 16'(4 * k), 32'(8'(set.tap[k])), 4'hF, idle);
+        post_write(ADDR_FFE_CURSOR, 32'(set.cursor), 4'hF, idle);
+      end
+      if (groups[GROUP_DFE]) post_write(ADDR_DFE_TAP, 32'(8'(set.dfe_tap)), 4'hF, idle);
+      if (groups[GROUP_SLICER]) begin
+        post_write(ADDR_LEVELS, set.levels_word(), 4'hF, idle);
+        post_write(ADDR_THRESH, set.thresh_word(), 4'hF, idle);
+      end
+      if (groups[GROUP_MLSE]) post_write(ADDR_ALPHA, 32'(8'(set.alpha)), 4'hF, idle);
+      if (groups[GROUP_MODE]) post_write(ADDR_MODE, set.mode_word(), 4'hF, idle);
+    endfunction
+
+    task program_set(gbk_coef_set set, bit [4:0] groups, bit do_commit = 1'b1);
+      post_set(set, groups);
+      if (do_commit) post_write(ADDR_COMMIT, 32'(groups));
+      env.apb.wait_all();
+    endtask
+
+    function gbk_coef_set random_set();
+      gbk_coef_set set = new();
+      if (!set.randomize()) env.log.error("coefficient set did not randomize");
+      return set;
+    endfunction
+
+    task read_active();
+      for (int k = 0; k < FFE_TAPS; k++) post_read(ADDR_ACT_FFE_TAP + 16'(4 * k));
+      post_read(ADDR_ACT_FFE_CURSOR);
+      post_read(ADDR_ACT_DFE_TAP);
+      post_read(ADDR_ACT_LEVELS);
+      post_read(ADDR_ACT_THRESH);
+      post_read(ADDR_ACT_ALPHA);
+      post_read(ADDR_ACT_MODE);
+      post_read(ADDR_SET_ID);
+      env.apb.wait_all();
+    endtask
+
+    task write_residues(int style);
+      for (int k = 0; k < cfg.interleaves; k++) begin
+        int ro, rg;
+        case (style)
+          0: begin
+            ro = 0;
+            rg = 0;
+          end
+          1: begin
+            ro = $urandom_range(255) - 128;
+            rg = $urandom_range(255) - 128;
+          end
+          default: begin
+            ro = $urandom_range(1) ? 127 : -128;
+            rg = $urandom_range(1) ? 127 : -128;
+          end
+        endcase
+        post_write(ADDR_RES + 16'(4 * k), {8'd0, 8'(rg), 8'd0, 8'(ro)});
+      end
+      env.apb.wait_all();
+    endtask
+
+    task write_trims();
+      for (int k = 0; k < cfg.interleaves; k++)
+        post_write(ADDR_TRIM + 16'(4 * k), {
+                   10'd0, 6'($urandom), 2'd0, 6'($urandom), 2'd0, 6'($urandom)});
+      env.apb.wait_all();
+    endtask
+
+    task run_words(int count);
+      longint target = env.adc.words_offered + count;
+      while (env.adc.words_offered < target) @(posedge env.lane.clk);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Smoke
+  // ===========================================================================
+  class gbk_smoke_test extends gbk_test;
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      gbk_coef_set set;
+      expect_read(ADDR_ID, ID_VALUE, "ID");
+      expect_read(ADDR_CAP, {16'(cfg.symbols), 14'd0, 1'(cfg.has_monitor), 1'(cfg.has_mlse)},
+                  "CAP");
+      run_words(cfg.words / 4);
+      set = random_set();
+      program_set(set, 5'h1F);
+      read_active();
+      run_words(cfg.words / 4);
+      set = random_set();
+      program_set(set, 5'h1F);
+      run_words(cfg.words / 2);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Bit-exact main path over cursors, taps, precoder and thresholds
+  // ===========================================================================
+  class gbk_datapath_test extends gbk_test;
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      int segments = 2 * FFE_TAPS;
+      for (int seg = 0; seg < segments; seg++) begin
+        gbk_coef_set set = random_set();
+        set.cursor = seg % FFE_TAPS;
+        set.post_randomize();
+        set.precode     = seg / FFE_TAPS;
+        set.thresh_prog = seg % 2;
+        env.adc.source  = seg % 3 == 2 ? SRC_FULLSCALE : SRC_UNIFORM;
+        if (seg % 4 == 3) write_residues(1);
+        if (seg % 8 == 7) write_residues(0);
+        program_set(set, 5'h1F);
+        run_words(cfg.words / segments);
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Fixed latency across sets and valid gaps
+  // ===========================================================================
+  class gbk_latency_test extends gbk_test;
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      int per_step = cfg.words / (2 * FFE_TAPS);
+      if (per_step < 8) per_step = 8;
+
+      // Unit main tap at every cursor, checked as slices of the input
+      env.lat.passthrough = 1'b1;
+      env.adc.gap_pct     = 25;
+      env.adc.gap_max     = 6;
+      for (int p = 0; p < FFE_TAPS; p++) begin
+        gbk_coef_set set = new();
+        set.make_unit(p);
+        program_set(set, 5'b00001);
+        run_words(per_step);
+      end
+      env.lat.passthrough = 1'b0;
+
+      // Random sets, precoder and longer gaps
+      env.adc.gap_max = 12;
+      for (int p = 0; p < FFE_TAPS; p++) begin
+        gbk_coef_set set = random_set();
+        set.cursor = FFE_TAPS - 1 - p;
+        set.post_randomize();
+        set.precode    = p[0];
+        env.adc.source = p % 3 == 0 ? SRC_FULLSCALE : SRC_UNIFORM;
+        program_set(set, 5'h1F);
+        run_words(per_step);
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Commits during traffic
+  // ===========================================================================
+  class gbk_commit_test extends gbk_test;
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      int rounds = cfg.words / 40;
+      if (rounds < 10) rounds = 10;
+      env.adc.gap_pct = 5;
+      for (int round = 0; round < rounds; round++) begin
+        gbk_coef_set set = random_set();
+        bit [4:0] first = 5'($urandom_range(1, 31));
+        bit [4:0] second = ~first;
+        post_set(set, 5'h1F);
+        env.apb.wait_all();
+        case (round % 5)
+          0: post_write(ADDR_COMMIT, 32'(first));
+          1: begin
+            // Two commits two cycles apart
+            post_write(ADDR_COMMIT, 32'(first));
+            post_write(ADDR_COMMIT, 32'(second), 4'hF, 0);
+          end
+          2: begin
+            // Commit, shadow write, commit, with no idle cycle
+            post_write(ADDR_COMMIT, 32'(first));
+            post_write(ADDR_FFE_TAP + 16'(4 * set.cursor), 32'($urandom_range(255)), 4'hF, 0);
+            post_write(ADDR_DFE_TAP, 32'($urandom_range(255)), 4'hF, 0);
+            post_write(ADDR_MODE, 32'($urandom_range(7)), 4'hF, 0);
+            post_write(ADDR_COMMIT, 32'h1F, 4'hF, 0);
+          end
+          3: begin
+            // Three back to back, one empty, then the read of SET_ID
+            post_write(ADDR_COMMIT, 32'(first), 4'hF, 0);
+            post_write(ADDR_COMMIT, 32'h0, 4'hF, 0);
+            post_write(ADDR_COMMIT, 32'(second), 4'hF, 0);
+            post_read(ADDR_SET_ID, 0);
+          end
+          default: begin
+            // Strobe without byte 0 commits nothing
+            post_write(ADDR_COMMIT, 32'h1F, 4'b1110);
+            post_write(ADDR_COMMIT, 32'(first), 4'hF, 0);
+          end
+        endcase
+        env.apb.wait_all();
+        if (round % 3 == 0) read_active();
+        run_words(1 + $urandom_range(30));
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Hard reset in traffic
+  // ===========================================================================
+  class gbk_reset_hard_test extends gbk_test;
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      int rounds = cfg.words / 150;
+      bit held = $test$plusargs("HELD_ACCESS");
+      if (rounds < 6) rounds = 6;
+      env.adc.gap_pct = 10;
+      for (int round = 0; round < rounds; round++) begin
+        gbk_coef_set set = random_set();
+        program_set(set, 5'h1F);
+        write_trims();
+        write_residues(1);
+        run_words(20 + $urandom_range(60));
+
+        if (held) begin
+          // Access phase held through the reset
+          void'(env.apb.post(1'b0, ADDR_ACT_LEVELS, 0, 4'h0, 0));
+          while (env.apb.phase != gbk_apb_agent::PHASE_SETUP) @(posedge env.lane.clk);
+          env.reset_left = 1 + $urandom_range(4);
+          env.apb.wait_all();
+        end else begin
+          // Setup phase in the first cycle after the reset
+          env.apb.hold_in_reset = 1'b1;
+          env.reset_left = 1 + $urandom_range(4);
+          @(posedge env.lane.clk);
+          post_read(ADDR_SET_ID, 0);
+          env.apb.wait_all();
+          env.apb.hold_in_reset = 1'b0;
+        end
+
+        expect_read(ADDR_SET_ID, 0, "SET_ID after hard reset");
+        expect_read(ADDR_ACT_FFE_CURSOR, 32'(RESET_CURSOR), "ACT_FFE_CURSOR after hard reset");
+        expect_read(ADDR_ACT_LEVELS, 32'h6020E0A0, "ACT_LEVELS after hard reset");
+        expect_read(ADDR_TRIM, 0, "TRIM[0] after hard reset");
+        expect_read(ADDR_RES + 16'(4 * (cfg.interleaves - 1)), 0, "RES[I-1] after hard reset");
+        run_words(20 + $urandom_range(40));
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Soft reset in traffic
+  // ===========================================================================
+  class gbk_reset_soft_test extends gbk_test;
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      int rounds = cfg.words / 150;
+      if (rounds < 6) rounds = 6;
+      env.adc.gap_pct = 10;
+      for (int round = 0; round < rounds; round++) begin
+        gbk_coef_set set = random_set();
+        program_set(set, 5'h1F);
+        write_trims();
+        write_residues(1);
+        run_words(20 + $urandom_range(60));
+
+        write(ADDR_CTRL, 32'h1);
+        post_read(ADDR_STATUS);
+        if (round % 2 == 0) begin
+          // Commit while the soft reset is in force
+          set = random_set();
+          program_set(set, 5'($urandom_range(1, 31)));
+        end
+        env.wait_cycles($urandom_range(cfg.latency + 4));
+        for (int k = 0; k < cfg.interleaves; k += 1 + cfg.interleaves / 4) begin
+          post_read(ADDR_TRIM + 16'(4 * k));
+          post_read(ADDR_RES + 16'(4 * k));
+        end
+        read_active();
+
+        // Release, then an access in the first cycle after it
+        post_write(ADDR_CTRL, 32'h0);
+        post_read(ADDR_STATUS, 0);
+        env.apb.wait_all();
+        run_words(20 + $urandom_range(40));
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Bubbles, clipping, saturation and residue extremes
+  // ===========================================================================
+  class gbk_bubble_clip_test extends gbk_test;
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      int per_phase = cfg.words / 4;
+      gbk_coef_set set;
+
+      // Gaps of every length next to valid words
+      env.adc.gap_pct = 40;
+      env.adc.gap_max = 12;
+      set = random_set();
+      program_set(set, 5'h1F);
+      run_words(per_phase);
+
+      // One interleave at full scale, interrupt enabled
+      env.adc.gap_pct         = 15;
+      env.adc.gap_max         = 3;
+      env.adc.source          = SRC_CLIP;
+      env.adc.clip_interleave = $urandom_range(cfg.interleaves - 1);
+      write(ADDR_IRQ_ENABLE, 32'h1FF);
+      for (int round = 0; round < 6; round++) begin
+        run_words(per_phase / 6);
+        post_read(ADDR_CLIP);
+        if (cfg.interleaves > 32) post_read(ADDR_CLIP + 16'd4);
+        post_read(ADDR_IRQ_STATUS);
+
+        // Clear with a strobe pattern, then with all strobes
+        post_write(ADDR_CLIP, 32'hFFFF_FFFF, 4'($urandom));
+        post_write(ADDR_IRQ_STATUS, 32'h1FF, 4'($urandom));
+        post_read(ADDR_CLIP, 0);
+        post_read(ADDR_IRQ_STATUS, 0);
+        env.adc.clip_pct = round < 3 ? 50 : 0;
+        post_write(ADDR_CLIP, 32'hFFFF_FFFF);
+        if (cfg.interleaves > 32) post_write(ADDR_CLIP + 16'd4, 32'hFFFF_FFFF);
+        post_write(ADDR_IRQ_STATUS, 32'h1FF);
+        post_read(ADDR_IRQ_STATUS);
+        env.apb.wait_all();
+        if (round == 4) write(ADDR_IRQ_ENABLE, 32'h0);
+      end
+      env.adc.clip_pct = 50;
+
+      // FFE output at the rails
+      env.adc.source = SRC_FULLSCALE;
+      set = random_set();
+      set.taps_style = gbk_coef_set::TAPS_SATURATING;
+      set.post_randomize();
+      program_set(set, 5'h1F);
+      run_words(per_phase / 2);
+
+      // Residues at the ends of their range
+      write_residues(2);
+      set.taps_style = gbk_coef_set::TAPS_SMALL;
+      set.post_randomize();
+      program_set(set, 5'h1F);
+      run_words(per_phase / 2);
+      for (int k = 0; k < cfg.interleaves; k++) post_read(ADDR_RES + 16'(4 * k));
+      env.apb.wait_all();
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Register map
+  // ===========================================================================
+  class gbk_regs_test extends gbk_test;
+    bit [15:0] mapped[$];
+
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    // Reset value and mapping as the datasheet gives them
+    function bit datasheet_reset(bit [15:0] addr, output bit [31:0] value);
+      bit mon = cfg.has_monitor != 0;
+      value = 0;
+      if (addr >= ADDR_FFE_TAP && addr < ADDR_FFE_TAP + 48 && addr[1:0] == 0) begin
+        value = addr == ADDR_FFE_TAP + 8 ? 32'h40 : 0;
+        return 1;
+      end
+      if (addr >= ADDR_ACT_FFE_TAP && addr < ADDR_ACT_FFE_TAP + 48 && addr[1:0] == 0) begin
+        value = addr == ADDR_ACT_FFE_TAP + 8 ? 32'h40 : 0;
+        return 1;
+      end
+      if (addr >= ADDR_TRIM && addr < ADDR_TRIM + 16'(4 * cfg.interleaves)) return 1;
+      if (addr >= ADDR_RES && addr < ADDR_RES + 16'(4 * cfg.interleaves)) return 1;
+      if (addr >= ADDR_MON_HIST && addr < ADDR_MON_HIST + 16'(4 * 16 * LEVELS)) return 1;
+      if (addr >= ADDR_SEQ_TIMEOUT && addr < ADDR_SEQ_TIMEOUT + 16'(4 * SEQ_PHASES)) begin
+        value = 32'h0001_0000;
+        return 1;
+      end
+      case (addr)
+        ADDR_ID: value = ID_VALUE;
+        ADDR_CAP: value = {16'(cfg.symbols), 14'd0, 1'(cfg.has_monitor), 1'(cfg.has_mlse)};
+        ADDR_FFE_CURSOR: value = 2;
+        ADDR_LEVELS: value = 32'h6020_E0A0;
+        ADDR_THRESH: value = 32'h0040_00C0;
+        ADDR_ACT_FFE_CURSOR: value = 2;
+        ADDR_ACT_LEVELS: value = 32'h6020_E0A0;
+        ADDR_ACT_THRESH: value = 32'h0040_00C0;
+        ADDR_CAL_CTRL: value = 32'h10;
+        ADDR_CAL_WINDOW: value = 32'h8C;
+        ADDR_CAL_GAIN: value = 32'h333;
+        ADDR_CAL_FLOOR: value = 32'h0010_0400;
+        ADDR_CDR_CTRL: value = 32'hA40E;
+        ADDR_CDR_LOCK: value = 32'h0040_0100;
+        ADDR_ADAPT_CTRL: value = 32'h640;
+        ADDR_ADAPT_FLOOR: value = 32'h10;
+        ADDR_MON_CTRL: value = mon ? 32'hA00 : 0;
+        ADDR_MON_LOL: value = mon ? 32'hFFFF_FFFF : 0;
+        ADDR_CLIP: value = 0;
+        ADDR_CLIP + 16'd4: return cfg.interleaves > 32;
+        ADDR_CTRL, ADDR_COMMIT, ADDR_SET_ID, ADDR_STATUS, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE,
+        ADDR_DFE_TAP, ADDR_ALPHA, ADDR_MODE, ADDR_ACT_DFE_TAP, ADDR_ACT_ALPHA, ADDR_ACT_MODE,
+        ADDR_CAL_STATUS, ADDR_PI_CODE, ADDR_CDR_PHASE, ADDR_CDR_FREQ, ADDR_CDR_STATUS,
+        ADDR_ADAPT_STEP, ADDR_ADAPT_STATUS, ADDR_MON_MSE, ADDR_MON_STATUS, ADDR_MON_BITS_LO,
+        ADDR_MON_BITS_HI, ADDR_MON_BERR_LO, ADDR_MON_BERR_HI, ADDR_MON_SERR_LO,
+        ADDR_MON_SERR_HI, ADDR_SEQ_CTRL, ADDR_SEQ_STATUS:
+        value = 0;
+        default: return 0;
+      endcase
+      return 1;
+    endfunction
+
+    function void build_map();
+      bit [31:0] value;
+      mapped.delete();
+      for (int a = 0; a < 16'h1300; a += 4)
+      if (datasheet_reset(16'(a), value)) mapped.push_back(16'(a));
+    endfunction
+
+    task check_reset_values(string when);
+      foreach (mapped[i]) begin
+        bit [31:0] value;
+        void'(datasheet_reset(mapped[i], value));
+        expect_read(mapped[i], value, when);
+      end
+    endtask
+
+    // Registers that software may change without starting a loop
+    function bit safe_to_write(bit [15:0] addr);
+      if (addr == ADDR_CTRL || addr == ADDR_CAL_CTRL || addr == ADDR_CDR_CTRL ||
+          addr == ADDR_ADAPT_CTRL || addr == ADDR_MON_CTRL || addr == ADDR_SEQ_CTRL)
+        return 0;
+      return 1;
+    endfunction
+
+    function void configure();
+      env.adc.force_valid = 0;
+    endfunction
+
+    task body();
+      bit [31:0] saved    [$];
+      bit [31:0] readback;
+      bit [31:0] value;
+      bit [15:0] probes   [$];
+      bit        slverr;
+
+      build_map();
+      check_reset_values("reset value");
+
+      // Unmapped addresses: error, zero data, no side effect
+      probes = '{
+          16'h0020,
+          16'h003C,
+          16'h0088,
+          16'h00BC,
+          16'h0108,
+          16'h01FC,
+          16'h0214,
+          16'h02FC,
+          16'h0318,
+          16'h037C,
+          16'h0390,
+          16'h03FC,
+          16'h0428,
+          16'h04FC,
+          16'h0608,
+          16'h061C,
+          16'h063C,
+          16'h0700,
+          16'h0FFC,
+          16'h10FC,
+          16'h11FC,
+          16'h1208,
+          16'h2000,
+          16'h8000,
+          16'hFFFC
+      };
+      probes.push_back(ADDR_TRIM + 16'(4 * cfg.interleaves));
+      probes.push_back(ADDR_RES + 16'(4 * cfg.interleaves));
+      probes.push_back(ADDR_RES + 16'(4 * cfg.interleaves) + 16'd3);
+      if (cfg.interleaves <= 32) probes.push_back(ADDR_CLIP + 16'd4);
+      foreach (mapped[i]) begin
+        read(mapped[i], value);
+        saved.push_back(value);
+      end
+      foreach (probes[i]) begin
+        bit [31:0] data;
+        if (datasheet_reset(probes[i] & 16'hFFFC, value)) continue;
+        env.apb.read(probes[i], data, slverr);
+        env.log.checks++;
+        if (!slverr || data != 0)
+          env.log.error($sformatf(
+                        "read of unmapped 0x%04h: PSLVERR %b, data %h", probes[i], slverr, data));
+        write(probes[i], $urandom, 4'hF);
+        write(probes[i], 32'hFFFF_FFFF, 4'($urandom));
+      end
+      foreach (mapped[i]) begin
+        read(mapped[i], readback);
+        env.log.checks++;
+        if (readback !== saved[i])
+          env.log.error(
+              $sformatf(
+              "0x%04h changed from %h to %h after unmapped writes", mapped[i], saved[i], readback));
+      end
+
+      // Byte addresses with bits 1:0 set reach the same register
+      expect_read(ADDR_ID + 16'd3, ID_VALUE, "ID at byte offset 3");
+      expect_read(ADDR_LEVELS + 16'd1, 32'h6020_E0A0, "LEVELS at byte offset 1");
+
+      // Read-only registers ignore writes
+      foreach (mapped[i]) begin
+        bit [31:0] pattern = $urandom;
+        if (!safe_to_write(mapped[i])) continue;
+        case (mapped[i])
+          ADDR_ID, ADDR_CAP, ADDR_SET_ID, ADDR_STATUS, ADDR_ACT_FFE_CURSOR, ADDR_ACT_DFE_TAP,
+          ADDR_ACT_LEVELS, ADDR_ACT_THRESH, ADDR_ACT_ALPHA, ADDR_ACT_MODE, ADDR_CDR_PHASE,
+          ADDR_CDR_FREQ, ADDR_MON_MSE, ADDR_MON_STATUS, ADDR_SEQ_STATUS: begin
+            write(mapped[i], pattern);
+            read(mapped[i], readback);
+            env.log.checks++;
+            if (readback !== saved[i])
+              env.log.error($sformatf(
+                            "read-only 0x%04h changed to %h by a write", mapped[i], readback));
+          end
+          default: ;
+        endcase
+      end
+
+      // Every writable register with random data and strobes, read back
+      for (int pass = 0; pass < 3; pass++) begin
+        foreach (mapped[i]) begin
+          if (!safe_to_write(mapped[i])) continue;
+          post_write(mapped[i], pass == 0 ? 32'hFFFF_FFFF : pass == 1 ? 32'h0 : $urandom,
+                     pass == 2 ? 4'($urandom) : 4'hF);
+          post_read(mapped[i]);
+        end
+        env.apb.wait_all();
+      end
+
+      // Enables, written and cleared again
+      foreach (mapped[i]) begin
+        if (safe_to_write(mapped[i]) || mapped[i] == ADDR_CTRL) continue;
+        read(mapped[i], value);
+        post_write(mapped[i], $urandom & 32'hFFFF_FFFE, 4'($urandom));
+        post_read(mapped[i]);
+        post_write(mapped[i], value);
+        post_read(mapped[i]);
+      end
+      env.apb.wait_all();
+
+      // Ranged fields keep to their range
+      write(ADDR_FFE_CURSOR, 32'hF);
+      expect_read(ADDR_FFE_CURSOR, 32'd11, "FFE_CURSOR written 15");
+      write(ADDR_FFE_CURSOR, 32'hC);
+      expect_read(ADDR_FFE_CURSOR, 32'd11, "FFE_CURSOR written 12");
+      write(ADDR_CAL_WINDOW, 32'h00);
+      expect_read(ADDR_CAL_WINDOW, 32'h48, "CAL_WINDOW written 0");
+      write(ADDR_CAL_WINDOW, 32'hF9);
+      expect_read(ADDR_CAL_WINDOW, 32'h99, "CAL_WINDOW written 0xF9");
+      read(ADDR_ADAPT_CTRL, value);
+      write(ADDR_ADAPT_CTRL, value & ~32'hF1);
+      expect_read(ADDR_ADAPT_CTRL, (value & ~32'hF1) | 32'h30, "ADAPT_CTRL N_LOG2 written 0");
+      write(ADDR_ADAPT_CTRL, value & ~32'h1);
+
+      // Write-one-to-clear and single-cycle fields read zero
+      write(ADDR_COMMIT, 32'h0);
+      expect_read(ADDR_COMMIT, 0, "COMMIT reads zero");
+      write(ADDR_IRQ_STATUS, 32'h1FF);
+      expect_read(ADDR_IRQ_STATUS, 0, "IRQ_STATUS after clear");
+
+      // A hard reset restores every reset value
+      env.hard_reset(2);
+      env.wait_reset_done();
+      check_reset_values("reset value after hard reset");
+      env.adc.force_valid = -1;
+      run_words(50);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Channel-driven run with the twin's quantized coefficients
+  // ===========================================================================
+  class gbk_channel_test extends gbk_test;
+    int    pi_code;
+    int    precode;
+    int    cursor;
+    int    taps[FFE_TAPS];
+    int    dfe_tap;
+    real   amplitude;
+    real   noise;
+    real   jitter;
+
+    function new(gbk_env env);
+      super.new(env);
+      amplitude = 20.0;
+      noise     = 0.5;
+      jitter    = 0.01;
+      cursor    = -1;
+    endfunction
+
+    // Lines of "key value..." with # comments
+    function bit load_case(string path);
+      int    fd;
+      string line;
+      string key;
+      int    seen;
+      fd = $fopen(path, "r");
+      if (fd == 0) begin
+        env.log.error($sformatf("case file %s cannot be read", path));
+        return 0;
+      end
+      while ($fgets(
+          line, fd
+      ) > 0) begin
+        int  value;
+        int  index;
+        real real_value;
+        if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
+        if ($sscanf(line, "tap %d %d", index, value) == 2) begin
+          if (index >= 0 && index < FFE_TAPS) taps[index] = value;
+          seen++;
+        end else if ($sscanf(line, "cursor %d", value) == 1) cursor = value;
+        else if ($sscanf(line, "dfe %d", value) == 1) dfe_tap = value;
+        else if ($sscanf(line, "pi_code %d", value) == 1) pi_code = value;
+        else if ($sscanf(line, "precode %d", value) == 1) precode = value;
+        else if ($sscanf(line, "amplitude %f", real_value) == 1) amplitude = real_value;
+        else if ($sscanf(line, "noise %f", real_value) == 1) noise = real_value;
+        else if ($sscanf(line, "jitter %f", real_value) == 1) jitter = real_value;
+      end
+      $fclose(fd);
+      if (seen != FFE_TAPS || cursor < 0) begin
+        env.log.error($sformatf("case file %s: %0d taps and cursor %0d", path, seen, cursor));
+        return 0;
+      end
+      return 1;
+    endfunction
+
+    task body();
+      gbk_coef_set set = new();
+      if (!load_case(cfg.case_file)) return;
+      void'($value$plusargs("PRECODE=%d", precode));
+
+      gbk_chan_init(cfg.symbols, cfg.pulse_file, cfg.seed);
+      gbk_chan_config(amplitude, noise, jitter, 0.0, 0, precode);
+      env.adc.source     = SRC_CHANNEL;
+      env.adc.gap_pct    = 0;
+      env.ser_skip_until = 64'h7FFF_FFFF_FFFF_FFFF;
+      env.track_tx       = 1'b1;
+
+      write(ADDR_PI_CODE, 32'(pi_code));
+      set.cursor = cursor;
+      foreach (taps[k]) set.tap[k] = taps[k];
+      set.dfe_tap = dfe_tap;
+      set.level = '{-96, -32, 32, 96};
+      set.thresh = '{-64, 0, 64};
+      set.alpha = 0;
+      set.precode = precode[0];
+      set.thresh_prog = 1'b0;
+      set.mlse_en = 1'b0;
+      program_set(set, 5'h1F);
+
+      // Words offered before the set and the PI code settle are not scored
+      env.ser_skip_until = env.cycle + 16;
+      run_words(cfg.words);
+      $display("channel: DUT symbol error rate %0d / %0d = %.3e", env.ser_errors, env.ser_symbols,
+               env.ser_symbols > 0 ? real'(env.ser_errors) / real'(env.ser_symbols) : 0.0);
+      if (env.ser_symbols == 0) env.log.error("channel: no symbol was scored against the channel");
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Random mix
+  // ===========================================================================
+  class gbk_random_test extends gbk_test;
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    function bit [15:0] random_address();
+      case ($urandom_range(
+          9
+      ))
+        0:       return ADDR_FFE_TAP + 16'(4 * $urandom_range(FFE_TAPS - 1));
+        1:       return ADDR_ACT_FFE_TAP + 16'(4 * $urandom_range(FFE_TAPS - 1));
+        2:       return ADDR_TRIM + 16'(4 * $urandom_range(cfg.interleaves - 1));
+        3:       return ADDR_RES + 16'(4 * $urandom_range(cfg.interleaves - 1));
+        4:       return ADDR_CLIP;
+        5:       return 16'($urandom_range(16'h0110)) & 16'hFFFC;
+        6:       return ADDR_IRQ_STATUS;
+        7:       return ADDR_IRQ_ENABLE;
+        8:       return ADDR_PI_CODE;
+        default: return 16'($urandom);
+      endcase
+    endfunction
+
+    task body();
+      int steps = cfg.words / 25;
+      for (int step = 0; step < steps; step++) begin
+        int choice = $urandom_range(99);
+        env.adc.gap_pct = $urandom_range(3) == 0 ? 40 : 8;
+        env.adc.gap_max = 1 + $urandom_range(10);
+        case ($urandom_range(
+            5
+        ))
+          0:       env.adc.source = SRC_FULLSCALE;
+          1: begin
+            env.adc.source          = SRC_CLIP;
+            env.adc.clip_interleave = $urandom_range(cfg.interleaves - 1);
+          end
+          default: env.adc.source = SRC_UNIFORM;
+        endcase
+
+        if (choice < 30) begin
+          gbk_coef_set set = random_set();
+          post_set(set, 5'($urandom_range(31)), $urandom_range(1) ? 0 : -1);
+          post_write(ADDR_COMMIT, 32'($urandom_range(31)), 4'($urandom | 1), $urandom_range(2));
+          if ($urandom_range(1)) post_write(ADDR_COMMIT, 32'($urandom_range(31)), 4'hF, 0);
+        end else if (choice < 55) begin
+          repeat (1 + $urandom_range(
+              8
+          )) begin
+            bit [15:0] addr = random_address();
+            if (addr == ADDR_CTRL || addr[15:8] >= 8'h02 && addr[15:12] != 4'h1) addr = ADDR_SET_ID;
+            if ($urandom_range(1)) post_read(addr, $urandom_range(2));
+            else post_write(addr, $urandom, 4'($urandom), $urandom_range(2));
+          end
+        end else if (choice < 62) begin
+          write(ADDR_CTRL, 32'h1);
+          if ($urandom_range(1)) begin
+            gbk_coef_set set = random_set();
+            program_set(set, 5'($urandom_range(1, 31)));
+          end
+          env.wait_cycles($urandom_range(25));
+          post_write(ADDR_CTRL, 32'h0);
+          post_read(ADDR_SET_ID, 0);
+        end else if (choice < 67) begin
+          env.hard_reset(1 + $urandom_range(3));
+        end else if (choice < 75) begin
+          write_residues($urandom_range(2));
+        end else if (choice < 80) begin
+          read_active();
+        end
+        env.apb.wait_all();
+        run_words(5 + $urandom_range(30));
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Test by name
+  // ===========================================================================
+  function automatic gbk_test create_test(string name, gbk_env env);
+    gbk_smoke_test       smoke;
+    gbk_datapath_test    datapath;
+    gbk_latency_test     latency;
+    gbk_commit_test      commit;
+    gbk_reset_hard_test  reset_hard;
+    gbk_reset_soft_test  reset_soft;
+    gbk_bubble_clip_test bubble_clip;
+    gbk_regs_test        regs;
+    gbk_channel_test     channel;
+    gbk_random_test      random;
+    case (name)
+      "smoke": begin
+        smoke = new(env);
+        return smoke;
+      end
+      "datapath": begin
+        datapath = new(env);
+        return datapath;
+      end
+      "latency": begin
+        latency = new(env);
+        return latency;
+      end
+      "commit": begin
+        commit = new(env);
+        return commit;
+      end
+      "reset_hard": begin
+        reset_hard = new(env);
+        return reset_hard;
+      end
+      "reset_soft": begin
+        reset_soft = new(env);
+        return reset_soft;
+      end
+      "bubble_clip": begin
+        bubble_clip = new(env);
+        return bubble_clip;
+      end
+      "regs": begin
+        regs = new(env);
+        return regs;
+      end
+      "channel": begin
+        channel = new(env);
+        return channel;
+      end
+      "random": begin
+        random = new(env);
+        return random;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage

@@ -1,0 +1,12 @@
+// =============================================================================
+// tb_top.f : sources of the testbench of gbk_top
+// =============================================================================
+-f rtl/gbk.f
++incdir+dv/tb
+dv/tb/gbk_apb_if.sv
+dv/tb/gbk_lane_if.sv
+dv/tb/gbk_tb_pkg.sv
+dv/tb/gbk_test_pkg.sv
+dv/tb/gbk_tb_top.sv
+dv/model/gbk_ref.c
+dv/model/gbk_chan.c
