@@ -152,10 +152,11 @@ arithmetic before the clamp.
 3.2 Bubbles and neighbouring words
 ----------------------------------
 
-A word is valid when it was offered with ``i_adc_valid`` high and was not
-discarded by a reset (section 6). Where a unit uses a neighbouring word, a
-neighbour that is not valid contributes zero samples and does not advance any
-state carried from word to word.
+The neighbours of the word offered in cycle ``t`` are the words offered in
+cycles ``t-1`` and ``t+1``. A neighbour contributes its samples only if it was
+offered with ``i_adc_valid`` high while no reset was in force (section 6),
+and otherwise contributes zeros. State carried from word to word, such as the
+DFE's and the precoder's last decision, advances only on delivered words.
 
 3.3 Trim codes
 --------------
@@ -362,7 +363,9 @@ reaches the first words offered after the soft reset ends.
 A valid word offered in cycle ``t`` is delivered in cycle ``t + LATENCY`` if,
 and only if, neither reset is in force in any cycle from ``t`` to
 ``t + LATENCY - 1``. Otherwise it is discarded and no output word stands for
-it. A discarded word counts as not valid for its neighbours (section 3.2).
+it. Note that a word delivered in cycle ``t + LATENCY`` has no reset in force
+from ``t`` on, so its next neighbour is counted by the rule of section 3.2
+even if a later reset discards that neighbour itself.
 
 7. Coefficient sets
 ===================
