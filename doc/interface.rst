@@ -394,8 +394,9 @@ an adapted coefficient. Every word uses exactly one set in every unit, and the
 derived thresholds of a word always come from that word's own set.
 
 The active set carries a 4-bit identifier, SET_ID, which advances by one,
-modulo 16, in every cycle in which the active set changes. It is an identifier
-and not a count, so it wraps.
+modulo 16, at every commit with a non-zero group mask, whether or not the
+committed values differ from the active ones. It is an identifier and not a
+count, so it wraps.
 
 7.2 Requests that meet
 ----------------------
