@@ -1,0 +1,541 @@
+// =============================================================================
+// gbk_regs.sv : register file, shadow set, status and interrupt
+// =============================================================================
+
+module gbk_regs
+  import gbk_pkg::*;
+  import gbk_regs_pkg::*;
+#(
+    parameter int SYMBOLS     = 128,
+    parameter bit HAS_MLSE    = 1'b1,
+    parameter bit HAS_MONITOR = 1'b1,
+
+    localparam int INTERLEAVES = SYMBOLS / 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // APB4
+    input  logic                       i_psel,
+    input  logic                       i_penable,
+    input  logic                       i_pwrite,
+    input  logic [  APB_ADDR_BITS-1:0] i_paddr,
+    input  logic [  APB_DATA_BITS-1:0] i_pwdata,
+    input  logic [APB_DATA_BITS/8-1:0] i_pstrb,
+    input  logic [                2:0] i_pprot,
+    output logic [  APB_DATA_BITS-1:0] o_prdata,
+    output logic                       o_pready,
+    output logic                       o_pslverr,
+
+    // Data path control
+    output logic        o_soft_rst,
+    output coef_set_t   o_shadow_set,
+    output logic        o_commit,
+    output group_mask_t o_commit_mask,
+    input  coef_set_t   i_active_set,
+    input  set_id_t     i_active_set_id,
+
+    // Sub-ADC and correction
+    output trim_t       [INTERLEAVES-1:0] o_trim_offset,
+    output trim_t       [INTERLEAVES-1:0] o_trim_gain,
+    output trim_t       [INTERLEAVES-1:0] o_trim_delay,
+    output res_offset_t [INTERLEAVES-1:0] o_res_offset,
+    output res_gain_t   [INTERLEAVES-1:0] o_res_gain,
+    output pi_code_t                      o_pi_code,
+    input  logic        [INTERLEAVES-1:0] i_clip,
+
+    output logic o_irq
+);
+
+  localparam int ILV_INDEX_BITS = $clog2(INTERLEAVES);
+  localparam int TAP_INDEX_BITS = $clog2(FFE_TAPS);
+
+  // ---------------------------------------------------------------------------
+  // Units not built in this release
+  // ---------------------------------------------------------------------------
+  // Calibration, CDR, adaptation, link monitor and sequencer report through
+  // these structures. They are tied to zero until those units drive them
+  // through input ports of this module.
+  cal_status_t   cal_status;
+  cdr_status_t   cdr_status;
+  adapt_status_t adapt_status;
+  mon_status_t   mon_status;
+  seq_status_t   seq_status;
+
+  assign cal_status   = '0;
+  assign cdr_status   = '0;
+  assign adapt_status = '0;
+  assign mon_status   = '0;
+  assign seq_status   = '0;
+
+  // Monitor registers read zero in a build without the monitor
+  mon_status_t mon_view;
+
+  assign mon_view = HAS_MONITOR ? mon_status : '0;
+
+  // ---------------------------------------------------------------------------
+  // APB front end
+  // ---------------------------------------------------------------------------
+  reg_sel_t sel;
+  logic     write;
+  word_t    wdata;
+  word_t    wmask;
+  word_t    rdata;
+
+  gbk_regs_apb #(
+      .SYMBOLS(SYMBOLS)
+  ) u_apb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_psel   (i_psel),
+      .i_penable(i_penable),
+      .i_pwrite (i_pwrite),
+      .i_paddr  (i_paddr),
+      .i_pwdata (i_pwdata),
+      .i_pstrb  (i_pstrb),
+      .i_pprot  (i_pprot),
+      .o_prdata (o_prdata),
+      .o_pready (o_pready),
+      .o_pslverr(o_pslverr),
+      .o_sel    (sel),
+      .o_write  (write),
+      .o_wdata  (wdata),
+      .o_wmask  (wmask),
+      .i_rdata  (rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Write decode
+  // ---------------------------------------------------------------------------
+  reg_e                       write_id;
+  word_t                      merged;
+  word_t                      clear;
+  logic  [ILV_INDEX_BITS-1:0] ilv_index;
+  logic  [TAP_INDEX_BITS-1:0] tap_index;
+
+  assign write_id  = write ? sel.id : REG_NONE;
+  assign ilv_index = sel.index[ILV_INDEX_BITS-1:0];
+  assign tap_index = sel.index[TAP_INDEX_BITS-1:0];
+
+  // The read mux holds the selected register's current value, so merging
+  // it under the strobes gives the value to store, lane by lane.
+  assign merged    = (rdata & ~wmask) | (wdata & wmask);
+  assign clear     = wdata & wmask;
+
+  // ---------------------------------------------------------------------------
+  // Plain read-write registers
+  // ---------------------------------------------------------------------------
+  word_t cfg_r     [CFG_REGS];
+  word_t cfg_locked[CFG_REGS];
+
+  // Bits that a unit drives, so software writes to them are ignored
+  always_comb begin
+    for (int index = 0; index < CFG_REGS; index++) begin
+      cfg_locked[index] = '0;
+    end
+    cfg_locked[CFG_PI_CODE]                   = {APB_DATA_BITS{cdr_status.owns_pi_code}};
+    cfg_locked[CFG_CAL_CTRL][CAL_OFS_EN_BIT]  = seq_status.busy;
+    cfg_locked[CFG_CAL_CTRL][CAL_GAIN_EN_BIT] = seq_status.busy;
+    cfg_locked[CFG_CAL_CTRL][CAL_SKEW_EN_BIT] = seq_status.busy;
+    cfg_locked[CFG_CDR_CTRL][CDR_EN_BIT]      = seq_status.busy;
+    cfg_locked[CFG_ADAPT_CTRL][ADAPT_EN_BIT]  = seq_status.busy;
+  end
+
+  for (genvar index = 0; index < CFG_REGS; index++) begin : g_cfg
+    localparam cfg_spec_t SPEC = cfg_spec(index);
+
+    if (HAS_MONITOR || !cfg_is_monitor(index)) begin : g_built
+      word_t value_r;
+      word_t writable;
+
+      assign writable = SPEC.bits & ~cfg_locked[index] & wmask;
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          value_r <= SPEC.reset;
+        end else if (write_id == REG_CFG && sel.index == REG_INDEX_BITS'(index)) begin
+          value_r <= cfg_clamp(index, (value_r & ~writable) | (wdata & writable));
+        end
+      end
+
+      assign cfg_r[index] = value_r;
+    end else begin : g_absent
+      assign cfg_r[index] = '0;
+    end
+  end
+
+  assign o_soft_rst = cfg_r[CFG_CTRL][SOFT_RESET_BIT];
+  assign o_pi_code  = cfg_r[CFG_PI_CODE][PI_BITS-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Shadow coefficient set
+  // ---------------------------------------------------------------------------
+  function automatic coef_set_t shadow_reset();
+    coef_set_t set;
+    set                       = '0;
+    set.ffe_tap[RESET_CURSOR] = RESET_MAIN_TAP;
+    set.ffe_cursor            = RESET_CURSOR;
+    set.level[0]              = RESET_LEVEL_0;
+    set.level[1]              = RESET_LEVEL_1;
+    set.level[2]              = RESET_LEVEL_2;
+    set.level[3]              = RESET_LEVEL_3;
+    set.thresh[0]             = RESET_THRESH_0;
+    set.thresh[1]             = RESET_THRESH_1;
+    set.thresh[2]             = RESET_THRESH_2;
+    return set;
+  endfunction
+
+  localparam coef_set_t SHADOW_RESET = shadow_reset();
+
+  coef_set_t shadow_r;
+  coef_set_t shadow_nxt;
+  cursor_t   cursor_written;
+
+  assign cursor_written = merged[CURSOR_BITS-1:0];
+
+  always_comb begin
+    shadow_nxt = shadow_r;
+    case (write_id)
+      REG_FFE_TAP: begin
+        for (int tap = 0; tap < FFE_TAPS; tap++) begin
+          if (tap_index == TAP_INDEX_BITS'(tap)) shadow_nxt.ffe_tap[tap] = merged[COEF_BITS-1:0];
+        end
+      end
+      REG_FFE_CURSOR: begin
+        shadow_nxt.ffe_cursor = cursor_written > cursor_t'(CURSOR_MAX)
+                              ? cursor_t'(CURSOR_MAX) : cursor_written;
+      end
+      REG_DFE_TAP: shadow_nxt.dfe_tap = merged[COEF_BITS-1:0];
+      REG_LEVELS:  shadow_nxt.level = merged[LEVELS*COEF_BITS-1:0];
+      REG_THRESH:  shadow_nxt.thresh = merged[THRESHOLDS*COEF_BITS-1:0];
+      REG_ALPHA:   shadow_nxt.alpha = merged[COEF_BITS-1:0];
+      // MLSE_EN keeps its reset value of zero, because the MLSE slot holds
+      // no detector in this release.
+      REG_MODE: begin
+        shadow_nxt.precode_en  = merged[MODE_PRECODE_BIT];
+        shadow_nxt.thresh_prog = merged[MODE_THRESH_BIT];
+      end
+      default:     ;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_r <= SHADOW_RESET;
+    end else begin
+      shadow_r <= shadow_nxt;
+    end
+  end
+
+  assign o_shadow_set = shadow_r;
+
+  // ---------------------------------------------------------------------------
+  // Commit pulse
+  // ---------------------------------------------------------------------------
+  logic        commit_hit;
+  logic        commit_r;
+  group_mask_t commit_mask_r;
+
+  assign commit_hit = write_id == REG_COMMIT && wmask[0] && wdata[GROUPS-1:0] != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      commit_r      <= 1'b0;
+      commit_mask_r <= '0;
+    end else begin
+      commit_r      <= commit_hit;
+      commit_mask_r <= commit_hit ? wdata[GROUPS-1:0] : '0;
+    end
+  end
+
+  assign o_commit      = commit_r;
+  assign o_commit_mask = commit_mask_r;
+
+  // ---------------------------------------------------------------------------
+  // Trims and residues
+  // ---------------------------------------------------------------------------
+  trim_t       [INTERLEAVES-1:0] trim_offset_r;
+  trim_t       [INTERLEAVES-1:0] trim_gain_r;
+  trim_t       [INTERLEAVES-1:0] trim_delay_r;
+  res_offset_t [INTERLEAVES-1:0] res_offset_r;
+  res_gain_t   [INTERLEAVES-1:0] res_gain_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trim_offset_r <= '0;
+      trim_gain_r   <= '0;
+      trim_delay_r  <= '0;
+      res_offset_r  <= '0;
+      res_gain_r    <= '0;
+    end else begin
+      if (write_id == REG_TRIM) begin
+        if (!cal_status.owns_offset) begin
+          trim_offset_r[ilv_index] <= merged[TRIM_OFFSET_LSB+:TRIM_BITS];
+        end
+        if (!cal_status.owns_gain) begin
+          trim_gain_r[ilv_index] <= merged[TRIM_GAIN_LSB+:TRIM_BITS];
+        end
+        if (!cal_status.owns_delay) begin
+          trim_delay_r[ilv_index] <= merged[TRIM_DELAY_LSB+:TRIM_BITS];
+        end
+      end
+      if (write_id == REG_RES) begin
+        if (!cal_status.owns_offset) begin
+          res_offset_r[ilv_index] <= merged[RES_OFFSET_LSB+:RES_OFFSET_BITS];
+        end
+        if (!cal_status.owns_gain) begin
+          res_gain_r[ilv_index] <= merged[RES_GAIN_LSB+:RES_GAIN_BITS];
+        end
+      end
+    end
+  end
+
+  assign o_trim_offset = trim_offset_r;
+  assign o_trim_gain   = trim_gain_r;
+  assign o_trim_delay  = trim_delay_r;
+  assign o_res_offset  = res_offset_r;
+  assign o_res_gain    = res_gain_r;
+
+  // ---------------------------------------------------------------------------
+  // Sticky status
+  // ---------------------------------------------------------------------------
+  // A clear and a new event on one bit in the same cycle leave the bit set.
+  logic [INTERLEAVES-1:0] clip_r;
+  logic [INTERLEAVES-1:0] clip_clear;
+  logic [ IRQ_CAUSES-1:0] irq_status_r;
+  logic [ IRQ_CAUSES-1:0] irq_set;
+  logic [ IRQ_CAUSES-1:0] irq_clear;
+  logic [  CAL_LOOPS-1:0] cal_sat_r;
+  logic                   cdr_sat_r;
+  logic                   adapt_limit_r;
+
+  always_comb begin
+    for (int k = 0; k < INTERLEAVES; k++) begin
+      clip_clear[k] = write_id == REG_CLIP
+                   && sel.index == REG_INDEX_BITS'(k / CLIP_WORD_BITS)
+                   && clear[k % CLIP_WORD_BITS];
+    end
+  end
+
+  always_comb begin
+    irq_set                  = '0;
+    irq_set[IRQ_CLIP]        = |i_clip;
+    irq_set[IRQ_CAL_SAT]     = |cal_status.saturated;
+    irq_set[IRQ_ADAPT_SAT]   = adapt_status.limit_reached;
+    irq_set[IRQ_CDR_SAT]     = cdr_status.freq_saturated;
+    irq_set[IRQ_SEQ_TIMEOUT] = seq_status.timeout_event;
+    irq_set[IRQ_SEQ_DONE]    = seq_status.done_event;
+    irq_set[IRQ_LOL]         = mon_view.lol_detected;
+    irq_set[IRQ_PRBS_ERR]    = mon_view.prbs_error;
+    irq_set[IRQ_MON_SAT]     = mon_view.counter_saturated;
+  end
+
+  assign irq_clear = write_id == REG_IRQ_STATUS ? clear[IRQ_CAUSES-1:0] : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clip_r        <= '0;
+      irq_status_r  <= '0;
+      cal_sat_r     <= '0;
+      cdr_sat_r     <= 1'b0;
+      adapt_limit_r <= 1'b0;
+    end else begin
+      clip_r <= (clip_r & ~clip_clear) | i_clip;
+      irq_status_r <= (irq_status_r & ~irq_clear) | irq_set;
+
+      cal_sat_r     <= (cal_sat_r & ~(write_id == REG_CAL_STATUS ? clear[CAL_SAT_LSB+:CAL_LOOPS] : '0))
+                     | cal_status.saturated;
+      cdr_sat_r     <= (cdr_sat_r && !(write_id == REG_CDR_STATUS && clear[CDR_SAT_BIT]))
+                     || cdr_status.freq_saturated;
+      adapt_limit_r <= (adapt_limit_r && !(write_id == REG_ADAPT_STATUS && clear[ADAPT_LIMIT_BIT]))
+                     || adapt_status.limit_reached;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Interrupt
+  // ---------------------------------------------------------------------------
+  logic irq_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_r <= 1'b0;
+    end else begin
+      irq_r <= |(irq_status_r & cfg_r[CFG_IRQ_ENABLE][IRQ_CAUSES-1:0]);
+    end
+  end
+
+  assign o_irq = irq_r;
+
+  // ---------------------------------------------------------------------------
+  // Read mux
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    rdata = '0;
+    case (sel.id)
+      REG_ID:         rdata = ID_VALUE;
+      REG_CAP: begin
+        rdata[0]     = HAS_MLSE;
+        rdata[1]     = HAS_MONITOR;
+        rdata[31:16] = 16'(SYMBOLS);
+      end
+      REG_CFG: begin
+        for (int index = 0; index < CFG_REGS; index++) begin
+          if (sel.index == REG_INDEX_BITS'(index)) rdata = cfg_r[index];
+        end
+      end
+      REG_SET_ID:     rdata[SET_ID_BITS-1:0] = i_active_set_id;
+      REG_STATUS: begin
+        rdata[0] = o_soft_rst;
+        rdata[1] = seq_status.busy;
+        rdata[2] = seq_status.done;
+        rdata[3] = cdr_status.locked;
+        rdata[4] = mon_view.loss_of_lock;
+      end
+      REG_IRQ_STATUS: rdata[IRQ_CAUSES-1:0] = irq_status_r;
+
+      // Shadow set
+      REG_FFE_TAP: begin
+        for (int tap = 0; tap < FFE_TAPS; tap++) begin
+          if (tap_index == TAP_INDEX_BITS'(tap)) rdata[COEF_BITS-1:0] = shadow_r.ffe_tap[tap];
+        end
+      end
+      REG_FFE_CURSOR: rdata[CURSOR_BITS-1:0] = shadow_r.ffe_cursor;
+      REG_DFE_TAP:    rdata[COEF_BITS-1:0] = shadow_r.dfe_tap;
+      REG_LEVELS:     rdata[LEVELS*COEF_BITS-1:0] = shadow_r.level;
+      REG_THRESH:     rdata[THRESHOLDS*COEF_BITS-1:0] = shadow_r.thresh;
+      REG_ALPHA:      rdata[COEF_BITS-1:0] = shadow_r.alpha;
+      REG_MODE: begin
+        rdata[MODE_PRECODE_BIT] = shadow_r.precode_en;
+        rdata[MODE_MLSE_EN_BIT] = shadow_r.mlse_en;
+        rdata[MODE_THRESH_BIT]  = shadow_r.thresh_prog;
+      end
+
+      // Active set
+      REG_ACT_FFE_TAP: begin
+        for (int tap = 0; tap < FFE_TAPS; tap++) begin
+          if (tap_index == TAP_INDEX_BITS'(tap)) rdata[COEF_BITS-1:0] = i_active_set.ffe_tap[tap];
+        end
+      end
+      REG_ACT_FFE_CURSOR: rdata[CURSOR_BITS-1:0] = i_active_set.ffe_cursor;
+      REG_ACT_DFE_TAP:    rdata[COEF_BITS-1:0] = i_active_set.dfe_tap;
+      REG_ACT_LEVELS:     rdata[LEVELS*COEF_BITS-1:0] = i_active_set.level;
+      REG_ACT_THRESH:     rdata[THRESHOLDS*COEF_BITS-1:0] = i_active_set.thresh;
+      REG_ACT_ALPHA:      rdata[COEF_BITS-1:0] = i_active_set.alpha;
+      REG_ACT_MODE: begin
+        rdata[MODE_PRECODE_BIT] = i_active_set.precode_en;
+        rdata[MODE_THRESH_BIT]  = i_active_set.thresh_prog;
+      end
+
+      // Calibration, CDR and adaptation status
+      REG_CAL_STATUS: begin
+        rdata[CAL_LOOPS-1:0]          = cal_status.settled;
+        rdata[CAL_LOOPS]              = cal_status.discarded;
+        rdata[CAL_SAT_LSB+:CAL_LOOPS] = cal_sat_r;
+      end
+      REG_CDR_PHASE: rdata[15:0] = cdr_status.phase;
+      REG_CDR_FREQ:  rdata[23:0] = cdr_status.freq;
+      REG_CDR_STATUS: begin
+        rdata[0]           = cdr_status.locked;
+        rdata[1]           = cdr_status.searching;
+        rdata[CDR_SAT_BIT] = cdr_sat_r;
+      end
+      REG_ADAPT_STATUS: begin
+        rdata[15:0]            = adapt_status.updates;
+        rdata[ADAPT_LIMIT_BIT] = adapt_limit_r;
+      end
+
+      // Link monitor
+      REG_MON_MSE: rdata = mon_view.mse;
+      REG_MON_STATUS: begin
+        rdata[0] = mon_view.prbs_sync;
+        rdata[1] = mon_view.loss_of_lock;
+      end
+      REG_MON_BITS_LO: rdata = mon_view.bits_checked[31:0];
+      REG_MON_BITS_HI: rdata[15:0] = mon_view.bits_checked[COUNTER_BITS-1:32];
+      REG_MON_BERR_LO: rdata = mon_view.bit_errors[31:0];
+      REG_MON_BERR_HI: rdata[15:0] = mon_view.bit_errors[COUNTER_BITS-1:32];
+      REG_MON_SERR_LO: rdata = mon_view.symbol_errors[31:0];
+      REG_MON_SERR_HI: rdata[15:0] = mon_view.symbol_errors[COUNTER_BITS-1:32];
+      REG_MON_HIST:    rdata[HIST_BITS-1:0] = mon_view.hist[sel.index];
+
+      // Sequencer
+      REG_SEQ_STATUS: begin
+        rdata[2:0]                         = seq_status.phase;
+        rdata[3]                           = seq_status.busy;
+        rdata[4]                           = seq_status.done;
+        rdata[SEQ_DONE_LSB+:SEQ_PHASES]    = seq_status.completed;
+        rdata[SEQ_TIMEOUT_LSB+:SEQ_PHASES] = seq_status.timed_out;
+      end
+
+      // Per-interleave arrays
+      REG_TRIM: begin
+        rdata[TRIM_OFFSET_LSB+:TRIM_BITS] = trim_offset_r[ilv_index];
+        rdata[TRIM_GAIN_LSB+:TRIM_BITS]   = trim_gain_r[ilv_index];
+        rdata[TRIM_DELAY_LSB+:TRIM_BITS]  = trim_delay_r[ilv_index];
+      end
+      REG_RES: begin
+        rdata[RES_OFFSET_LSB+:RES_OFFSET_BITS] = res_offset_r[ilv_index];
+        rdata[RES_GAIN_LSB+:RES_GAIN_BITS]     = res_gain_r[ilv_index];
+      end
+      REG_CLIP: begin
+        for (int k = 0; k < INTERLEAVES; k++) begin
+          if (sel.index == REG_INDEX_BITS'(k / CLIP_WORD_BITS)) begin
+            rdata[k%CLIP_WORD_BITS] = clip_r[k];
+          end
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // ACT_MODE.MLSE_EN reads zero while no detector is built
+  logic unused_active;
+  assign unused_active = i_active_set.mlse_en;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_commit_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |=> !o_commit);
+
+  a_commit_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit == (o_commit_mask != '0));
+
+  a_cursor_range :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    shadow_r.ffe_cursor <= cursor_t'(CURSOR_MAX)
+  );
+
+  a_window_range :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    cfg_r[CFG_CAL_WINDOW][WIN_LOG2_LSB+:LOG2_BITS] >= LOG2_BITS'(WIN_LOG2_MIN)
+    && cfg_r[CFG_CAL_WINDOW][SUB_LOG2_LSB+:LOG2_BITS] >= LOG2_BITS'(SUB_LOG2_MIN)
+    && cfg_r[CFG_CAL_WINDOW][SUB_LOG2_LSB+:LOG2_BITS]
+       <= cfg_r[CFG_CAL_WINDOW][WIN_LOG2_LSB+:LOG2_BITS]
+  );
+
+  a_no_mlse_enable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !shadow_r.mlse_en);
+
+  // No unknown value leaves the block after reset
+  logic apb_known;
+  logic control_known;
+  logic trims_known;
+  logic residues_known;
+  logic outputs_known;
+
+  assign apb_known = !$isunknown({o_prdata, o_pready, o_pslverr});
+  assign control_known = !$isunknown({o_soft_rst, o_shadow_set, o_commit, o_commit_mask, o_irq});
+  assign trims_known = !$isunknown({o_trim_offset, o_trim_gain, o_trim_delay, o_pi_code});
+  assign residues_known = !$isunknown({o_res_offset, o_res_gain});
+  assign outputs_known = apb_known && control_known && trims_known && residues_known;
+
+  a_no_x :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) outputs_known);
+`endif
+
+endmodule

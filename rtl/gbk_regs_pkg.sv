@@ -1,0 +1,234 @@
+// =============================================================================
+// gbk_regs_pkg.sv : register identifiers, field layouts and unit status
+// =============================================================================
+
+package gbk_regs_pkg;
+
+  import gbk_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Decoded register select
+  // ---------------------------------------------------------------------------
+  localparam int REG_INDEX_BITS = 6;
+
+  typedef enum logic [5:0] {
+    REG_NONE,
+    REG_ID,
+    REG_CAP,
+    REG_COMMIT,
+    REG_SET_ID,
+    REG_STATUS,
+    REG_IRQ_STATUS,
+    REG_CFG,
+    REG_FFE_TAP,
+    REG_FFE_CURSOR,
+    REG_DFE_TAP,
+    REG_LEVELS,
+    REG_THRESH,
+    REG_ALPHA,
+    REG_MODE,
+    REG_ACT_FFE_TAP,
+    REG_ACT_FFE_CURSOR,
+    REG_ACT_DFE_TAP,
+    REG_ACT_LEVELS,
+    REG_ACT_THRESH,
+    REG_ACT_ALPHA,
+    REG_ACT_MODE,
+    REG_CAL_STATUS,
+    REG_CDR_PHASE,
+    REG_CDR_FREQ,
+    REG_CDR_STATUS,
+    REG_ADAPT_STATUS,
+    REG_MON_MSE,
+    REG_MON_STATUS,
+    REG_MON_BITS_LO,
+    REG_MON_BITS_HI,
+    REG_MON_BERR_LO,
+    REG_MON_BERR_HI,
+    REG_MON_SERR_LO,
+    REG_MON_SERR_HI,
+    REG_MON_HIST,
+    REG_SEQ_STATUS,
+    REG_TRIM,
+    REG_RES,
+    REG_CLIP
+  } reg_e;
+
+  // Register and entry within an array (tap, interleave, bin, phase or plain
+  // register number for REG_CFG)
+  typedef struct packed {
+    reg_e                      id;
+    logic [REG_INDEX_BITS-1:0] index;
+  } reg_sel_t;
+
+  // ---------------------------------------------------------------------------
+  // Field positions used by the register file
+  // ---------------------------------------------------------------------------
+  localparam int SOFT_RESET_BIT = 0;
+
+  localparam int CAL_OFS_EN_BIT = 0;
+  localparam int CAL_GAIN_EN_BIT = 1;
+  localparam int CAL_SKEW_EN_BIT = 2;
+  localparam int WIN_LOG2_LSB = 0;
+  localparam int SUB_LOG2_LSB = 4;
+  localparam int LOG2_BITS = 4;
+  localparam int WIN_LOG2_MIN = 8;
+  localparam int SUB_LOG2_MIN = 4;
+  localparam int CDR_EN_BIT = 0;
+  localparam int ADAPT_EN_BIT = 0;
+  localparam int N_LOG2_LSB = 4;
+  localparam int N_LOG2_MIN = 3;
+
+  localparam int MODE_PRECODE_BIT = 0;
+  localparam int MODE_MLSE_EN_BIT = 1;
+  localparam int MODE_THRESH_BIT = 2;
+
+  localparam int TRIM_OFFSET_LSB = 0;
+  localparam int TRIM_GAIN_LSB = 8;
+  localparam int TRIM_DELAY_LSB = 16;
+  localparam int RES_OFFSET_LSB = 0;
+  localparam int RES_GAIN_LSB = 16;
+
+  localparam int CLIP_WORD_BITS = 32;
+
+  localparam int CAL_LOOPS = 3;
+  localparam int CAL_SAT_LSB = 8;
+  localparam int CDR_SAT_BIT = 8;
+  localparam int ADAPT_LIMIT_BIT = 16;
+  localparam int SEQ_DONE_LSB = 8;
+  localparam int SEQ_TIMEOUT_LSB = 16;
+  localparam int COUNTER_BITS = 48;
+  localparam int HIST_BITS = 16;
+  localparam int HIST_ENTRIES = LEVELS * MON_HIST_BINS;
+
+  // ---------------------------------------------------------------------------
+  // Plain read-write registers, stored as 32-bit words
+  // ---------------------------------------------------------------------------
+  localparam int CFG_CTRL = 0;
+  localparam int CFG_IRQ_ENABLE = 1;
+  localparam int CFG_PI_CODE = 2;
+  localparam int CFG_CAL_CTRL = 3;
+  localparam int CFG_CAL_WINDOW = 4;
+  localparam int CFG_CAL_GAIN = 5;
+  localparam int CFG_CAL_FLOOR = 6;
+  localparam int CFG_CDR_CTRL = 7;
+  localparam int CFG_CDR_LOCK = 8;
+  localparam int CFG_ADAPT_CTRL = 9;
+  localparam int CFG_ADAPT_STEP = 10;
+  localparam int CFG_ADAPT_FLOOR = 11;
+  localparam int CFG_MON_CTRL = 12;
+  localparam int CFG_MON_LOL = 13;
+  localparam int CFG_SEQ_CTRL = 14;
+  localparam int CFG_SEQ_TIMEOUT = 15;
+  localparam int CFG_REGS = CFG_SEQ_TIMEOUT + SEQ_PHASES;
+
+  typedef logic [APB_DATA_BITS-1:0] word_t;
+
+  typedef struct packed {
+    word_t bits;
+    word_t reset;
+  } cfg_spec_t;
+
+  // Writable bits and reset value of each plain register
+  function automatic cfg_spec_t cfg_spec(int index);
+    case (index)
+      CFG_CTRL:        return '{bits: 32'h0000_0001, reset: 32'h0000_0000};
+      CFG_IRQ_ENABLE:  return '{bits: 32'h0000_01FF, reset: 32'h0000_0000};
+      CFG_PI_CODE:     return '{bits: 32'h0000_007F, reset: 32'h0000_0000};
+      CFG_CAL_CTRL:    return '{bits: 32'h0000_001F, reset: 32'h0000_0010};
+      CFG_CAL_WINDOW:  return '{bits: 32'h0000_00FF, reset: 32'h0000_008C};
+      CFG_CAL_GAIN:    return '{bits: 32'h0000_0FFF, reset: 32'h0000_0333};
+      CFG_CAL_FLOOR:   return '{bits: 32'hFFFF_FFFF, reset: 32'h0010_0400};
+      CFG_CDR_CTRL:    return '{bits: 32'h0000_FF0F, reset: 32'h0000_A40E};
+      CFG_CDR_LOCK:    return '{bits: 32'hFFFF_FFFF, reset: 32'h0040_0100};
+      CFG_ADAPT_CTRL:  return '{bits: 32'h0000_3FF1, reset: 32'h0000_0640};
+      CFG_ADAPT_STEP:  return '{bits: 32'h0000_FFFF, reset: 32'h0000_0000};
+      CFG_ADAPT_FLOOR: return '{bits: 32'h0000_00FF, reset: 32'h0000_0010};
+      CFG_MON_CTRL:    return '{bits: 32'h0000_0F03, reset: 32'h0000_0A00};
+      CFG_MON_LOL:     return '{bits: 32'hFFFF_FFFF, reset: 32'hFFFF_FFFF};
+      CFG_SEQ_CTRL:    return '{bits: 32'h0000_7F02, reset: 32'h0000_0000};
+      // SEQ_TIMEOUT[p]
+      default:         return '{bits: 32'h00FF_FFFF, reset: 32'h0001_0000};
+    endcase
+  endfunction
+
+  function automatic bit cfg_is_monitor(int index);
+    return index == CFG_MON_CTRL || index == CFG_MON_LOL;
+  endfunction
+
+  // Out-of-range values of a ranged field store the nearest end
+  function automatic word_t cfg_clamp(int index, word_t value);
+    word_t                 result;
+    logic  [LOG2_BITS-1:0] window;
+    logic  [LOG2_BITS-1:0] sub;
+    logic  [LOG2_BITS-1:0] rate;
+    result = value;
+    window = value[WIN_LOG2_LSB+:LOG2_BITS];
+    sub    = value[SUB_LOG2_LSB+:LOG2_BITS];
+    rate   = value[N_LOG2_LSB+:LOG2_BITS];
+    if (window < LOG2_BITS'(WIN_LOG2_MIN)) window = LOG2_BITS'(WIN_LOG2_MIN);
+    if (sub < LOG2_BITS'(SUB_LOG2_MIN)) sub = LOG2_BITS'(SUB_LOG2_MIN);
+    if (sub > window) sub = window;
+    if (rate < LOG2_BITS'(N_LOG2_MIN)) rate = LOG2_BITS'(N_LOG2_MIN);
+    if (index == CFG_CAL_WINDOW) begin
+      result[WIN_LOG2_LSB+:LOG2_BITS] = window;
+      result[SUB_LOG2_LSB+:LOG2_BITS] = sub;
+    end
+    if (index == CFG_ADAPT_CTRL) begin
+      result[N_LOG2_LSB+:LOG2_BITS] = rate;
+    end
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Status and events from the units beside the main path
+  // ---------------------------------------------------------------------------
+  // Event fields are single-cycle pulses that set sticky bits. An owns_ field
+  // is high while that unit drives the field, so software writes are ignored.
+  typedef struct packed {
+    logic [CAL_LOOPS-1:0] settled;
+    logic                 discarded;
+    logic [CAL_LOOPS-1:0] saturated;
+    logic                 owns_offset;
+    logic                 owns_gain;
+    logic                 owns_delay;
+  } cal_status_t;
+
+  typedef struct packed {
+    logic [15:0] phase;
+    logic [23:0] freq;
+    logic        locked;
+    logic        searching;
+    logic        freq_saturated;
+    logic        owns_pi_code;
+  } cdr_status_t;
+
+  typedef struct packed {
+    logic [15:0] updates;
+    logic        limit_reached;
+  } adapt_status_t;
+
+  typedef struct packed {
+    logic [31:0]                            mse;
+    logic                                   prbs_sync;
+    logic                                   loss_of_lock;
+    logic [COUNTER_BITS-1:0]                bits_checked;
+    logic [COUNTER_BITS-1:0]                bit_errors;
+    logic [COUNTER_BITS-1:0]                symbol_errors;
+    logic [HIST_ENTRIES-1:0][HIST_BITS-1:0] hist;
+    logic                                   lol_detected;
+    logic                                   prbs_error;
+    logic                                   counter_saturated;
+  } mon_status_t;
+
+  typedef struct packed {
+    logic [2:0]            phase;
+    logic                  busy;
+    logic                  done;
+    logic [SEQ_PHASES-1:0] completed;
+    logic [SEQ_PHASES-1:0] timed_out;
+    logic                  timeout_event;
+    logic                  done_event;
+  } seq_status_t;
+
+endpackage
