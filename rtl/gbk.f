@@ -1,10 +1,16 @@
 rtl/gbk_pkg.sv
+rtl/gbk_regs_pkg.sv
 rtl/gbk_delay.sv
+rtl/gbk_booth_pkg.sv
+rtl/gbk_csa_tree.sv
 rtl/gbk_align.sv
 rtl/gbk_corr.sv
 rtl/gbk_ffe.sv
+rtl/gbk_dfe_compose.sv
+rtl/gbk_dfe_prefix.sv
 rtl/gbk_dfe.sv
 rtl/gbk_symout.sv
 rtl/gbk_coef.sv
+rtl/gbk_regs_apb.sv
 rtl/gbk_regs.sv
 rtl/gbk_top.sv

@@ -1,0 +1,442 @@
+// =============================================================================
+// gbk_coef.sv : active coefficient set and per-unit delay lines
+// =============================================================================
+
+module gbk_coef
+  import gbk_pkg::*;
+#(
+    parameter int SYMBOLS  = 128,
+    parameter bit HAS_MLSE = 1'b1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input coef_set_t   i_shadow_set,
+    input logic        i_commit,
+    input group_mask_t i_commit_mask,
+
+    output coef_set_t o_active_set,
+    output set_id_t   o_active_set_id,
+
+    output ffe_set_t o_ffe_set,
+    output dfe_set_t o_dfe_set,
+    output sym_set_t o_sym_set
+);
+
+  // ---------------------------------------------------------------------------
+  // Delay line depths
+  // ---------------------------------------------------------------------------
+  localparam int FFE_DELAY = STAGE_FFE;
+  localparam int DFE_DELAY = STAGE_DFE;
+  localparam int SYM_DELAY = HAS_MLSE ? STAGE_SYMOUT + MLSE_EXTRA : STAGE_SYMOUT;
+
+  // The last two DFE stages derive the thresholds, the rest carry raw fields
+  localparam int DFE_RAW_STAGES = DFE_DELAY - 2;
+
+  // ---------------------------------------------------------------------------
+  // Types
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    set_id_t                set_id;
+    coef_t [LEVELS-1:0]     level;
+    coef_t [THRESHOLDS-1:0] thresh;
+    coef_t                  dfe_tap;
+    logic                   thresh_prog;
+  } slicer_raw_t;
+
+  typedef struct packed {
+    set_id_t                set_id;
+    coef_t [THRESHOLDS-1:0] midpoint;
+    thresh_t                tap;
+    thresh_t                tap_x3;
+  } slicer_mid_t;
+
+  typedef logic signed [COEF_BITS:0] level_sum_t;
+
+  // ---------------------------------------------------------------------------
+  // Reset set
+  // ---------------------------------------------------------------------------
+  function automatic coef_set_t reset_coef_set();
+    coef_set_t set;
+    set                       = '0;
+    set.ffe_tap[RESET_CURSOR] = RESET_MAIN_TAP;
+    set.ffe_cursor            = RESET_CURSOR;
+    set.level[0]              = RESET_LEVEL_0;
+    set.level[1]              = RESET_LEVEL_1;
+    set.level[2]              = RESET_LEVEL_2;
+    set.level[3]              = RESET_LEVEL_3;
+    set.thresh[0]             = RESET_THRESH_0;
+    set.thresh[1]             = RESET_THRESH_1;
+    set.thresh[2]             = RESET_THRESH_2;
+    return set;
+  endfunction
+
+  localparam coef_set_t RESET_SET = reset_coef_set();
+
+  // ---------------------------------------------------------------------------
+  // Group merge
+  // ---------------------------------------------------------------------------
+  function automatic coef_set_t merge_groups(coef_set_t base, coef_set_t source, group_mask_t mask);
+    coef_set_t set;
+    set = base;
+    if (mask[GROUP_FFE]) begin
+      set.ffe_tap    = source.ffe_tap;
+      set.ffe_cursor = source.ffe_cursor;
+    end
+    if (mask[GROUP_DFE]) begin
+      set.dfe_tap = source.dfe_tap;
+    end
+    if (mask[GROUP_SLICER]) begin
+      set.level  = source.level;
+      set.thresh = source.thresh;
+    end
+    if (mask[GROUP_MLSE]) begin
+      set.alpha = source.alpha;
+    end
+    if (mask[GROUP_MODE]) begin
+      set.precode_en  = source.precode_en;
+      set.mlse_en     = source.mlse_en;
+      set.thresh_prog = source.thresh_prog;
+    end
+    return set;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Active set
+  // ---------------------------------------------------------------------------
+  // Any other writer of the active set is merged into active_nxt before the
+  // commit, so that the commit overrides it group by group, and its groups are
+  // added to set_changed.
+  group_mask_t commit_groups;
+  logic        set_changed;
+  coef_set_t   active_nxt;
+  coef_set_t   active_r;
+  set_id_t     set_id_nxt;
+  set_id_t     set_id_r;
+
+  assign commit_groups = i_commit ? i_commit_mask : '0;
+  assign set_changed   = |commit_groups;
+
+  always_comb begin
+    active_nxt = merge_groups(active_r, i_shadow_set, commit_groups);
+    set_id_nxt = set_id_r;
+    if (set_changed) begin
+      set_id_nxt = set_id_r + set_id_t'(1);
+    end
+  end
+
+  // SET_ID is an identifier and wraps modulo 16 by definition
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= RESET_SET;
+      set_id_r <= '0;
+    end else begin
+      active_r <= active_nxt;
+      set_id_r <= set_id_nxt;
+    end
+  end
+
+  assign o_active_set    = active_r;
+  assign o_active_set_id = set_id_r;
+
+  // ---------------------------------------------------------------------------
+  // FFE delay line
+  // ---------------------------------------------------------------------------
+  ffe_set_t                 ffe_head;
+  ffe_set_t [FFE_DELAY-1:0] ffe_line_r;
+
+  assign ffe_head.set_id = set_id_r;
+  assign ffe_head.tap    = active_r.ffe_tap;
+  assign ffe_head.cursor = active_r.ffe_cursor;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 0; stage < FFE_DELAY; stage++) begin
+        ffe_line_r[stage].set_id <= '0;
+        ffe_line_r[stage].tap    <= RESET_SET.ffe_tap;
+        ffe_line_r[stage].cursor <= RESET_SET.ffe_cursor;
+      end
+    end else begin
+      ffe_line_r[0] <= ffe_head;
+      for (int stage = 1; stage < FFE_DELAY; stage++) begin
+        ffe_line_r[stage] <= ffe_line_r[stage-1];
+      end
+    end
+  end
+
+  assign o_ffe_set = ffe_line_r[FFE_DELAY-1];
+
+  // ---------------------------------------------------------------------------
+  // DFE delay line, raw stages
+  // ---------------------------------------------------------------------------
+  slicer_raw_t                      slicer_head;
+  slicer_raw_t                      slicer_reset;
+  slicer_raw_t [DFE_RAW_STAGES-1:0] slicer_line_r;
+
+  assign slicer_head.set_id       = set_id_r;
+  assign slicer_head.level        = active_r.level;
+  assign slicer_head.thresh       = active_r.thresh;
+  assign slicer_head.dfe_tap      = active_r.dfe_tap;
+  assign slicer_head.thresh_prog  = active_r.thresh_prog;
+
+  assign slicer_reset.set_id      = '0;
+  assign slicer_reset.level       = RESET_SET.level;
+  assign slicer_reset.thresh      = RESET_SET.thresh;
+  assign slicer_reset.dfe_tap     = RESET_SET.dfe_tap;
+  assign slicer_reset.thresh_prog = RESET_SET.thresh_prog;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 0; stage < DFE_RAW_STAGES; stage++) begin
+        slicer_line_r[stage] <= slicer_reset;
+      end
+    end else begin
+      slicer_line_r[0] <= slicer_head;
+      for (int stage = 1; stage < DFE_RAW_STAGES; stage++) begin
+        slicer_line_r[stage] <= slicer_line_r[stage-1];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DFE delay line, midpoints and tap multiples
+  // ---------------------------------------------------------------------------
+  slicer_raw_t slicer_raw;
+  slicer_mid_t slicer_mid_nxt;
+  slicer_mid_t slicer_mid_reset;
+  slicer_mid_t slicer_mid_r;
+
+  function automatic slicer_mid_t derive_mid(slicer_raw_t raw);
+    slicer_mid_t mid;
+    level_sum_t  level_sum;
+    mid.set_id = raw.set_id;
+    for (int i = 0; i < THRESHOLDS; i++) begin
+      level_sum = level_sum_t'(raw.level[i]) + level_sum_t'(raw.level[i+1]);
+      mid.midpoint[i] = raw.thresh_prog ? raw.thresh[i] : coef_t'(level_sum >>> 1);
+    end
+    mid.tap    = thresh_t'(raw.dfe_tap);
+    mid.tap_x3 = thresh_t'(raw.dfe_tap) + (thresh_t'(raw.dfe_tap) <<< 1);
+    return mid;
+  endfunction
+
+  assign slicer_raw       = slicer_line_r[DFE_RAW_STAGES-1];
+  assign slicer_mid_nxt   = derive_mid(slicer_raw);
+  assign slicer_mid_reset = derive_mid(slicer_reset);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slicer_mid_r <= slicer_mid_reset;
+    end else begin
+      slicer_mid_r <= slicer_mid_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DFE delay line, speculative thresholds
+  // ---------------------------------------------------------------------------
+  dfe_set_t dfe_nxt;
+  dfe_set_t dfe_reset;
+  dfe_set_t dfe_r;
+
+  function automatic dfe_set_t derive_spec(slicer_mid_t mid);
+    dfe_set_t spec;
+    thresh_t  midpoint;
+    spec.set_id = mid.set_id;
+    for (int i = 0; i < THRESHOLDS; i++) begin
+      midpoint = thresh_t'(mid.midpoint[i]);
+      spec.spec_thresh[0][i] = midpoint - mid.tap_x3;
+      spec.spec_thresh[1][i] = midpoint - mid.tap;
+      spec.spec_thresh[2][i] = midpoint + mid.tap;
+      spec.spec_thresh[3][i] = midpoint + mid.tap_x3;
+    end
+    return spec;
+  endfunction
+
+  assign dfe_nxt   = derive_spec(slicer_mid_r);
+  assign dfe_reset = derive_spec(slicer_mid_reset);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dfe_r <= dfe_reset;
+    end else begin
+      dfe_r <= dfe_nxt;
+    end
+  end
+
+  assign o_dfe_set = dfe_r;
+
+  // ---------------------------------------------------------------------------
+  // Symbol output delay line
+  // ---------------------------------------------------------------------------
+  sym_set_t                 sym_head;
+  sym_set_t [SYM_DELAY-1:0] sym_line_r;
+
+  assign sym_head.set_id     = set_id_r;
+  assign sym_head.precode_en = active_r.precode_en;
+  assign sym_head.mlse_en    = active_r.mlse_en;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 0; stage < SYM_DELAY; stage++) begin
+        sym_line_r[stage].set_id     <= '0;
+        sym_line_r[stage].precode_en <= RESET_SET.precode_en;
+        sym_line_r[stage].mlse_en    <= RESET_SET.mlse_en;
+      end
+    end else begin
+      sym_line_r[0] <= sym_head;
+      for (int stage = 1; stage < SYM_DELAY; stage++) begin
+        sym_line_r[stage] <= sym_line_r[stage-1];
+      end
+    end
+  end
+
+  assign o_sym_set = sym_line_r[SYM_DELAY-1];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  initial begin
+    assert (SYMBOLS >= 8 && SYMBOLS % 8 == 0)
+    else $fatal(1, "SYMBOLS must be a multiple of 8");
+  end
+
+  // Cycles since the last hard reset, so that $past never looks across it
+  localparam int HISTORY = SYM_DELAY + 1;
+  int history_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      history_r <= 0;
+    end else if (history_r < HISTORY) begin
+      history_r <= history_r + 1;
+    end
+  end
+
+  // Reference derivation, in plain integers
+  function automatic logic thresholds_match(slicer_raw_t raw, dfe_set_t dfe);
+    int   midpoint;
+    int   expected;
+    logic match;
+    match = dfe.set_id == raw.set_id;
+    for (int i = 0; i < THRESHOLDS; i++) begin
+      if (raw.thresh_prog) begin
+        midpoint = int'(raw.thresh[i]);
+      end else begin
+        midpoint = (int'(raw.level[i]) + int'(raw.level[i+1])) >>> 1;
+      end
+      for (int j = 0; j < LEVELS; j++) begin
+        expected = midpoint + int'(raw.dfe_tap) * (2 * j - 3);
+        if (int'(dfe.spec_thresh[j][i]) != expected) begin
+          match = 1'b0;
+        end
+      end
+    end
+    return match;
+  endfunction
+
+  // Set changes
+  a_set_id_on_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) history_r >= 1 && set_id_r != $past(
+      set_id_r
+  ) |-> $past(
+      i_commit && |i_commit_mask
+  ));
+
+  a_set_id_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) history_r >= 1 && $past(
+      i_commit && |i_commit_mask
+  ) |-> set_id_r == $past(
+      set_id_r
+  ) + 1'b1);
+
+  a_active_on_set_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) history_r >= 1 && set_id_r == $past(
+      set_id_r
+  ) |-> active_r == $past(
+      active_r
+  ));
+
+  // Delay line identifiers
+  a_ffe_set_id :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    history_r >= FFE_DELAY |-> o_ffe_set.set_id == $past(
+      set_id_r, FFE_DELAY
+  ));
+
+  a_dfe_set_id :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    history_r >= DFE_DELAY |-> o_dfe_set.set_id == $past(
+      set_id_r, DFE_DELAY
+  ));
+
+  // verilator lint_off TICKCOUNT
+  a_sym_set_id :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    history_r >= SYM_DELAY |-> o_sym_set.set_id == $past(
+      set_id_r, SYM_DELAY
+  ));
+
+  // Delay line contents
+  a_ffe_set_fields :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    history_r >= FFE_DELAY |->
+      o_ffe_set.tap == $past(
+      active_r.ffe_tap, FFE_DELAY
+  ) && o_ffe_set.cursor == $past(
+      active_r.ffe_cursor, FFE_DELAY
+  ));
+
+  a_dfe_thresholds :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    history_r >= DFE_DELAY |-> thresholds_match(
+      $past(slicer_head, DFE_DELAY), o_dfe_set
+  ));
+
+  a_sym_set_fields :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    history_r >= SYM_DELAY |->
+      o_sym_set.precode_en == $past(
+      active_r.precode_en, SYM_DELAY
+  ) && o_sym_set.mlse_en == $past(
+      active_r.mlse_en, SYM_DELAY
+  ));
+  // verilator lint_on TICKCOUNT
+
+  // Lines just out of reset carry the reset set
+  a_ffe_reset_set :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    history_r < FFE_DELAY |->
+      o_ffe_set.set_id == '0 && o_ffe_set.tap == RESET_SET.ffe_tap &&
+      o_ffe_set.cursor == RESET_SET.ffe_cursor
+  );
+
+  a_dfe_reset_set :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    history_r < DFE_DELAY |-> thresholds_match(
+      slicer_reset, o_dfe_set
+  ));
+
+  a_sym_reset_set :
+  assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    history_r < SYM_DELAY |->
+      o_sym_set.set_id == '0 && o_sym_set.precode_en == RESET_SET.precode_en &&
+      o_sym_set.mlse_en == RESET_SET.mlse_en
+  );
+
+  a_no_x_set_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {set_id_r, o_ffe_set.set_id, o_dfe_set.set_id, o_sym_set.set_id}
+  ));
+`endif
+
+endmodule
