@@ -128,12 +128,23 @@ module gbk_regs
   word_t cfg_r     [CFG_REGS];
   word_t cfg_locked[CFG_REGS];
 
+  // Trims, residues and the PI code belong to their loop while it is enabled
+  logic owns_offset;
+  logic owns_gain;
+  logic owns_delay;
+  logic owns_pi_code;
+
+  assign owns_offset  = cfg_r[CFG_CAL_CTRL][CAL_OFS_EN_BIT];
+  assign owns_gain    = cfg_r[CFG_CAL_CTRL][CAL_GAIN_EN_BIT];
+  assign owns_delay   = cfg_r[CFG_CAL_CTRL][CAL_SKEW_EN_BIT];
+  assign owns_pi_code = cfg_r[CFG_CDR_CTRL][CDR_EN_BIT];
+
   // Bits that a unit drives, so software writes to them are ignored
   always_comb begin
     for (int index = 0; index < CFG_REGS; index++) begin
       cfg_locked[index] = '0;
     end
-    cfg_locked[CFG_PI_CODE]                   = {APB_DATA_BITS{cdr_status.owns_pi_code}};
+    cfg_locked[CFG_PI_CODE]                   = {APB_DATA_BITS{owns_pi_code}};
     cfg_locked[CFG_CAL_CTRL][CAL_OFS_EN_BIT]  = seq_status.busy;
     cfg_locked[CFG_CAL_CTRL][CAL_GAIN_EN_BIT] = seq_status.busy;
     cfg_locked[CFG_CAL_CTRL][CAL_SKEW_EN_BIT] = seq_status.busy;
@@ -269,21 +280,21 @@ module gbk_regs
       res_gain_r    <= '0;
     end else begin
       if (write_id == REG_TRIM) begin
-        if (!cal_status.owns_offset) begin
+        if (!owns_offset) begin
           trim_offset_r[ilv_index] <= merged[TRIM_OFFSET_LSB+:TRIM_BITS];
         end
-        if (!cal_status.owns_gain) begin
+        if (!owns_gain) begin
           trim_gain_r[ilv_index] <= merged[TRIM_GAIN_LSB+:TRIM_BITS];
         end
-        if (!cal_status.owns_delay) begin
+        if (!owns_delay) begin
           trim_delay_r[ilv_index] <= merged[TRIM_DELAY_LSB+:TRIM_BITS];
         end
       end
       if (write_id == REG_RES) begin
-        if (!cal_status.owns_offset) begin
+        if (!owns_offset) begin
           res_offset_r[ilv_index] <= merged[RES_OFFSET_LSB+:RES_OFFSET_BITS];
         end
-        if (!cal_status.owns_gain) begin
+        if (!owns_gain) begin
           res_gain_r[ilv_index] <= merged[RES_GAIN_LSB+:RES_GAIN_BITS];
         end
       end

@@ -189,9 +189,6 @@ package gbk_regs_pkg;
     logic [CAL_LOOPS-1:0] settled;
     logic                 discarded;
     logic [CAL_LOOPS-1:0] saturated;
-    logic                 owns_offset;
-    logic                 owns_gain;
-    logic                 owns_delay;
   } cal_status_t;
 
   typedef struct packed {
@@ -200,7 +197,6 @@ package gbk_regs_pkg;
     logic        locked;
     logic        searching;
     logic        freq_saturated;
-    logic        owns_pi_code;
   } cdr_status_t;
 
   typedef struct packed {
