@@ -1,0 +1,663 @@
+// =============================================================================
+// gbk_ref.c : transaction-level reference model of Grosbeak-RXDSP
+// =============================================================================
+
+#include "gbk_ref.h"
+
+#include <stdint.h>
+#include <stdlib.h>
+#include <string.h>
+
+// -----------------------------------------------------------------------------
+// Constants
+// -----------------------------------------------------------------------------
+#define MAX_SYMBOLS      128
+#define MAX_INTERLEAVES  (MAX_SYMBOLS / 2)
+#define FFE_TAPS         12
+#define LEVELS           4
+#define THRESHOLDS       3
+#define LATENCY_BASE     11
+#define LATENCY_MLSE     18
+#define RING             32
+#define CLIP_STAGES      1
+#define ID_VALUE         0x47424B01u
+#define IRQ_CLIP         0x001u
+#define IRQ_MASK         0x1FFu
+#define SEQ_PHASES       7
+
+// -----------------------------------------------------------------------------
+// State
+// -----------------------------------------------------------------------------
+typedef struct {
+  int tap[FFE_TAPS];
+  int cursor;
+  int dfe_tap;
+  int level[LEVELS];
+  int thresh[THRESHOLDS];
+  int alpha;
+  int precode;
+  int mlse_en;
+  int thresh_prog;
+} coef_set_t;
+
+typedef struct {
+  uint64_t   cycle;
+  int        present;
+  int        valid;
+  int        alive;
+  int        z[MAX_SYMBOLS];
+  coef_set_t set;
+  int        set_id;
+} word_t;
+
+typedef struct {
+  int      soft_reset;
+  uint32_t irq_status;
+  uint32_t irq_enable;
+
+  coef_set_t shadow;
+  coef_set_t active;
+  int        set_id;
+  int        commit_mask;
+  coef_set_t commit_set;
+
+  uint32_t cal_ctrl;
+  uint32_t cal_window;
+  uint32_t cal_gain;
+  uint32_t cal_floor;
+  int      trim[3][MAX_INTERLEAVES];
+  int      res_offset[MAX_INTERLEAVES];
+  int      res_gain[MAX_INTERLEAVES];
+  uint64_t clip;
+
+  uint32_t cdr_ctrl;
+  int      pi_code;
+  uint32_t cdr_lock;
+
+  uint32_t adapt_ctrl;
+  uint32_t adapt_step;
+  uint32_t adapt_floor;
+
+  uint32_t mon_ctrl;
+  uint32_t mon_lol;
+
+  uint32_t seq_ctrl;
+  uint32_t seq_timeout[SEQ_PHASES];
+
+  int irq;
+} regs_t;
+
+typedef struct {
+  int       valid;
+  int       sym[MAX_SYMBOLS];
+  int       y[MAX_SYMBOLS];
+  int       dec[MAX_SYMBOLS];
+  int       set_id;
+  uint64_t  word_cycle;
+} output_t;
+
+static struct {
+  int      symbols;
+  int      interleaves;
+  int      has_mlse;
+  int      has_monitor;
+  int      latency;
+  uint64_t cycle;
+
+  int adc[MAX_SYMBOLS];
+
+  int      apb_valid;
+  int      apb_write;
+  unsigned apb_addr;
+  uint32_t apb_wdata;
+  int      apb_strb;
+  uint32_t prdata;
+  int      pslverr;
+
+  regs_t   r;
+  word_t   ring[RING];
+  uint64_t clip_pipe[CLIP_STAGES];
+  int      dfe_carry;
+  int      sym_carry;
+  output_t out;
+} m;
+
+// -----------------------------------------------------------------------------
+// Arithmetic helpers
+// -----------------------------------------------------------------------------
+static int sat8(int64_t v) {
+  if (v > 127) return 127;
+  if (v < -128) return -128;
+  return (int)v;
+}
+
+// Floor shift, independent of how the compiler shifts negative numbers
+static int64_t asr(int64_t v, int n) {
+  int64_t d = (int64_t)1 << n;
+  return v >= 0 ? v / d : -((-v + d - 1) / d);
+}
+
+static int sext(uint32_t v, int bits) {
+  uint32_t sign = 1u << (bits - 1);
+  v &= (sign << 1) - 1u;
+  return (int)(v ^ sign) - (int)sign;
+}
+
+static int clamp(int v, int lo, int hi) {
+  return v < lo ? lo : (v > hi ? hi : v);
+}
+
+// -----------------------------------------------------------------------------
+// Main path arithmetic
+// -----------------------------------------------------------------------------
+int gbk_ref_align(int code) {
+  return 4 * (code & 63) - 126;
+}
+
+int gbk_ref_correct(int x, int ro, int rg) {
+  int64_t a = 16 * (int64_t)x + ro;
+  int64_t p = a * (4096 + (int64_t)rg);
+  return sat8(asr(p + 32768, 16));
+}
+
+void gbk_ref_ffe(int count, const int *prev, const int *cur, const int *next,
+                 const int *taps, int cursor, int *y) {
+  for (int n = 0; n < count; n++) {
+    int64_t acc = 0;
+    for (int k = 0; k < FFE_TAPS; k++) {
+      int idx = n + cursor - k;
+      int s = 0;
+      if (idx < 0) {
+        if (prev && idx >= -count) s = prev[count + idx];
+      } else if (idx < count) {
+        s = cur[idx];
+      } else if (next && idx < 2 * count) {
+        s = next[idx - count];
+      }
+      acc += (int64_t)taps[k] * s;
+    }
+    y[n] = sat8(asr(acc + 32, 6));
+  }
+}
+
+void gbk_ref_dfe_thresholds(const int *levels, const int *prog, int tap,
+                            int thresh_prog, int *thresh_out) {
+  for (int i = 0; i < THRESHOLDS; i++) {
+    int mid = thresh_prog ? prog[i] : (int)asr((int64_t)levels[i] + levels[i + 1], 1);
+    for (int j = 0; j < LEVELS; j++)
+      thresh_out[3 * j + i] = mid + tap * (2 * j - 3);
+  }
+}
+
+int gbk_ref_dfe(int count, const int *y, const int *thresh, int carry, int *dec) {
+  int d = carry & 3;
+  for (int n = 0; n < count; n++) {
+    const int *t = &thresh[3 * d];
+    d = (y[n] >= t[0]) + (y[n] >= t[1]) + (y[n] >= t[2]);
+    dec[n] = d;
+  }
+  return d;
+}
+
+static const int gray_bits[4] = {0, 1, 3, 2};
+
+int gbk_ref_decode(int count, const int *r, int precode, int carry, int *sym) {
+  int last = carry & 3;
+  for (int n = 0; n < count; n++) {
+    int g = precode ? (r[n] + last) & 3 : r[n] & 3;
+    sym[n] = gray_bits[g];
+    last = r[n] & 3;
+  }
+  return last;
+}
+
+// -----------------------------------------------------------------------------
+// Reset values
+// -----------------------------------------------------------------------------
+static void reset_set(coef_set_t *s) {
+  static const int level[LEVELS] = {-96, -32, 32, 96};
+  static const int thresh[THRESHOLDS] = {-64, 0, 64};
+  memset(s, 0, sizeof(*s));
+  s->tap[2] = 64;
+  s->cursor = 2;
+  memcpy(s->level, level, sizeof(level));
+  memcpy(s->thresh, thresh, sizeof(thresh));
+}
+
+static void reset_regs(void) {
+  regs_t *r = &m.r;
+  memset(r, 0, sizeof(*r));
+  reset_set(&r->shadow);
+  reset_set(&r->active);
+  reset_set(&r->commit_set);
+  r->cal_ctrl    = 0x10;
+  r->cal_window  = 0x8C;
+  r->cal_gain    = 0x333;
+  r->cal_floor   = 0x00100400;
+  r->cdr_ctrl    = 0xA40E;
+  r->cdr_lock    = 0x00400100;
+  r->adapt_ctrl  = 0x640;
+  r->adapt_floor = 0x10;
+  r->mon_ctrl    = 0xA00;
+  r->mon_lol     = 0xFFFFFFFFu;
+  for (int p = 0; p < SEQ_PHASES; p++) r->seq_timeout[p] = 0x010000;
+}
+
+static void kill_words(void) {
+  for (int i = 0; i < RING; i++) m.ring[i].alive = 0;
+  for (int i = 0; i < CLIP_STAGES; i++) m.clip_pipe[i] = 0;
+  m.dfe_carry = 0;
+  m.sym_carry = 0;
+}
+
+void gbk_ref_init(int symbols, int has_mlse, int has_monitor) {
+  memset(&m, 0, sizeof(m));
+  if (symbols < 8 || symbols > MAX_SYMBOLS || symbols % 8) abort();
+  m.symbols     = symbols;
+  m.interleaves = symbols / 2;
+  m.has_mlse    = has_mlse ? 1 : 0;
+  m.has_monitor = has_monitor ? 1 : 0;
+  m.latency     = m.has_mlse ? LATENCY_MLSE : LATENCY_BASE;
+  reset_regs();
+  kill_words();
+}
+
+// -----------------------------------------------------------------------------
+// Register file
+// -----------------------------------------------------------------------------
+static uint32_t strobe_mask(int strb) {
+  uint32_t mask = 0;
+  for (int b = 0; b < 4; b++)
+    if (strb & (1 << b)) mask |= 0xFFu << (8 * b);
+  return mask;
+}
+
+static uint32_t merge(uint32_t old, uint32_t wdata, uint32_t mask) {
+  return (old & ~mask) | (wdata & mask);
+}
+
+static uint32_t pack_levels(const coef_set_t *s) {
+  uint32_t v = 0;
+  for (int i = 0; i < LEVELS; i++) v |= (uint32_t)(s->level[i] & 0xFF) << (8 * i);
+  return v;
+}
+
+static uint32_t pack_thresh(const coef_set_t *s) {
+  uint32_t v = 0;
+  for (int i = 0; i < THRESHOLDS; i++) v |= (uint32_t)(s->thresh[i] & 0xFF) << (8 * i);
+  return v;
+}
+
+static uint32_t pack_mode(const coef_set_t *s) {
+  return (uint32_t)(s->precode | s->mlse_en << 1 | s->thresh_prog << 2);
+}
+
+static int interleave_of(unsigned addr, unsigned base) {
+  if (addr < base || addr >= base + 4u * (unsigned)m.interleaves) return -1;
+  return (int)((addr - base) / 4);
+}
+
+// Shadow and active sets share a layout, offset by 0x80
+static int read_set(const coef_set_t *s, unsigned off, uint32_t *v) {
+  if (off < 0x30) { *v = (uint32_t)s->tap[off / 4] & 0xFF; return 1; }
+  switch (off) {
+    case 0x30: *v = (uint32_t)s->cursor; return 1;
+    case 0x34: *v = (uint32_t)s->dfe_tap & 0xFF; return 1;
+    case 0x38: *v = pack_levels(s); return 1;
+    case 0x3C: *v = pack_thresh(s); return 1;
+    case 0x40: *v = (uint32_t)s->alpha & 0xFF; return 1;
+    case 0x44: *v = pack_mode(s); return 1;
+    default: return 0;
+  }
+}
+
+static int is_monitor(unsigned a) {
+  return (a >= 0x400 && a <= 0x424) || (a >= 0x500 && a <= 0x5FC);
+}
+
+// Read value of a mapped address; 0 for an unmapped one
+static int reg_read(unsigned a, uint32_t *v) {
+  regs_t *r = &m.r;
+  int k;
+  *v = 0;
+
+  if (a >= 0x040 && a < 0x088) return read_set(&r->shadow, a - 0x040, v);
+  if (a >= 0x0C0 && a < 0x108) return read_set(&r->active, a - 0x0C0, v);
+
+  if ((k = interleave_of(a, 0x1000)) >= 0) {
+    *v = (uint32_t)(r->trim[0][k] & 63) | (uint32_t)(r->trim[1][k] & 63) << 8 |
+         (uint32_t)(r->trim[2][k] & 63) << 16;
+    return 1;
+  }
+  if ((k = interleave_of(a, 0x1100)) >= 0) {
+    *v = (uint32_t)(r->res_offset[k] & 0xFF) | (uint32_t)(r->res_gain[k] & 0xFF) << 16;
+    return 1;
+  }
+  if (a == 0x1200) { *v = (uint32_t)r->clip; return 1; }
+  if (a == 0x1204 && m.interleaves > 32) { *v = (uint32_t)(r->clip >> 32); return 1; }
+
+  if (is_monitor(a)) {
+    if (a >= 0x500) return 1;
+    switch (a) {
+      case 0x400: if (m.has_monitor) *v = r->mon_ctrl & 0xF03; return 1;
+      case 0x40C: if (m.has_monitor) *v = r->mon_lol; return 1;
+      case 0x404: case 0x408: case 0x410: case 0x414:
+      case 0x418: case 0x41C: case 0x420: case 0x424: return 1;
+      default: return 0;
+    }
+  }
+
+  if (a >= 0x620 && a < 0x620 + 4 * SEQ_PHASES) {
+    *v = r->seq_timeout[(a - 0x620) / 4];
+    return 1;
+  }
+
+  switch (a) {
+    case 0x000: *v = ID_VALUE; return 1;
+    case 0x004: *v = (uint32_t)m.has_mlse | (uint32_t)m.has_monitor << 1 |
+                     (uint32_t)m.symbols << 16; return 1;
+    case 0x008: *v = (uint32_t)r->soft_reset; return 1;
+    case 0x00C: return 1;
+    case 0x010: *v = (uint32_t)r->set_id; return 1;
+    case 0x014: *v = (uint32_t)r->soft_reset; return 1;
+    case 0x018: *v = r->irq_status; return 1;
+    case 0x01C: *v = r->irq_enable; return 1;
+    case 0x200: *v = r->cal_ctrl; return 1;
+    case 0x204: *v = r->cal_window; return 1;
+    case 0x208: *v = r->cal_gain; return 1;
+    case 0x20C: *v = r->cal_floor; return 1;
+    case 0x210: return 1;
+    case 0x300: *v = r->cdr_ctrl; return 1;
+    case 0x304: *v = (uint32_t)r->pi_code; return 1;
+    case 0x308: case 0x30C: case 0x310: return 1;
+    case 0x314: *v = r->cdr_lock; return 1;
+    case 0x380: *v = r->adapt_ctrl; return 1;
+    case 0x384: *v = r->adapt_step; return 1;
+    case 0x388: *v = r->adapt_floor; return 1;
+    case 0x38C: return 1;
+    case 0x600: *v = r->seq_ctrl & 0x7F02; return 1;
+    case 0x604: return 1;
+    default: return 0;
+  }
+}
+
+static void write_set(coef_set_t *s, unsigned off, uint32_t wd, uint32_t mask) {
+  if (off < 0x30) {
+    if (mask & 0xFF) s->tap[off / 4] = sext(wd, 8);
+    return;
+  }
+  switch (off) {
+    case 0x30: if (mask & 0xFF) s->cursor = clamp((int)(wd & 15), 0, FFE_TAPS - 1); break;
+    case 0x34: if (mask & 0xFF) s->dfe_tap = sext(wd, 8); break;
+    case 0x38:
+      for (int i = 0; i < LEVELS; i++)
+        if (mask & (0xFFu << (8 * i))) s->level[i] = sext(wd >> (8 * i), 8);
+      break;
+    case 0x3C:
+      for (int i = 0; i < THRESHOLDS; i++)
+        if (mask & (0xFFu << (8 * i))) s->thresh[i] = sext(wd >> (8 * i), 8);
+      break;
+    case 0x40: if (mask & 0xFF) s->alpha = sext(wd, 8); break;
+    case 0x44:
+      // MLSE_EN stays zero, because no detector is in the MLSE slot
+      if (mask & 0xFF) {
+        s->precode     = (int)(wd & 1);
+        s->thresh_prog = (int)((wd >> 2) & 1);
+      }
+      break;
+    default: break;
+  }
+}
+
+static void merge_set(coef_set_t *dst, const coef_set_t *src, int groups) {
+  if (groups & 1) {
+    memcpy(dst->tap, src->tap, sizeof(dst->tap));
+    dst->cursor = src->cursor;
+  }
+  if (groups & 2) dst->dfe_tap = src->dfe_tap;
+  if (groups & 4) {
+    memcpy(dst->level, src->level, sizeof(dst->level));
+    memcpy(dst->thresh, src->thresh, sizeof(dst->thresh));
+  }
+  if (groups & 8) dst->alpha = src->alpha;
+  if (groups & 16) {
+    dst->precode     = src->precode;
+    dst->mlse_en     = src->mlse_en;
+    dst->thresh_prog = src->thresh_prog;
+  }
+}
+
+// Write at the edge that ends the access phase; returns the commit mask
+static int reg_write(unsigned a, uint32_t wd, int strb, uint32_t *clip_clear,
+                     uint32_t *irq_clear) {
+  regs_t *r = &m.r;
+  uint32_t mask = strobe_mask(strb);
+  int k;
+
+  if (a >= 0x040 && a < 0x088) {
+    write_set(&r->shadow, a - 0x040, wd, mask);
+    return 0;
+  }
+
+  if ((k = interleave_of(a, 0x1000)) >= 0) {
+    int owner[3] = {(int)(r->cal_ctrl & 1), (int)((r->cal_ctrl >> 1) & 1),
+                    (int)((r->cal_ctrl >> 2) & 1)};
+    for (int kind = 0; kind < 3; kind++)
+      if ((mask >> (8 * kind)) & 1 && !owner[kind])
+        r->trim[kind][k] = sext(wd >> (8 * kind), 6);
+    return 0;
+  }
+  if ((k = interleave_of(a, 0x1100)) >= 0) {
+    if ((mask & 0xFF) && !(r->cal_ctrl & 1)) r->res_offset[k] = sext(wd, 8);
+    if ((mask & 0xFF0000) && !(r->cal_ctrl & 2)) r->res_gain[k] = sext(wd >> 16, 8);
+    return 0;
+  }
+  if (a == 0x1200) { clip_clear[0] = wd & mask; return 0; }
+  if (a == 0x1204) { clip_clear[1] = wd & mask; return 0; }
+
+  if (is_monitor(a)) {
+    if (!m.has_monitor) return 0;
+    if (a == 0x400) r->mon_ctrl = merge(r->mon_ctrl, wd, mask & 0xF03);
+    if (a == 0x40C) r->mon_lol = merge(r->mon_lol, wd, mask);
+    return 0;
+  }
+
+  if (a >= 0x620 && a < 0x620 + 4 * SEQ_PHASES) {
+    k = (int)(a - 0x620) / 4;
+    r->seq_timeout[k] = merge(r->seq_timeout[k], wd, mask & 0xFFFFFF);
+    return 0;
+  }
+
+  switch (a) {
+    case 0x008: r->soft_reset = (int)merge((uint32_t)r->soft_reset, wd, mask & 1); break;
+    case 0x00C: return (int)(wd & mask & 0x1F);
+    case 0x018: *irq_clear = wd & mask & IRQ_MASK; break;
+    case 0x01C: r->irq_enable = merge(r->irq_enable, wd, mask & IRQ_MASK); break;
+    case 0x200: r->cal_ctrl = merge(r->cal_ctrl, wd, mask & 0x1F); break;
+    case 0x204:
+      if (mask & 0xFF) {
+        int win = clamp((int)(wd & 15), 8, 15);
+        int sub = clamp((int)((wd >> 4) & 15), 4, win);
+        r->cal_window = (uint32_t)(win | sub << 4);
+      }
+      break;
+    case 0x208: r->cal_gain = merge(r->cal_gain, wd, mask & 0xFFF); break;
+    case 0x20C: r->cal_floor = merge(r->cal_floor, wd, mask); break;
+    case 0x300: r->cdr_ctrl = merge(r->cdr_ctrl, wd, mask & 0xFF0F); break;
+    case 0x304:
+      if ((mask & 0xFF) && !(r->cdr_ctrl & 1)) r->pi_code = (int)(wd & 0x7F);
+      break;
+    case 0x314: r->cdr_lock = merge(r->cdr_lock, wd, mask); break;
+    case 0x380: {
+      uint32_t v = merge(r->adapt_ctrl, wd, mask & 0x3FF1);
+      int n = clamp((int)((v >> 4) & 15), 3, 15);
+      r->adapt_ctrl = (v & ~0xF0u) | (uint32_t)n << 4;
+      break;
+    }
+    case 0x384: r->adapt_step = merge(r->adapt_step, wd, mask & 0xFFFF); break;
+    case 0x388: r->adapt_floor = merge(r->adapt_floor, wd, mask & 0xFF); break;
+    case 0x600: r->seq_ctrl = merge(r->seq_ctrl, wd, mask & 0x7F02); break;
+    default: break;
+  }
+  return 0;
+}
+
+// -----------------------------------------------------------------------------
+// Cycle interface
+// -----------------------------------------------------------------------------
+void gbk_ref_set_adc_field(int field, int code) {
+  if (field >= 0 && field < m.symbols) m.adc[field] = code & 63;
+}
+
+void gbk_ref_apb(int write, int addr, unsigned wdata, int strb) {
+  uint32_t v;
+  unsigned a = (unsigned)addr & 0xFFFC;
+  int mapped = reg_read(a, &v);
+  m.apb_valid = 1;
+  m.apb_write = write != 0;
+  m.apb_addr  = a;
+  m.apb_wdata = wdata;
+  m.apb_strb  = strb & 15;
+  m.pslverr   = !mapped;
+  m.prdata    = (mapped && !write) ? v : 0;
+}
+
+unsigned gbk_ref_prdata(void) { return m.prdata; }
+int gbk_ref_pslverr(void) { return m.pslverr; }
+
+static word_t *word_at(uint64_t cycle) {
+  word_t *w = &m.ring[cycle % RING];
+  return (w->present && w->cycle == cycle) ? w : NULL;
+}
+
+static void capture_word(int valid) {
+  word_t *w = &m.ring[m.cycle % RING];
+  int interleaves = m.interleaves;
+  w->cycle   = m.cycle;
+  w->present = 1;
+  w->valid   = valid;
+  w->alive   = valid;
+  w->set     = m.r.active;
+  w->set_id  = m.r.set_id;
+  for (int k = 0; k < interleaves; k++) {
+    for (int half = 0; half < 2; half++) {
+      int n = k + half * interleaves;
+      int x = valid ? gbk_ref_align(m.adc[2 * k + half]) : 0;
+      w->z[n] = gbk_ref_correct(x, m.r.res_offset[k], m.r.res_gain[k]);
+    }
+  }
+}
+
+static uint64_t clip_mask(void) {
+  uint64_t mask = 0;
+  for (int f = 0; f < m.symbols; f++)
+    if (m.adc[f] == 0 || m.adc[f] == 63) mask |= 1ull << (f / 2);
+  return mask;
+}
+
+static void deliver(word_t *w) {
+  word_t *prev = w->cycle > 0 ? word_at(w->cycle - 1) : NULL;
+  word_t *next = word_at(w->cycle + 1);
+  const coef_set_t *s = &w->set;
+  int thresh[LEVELS * THRESHOLDS];
+  output_t *o = &m.out;
+
+  gbk_ref_ffe(m.symbols, (prev && prev->alive) ? prev->z : NULL, w->z,
+              (next && next->alive) ? next->z : NULL, s->tap, s->cursor, o->y);
+  gbk_ref_dfe_thresholds(s->level, s->thresh, s->dfe_tap, s->thresh_prog, thresh);
+  m.dfe_carry = gbk_ref_dfe(m.symbols, o->y, thresh, m.dfe_carry, o->dec);
+  m.sym_carry = gbk_ref_decode(m.symbols, o->dec, s->precode, m.sym_carry, o->sym);
+  o->valid      = 1;
+  o->set_id     = w->set_id;
+  o->word_cycle = w->cycle;
+}
+
+void gbk_ref_clock(int rst_n, int adc_valid) {
+  regs_t *r = &m.r;
+  int hard = !rst_n;
+  int in_reset = hard || r->soft_reset;
+  int access = m.apb_valid && !hard;
+  uint32_t clip_clear[2] = {0, 0};
+  uint32_t irq_clear = 0;
+  uint64_t clip_set;
+  int commit = 0;
+  int irq_next = (r->irq_status & r->irq_enable) != 0;
+
+  // Word offered this cycle
+  capture_word(adc_valid && !in_reset);
+
+  // Reset discards every word in flight
+  if (in_reset) kill_words();
+
+  // Word on the output in the next cycle
+  memset(&m.out, 0, sizeof(m.out));
+  if (m.cycle + 1 >= (uint64_t)m.latency) {
+    word_t *w = word_at(m.cycle + 1 - (uint64_t)m.latency);
+    if (w && w->alive) deliver(w);
+  }
+
+  // Clip detection pipeline
+  clip_set       = m.clip_pipe[CLIP_STAGES - 1];
+  for (int i = CLIP_STAGES - 1; i > 0; i--) m.clip_pipe[i] = m.clip_pipe[i - 1];
+  m.clip_pipe[0] = (adc_valid && !in_reset) ? clip_mask() : 0;
+  if (hard) {
+    for (int i = 0; i < CLIP_STAGES; i++) m.clip_pipe[i] = 0;
+    clip_set = 0;
+  }
+
+  // APB write
+  if (access && m.apb_write && !m.pslverr)
+    commit = reg_write(m.apb_addr, m.apb_wdata, m.apb_strb, clip_clear, &irq_clear);
+  m.apb_valid = 0;
+
+  // Sticky bits, a new event wins over a clear
+  r->clip = (r->clip & ~((uint64_t)clip_clear[0] | (uint64_t)clip_clear[1] << 32)) | clip_set;
+  r->irq_status = (r->irq_status & ~irq_clear) | (clip_set ? IRQ_CLIP : 0);
+  r->irq = irq_next;
+
+  // Commit pipeline, a set reaches the active set one cycle after its write
+  if (r->commit_mask) {
+    merge_set(&r->active, &r->commit_set, r->commit_mask);
+    r->set_id = (r->set_id + 1) & 15;
+  }
+  r->commit_mask = commit;
+  if (commit) r->commit_set = r->shadow;
+
+  if (hard) {
+    reset_regs();
+    kill_words();
+  }
+  m.cycle++;
+}
+
+// -----------------------------------------------------------------------------
+// Outputs
+// -----------------------------------------------------------------------------
+int gbk_ref_sym_valid(void) { return m.out.valid; }
+
+int gbk_ref_sym(int symbol) {
+  return (symbol >= 0 && symbol < m.symbols) ? m.out.sym[symbol] : 0;
+}
+
+int gbk_ref_pi_code(void) { return m.r.pi_code; }
+
+int gbk_ref_trim(int kind, int interleave) {
+  if (kind < 0 || kind > 2 || interleave < 0 || interleave >= m.interleaves) return 0;
+  return m.r.trim[kind][interleave] & 63;
+}
+
+int gbk_ref_irq(void) { return m.r.irq; }
+
+int gbk_ref_y(int symbol) {
+  return (symbol >= 0 && symbol < m.symbols) ? m.out.y[symbol] : 0;
+}
+
+int gbk_ref_dec(int symbol) {
+  return (symbol >= 0 && symbol < m.symbols) ? m.out.dec[symbol] : 0;
+}
+
+int gbk_ref_out_set_id(void) { return m.out.set_id; }
+
+unsigned long long gbk_ref_out_word_cycle(void) { return m.out.word_cycle; }
+
+unsigned long long gbk_ref_cycle(void) { return m.cycle; }
