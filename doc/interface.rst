@@ -284,8 +284,8 @@ Cycle      Unit        Work
 2          corr        Partial products, offset folded in as a constant row
 3          corr        Final add, round and saturate
 4          ffe         Wait for the next word
-5          ffe         Products and carry-save reduction of 12 taps
-6          ffe         Final add, round and saturate
+5          ffe         Products and carry-save reduction to three rows
+6          ffe         Addition of three rows, round and saturate
 7          dfe         Twelve comparisons per symbol
 8 to 9     dfe         Parallel prefix of decision maps
 10         dfe         Resolve with the previous word's last decision

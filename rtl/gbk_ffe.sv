@@ -34,10 +34,18 @@ module gbk_ffe
   localparam int ROWS = FFE_TAPS * BOOTH_DIGITS + 1;
   localparam int HIGH_BITS = ACC_BITS - COEF_FRAC;
 
+  // Taps 0 to 6 and the rest with the constant row each take seven 3:2
+  // levels. Stage 5 adds an eighth and leaves three rows, because nine levels
+  // after the products do not fit the stage. Stage 6 adds the three rows.
+  localparam int LOW_ROWS = 7 * BOOTH_DIGITS;
+  localparam int HIGH_ROWS = ROWS - LOW_ROWS;
+  localparam int PARTS = 3;
+
   localparam sample_t SAMPLE_MAX = 8'sd127;
   localparam sample_t SAMPLE_MIN = -8'sd128;
 
   typedef logic [ACC_BITS-1:0] acc_t;
+  typedef acc_t [PARTS-1:0] parts_t;
 
   logic flush;
 
@@ -46,19 +54,22 @@ module gbk_ffe
   // ---------------------------------------------------------------------------
   // Stage 4: cursor shift of the previous tail and the current word
   // ---------------------------------------------------------------------------
-  // The positions that need the next word are left zero here and filled in
-  // stage 5, once that word is on the input.
+  // The positions that need the next word are left zero here, and stage 5
+  // reads that word in their place.
   logic                        stage4_valid_r;
   sample_t     [     SPAN-1:0] stage4_tail_r;
   sample_t     [   WINDOW-1:0] stage4_window_r;
-  logic        [POSITIONS-1:0] stage4_cursor_r;
   booth_code_t [ FFE_TAPS-1:0] stage4_code_r;
+  logic        [     SPAN-1:0] stage4_ahead_r;
+  booth_code_t [     SPAN-1:0] stage4_ahead_code_r;
   acc_t                        stage4_constant_r;
 
   sample_t     [   STREAM-1:0] stream;
   logic        [POSITIONS-1:0] cursor_hot;
   sample_t     [   WINDOW-1:0] window_nxt;
   booth_code_t [ FFE_TAPS-1:0] code_nxt;
+  logic        [     SPAN-1:0] ahead_nxt;
+  booth_code_t [     SPAN-1:0] ahead_code_nxt;
   acc_t                        constant_nxt;
 
   // A word whose valid is low arrives with zero samples (checked below). A
@@ -92,6 +103,17 @@ module gbk_ffe
     end
   end
 
+  // Boundary slot taps, by lag d
+  always_comb begin
+    for (int d = 0; d < SPAN; d++) begin
+      ahead_nxt[d]      = i_set.cursor > cursor_t'(d);
+      ahead_code_nxt[d] = '0;
+      for (int p = d + 1; p < POSITIONS; p++) begin
+        ahead_code_nxt[d] |= cursor_hot[p] ? code_nxt[p-1-d] : '0;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (flush) begin
       stage4_valid_r <= 1'b0;
@@ -101,56 +123,88 @@ module gbk_ffe
   end
 
   always_ff @(posedge i_clk) begin
-    stage4_tail_r     <= i_sample[SYMBOLS-1-:SPAN];
-    stage4_window_r   <= window_nxt;
-    stage4_cursor_r   <= cursor_hot;
-    stage4_code_r     <= code_nxt;
-    stage4_constant_r <= constant_nxt;
+    stage4_tail_r       <= i_sample[SYMBOLS-1-:SPAN];
+    stage4_window_r     <= window_nxt;
+    stage4_code_r       <= code_nxt;
+    stage4_ahead_r      <= ahead_nxt;
+    stage4_ahead_code_r <= ahead_code_nxt;
+    stage4_constant_r   <= constant_nxt;
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 5: head of the next word, products and carry-save reduction
+  // Stage 5: head of the next word, products and reduction to three rows
   // ---------------------------------------------------------------------------
-  sample_t [WINDOW-1:0]  operand;
-  acc_t    [SYMBOLS-1:0] sum_nxt;
-  acc_t    [SYMBOLS-1:0] carry_nxt;
-
-  // Window position SYMBOLS + i takes next-word sample q when P = q + SPAN - i.
-  always_comb begin
-    operand = stage4_window_r;
-    for (int i = 0; i < SPAN; i++) begin
-      for (int q = 0; q <= i; q++) begin
-        operand[SYMBOLS+i] |= stage4_cursor_r[q+SPAN-i] ? i_sample[q] : '0;
-      end
-    end
-  end
+  // Slot k of output n reads window position n + SPAN - k. Past the word end
+  // that position holds next-word sample P - 1 - d once P > d, with lag
+  // d = SYMBOLS - 1 - n + k. Such a slot takes next-word sample k and tap
+  // P - 1 - d instead, which gives the output the same products and the same
+  // taps, so the constant row still holds. The slot's select is then a single
+  // registered bit, the next word passes one AND-OR gate, and the tap choice
+  // is made in stage 4.
+  parts_t [SYMBOLS-1:0] parts_nxt;
 
   for (genvar n = 0; n < SYMBOLS; n++) begin : g_symbol
-    logic [ROWS-1:0][ACC_BITS-1:0] row;
+    logic        [    ROWS-1:0][ACC_BITS-1:0] row;
+    acc_t        [         3:0]               half;
+    booth_code_t [FFE_TAPS-1:0]               code;
+    sample_t     [FFE_TAPS-1:0]               operand;
+
+    always_comb begin
+      for (int k = 0; k < FFE_TAPS; k++) begin
+        code[k]    = stage4_code_r[k];
+        operand[k] = stage4_window_r[n+SPAN-k];
+        if (n + SPAN - k >= SYMBOLS) begin
+          if (stage4_ahead_r[SYMBOLS-1-n+k]) begin
+            code[k] = stage4_ahead_code_r[SYMBOLS-1-n+k];
+          end
+          operand[k] |= stage4_ahead_r[SYMBOLS-1-n+k] ? i_sample[k] : '0;
+        end
+      end
+    end
 
     always_comb begin
       for (int k = 0; k < FFE_TAPS; k++) begin
         for (int i = 0; i < BOOTH_DIGITS; i++) begin
-          row[k*BOOTH_DIGITS+i] = acc_t'(booth_row(stage4_code_r[k][i], operand[n+SPAN-k])) <<
-              (2 * i);
+          row[k*BOOTH_DIGITS+i] = acc_t'(booth_row(code[k][i], operand[k])) << (2 * i);
         end
       end
       row[ROWS-1] = stage4_constant_r;
     end
 
     gbk_csa_tree #(
-        .ROWS (ROWS),
+        .ROWS (LOW_ROWS),
         .WIDTH(ACC_BITS)
-    ) u_tree (
-        .i_row  (row),
-        .o_sum  (sum_nxt[n]),
-        .o_carry(carry_nxt[n])
+    ) u_low_tree (
+        .i_row  (row[LOW_ROWS-1:0]),
+        .o_sum  (half[0]),
+        .o_carry(half[1])
     );
+
+    gbk_csa_tree #(
+        .ROWS (HIGH_ROWS),
+        .WIDTH(ACC_BITS)
+    ) u_high_tree (
+        .i_row  (row[ROWS-1:LOW_ROWS]),
+        .o_sum  (half[2]),
+        .o_carry(half[3])
+    );
+
+    // Eighth 3:2 level, on three of the four rows. The carry's top bit would
+    // leave the word.
+    always_comb begin
+      parts_nxt[n][0] = half[0] ^ half[1] ^ half[2];
+      parts_nxt[n][1] = {
+        (half[0][ACC_BITS-2:0] & half[1][ACC_BITS-2:0])
+            | (half[0][ACC_BITS-2:0] & half[2][ACC_BITS-2:0])
+            | (half[1][ACC_BITS-2:0] & half[2][ACC_BITS-2:0]),
+        1'b0
+      };
+      parts_nxt[n][2] = half[3];
+    end
   end
 
-  logic               stage5_valid_r;
-  acc_t [SYMBOLS-1:0] stage5_sum_r;
-  acc_t [SYMBOLS-1:0] stage5_carry_r;
+  logic                 stage5_valid_r;
+  parts_t [SYMBOLS-1:0] stage5_parts_r;
 
   always_ff @(posedge i_clk) begin
     if (flush) begin
@@ -161,12 +215,11 @@ module gbk_ffe
   end
 
   always_ff @(posedge i_clk) begin
-    stage5_sum_r   <= sum_nxt;
-    stage5_carry_r <= carry_nxt;
+    stage5_parts_r <= parts_nxt;
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 6: final add, round and saturate
+  // Stage 6: sum of three rows, round and saturate
   // ---------------------------------------------------------------------------
   // The rounding constant is already in the constant row.
   function automatic sample_t saturate(logic signed [HIGH_BITS-1:0] value);
@@ -183,7 +236,7 @@ module gbk_ffe
 
   always_comb begin
     for (int n = 0; n < SYMBOLS; n++) begin
-      total[n] = stage5_sum_r[n] + stage5_carry_r[n];
+      total[n] = stage5_parts_r[n][0] + stage5_parts_r[n][1] + stage5_parts_r[n][2];
       y_nxt[n] = saturate(total[n][ACC_BITS-1:COEF_FRAC]);
     end
   end
@@ -220,6 +273,7 @@ module gbk_ffe
   ffe_set_t                   set_prev_r;
   int unsigned                set_age_r;
   logic        [FFE_TAPS-1:0] tap_match;
+  logic        [    SPAN-1:0] ahead_match;
   logic        [ SYMBOLS-1:0] saturate_match;
 
   always_ff @(posedge i_clk) begin
@@ -244,6 +298,16 @@ module gbk_ffe
   always_comb begin
     for (int k = 0; k < FFE_TAPS; k++) begin
       tap_match[k] = booth_value(stage4_code_r[k]) == int'(set_prev_r.tap[k]);
+    end
+  end
+
+  // Tap P - 1 - d of the boundary slots at lag d
+  always_comb begin
+    for (int d = 0; d < SPAN; d++) begin
+      int tap_index;
+      tap_index = int'(set_prev_r.cursor) - 1 - d;
+      ahead_match[d] = stage4_ahead_r[d] == (tap_index >= 0) &&
+          (tap_index < 0 || booth_value(stage4_ahead_code_r[d]) == int'(set_prev_r.tap[tap_index]));
     end
   end
 
@@ -278,6 +342,9 @@ module gbk_ffe
 
   a_tap_code :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &tap_match);
+
+  a_ahead_code :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &ahead_match);
 
   a_saturate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stage5_valid_r |-> &saturate_match);
