@@ -7,55 +7,55 @@ package gbk_pkg;
   // ---------------------------------------------------------------------------
   // Word and sample formats
   // ---------------------------------------------------------------------------
-  localparam int ADC_BITS        = 6;
-  localparam int SAMPLE_BITS     = 8;
-  localparam int COEF_BITS       = 8;
-  localparam int COEF_FRAC       = 6;
-  localparam int FFE_TAPS        = 12;
-  localparam int CURSOR_BITS     = 4;
-  localparam int CURSOR_MAX      = FFE_TAPS - 1;
-  localparam int LEVELS          = 4;
-  localparam int THRESHOLDS      = LEVELS - 1;
-  localparam int DEC_BITS        = 2;
-  localparam int THRESH_BITS     = 10;
-  localparam int TRIM_BITS       = 6;
+  localparam int ADC_BITS = 6;
+  localparam int SAMPLE_BITS = 8;
+  localparam int COEF_BITS = 8;
+  localparam int COEF_FRAC = 6;
+  localparam int FFE_TAPS = 12;
+  localparam int CURSOR_BITS = 4;
+  localparam int CURSOR_MAX = FFE_TAPS - 1;
+  localparam int LEVELS = 4;
+  localparam int THRESHOLDS = LEVELS - 1;
+  localparam int DEC_BITS = 2;
+  localparam int THRESH_BITS = 10;
+  localparam int TRIM_BITS = 6;
   localparam int RES_OFFSET_BITS = 8;
-  localparam int RES_GAIN_BITS   = 8;
+  localparam int RES_GAIN_BITS = 8;
   localparam int RES_OFFSET_FRAC = 4;
-  localparam int RES_GAIN_FRAC   = 12;
-  localparam int PI_BITS         = 7;
-  localparam int SET_ID_BITS     = 4;
+  localparam int RES_GAIN_FRAC = 12;
+  localparam int PI_BITS = 7;
+  localparam int SET_ID_BITS = 4;
 
   // ---------------------------------------------------------------------------
   // Published latency, cycles from i_adc_data to o_sym_data
   // ---------------------------------------------------------------------------
-  localparam int LATENCY_BASE    = 11;
-  localparam int LATENCY_MLSE    = 18;
-  localparam int TRIM_LATENCY    = 4;
-  localparam int PI_LATENCY      = 4;
+  localparam int LATENCY_BASE = 11;
+  localparam int LATENCY_MLSE = 18;
+  localparam int TRIM_LATENCY = 4;
+  localparam int PI_LATENCY = 4;
 
   // Stage at which each unit takes its word, counted from i_adc_data
-  localparam int STAGE_CORR      = 1;
-  localparam int STAGE_FFE       = 3;
-  localparam int STAGE_DFE       = 6;
-  localparam int STAGE_MLSE      = 6;
-  localparam int STAGE_SYMOUT    = 10;
-  localparam int MLSE_EXTRA      = LATENCY_MLSE - LATENCY_BASE;
+  localparam int STAGE_CORR = 1;
+  localparam int STAGE_FFE = 3;
+  localparam int STAGE_DFE = 6;
+  localparam int STAGE_MLSE = 6;
+  localparam int STAGE_SYMOUT = 10;
+  localparam int MLSE_EXTRA = LATENCY_MLSE - LATENCY_BASE;
 
   // ---------------------------------------------------------------------------
   // Types
   // ---------------------------------------------------------------------------
-  typedef logic        [ADC_BITS-1:0]        adc_code_t;
-  typedef logic signed [SAMPLE_BITS-1:0]     sample_t;
-  typedef logic signed [COEF_BITS-1:0]       coef_t;
-  typedef logic signed [THRESH_BITS-1:0]     thresh_t;
-  typedef logic        [DEC_BITS-1:0]        dec_t;
-  typedef logic signed [TRIM_BITS-1:0]       trim_t;
+  typedef logic [ADC_BITS-1:0] adc_code_t;
+  typedef logic signed [SAMPLE_BITS-1:0] sample_t;
+  typedef logic signed [COEF_BITS-1:0] coef_t;
+  typedef logic signed [THRESH_BITS-1:0] thresh_t;
+  typedef logic [DEC_BITS-1:0] dec_t;
+  typedef logic signed [TRIM_BITS-1:0] trim_t;
   typedef logic signed [RES_OFFSET_BITS-1:0] res_offset_t;
-  typedef logic signed [RES_GAIN_BITS-1:0]   res_gain_t;
-  typedef logic        [PI_BITS-1:0]         pi_code_t;
-  typedef logic        [CURSOR_BITS-1:0]     cursor_t;
-  typedef logic        [SET_ID_BITS-1:0]     set_id_t;
+  typedef logic signed [RES_GAIN_BITS-1:0] res_gain_t;
+  typedef logic [PI_BITS-1:0] pi_code_t;
+  typedef logic [CURSOR_BITS-1:0] cursor_t;
+  typedef logic [SET_ID_BITS-1:0] set_id_t;
 
   // Commit groups, one bit each in COMMIT
   typedef enum logic [2:0] {
@@ -70,57 +70,57 @@ package gbk_pkg;
 
   // One coefficient set, as held in shadow and active registers
   typedef struct packed {
-    coef_t   [FFE_TAPS-1:0]   ffe_tap;
-    cursor_t                  ffe_cursor;
-    coef_t                    dfe_tap;
-    coef_t   [LEVELS-1:0]     level;
-    coef_t   [THRESHOLDS-1:0] thresh;
-    coef_t                    alpha;
-    logic                     precode_en;
-    logic                     mlse_en;
-    logic                     thresh_prog;
+    coef_t [FFE_TAPS-1:0]   ffe_tap;
+    cursor_t                ffe_cursor;
+    coef_t                  dfe_tap;
+    coef_t [LEVELS-1:0]     level;
+    coef_t [THRESHOLDS-1:0] thresh;
+    coef_t                  alpha;
+    logic                   precode_en;
+    logic                   mlse_en;
+    logic                   thresh_prog;
   } coef_set_t;
 
   // Set as seen by the FFE
   typedef struct packed {
-    set_id_t                  set_id;
-    coef_t   [FFE_TAPS-1:0]   tap;
-    cursor_t                  cursor;
+    set_id_t              set_id;
+    coef_t [FFE_TAPS-1:0] tap;
+    cursor_t              cursor;
   } ffe_set_t;
 
   // Speculative thresholds, [previous decision][threshold]
   typedef struct packed {
-    set_id_t                                    set_id;
-    thresh_t [LEVELS-1:0][THRESHOLDS-1:0]       spec_thresh;
+    set_id_t                              set_id;
+    thresh_t [LEVELS-1:0][THRESHOLDS-1:0] spec_thresh;
   } dfe_set_t;
 
   // Set as seen by the MLSE
   typedef struct packed {
-    set_id_t                  set_id;
-    coef_t   [LEVELS-1:0]     level;
-    coef_t                    alpha;
-    logic                     mlse_en;
+    set_id_t            set_id;
+    coef_t [LEVELS-1:0] level;
+    coef_t              alpha;
+    logic               mlse_en;
   } mlse_set_t;
 
   // Set as seen by symbol output
   typedef struct packed {
-    set_id_t                  set_id;
-    logic                     precode_en;
-    logic                     mlse_en;
+    set_id_t set_id;
+    logic    precode_en;
+    logic    mlse_en;
   } sym_set_t;
 
   // ---------------------------------------------------------------------------
   // Reset values of the coefficient set
   // ---------------------------------------------------------------------------
-  localparam cursor_t RESET_CURSOR    = 4'd2;
-  localparam coef_t   RESET_MAIN_TAP  = 8'sd64;
-  localparam coef_t   RESET_LEVEL_0   = -8'sd96;
-  localparam coef_t   RESET_LEVEL_1   = -8'sd32;
-  localparam coef_t   RESET_LEVEL_2   = 8'sd32;
-  localparam coef_t   RESET_LEVEL_3   = 8'sd96;
-  localparam coef_t   RESET_THRESH_0  = -8'sd64;
-  localparam coef_t   RESET_THRESH_1  = 8'sd0;
-  localparam coef_t   RESET_THRESH_2  = 8'sd64;
+  localparam cursor_t RESET_CURSOR = 4'd2;
+  localparam coef_t RESET_MAIN_TAP = 8'sd64;
+  localparam coef_t RESET_LEVEL_0 = -8'sd96;
+  localparam coef_t RESET_LEVEL_1 = -8'sd32;
+  localparam coef_t RESET_LEVEL_2 = 8'sd32;
+  localparam coef_t RESET_LEVEL_3 = 8'sd96;
+  localparam coef_t RESET_THRESH_0 = -8'sd64;
+  localparam coef_t RESET_THRESH_1 = 8'sd0;
+  localparam coef_t RESET_THRESH_2 = 8'sd64;
 
   // ---------------------------------------------------------------------------
   // APB register map, byte addresses
@@ -131,91 +131,91 @@ package gbk_pkg;
   localparam logic [31:0] ID_VALUE = 32'h4742_4B01;
 
   // Block control
-  localparam logic [15:0] ADDR_ID             = 16'h0000;
-  localparam logic [15:0] ADDR_CAP            = 16'h0004;
-  localparam logic [15:0] ADDR_CTRL           = 16'h0008;
-  localparam logic [15:0] ADDR_COMMIT         = 16'h000C;
-  localparam logic [15:0] ADDR_SET_ID         = 16'h0010;
-  localparam logic [15:0] ADDR_STATUS         = 16'h0014;
-  localparam logic [15:0] ADDR_IRQ_STATUS     = 16'h0018;
-  localparam logic [15:0] ADDR_IRQ_ENABLE     = 16'h001C;
+  localparam logic [15:0] ADDR_ID = 16'h0000;
+  localparam logic [15:0] ADDR_CAP = 16'h0004;
+  localparam logic [15:0] ADDR_CTRL = 16'h0008;
+  localparam logic [15:0] ADDR_COMMIT = 16'h000C;
+  localparam logic [15:0] ADDR_SET_ID = 16'h0010;
+  localparam logic [15:0] ADDR_STATUS = 16'h0014;
+  localparam logic [15:0] ADDR_IRQ_STATUS = 16'h0018;
+  localparam logic [15:0] ADDR_IRQ_ENABLE = 16'h001C;
 
   // Coefficient shadows
-  localparam logic [15:0] ADDR_FFE_TAP        = 16'h0040;
-  localparam logic [15:0] ADDR_FFE_CURSOR     = 16'h0070;
-  localparam logic [15:0] ADDR_DFE_TAP        = 16'h0074;
-  localparam logic [15:0] ADDR_LEVELS         = 16'h0078;
-  localparam logic [15:0] ADDR_THRESH         = 16'h007C;
-  localparam logic [15:0] ADDR_ALPHA          = 16'h0080;
-  localparam logic [15:0] ADDR_MODE           = 16'h0084;
+  localparam logic [15:0] ADDR_FFE_TAP = 16'h0040;
+  localparam logic [15:0] ADDR_FFE_CURSOR = 16'h0070;
+  localparam logic [15:0] ADDR_DFE_TAP = 16'h0074;
+  localparam logic [15:0] ADDR_LEVELS = 16'h0078;
+  localparam logic [15:0] ADDR_THRESH = 16'h007C;
+  localparam logic [15:0] ADDR_ALPHA = 16'h0080;
+  localparam logic [15:0] ADDR_MODE = 16'h0084;
 
   // Active set readback
-  localparam logic [15:0] ADDR_ACT_FFE_TAP    = 16'h00C0;
+  localparam logic [15:0] ADDR_ACT_FFE_TAP = 16'h00C0;
   localparam logic [15:0] ADDR_ACT_FFE_CURSOR = 16'h00F0;
-  localparam logic [15:0] ADDR_ACT_DFE_TAP    = 16'h00F4;
-  localparam logic [15:0] ADDR_ACT_LEVELS     = 16'h00F8;
-  localparam logic [15:0] ADDR_ACT_THRESH     = 16'h00FC;
-  localparam logic [15:0] ADDR_ACT_ALPHA      = 16'h0100;
-  localparam logic [15:0] ADDR_ACT_MODE       = 16'h0104;
+  localparam logic [15:0] ADDR_ACT_DFE_TAP = 16'h00F4;
+  localparam logic [15:0] ADDR_ACT_LEVELS = 16'h00F8;
+  localparam logic [15:0] ADDR_ACT_THRESH = 16'h00FC;
+  localparam logic [15:0] ADDR_ACT_ALPHA = 16'h0100;
+  localparam logic [15:0] ADDR_ACT_MODE = 16'h0104;
 
   // Calibration
-  localparam logic [15:0] ADDR_CAL_CTRL       = 16'h0200;
-  localparam logic [15:0] ADDR_CAL_WINDOW     = 16'h0204;
-  localparam logic [15:0] ADDR_CAL_GAIN       = 16'h0208;
-  localparam logic [15:0] ADDR_CAL_FLOOR      = 16'h020C;
-  localparam logic [15:0] ADDR_CAL_STATUS     = 16'h0210;
+  localparam logic [15:0] ADDR_CAL_CTRL = 16'h0200;
+  localparam logic [15:0] ADDR_CAL_WINDOW = 16'h0204;
+  localparam logic [15:0] ADDR_CAL_GAIN = 16'h0208;
+  localparam logic [15:0] ADDR_CAL_FLOOR = 16'h020C;
+  localparam logic [15:0] ADDR_CAL_STATUS = 16'h0210;
 
   // CDR
-  localparam logic [15:0] ADDR_CDR_CTRL       = 16'h0300;
-  localparam logic [15:0] ADDR_PI_CODE        = 16'h0304;
-  localparam logic [15:0] ADDR_CDR_PHASE      = 16'h0308;
-  localparam logic [15:0] ADDR_CDR_FREQ       = 16'h030C;
-  localparam logic [15:0] ADDR_CDR_STATUS     = 16'h0310;
-  localparam logic [15:0] ADDR_CDR_LOCK       = 16'h0314;
+  localparam logic [15:0] ADDR_CDR_CTRL = 16'h0300;
+  localparam logic [15:0] ADDR_PI_CODE = 16'h0304;
+  localparam logic [15:0] ADDR_CDR_PHASE = 16'h0308;
+  localparam logic [15:0] ADDR_CDR_FREQ = 16'h030C;
+  localparam logic [15:0] ADDR_CDR_STATUS = 16'h0310;
+  localparam logic [15:0] ADDR_CDR_LOCK = 16'h0314;
 
   // Adaptation
-  localparam logic [15:0] ADDR_ADAPT_CTRL     = 16'h0380;
-  localparam logic [15:0] ADDR_ADAPT_STEP     = 16'h0384;
-  localparam logic [15:0] ADDR_ADAPT_FLOOR    = 16'h0388;
-  localparam logic [15:0] ADDR_ADAPT_STATUS   = 16'h038C;
+  localparam logic [15:0] ADDR_ADAPT_CTRL = 16'h0380;
+  localparam logic [15:0] ADDR_ADAPT_STEP = 16'h0384;
+  localparam logic [15:0] ADDR_ADAPT_FLOOR = 16'h0388;
+  localparam logic [15:0] ADDR_ADAPT_STATUS = 16'h038C;
 
   // Link monitor
-  localparam logic [15:0] ADDR_MON_CTRL       = 16'h0400;
-  localparam logic [15:0] ADDR_MON_MSE        = 16'h0404;
-  localparam logic [15:0] ADDR_MON_STATUS     = 16'h0408;
-  localparam logic [15:0] ADDR_MON_LOL        = 16'h040C;
-  localparam logic [15:0] ADDR_MON_BITS_LO    = 16'h0410;
-  localparam logic [15:0] ADDR_MON_BITS_HI    = 16'h0414;
-  localparam logic [15:0] ADDR_MON_BERR_LO    = 16'h0418;
-  localparam logic [15:0] ADDR_MON_BERR_HI    = 16'h041C;
-  localparam logic [15:0] ADDR_MON_SERR_LO    = 16'h0420;
-  localparam logic [15:0] ADDR_MON_SERR_HI    = 16'h0424;
-  localparam logic [15:0] ADDR_MON_HIST       = 16'h0500;
-  localparam int          MON_HIST_BINS       = 16;
+  localparam logic [15:0] ADDR_MON_CTRL = 16'h0400;
+  localparam logic [15:0] ADDR_MON_MSE = 16'h0404;
+  localparam logic [15:0] ADDR_MON_STATUS = 16'h0408;
+  localparam logic [15:0] ADDR_MON_LOL = 16'h040C;
+  localparam logic [15:0] ADDR_MON_BITS_LO = 16'h0410;
+  localparam logic [15:0] ADDR_MON_BITS_HI = 16'h0414;
+  localparam logic [15:0] ADDR_MON_BERR_LO = 16'h0418;
+  localparam logic [15:0] ADDR_MON_BERR_HI = 16'h041C;
+  localparam logic [15:0] ADDR_MON_SERR_LO = 16'h0420;
+  localparam logic [15:0] ADDR_MON_SERR_HI = 16'h0424;
+  localparam logic [15:0] ADDR_MON_HIST = 16'h0500;
+  localparam int MON_HIST_BINS = 16;
 
   // Sequencer
-  localparam logic [15:0] ADDR_SEQ_CTRL       = 16'h0600;
-  localparam logic [15:0] ADDR_SEQ_STATUS     = 16'h0604;
-  localparam logic [15:0] ADDR_SEQ_TIMEOUT    = 16'h0620;
-  localparam int          SEQ_PHASES          = 7;
+  localparam logic [15:0] ADDR_SEQ_CTRL = 16'h0600;
+  localparam logic [15:0] ADDR_SEQ_STATUS = 16'h0604;
+  localparam logic [15:0] ADDR_SEQ_TIMEOUT = 16'h0620;
+  localparam int SEQ_PHASES = 7;
 
   // Per-interleave arrays
-  localparam logic [15:0] ADDR_TRIM           = 16'h1000;
-  localparam logic [15:0] ADDR_RES            = 16'h1100;
-  localparam logic [15:0] ADDR_CLIP           = 16'h1200;
+  localparam logic [15:0] ADDR_TRIM = 16'h1000;
+  localparam logic [15:0] ADDR_RES = 16'h1100;
+  localparam logic [15:0] ADDR_CLIP = 16'h1200;
 
   // ---------------------------------------------------------------------------
   // Interrupt causes, bit positions in IRQ_STATUS and IRQ_ENABLE
   // ---------------------------------------------------------------------------
-  localparam int IRQ_CLIP        = 0;
-  localparam int IRQ_CAL_SAT     = 1;
-  localparam int IRQ_ADAPT_SAT   = 2;
-  localparam int IRQ_CDR_SAT     = 3;
+  localparam int IRQ_CLIP = 0;
+  localparam int IRQ_CAL_SAT = 1;
+  localparam int IRQ_ADAPT_SAT = 2;
+  localparam int IRQ_CDR_SAT = 3;
   localparam int IRQ_SEQ_TIMEOUT = 4;
-  localparam int IRQ_SEQ_DONE    = 5;
-  localparam int IRQ_LOL         = 6;
-  localparam int IRQ_PRBS_ERR    = 7;
-  localparam int IRQ_MON_SAT     = 8;
-  localparam int IRQ_CAUSES      = 9;
+  localparam int IRQ_SEQ_DONE = 5;
+  localparam int IRQ_LOL = 6;
+  localparam int IRQ_PRBS_ERR = 7;
+  localparam int IRQ_MON_SAT = 8;
+  localparam int IRQ_CAUSES = 9;
 
 endpackage
