@@ -1,0 +1,43 @@
+# =============================================================================
+# gbk_top.sdc : timing constraints of Grosbeak-RXDSP, before placement
+# =============================================================================
+# Units are those of the first Liberty file read (ASAP7: ps).
+#
+# One clock: the lane's word clock, 53.125 GBd / 128 symbols per word
+# = 415.0390625 MHz, 2409.4 ps, rounded down to 2409 ps (the tighter side).
+#
+# Port budget. Every data port is launched or captured by a register of the
+# same clock just outside the block (ADC capture flops, PCS, trim and PI
+# registers, APB bridge). The block keeps 60% of the period for its own
+# first and last stage, and the neighbour gets 40% for its clock-to-q and
+# the wire across the lane. The -min figures are 0: the neighbour may launch
+# at the clock edge with no wire delay, the earliest arrival a hold check
+# has to allow for (synthesis does not time hold; layout does).
+# Before placement, time data pins only, because resets are unbuffered:
+# i_rst_n gets no port delay and is cut below.
+
+set PERIOD        2409.0
+set IN_MAX_SHARE  0.40
+set OUT_MAX_SHARE 0.40
+set IN_MIN        0.0
+set OUT_MIN       0.0
+
+create_clock -name i_clk -period $PERIOD [get_ports i_clk]
+
+# Layout margin: synthesis keeps none of its own; 5% of the period covers
+# clock-tree skew and jitter that the estimate before placement leaves out.
+set_clock_uncertainty -setup [expr {0.05 * $PERIOD}] [get_clocks i_clk]
+
+# Data inputs: the ADC word and the APB request.
+set DATA_IN [get_ports {i_adc_valid i_adc_data* i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_pprot*}]
+set_input_delay -clock i_clk -max [expr {$IN_MAX_SHARE * $PERIOD}] $DATA_IN
+set_input_delay -clock i_clk -min $IN_MIN $DATA_IN
+
+# Data outputs: trims, PI code, PCS symbols, APB response and interrupt.
+set DATA_OUT [get_ports {o_trim_offset* o_trim_gain* o_trim_delay* o_pi_code* o_sym_valid o_sym_data* o_prdata* o_pready o_pslverr o_irq}]
+set_output_delay -clock i_clk -max [expr {$OUT_MAX_SHARE * $PERIOD}] $DATA_OUT
+set_output_delay -clock i_clk -min $OUT_MIN $DATA_OUT
+
+# Timing exceptions, each with its reason.
+# Reason: i_rst_n is an unbuffered synchronous reset; before placement only data pins are timed, its tree is built and timed in layout.
+set_false_path -from [get_ports i_rst_n]

@@ -1,0 +1,127 @@
+# =============================================================================
+# tools.mk : every tool command line of the Grosbeak-RXDSP flow
+# =============================================================================
+# Included by the Makefile at the repo root; run from there.  Tool versions
+# and which tool runs which step: tools/README.rst.
+
+SHELL         := bash
+export TMPDIR := /tmp
+
+PYTHON    ?= python3
+NPROC     := $(shell nproc)
+FLOW      := build/flow
+TOP       := gbk_top
+FILELIST  := rtl/gbk.f
+VLT       := rtl/lint.vlt
+SDC       := syn/gbk_top.sdc
+
+# -----------------------------------------------------------------------------
+# Builds: the shipped ones, and SYMBOLS=16 (the layout width), for lint and elab
+# -----------------------------------------------------------------------------
+BUILDS    := default no_mlse no_monitor symbols16
+G_default    := -GSYMBOLS=128 -GHAS_MLSE=1 -GHAS_MONITOR=1
+G_no_mlse    := -GHAS_MLSE=0
+G_no_monitor := -GHAS_MONITOR=0
+G_symbols16  := -GSYMBOLS=16
+
+# Runs $(2) for each build, all at once (Verilator takes over two minutes on
+# a 128-symbol build), logging to $(FLOW)/$(1)/<build>.log; reports every
+# build, fails if any failed.
+define each_build
+	@mkdir -p $(FLOW)/$(1); rm -f $(FLOW)/$(1)/*.rc; \
+	$(foreach b,$(BUILDS), \
+	  ( $(2) $(G_$(b)) > $(FLOW)/$(1)/$(b).log 2>&1; echo $$? > $(FLOW)/$(1)/$(b).rc ) &) \
+	wait; rc=0; \
+	$(foreach b,$(BUILDS), \
+	  if [ "$$(cat $(FLOW)/$(1)/$(b).rc 2>/dev/null)" = 0 ]; then \
+	    echo "$(1) $(b): ok"; \
+	  else \
+	    echo "$(1) $(b): FAILED ($(FLOW)/$(1)/$(b).log)"; head -n 40 $(FLOW)/$(1)/$(b).log; rc=1; \
+	  fi;) \
+	exit $$rc
+endef
+
+# -----------------------------------------------------------------------------
+# lint: Verilator and slang
+# -----------------------------------------------------------------------------
+VERILATOR_LINT := verilator --lint-only -Wall --Mdir $(FLOW)/lint/obj_dir \
+                  --top-module $(TOP) $(VLT) -f $(FILELIST)
+# slang waivers are the "// slang: OPTION reason" lines of rtl/lint.vlt.
+SLANG_WAIVERS  := $(shell sed -n 's|^// *slang: *\(-[^ ]*\).*|\1|p' $(VLT))
+# -Wextra -Werror: slang with its wider warning set, each warning fatal, as
+# -Wall is for Verilator.
+SLANG_LINT     := slang --top $(TOP) -f $(FILELIST) --error-limit 0 -Wextra -Werror \
+                  $(SLANG_WAIVERS)
+
+.PHONY: lint lint-verilator lint-slang
+# Both tools run, whatever the first finds.
+lint:
+	@rc=0; $(MAKE) --no-print-directory lint-verilator || rc=1; \
+	$(MAKE) --no-print-directory lint-slang || rc=1; exit $$rc
+lint-verilator:
+	$(call each_build,lint/verilator,$(VERILATOR_LINT))
+lint-slang:
+	$(call each_build,lint/slang,$(SLANG_LINT))
+
+# -----------------------------------------------------------------------------
+# elab: gatesyn's checks of synthesizable RTL (latches, loops, drivers)
+# -----------------------------------------------------------------------------
+GATESYN_LINT := gatesyn lint --top $(TOP) --rules chip --no-latches -f $(FILELIST)
+
+.PHONY: elab
+elab:
+	$(call each_build,elab,$(GATESYN_LINT))
+
+# -----------------------------------------------------------------------------
+# test and mutants: Poppy
+# -----------------------------------------------------------------------------
+# One thread a simulation: the runners start one per core.
+SIM          := poppy sim --threads 1
+TESTS        ?=
+TEST_TIMEOUT ?= 300
+
+.PHONY: test mutants
+test:
+	$(PYTHON) dv/run_tests.py --sim "$(SIM)" --timeout $(TEST_TIMEOUT) \
+	  $(if $(TESTS),--tests '$(TESTS)')
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py --sim "$(SIM)" --timeout $(TEST_TIMEOUT)
+
+# -----------------------------------------------------------------------------
+# synth: gatesyn, ASAP7 slow corner (SS, 0.63 V, 100 C), RVT cells only
+# -----------------------------------------------------------------------------
+# RVT alone, deliberately: it is the platform's primary Vt, the one its LEF,
+# GDS and fill cells are set up for, and gatesyn takes every Vt it is given,
+# so mixing in LVT/SLVT would buy timing with leakage and hide slow paths.
+FLOW_HOME    ?= /opt/orfs/flow
+ASAP7_LIBDIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_LIBS   := $(addprefix $(ASAP7_LIBDIR)/asap7sc7p5t_, \
+                  SEQ_RVT_SS_nldm_220123.lib \
+                  INVBUF_RVT_SS_nldm_220122.lib.gz \
+                  SIMPLE_RVT_SS_nldm_211120.lib.gz \
+                  AO_RVT_SS_nldm_211120.lib.gz \
+                  OA_RVT_SS_nldm_211120.lib.gz)
+# The platform's own list: fractional drives and scan/clock-gate cells.
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_PARAMS   := SYMBOLS=128,HAS_MLSE=1,HAS_MONITOR=1
+SYNTH_UNITS    := u_corr u_ffe u_dfe
+SYNTH_DIR      := $(FLOW)/synth
+
+.PHONY: synth
+synth:
+	@mkdir -p $(SYNTH_DIR)
+	@for f in $(SYNTH_LIBS); do [ -f $$f ] || { echo "synth: missing Liberty file $$f"; exit 1; }; done
+	set -o pipefail; gatesyn tools/synth.tcl top=$(TOP) filelist=$(FILELIST) sdc=$(SDC) out=$(SYNTH_DIR) \
+	  threads=$(NPROC) params=$(SYNTH_PARAMS) "libs=$(SYNTH_LIBS)" \
+	  "dont_use=$(SYNTH_DONT_USE)" "units=$(SYNTH_UNITS)" 2>&1 | tee $(SYNTH_DIR)/gatesyn.log
+	@echo "---- synth summary ($(SYNTH_DIR)) ----"
+	@cat $(SYNTH_DIR)/summary.txt
+	@grep -h -E '\[FLOW-04[0-2]\]' $(SYNTH_DIR)/gatesyn.log || true
+	@rc=0; \
+	if grep -q 'SDC-00[26]' $(SYNTH_DIR)/gatesyn.log; then \
+	  echo "synth: FAILED: constraints that did not apply or ports left untimed (SDC-002/006 above)"; rc=1; fi; \
+	if grep '\[FLOW-040\]' $(SYNTH_DIR)/gatesyn.log | grep -q 'is missed'; then \
+	  echo "synth: FAILED: the clock is missed (FLOW-040)"; rc=1; fi; \
+	if grep -q '\[FLOW-042\]' $(SYNTH_DIR)/gatesyn.log; then \
+	  echo "synth: FAILED: FLOW-042, a path misses the clock by far and gatesyn relaxed the whole clock; mend that path first"; rc=1; fi; \
+	exit $$rc
