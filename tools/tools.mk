@@ -125,3 +125,22 @@ synth:
 	if grep -q '\[FLOW-042\]' $(SYNTH_DIR)/gatesyn.log; then \
 	  echo "synth: FAILED: FLOW-042, a path misses the clock by far and gatesyn relaxed the whole clock; mend that path first"; rc=1; fi; \
 	exit $$rc
+
+# -----------------------------------------------------------------------------
+# check-tools: every tool the flow calls is on PATH and runs
+# -----------------------------------------------------------------------------
+FLOW_TOOLS := verilator slang verible-verilog-format poppy gatesyn laypnr eqcheck yosys sby
+
+.PHONY: check-tools
+check-tools:
+	@missing=0; \
+	for tool in $(FLOW_TOOLS); do \
+	  if ! command -v $$tool >/dev/null 2>&1; then \
+	    echo "check-tools: '$$tool' is not on PATH"; missing=1; \
+	  elif ! ver=$$($$tool --version 2>&1 | head -n 1); then \
+	    echo "check-tools: '$$tool --version' failed: $$ver"; missing=1; \
+	  else \
+	    echo "check-tools: $$tool: $$ver"; \
+	  fi; \
+	done; \
+	exit $$missing
