@@ -1,19 +1,30 @@
-# Grosbeak-RXDSP: build and check.  Commands live in tools/tools.mk,
-# tools and steps in tools/README.rst.
-#   make lint | elab | test [TESTS=pattern] | mutants | synth | ci | clean
+# =============================================================================
+# Makefile : build and check targets of Grosbeak-RXDSP
+# =============================================================================
+#   make lint | elab | test [TESTS=pattern] | mutants | synth | link | ci | clean
+# Tool command lines live in tools/tools.mk, tools and steps in tools/README.rst.
 
 .DEFAULT_GOAL := ci
 include tools/tools.mk
-# The verification and formal steps (vlt-test, coverage, formal), in their
-# owners' files; not part of ci.
+# Verification and proof steps (vlt-test, coverage, formal), not part of ci
 include $(wildcard dv/verilator.mk formal/formal.mk)
 
-.PHONY: ci clean
-# lint, elab, test, mutants in that order; all run, and any failure fails ci.
+.PHONY: ci clean link
+
+# lint, elab, test and mutants in that order; all run, and any failure fails ci
 ci:
 	@rc=0; for t in lint elab test mutants; do \
 	  echo "==== make $$t"; $(MAKE) --no-print-directory $$t || { echo "==== make $$t FAILED"; rc=1; }; \
 	done; exit $$rc
+
+# Floating-point and fixed-point receivers on the 20 dB channel
+LINK_DIR     := build/link
+LINK_SYMBOLS ?= 1e7
+link:
+	@mkdir -p $(LINK_DIR)
+	gcc -std=c99 -O2 -Wall -Idv/model -o $(LINK_DIR)/gbk_link \
+	  dv/model/gbk_link.c dv/model/gbk_chan.c dv/model/gbk_float.c dv/model/gbk_ref.c -lm
+	$(LINK_DIR)/gbk_link -n $(LINK_SYMBOLS) | tee $(LINK_DIR)/link.txt
 
 clean:
 	rm -rf build
