@@ -90,7 +90,8 @@ Symbol 0 is the earliest in time. Interleave ``k`` therefore samples symbols
 
 Each code is 6-bit unsigned offset binary with mid-scale between codes 31 and
 32. Codes 0 and 63 are full scale. A word offered with ``i_adc_valid`` low is
-a bubble: its samples are replaced by zero at the input, and it travels down
+a bubble: its samples are replaced by x = 0 (section 4.1) at the input, it
+never sets a CLIP bit, and it travels down
 the pipeline so that the latency of every other word is unchanged.
 
 2.3 Symbol word
@@ -303,7 +304,8 @@ access phase completes in cycle ``t``, which is the cycle in which
 =======================  ====================================================
 Write                    Effect
 =======================  ====================================================
-COMMIT                   Named groups apply to words offered in cycle t+2 and later
+COMMIT                   Named groups apply to words offered in cycle t+2 and later,
+                         and SET_ID and the ACT_ registers read the new set from t+2
 RES[k]                   Applies to words offered in cycle t+1 and later
 TRIM[k]                  New code on the trim output from cycle t+1
 PI_CODE                  New code on ``o_pi_code`` from cycle t+1
@@ -640,7 +642,7 @@ bit is also enabled in IRQ_ENABLE. The causes are listed below.
 =====  ============  ==================================================
 Bit    Cause         Set when
 =====  ============  ==================================================
-0      CLIP          Any CLIP bit is set by a word
+0      CLIP          A valid word has a code of 0 or 63 (section 5.2)
 1      CAL_SAT       A calibration trim reaches the end of its range
 2      ADAPT_SAT     An adapted coefficient reaches a limit
 3      CDR_SAT       The frequency accumulator saturates
