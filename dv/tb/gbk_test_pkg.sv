@@ -935,6 +935,283 @@ package gbk_test_pkg;
   endclass
 
   // ===========================================================================
+  // Byte strobes on write-one-to-clear and command fields
+  // ===========================================================================
+  class gbk_strobe_w1c_test extends gbk_test;
+    bit          [31:0] clip_expected   [2];
+    bit          [ 8:0] irq_expected;
+    int                 set_id_expected;
+    gbk_coef_set        active;
+    gbk_coef_set        shadow;
+
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    // Codes 1 to 62 everywhere until a test step asks for a clip
+    function void configure();
+      env.adc.source      = SRC_CLIP;
+      env.adc.clip_pct    = 0;
+      env.adc.force_valid = 1;
+    endfunction
+
+    static function bit [31:0] lane_mask(bit [3:0] strb);
+      bit [31:0] mask;
+      for (int b = 0; b < 4; b++) if (strb[b]) mask[8*b+:8] = 8'hFF;
+      return mask;
+    endfunction
+
+    function int clip_registers();
+      return cfg.interleaves > 32 ? 2 : 1;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Sticky bits
+    // -------------------------------------------------------------------------
+    // One valid word per entry, clipped on that interleave only
+    task offer_clips(int interleaves[$]);
+      foreach (interleaves[i]) begin
+        env.adc.clip_interleave = interleaves[i];
+        env.adc.clip_pct        = 100;
+        @(posedge env.lane.clk);
+        clip_expected[interleaves[i]/32][interleaves[i]%32] = 1'b1;
+        irq_expected[IRQ_CLIP] = 1'b1;
+      end
+      env.adc.clip_pct = 0;
+    endtask
+
+    // An interleave in every byte lane of CLIP[index], and a few at random
+    function void pick_interleaves(int index, int round, output int picked[$]);
+      int first = 32 * index;
+      int last = (cfg.interleaves < first + 32 ? cfg.interleaves : first + 32) - 1;
+      picked.delete();
+      for (int b = 0; b < 4; b++) begin
+        int k = first + 8 * b + (round + b) % 8;
+        if (k <= last) picked.push_back(k);
+      end
+      repeat (1 + $urandom_range(2)) picked.push_back($urandom_range(last, first));
+    endfunction
+
+    task clear(bit [15:0] addr, bit [31:0] data, bit [3:0] strb, int idle = -1);
+      bit [31:0] cleared = data & lane_mask(strb);
+      write(addr, data, strb, idle);
+      case (addr)
+        ADDR_CLIP:         clip_expected[0] &= ~cleared;
+        ADDR_CLIP + 16'd4: clip_expected[1] &= ~cleared;
+        ADDR_IRQ_STATUS:   irq_expected &= ~cleared[8:0];
+        default:           ;
+      endcase
+    endtask
+
+    task clear_all();
+      for (int index = 0; index < clip_registers(); index++)
+        clear(ADDR_CLIP + 16'(4 * index), 32'hFFFF_FFFF, 4'hF);
+      clear(ADDR_IRQ_STATUS, 32'hFFFF_FFFF, 4'hF);
+    endtask
+
+    task check_sticky(string when);
+      expect_read(ADDR_CLIP, clip_expected[0], {"CLIP[0] ", when});
+      if (cfg.interleaves > 32)
+        expect_read(ADDR_CLIP + 16'd4, clip_expected[1], {"CLIP[1] ", when});
+      expect_read(ADDR_IRQ_STATUS, 32'(irq_expected), {"IRQ_STATUS ", when});
+    endtask
+
+    // Full clear with its access phase in loop cycle 4, against a word clipped
+    // in cycle 4 - lead. An idle agent drives the setup phase in the cycle
+    // after the post, which is checked so that a shift cannot go unseen.
+    task clear_against_clip(bit [15:0] addr, int interleave, int lead);
+      int setup = 3;
+      int access = setup + 1;
+      int clipped = access - lead;
+      env.apb.wait_all();
+      for (int c = 0; c <= access + 1; c++) begin
+        env.adc.clip_interleave = interleave;
+        env.adc.clip_pct        = c == clipped ? 100 : 0;
+        if (c == setup) post_write(addr, 32'hFFFF_FFFF, 4'hF, 0);
+        if (c == access && env.apb.phase != gbk_apb_agent::PHASE_SETUP)
+          env.log.error($sformatf("clear of 0x%04h: no setup phase in the cycle planned", addr));
+        if (c == access + 1 && !env.apb.in_access())
+          env.log.error($sformatf("clear of 0x%04h: no access phase in the cycle planned", addr));
+        @(posedge env.lane.clk);
+      end
+      env.adc.clip_pct = 0;
+      env.apb.wait_all();
+
+      // The bit is set at the end of the cycle after the clipped word
+      clip_expected[interleave/32][interleave%32] = 1'b1;
+      irq_expected[IRQ_CLIP] = 1'b1;
+      if (lead >= 2) begin
+        if (addr == ADDR_IRQ_STATUS) irq_expected = '0;
+        else clip_expected[interleave/32] = '0;
+      end else if (addr == ADDR_IRQ_STATUS) begin
+        irq_expected = 9'(1 << IRQ_CLIP);
+      end else begin
+        clip_expected[interleave/32] = 32'(1) << (interleave % 32);
+      end
+      check_sticky($sformatf("after a clear %0d cycles after the clipped word", lead));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Commit
+    // -------------------------------------------------------------------------
+    function gbk_coef_set reset_set();
+      gbk_coef_set set = new();
+      set.make_unit(int'(RESET_CURSOR));
+      set.level  = '{-96, -32, 32, 96};
+      set.thresh = '{-64, 0, 64};
+      return set;
+    endfunction
+
+    // MLSE_EN stays low, its readback depends on the build
+    function gbk_coef_set shadow_set();
+      gbk_coef_set set = random_set();
+      set.mlse_en = 1'b0;
+      return set;
+    endfunction
+
+    static function void take_groups(gbk_coef_set into, gbk_coef_set from, bit [4:0] groups);
+      if (groups[GROUP_FFE]) begin
+        into.tap    = from.tap;
+        into.cursor = from.cursor;
+      end
+      if (groups[GROUP_DFE]) into.dfe_tap = from.dfe_tap;
+      if (groups[GROUP_SLICER]) begin
+        into.level  = from.level;
+        into.thresh = from.thresh;
+      end
+      if (groups[GROUP_MLSE]) into.alpha = from.alpha;
+      if (groups[GROUP_MODE]) begin
+        into.precode     = from.precode;
+        into.mlse_en     = from.mlse_en;
+        into.thresh_prog = from.thresh_prog;
+      end
+    endfunction
+
+    task commit(bit [31:0] data, bit [3:0] strb);
+      bit [4:0] groups = strb[0] ? data[4:0] : 5'd0;
+      write(ADDR_COMMIT, data, strb);
+      if (groups != 0) begin
+        take_groups(active, shadow, groups);
+        set_id_expected = (set_id_expected + 1) % 16;
+      end
+    endtask
+
+    task check_active(string when);
+      for (int k = 0; k < FFE_TAPS; k++)
+        expect_read(ADDR_ACT_FFE_TAP + 16'(4 * k), {24'd0, 8'(active.tap[k])}, when);
+      expect_read(ADDR_ACT_FFE_CURSOR, 32'(active.cursor), when);
+      expect_read(ADDR_ACT_DFE_TAP, {24'd0, 8'(active.dfe_tap)}, when);
+      expect_read(ADDR_ACT_LEVELS, active.levels_word(), when);
+      expect_read(ADDR_ACT_THRESH, active.thresh_word(), when);
+      expect_read(ADDR_ACT_ALPHA, {24'd0, 8'(active.alpha)}, when);
+      expect_read(ADDR_ACT_MODE, active.mode_word(), when);
+      expect_read(ADDR_SET_ID, 32'(set_id_expected), when);
+    endtask
+
+    task new_shadow();
+      shadow = shadow_set();
+      program_set(shadow, 5'h1F, 1'b0);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Random mix, every read checked by the scoreboard
+    // -------------------------------------------------------------------------
+    function void post_random_access();
+      int        idle = $urandom_range(2);
+      bit [15:0] clip_addr = ADDR_CLIP + 16'(4 * $urandom_range(clip_registers() - 1));
+      case ($urandom_range(
+          6
+      ))
+        0, 1:    post_write(clip_addr, $urandom, 4'($urandom), idle);
+        2:       post_write(ADDR_IRQ_STATUS, $urandom, 4'($urandom), idle);
+        3:       post_write(ADDR_COMMIT, $urandom, 4'($urandom), idle);
+        4:       post_write(ADDR_IRQ_ENABLE, $urandom, 4'($urandom), idle);
+        5:       post_read($urandom_range(1) ? clip_addr : ADDR_IRQ_STATUS, idle);
+        default: post_read($urandom_range(1) ? ADDR_SET_ID : ADDR_ACT_LEVELS, idle);
+      endcase
+    endfunction
+
+    task body();
+      int rounds = cfg.words / 40;
+      int picked[$];
+
+      write(ADDR_IRQ_ENABLE, 32'(1 << IRQ_CLIP));
+      check_sticky("after reset");
+
+      // Every strobe pattern on each sticky register
+      for (int index = 0; index <= clip_registers(); index++) begin
+        bit is_irq = index == clip_registers();
+        bit [15:0] addr = is_irq ? ADDR_IRQ_STATUS : ADDR_CLIP + 16'(4 * index);
+        for (int strb = 0; strb < 16; strb++) begin
+          pick_interleaves(is_irq ? $urandom_range(clip_registers() - 1) : index, strb, picked);
+          offer_clips(picked);
+          check_sticky("after clipped words");
+          clear(addr, 32'hFFFF_FFFF, 4'(strb));
+          check_sticky($sformatf("after a clear of 0x%04h with strobes %b", addr, 4'(strb)));
+        end
+        clear_all();
+        check_sticky("after a full clear");
+      end
+
+      // Clear and a new event near the same cycle
+      for (int index = 0; index <= clip_registers(); index++) begin
+        bit is_irq = index == clip_registers();
+        bit [15:0] addr = is_irq ? ADDR_IRQ_STATUS : ADDR_CLIP + 16'(4 * index);
+        for (int lead = 0; lead <= 3; lead++) begin
+          int first = is_irq ? 0 : 32 * index;
+          int last = is_irq || cfg.interleaves <= first + 32 ? cfg.interleaves - 1 : first + 31;
+          clear_all();
+          clear_against_clip(addr, $urandom_range(last, first), lead);
+        end
+      end
+      clear_all();
+      check_sticky("after a full clear");
+
+      // COMMIT without lane 0, and with an empty mask, commits nothing
+      active          = reset_set();
+      shadow          = reset_set();
+      set_id_expected = 0;
+      check_active("active set after reset");
+      new_shadow();
+      commit(32'h1F, 4'hF);
+      check_active("active set after a full commit");
+      new_shadow();
+      for (int strb = 0; strb < 16; strb += 2) begin
+        commit({27'($urandom), 5'($urandom_range(31, 1))}, 4'(strb));
+        check_active($sformatf("active set after COMMIT with strobes %b", 4'(strb)));
+      end
+      for (int strb = 0; strb < 16; strb++) begin
+        commit({27'($urandom), 5'd0}, 4'(strb));
+        check_active($sformatf("active set after an empty COMMIT with strobes %b", 4'(strb)));
+      end
+      commit({27'($urandom), 5'($urandom_range(31, 1))}, 4'b0001 | 4'($urandom));
+      check_active("active set after a COMMIT with lane 0");
+      commit(32'h1F, 4'h1);
+      check_active("active set after a full commit with lane 0 only");
+
+      // Random accesses against clipped words in random cycles
+      env.adc.force_valid = -1;
+      env.adc.gap_pct     = 20;
+      for (int round = 0; round < rounds; round++) begin
+        if ($urandom_range(3) == 0) post_set(shadow_set(), 5'($urandom_range(31)), 0);
+        repeat (1 + $urandom_range(7)) post_random_access();
+        while (env.apb.queue.size() != 0 || env.apb.current != null) begin
+          env.adc.clip_interleave = $urandom_range(cfg.interleaves - 1);
+          env.adc.clip_pct        = $urandom_range(2) == 0 ? 100 : 0;
+          @(posedge env.lane.clk);
+        end
+        env.adc.clip_pct = 0;
+        env.wait_cycles(2);
+        for (int index = 0; index < clip_registers(); index++)
+        post_read(ADDR_CLIP + 16'(4 * index));
+        post_read(ADDR_IRQ_STATUS);
+        post_read(ADDR_SET_ID);
+        env.apb.wait_all();
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
   // Test by name
   // ===========================================================================
   function automatic gbk_test create_test(string name, gbk_env env);
@@ -948,6 +1225,7 @@ package gbk_test_pkg;
     gbk_regs_test        regs;
     gbk_channel_test     channel;
     gbk_random_test      random;
+    gbk_strobe_w1c_test  strobe_w1c;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -988,6 +1266,10 @@ package gbk_test_pkg;
       "random": begin
         random = new(env);
         return random;
+      end
+      "strobe_w1c": begin
+        strobe_w1c = new(env);
+        return strobe_w1c;
       end
       default: return null;
     endcase
