@@ -221,6 +221,11 @@ gbk_tb_regs_s16                 S=16                    Reset values against the
 gbk_tb_regs_s128                S=128                   As above, 64 interleaves
 gbk_tb_regs_nomlse              S=16, HAS_MLSE=0        As above, MLSE left out
 gbk_tb_regs_nomon               S=16, HAS_MONITOR=0     As above, monitor registers read zero
+gbk_tb_strobe_w1c_s16           S=16                    CLIP and IRQ_STATUS cleared under all 16
+                                                        strobe patterns, a clear 0 to 3 cycles
+                                                        after a clipping word, COMMIT with lane 0
+                                                        not strobed and with a zero mask
+gbk_tb_strobe_w1c_s128          S=128                   As above, with CLIP[1] and every byte lane
 ==============================  ======================  ============================================
 
 3.5 Random
@@ -245,6 +250,41 @@ gbk_tb_random_s128              S=128                   84
 
 Random writes are kept to the block control, coefficient and per-interleave
 registers, so that no loop of a unit outside the main path is started.
+
+3.6 DFE unit bench
+------------------
+
+The DFE is the one unit of the main path with a bench of its own,
+``gbk_dfe_tb`` in ``dv/unit/dfe/``. It drives random FFE outputs and random
+speculative thresholds, ordered and out of order, with valid gaps and both
+resets, and compares every decision with a serial recursion written in the
+bench. The runs are listed below.
+
+==============================  ======================  ============================================
+Test                            Build                   Content
+==============================  ======================  ============================================
+gbk_dfe_s8                      S=8                     The formal width
+gbk_dfe_s16                     S=16                    The layout width
+gbk_dfe_s128                    S=128                   The product width
+==============================  ======================  ============================================
+
+3.7 Proofs
+----------
+
+The proofs of ``make formal`` run at 8 symbols per word and are listed below.
+
+==============================  ==============================================================
+Proof                           Statement
+==============================  ==============================================================
+dfe_eqy                         The DFE's slicers, look-ahead and resolve, with registers
+                                bypassed, equal the serial recursion for every word, set and
+                                carry (combinational equivalence)
+dfe_bmc                         The DFE equals a serial-recursion DFE of the same latency for
+                                every input sequence, both resets included, to 24 cycles
+dfe_prove                       The same for every input sequence without bound (k-induction)
+coef_swap                       Every stage of a word uses the active set of the cycle the word
+                                was offered, for every commit sequence (k-induction)
+==============================  ==============================================================
 
 4. Coverage
 ===========
