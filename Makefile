@@ -6,14 +6,14 @@
 
 .DEFAULT_GOAL := ci
 include tools/tools.mk
-# Verification and proof steps (vlt-test, coverage, formal), not part of ci
+# Verilator, coverage and proof steps (vlt-test, coverage, formal)
 include $(wildcard dv/verilator.mk formal/formal.mk)
 
 .PHONY: ci clean link
 
-# lint, elab, test and mutants in that order; all run, and any failure fails ci
+# lint, elab, test, mutants and formal in that order; all run, and any failure fails ci
 ci:
-	@rc=0; for t in lint elab test mutants; do \
+	@rc=0; for t in lint elab test mutants formal; do \
 	  echo "==== make $$t"; $(MAKE) --no-print-directory $$t || { echo "==== make $$t FAILED"; rc=1; }; \
 	done; exit $$rc
 
