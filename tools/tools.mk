@@ -129,7 +129,7 @@ synth:
 # -----------------------------------------------------------------------------
 # check-tools: every tool the flow calls is on PATH and runs
 # -----------------------------------------------------------------------------
-FLOW_TOOLS := verilator slang verible-verilog-format poppy gatesyn laypnr eqcheck yosys sby
+FLOW_TOOLS := verilator slang verible-verilog-format poppy gatesyn laypnr eqcheck yosys sby eqy yices-smt2
 
 .PHONY: check-tools
 check-tools:
