@@ -144,3 +144,8 @@ check-tools:
 	  fi; \
 	done; \
 	exit $$missing
+
+# -----------------------------------------------------------------------------
+# pnr: synthesis, layout, equivalence and gate-level checks at 16 symbols
+# -----------------------------------------------------------------------------
+include tools/pnr.mk
