@@ -1,0 +1,15 @@
+// =============================================================================
+// gl_top.f : testbench of gbk_top on a gate-level netlist
+// =============================================================================
+// The netlist itself, its top renamed gbk_top_netlist, is given apart.
+rtl/gbk_pkg.sv
+-f dv/gl/gl_cells.f
+dv/gl/gbk_gl_shell.sv
++incdir+dv/tb
+dv/tb/gbk_apb_if.sv
+dv/tb/gbk_lane_if.sv
+dv/tb/gbk_tb_pkg.sv
+dv/tb/gbk_test_pkg.sv
+dv/tb/gbk_tb_top.sv
+dv/model/gbk_ref.c
+dv/model/gbk_chan.c

@@ -1,0 +1,26 @@
+# =============================================================================
+# config.mk : layout settings of gbk_top at 16 symbols
+# =============================================================================
+
+export DESIGN_NAME     = gbk_top
+export DESIGN_NICKNAME = gbk_top_s16
+export PLATFORM        = asap7
+
+# Constraints
+export SDC_FILE        = $(abspath $(dir $(DESIGN_CONFIG))../syn/gbk_top.sdc)
+
+# Corners
+export CORNER          = WC
+export CORNERS         = WC BC
+export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION  = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
+
+# Hooks
+export PRE_CTS_TCL           = $(abspath $(dir $(DESIGN_CONFIG))reset_timing.tcl)
+export POST_FINAL_REPORT_TCL = $(abspath $(dir $(DESIGN_CONFIG))corner_report.tcl)
