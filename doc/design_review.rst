@@ -62,8 +62,8 @@ No.   Failing case                                    Severity  Fix             
       a skew floor of 0.22 to 0.32 ps rms even                  switches to a decision-directed form once the      residual test reports the skew figure.
       after 65,536 cycles.                                      CDR locks and the FFE adapts.
 9     An MLSE min-plus level was estimated at 1.8     Moderate  Four-way minimum by six parallel comparisons, and  MLSE not built. Planned: synthesis timing of the
-      to 2.5 ns, and the start-vector cycle                     start vectors built up the tree one level a cycle.  MLSE at full width.
-      chained two levels.
+      to 2.5 ns, and the start-vector cycle                     start vectors built up the tree one level per      MLSE at full width.
+      chained two levels.                                       cycle.
 10    The correction chained an offset subtract and   Moderate  Offset folded into the product as a constant row,  Synthesis timing of the correction at full width
       a gain multiply in one cycle (about 2.0 ns).              final add in the next cycle.                       (make synth).
 11    The CDR loop filter chained an add, a clamp     Moderate  Phase sum and clamped alternatives formed in       CDR not built. Planned: synthesis timing of the
@@ -94,7 +94,7 @@ No.   Failing case                                    Severity  Fix             
       at zero, the 13-cycle loop delay and the                  presets covering +-300 ppm, with a lock detector   lock within 4,000 cycles.
       1 UI detector range make a proportional loop              and a dwell (CDR_CTRL.FSEARCH, CDR_LOCK).
       slip cycles and never lock.
-14    A long run beginning 70 % into a window        Serious   A window is also discarded when any sub-window     Planned: long runs not aligned to windows; offsets
+14    A long run beginning 70 % into a window         Serious   A window is also discarded when any sub-window     Planned: long runs not aligned to windows; offsets
       passes a half-count floor, and its 6 LSB mean             falls below the sub-window floor (CAL_WINDOW,      must not move.
       moves every offset by 0.75 LSB.                           CAL_FLOOR).
 15    Decision-directed skew at 300 ppm reads the     Serious   The estimate of interleave k has k/S of the CDR's  Planned: decision-directed skew at +-300 ppm with

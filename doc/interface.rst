@@ -167,7 +167,7 @@ cover twice the start errors, because gain is corrected against the average
 of all interleaves and skew against interleave 0.
 
 ========  ====================================================  ==============
-Trim      Effect of code v on sub-ADC k                          Range
+Trim      Effect of code v on sub-ADC k                         Range
 ========  ====================================================  ==============
 Offset    Input shifted by +0.25 v LSB                          +-8 LSB
 Gain      Gain multiplied by (1 + 0.005 v)                      +-16 %
@@ -278,9 +278,9 @@ With MLSE (default)    18 cycles  22 cycles
 The table below gives the cycle, counted from the cycle in which the word is
 on ``i_adc_data``, at which each unit registers its result.
 
-=========  ==========  ===================================================
+=========  ==========  ====================================================
 Cycle      Unit        Work
-=========  ==========  ===================================================
+=========  ==========  ====================================================
 1          align       Reorder, code conversion, bubble zeroing
 2          corr        Partial products, offset folded in as a constant row
 3          corr        Final add, round and saturate
@@ -292,7 +292,7 @@ Cycle      Unit        Work
 10         dfe         Resolve with the previous word's last decision
 11 to 17   MLSE slot   Detector, or a matching delay of the DFE decisions
 11 or 18   symout      Precoder inverse, Gray decode, output register
-=========  ==========  ===================================================
+=========  ==========  ====================================================
 
 5.2 Effect of register writes
 -----------------------------
@@ -305,7 +305,7 @@ access phase completes in cycle ``t``, which is the cycle in which
 Write                    Effect
 =======================  ====================================================
 COMMIT                   Named groups apply to words offered in cycle t+2 and later,
-                         and SET_ID and the ACT_ registers read the new set from t+2
+                         and SET_ID and the ACT registers read the new set from t+2
 RES[k]                   Applies to words offered in cycle t+1 and later
 TRIM[k]                  New code on the trim output from cycle t+1
 PI_CODE                  New code on ``o_pi_code`` from cycle t+1
@@ -465,34 +465,34 @@ Addr     Register     Bits    Access      Reset        Field
 --------------------------------------
 
 The shadow registers below read back the shadow value. The active set is read
-at the ACT_ addresses, which hold the same fields, read only, at the offsets
+at the ACT addresses, which hold the same fields, read only, at the offsets
 given.
 
-=======  =============  ======  ======  ===========  ==============================================
-Addr     Register       Bits    Access  Reset        Field
-=======  =============  ======  ======  ===========  ==============================================
-0x040    FFE_TAP[k]     7:0     RW      note 1       Tap k at 0x040 + 4k, k = 0..11
-0x070    FFE_CURSOR     3:0     RW      2            Main-cursor position P, range 0..11
-0x074    DFE_TAP        7:0     RW      0            DFE tap b
-0x078    LEVELS         7:0     RW      0xA0         Level L0 (-96)
-0x078    LEVELS         15:8    RW      0xE0         Level L1 (-32)
-0x078    LEVELS         23:16   RW      0x20         Level L2 (32)
-0x078    LEVELS         31:24   RW      0x60         Level L3 (96)
-0x07C    THRESH         7:0     RW      0xC0         Threshold T0 (-64)
-0x07C    THRESH         15:8    RW      0x00         Threshold T1 (0)
-0x07C    THRESH         23:16   RW      0x40         Threshold T2 (64)
-0x080    ALPHA          7:0     RW      0            MLSE alpha
-0x084    MODE           0       RW      0            PRECODE, inverse precoder on
-0x084    MODE           1       RW      0            MLSE_EN, note 2
-0x084    MODE           2       RW      0            THRESH_PROG, programmed thresholds
-0x0C0    ACT_FFE_TAP    7:0     RO      note 1       Active tap k at 0x0C0 + 4k
-0x0F0    ACT_FFE_CURSOR 3:0     RO      2            Active cursor
-0x0F4    ACT_DFE_TAP    7:0     RO      0            Active DFE tap
-0x0F8    ACT_LEVELS     31:0    RO      0x6020E0A0   Active levels
-0x0FC    ACT_THRESH     23:0    RO      0x4000C0     Active thresholds
-0x100    ACT_ALPHA      7:0     RO      0            Active alpha
-0x104    ACT_MODE       2:0     RO      0            Active mode bits
-=======  =============  ======  ======  ===========  ==============================================
+=======  ==============  ======  ======  ===========  ==============================================
+Addr     Register        Bits    Access  Reset        Field
+=======  ==============  ======  ======  ===========  ==============================================
+0x040    FFE_TAP[k]      7:0     RW      note 1       Tap k at 0x040 + 4k, k = 0..11
+0x070    FFE_CURSOR      3:0     RW      2            Main-cursor position P, range 0..11
+0x074    DFE_TAP         7:0     RW      0            DFE tap b
+0x078    LEVELS          7:0     RW      0xA0         Level L0 (-96)
+0x078    LEVELS          15:8    RW      0xE0         Level L1 (-32)
+0x078    LEVELS          23:16   RW      0x20         Level L2 (32)
+0x078    LEVELS          31:24   RW      0x60         Level L3 (96)
+0x07C    THRESH          7:0     RW      0xC0         Threshold T0 (-64)
+0x07C    THRESH          15:8    RW      0x00         Threshold T1 (0)
+0x07C    THRESH          23:16   RW      0x40         Threshold T2 (64)
+0x080    ALPHA           7:0     RW      0            MLSE alpha
+0x084    MODE            0       RW      0            PRECODE, inverse precoder on
+0x084    MODE            1       RW      0            MLSE_EN, note 2
+0x084    MODE            2       RW      0            THRESH_PROG, programmed thresholds
+0x0C0    ACT_FFE_TAP     7:0     RO      note 1       Active tap k at 0x0C0 + 4k
+0x0F0    ACT_FFE_CURSOR  3:0     RO      2            Active cursor
+0x0F4    ACT_DFE_TAP     7:0     RO      0            Active DFE tap
+0x0F8    ACT_LEVELS      31:0    RO      0x6020E0A0   Active levels
+0x0FC    ACT_THRESH      23:0    RO      0x4000C0     Active thresholds
+0x100    ACT_ALPHA       7:0     RO      0            Active alpha
+0x104    ACT_MODE        2:0     RO      0            Active mode bits
+=======  ==============  ======  ======  ===========  ==============================================
 
 Note 1: tap 2 resets to 0x40 (1.0) and every other tap to 0, so the reset set
 passes samples straight through with the main cursor at position 2.
@@ -508,9 +508,9 @@ estimators own a trim or residue field while their enable is set (section
 7.2). TRIM and RES read the live values that drive the trim outputs and the
 correction.
 
-=======  ============  ======  ======  =======  =================================================
+=======  ============  ======  ======  =======  =====================================================
 Addr     Register      Bits    Access  Reset    Field
-=======  ============  ======  ======  =======  =================================================
+=======  ============  ======  ======  =======  =====================================================
 0x200    CAL_CTRL      0       RW      0        OFS_EN, offset estimator
 0x200    CAL_CTRL      1       RW      0        GAIN_EN, gain estimator
 0x200    CAL_CTRL      2       RW      0        SKEW_EN, skew estimator
@@ -533,7 +533,7 @@ Addr     Register      Bits    Access  Reset    Field
 0x1100   RES[k]        23:16   RW      0        Fine gain residue
 0x1200   CLIP[0]       31:0    W1C     0        Clip of interleaves 0..31, sticky
 0x1204   CLIP[1]       31:0    W1C     0        Clip of interleaves 32..63, sticky
-=======  ============  ======  ======  =======  =================================================
+=======  ============  ======  ======  =======  =====================================================
 
 CLIP[1] is mapped only when ``I > 32``. Bits of CLIP for ``k >= I`` read zero.
 
@@ -593,23 +593,23 @@ The link monitor registers are listed below. In a build without the monitor
 they read zero. Counters saturate and are read from a snapshot taken by
 MON_CTRL.SNAPSHOT.
 
-=======  ============  ======  ======  =======  =================================================
-Addr     Register      Bits    Access  Reset    Field
-=======  ============  ======  ======  =======  =================================================
-0x400    MON_CTRL      0       RW      0        EN
-0x400    MON_CTRL      1       RW      0        PRBS_EN, PRBS31Q checker
-0x400    MON_CTRL      2       W1P     0        SNAPSHOT of the counters
-0x400    MON_CTRL      3       W1P     0        CLEAR of the counters and histograms
-0x400    MON_CTRL      11:8    RW      10       MSE_LOG2, MSE window of 2^n words
-0x404    MON_MSE       31:0    RO      0        Sum of squared errors of the last window
-0x408    MON_STATUS    0       RO      0        PRBS checker synchronized
-0x408    MON_STATUS    1       RO      0        Loss of lock
+=======  ============  ======  ======  ==========  =================================================
+Addr     Register      Bits    Access  Reset       Field
+=======  ============  ======  ======  ==========  =================================================
+0x400    MON_CTRL      0       RW      0           EN
+0x400    MON_CTRL      1       RW      0           PRBS_EN, PRBS31Q checker
+0x400    MON_CTRL      2       W1P     0           SNAPSHOT of the counters
+0x400    MON_CTRL      3       W1P     0           CLEAR of the counters and histograms
+0x400    MON_CTRL      11:8    RW      10          MSE_LOG2, MSE window of 2^n words
+0x404    MON_MSE       31:0    RO      0           Sum of squared errors of the last window
+0x408    MON_STATUS    0       RO      0           PRBS checker synchronized
+0x408    MON_STATUS    1       RO      0           Loss of lock
 0x40C    MON_LOL       31:0    RW      0xFFFFFFFF  MSE limit for loss of lock
-0x410    MON_BITS      31:0    RO      0        Bits checked, low word (HI at 0x414)
-0x418    MON_BERR      31:0    RO      0        Bit errors, low word (HI at 0x41C)
-0x420    MON_SERR      31:0    RO      0        Symbol errors, low word (HI at 0x424)
-0x500    MON_HIST      15:0    RO      0        Bin b of level l at 0x500 + 4(16l + b)
-=======  ============  ======  ======  =======  =================================================
+0x410    MON_BITS      31:0    RO      0           Bits checked, low word (HI at 0x414)
+0x418    MON_BERR      31:0    RO      0           Bit errors, low word (HI at 0x41C)
+0x420    MON_SERR      31:0    RO      0           Symbol errors, low word (HI at 0x424)
+0x500    MON_HIST      15:0    RO      0           Bin b of level l at 0x500 + 4(16l + b)
+=======  ============  ======  ======  ==========  =================================================
 
 The high words hold bits 47:32 of each 48-bit counter.
 
@@ -619,19 +619,19 @@ The high words hold bits 47:32 of each 48-bit counter.
 The sequencer registers are listed below. Phases are numbered 0 to 6 in the
 order offset, gain, skew, CDR lock, FFE, DFE and MLSE.
 
-=======  ============  ======  ======  =======  =================================================
-Addr     Register      Bits    Access  Reset    Field
-=======  ============  ======  ======  =======  =================================================
-0x600    SEQ_CTRL      0       W1P     0        START
-0x600    SEQ_CTRL      1       RW      0        STOP_ON_TIMEOUT
-0x600    SEQ_CTRL      14:8    RW      0        SKIP, one bit per phase
-0x604    SEQ_STATUS    2:0     RO      0        Current phase
-0x604    SEQ_STATUS    3       RO      0        Busy
-0x604    SEQ_STATUS    4       RO      0        Done
-0x604    SEQ_STATUS    14:8    RO      0        Phase completed, one bit per phase
-0x604    SEQ_STATUS    22:16   RO      0        Phase timed out, one bit per phase
-0x620    SEQ_TIMEOUT[p] 23:0   RW      0x010000 Timeout of phase p in cycles, at 0x620 + 4p
-=======  ============  ======  ======  =======  =================================================
+=======  ==============  ======  ======  ========  =================================================
+Addr     Register        Bits    Access  Reset     Field
+=======  ==============  ======  ======  ========  =================================================
+0x600    SEQ_CTRL        0       W1P     0         START
+0x600    SEQ_CTRL        1       RW      0         STOP_ON_TIMEOUT
+0x600    SEQ_CTRL        14:8    RW      0         SKIP, one bit per phase
+0x604    SEQ_STATUS      2:0     RO      0         Current phase
+0x604    SEQ_STATUS      3       RO      0         Busy
+0x604    SEQ_STATUS      4       RO      0         Done
+0x604    SEQ_STATUS      14:8    RO      0         Phase completed, one bit per phase
+0x604    SEQ_STATUS      22:16   RO      0         Phase timed out, one bit per phase
+0x620    SEQ_TIMEOUT[p]  23:0    RW      0x010000  Timeout of phase p in cycles, at 0x620 + 4p
+=======  ==============  ======  ======  ========  =================================================
 
 8.9 Interrupt causes
 --------------------
