@@ -592,7 +592,9 @@ package gbk_tb_pkg;
         expect_valid = offered[src%HISTORY] && !reset_seen;
       end
       if (expect_valid) expected_words++;
-      if (s.sym_valid === 1'b1) delivered_words++;
+
+      // Cycle 0 is sampled before the first edge, when the outputs are still undefined
+      if (s.cycle > 0 && s.sym_valid === 1'b1) delivered_words++;
 
       if (s.cycle >= cfg.latency) begin
         log.checks++;

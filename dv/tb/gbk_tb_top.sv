@@ -106,11 +106,18 @@ module gbk_tb_top #(
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // The reset is synchronous, so the outputs are undefined until the first
+  // edge. Verilator starts them at random values, not X, and an assertion on
+  // them would fire at that edge.
+  bit clocked = 1'b0;
+
+  always @(posedge clk) clocked <= 1'b1;
+
   a_sym_zero :
   assert property (@(posedge clk) lane.rst_n && !sym_valid |-> sym_data == '0);
 
   a_sym_source :
-  assert property (@(posedge clk) sym_valid |-> $past(lane.adc_valid, LATENCY));
+  assert property (@(posedge clk) clocked && sym_valid |-> $past(lane.adc_valid, LATENCY));
 
   a_pready_reset :
   assert property (@(posedge clk) !lane.rst_n |-> !pready);
