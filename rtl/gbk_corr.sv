@@ -30,7 +30,6 @@ module gbk_corr
   localparam int OUT_SHIFT = RES_GAIN_FRAC + RES_OFFSET_FRAC;
   localparam int ROUND = 1 << (OUT_SHIFT - 1);
   localparam int ROWS = BOOTH_DIGITS + 2;
-  localparam int HIGH_BITS = PRODUCT_BITS - OUT_SHIFT;
 
   typedef logic signed [PRODUCT_BITS-1:0] product_t;
 
@@ -140,18 +139,6 @@ module gbk_corr
   // Stage 2: final add, round and saturate
   // ---------------------------------------------------------------------------
   // The rounding constant is already in the constant row.
-  localparam sample_t SAMPLE_MAX = 8'sd127;
-  localparam sample_t SAMPLE_MIN = -8'sd128;
-
-  function automatic sample_t saturate(logic signed [HIGH_BITS-1:0] value);
-    if (value > HIGH_BITS'(SAMPLE_MAX)) begin
-      return SAMPLE_MAX;
-    end else if (value < HIGH_BITS'(SAMPLE_MIN)) begin
-      return SAMPLE_MIN;
-    end
-    return sample_t'(value);
-  endfunction
-
   // A word leaves with zero samples whenever its valid is low, so the FFE
   // can take the next word's head without gating it by that valid.
   logic                   keep;
@@ -162,8 +149,9 @@ module gbk_corr
 
   always_comb begin
     for (int n = 0; n < SYMBOLS; n++) begin
-      total[n]      = sum_r[n] + carry_r[n];
-      sample_nxt[n] = keep ? saturate(total[n][PRODUCT_BITS-1:OUT_SHIFT]) : '0;
+      total[n] = sum_r[n] + carry_r[n];
+      sample_nxt[n] = keep ?
+          saturate_sample(WIDE_BITS'(signed'(total[n][PRODUCT_BITS-1:OUT_SHIFT]))) : '0;
     end
   end
 

@@ -32,7 +32,6 @@ module gbk_ffe
   localparam int ACC_BITS = 19;
   localparam int ROUND = 1 << (COEF_FRAC - 1);
   localparam int ROWS = FFE_TAPS * BOOTH_DIGITS + 1;
-  localparam int HIGH_BITS = ACC_BITS - COEF_FRAC;
 
   // Taps 0 to 6 and the rest with the constant row each take seven 3:2
   // levels. Stage 5 adds an eighth and leaves three rows, because nine levels
@@ -41,8 +40,6 @@ module gbk_ffe
   localparam int HIGH_ROWS = ROWS - LOW_ROWS;
   localparam int PARTS = 3;
 
-  localparam sample_t SAMPLE_MAX = 8'sd127;
-  localparam sample_t SAMPLE_MIN = -8'sd128;
 
   typedef logic [ACC_BITS-1:0] acc_t;
   typedef acc_t [PARTS-1:0] parts_t;
@@ -222,22 +219,13 @@ module gbk_ffe
   // Stage 6: sum of three rows, round and saturate
   // ---------------------------------------------------------------------------
   // The rounding constant is already in the constant row.
-  function automatic sample_t saturate(logic signed [HIGH_BITS-1:0] value);
-    if (value > HIGH_BITS'(SAMPLE_MAX)) begin
-      return SAMPLE_MAX;
-    end else if (value < HIGH_BITS'(SAMPLE_MIN)) begin
-      return SAMPLE_MIN;
-    end
-    return sample_t'(value);
-  endfunction
-
   acc_t    [SYMBOLS-1:0] total;
   sample_t [SYMBOLS-1:0] y_nxt;
 
   always_comb begin
     for (int n = 0; n < SYMBOLS; n++) begin
       total[n] = stage5_parts_r[n][0] + stage5_parts_r[n][1] + stage5_parts_r[n][2];
-      y_nxt[n] = saturate(total[n][ACC_BITS-1:COEF_FRAC]);
+      y_nxt[n] = saturate_sample(WIDE_BITS'(signed'(total[n][ACC_BITS-1:COEF_FRAC])));
     end
   end
 

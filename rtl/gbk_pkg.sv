@@ -110,6 +110,22 @@ package gbk_pkg;
   } sym_set_t;
 
   // ---------------------------------------------------------------------------
+  // Saturation to the sample range
+  // ---------------------------------------------------------------------------
+  localparam int WIDE_BITS = 32;
+  localparam sample_t SAMPLE_MAX = 8'sd127;
+  localparam sample_t SAMPLE_MIN = -8'sd128;
+
+  function automatic sample_t saturate_sample(logic signed [WIDE_BITS-1:0] value);
+    if (value > WIDE_BITS'(SAMPLE_MAX)) begin
+      return SAMPLE_MAX;
+    end else if (value < WIDE_BITS'(SAMPLE_MIN)) begin
+      return SAMPLE_MIN;
+    end
+    return sample_t'(value);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Reset values of the coefficient set
   // ---------------------------------------------------------------------------
   localparam cursor_t RESET_CURSOR = 4'd2;
