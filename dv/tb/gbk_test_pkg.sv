@@ -1212,6 +1212,253 @@ package gbk_test_pkg;
   endclass
 
   // ===========================================================================
+  // Writes to trim, residue and PI fields owned by an enabled loop
+  // ===========================================================================
+  class gbk_ownership_test extends gbk_test;
+    localparam int CDR_BIT = 3;
+
+    // Expected fields, offset first
+    int       trim_expected[3][MAX_INTERLEAVES];
+    int       res_expected [2][MAX_INTERLEAVES];
+    int       pi_expected;
+
+    // CAL_CTRL bits 2:0 and CDR_CTRL.EN in bit 3
+    bit [3:0] enables;
+    int       landed;
+    int       ignored;
+
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    function bit [31:0] trim_word(int k);
+      return {
+        10'd0, 6'(trim_expected[2][k]), 2'd0, 6'(trim_expected[1][k]), 2'd0, 6'(trim_expected[0][k])
+      };
+    endfunction
+
+    function bit [31:0] res_word(int k);
+      return {8'd0, 8'(res_expected[1][k]), 8'd0, 8'(res_expected[0][k])};
+    endfunction
+
+    function int pick_interleave();
+      case ($urandom_range(
+          3
+      ))
+        0:       return 0;
+        1:       return cfg.interleaves - 1;
+        default: return $urandom_range(cfg.interleaves - 1);
+      endcase
+    endfunction
+
+    static function bit [3:0] random_strobes();
+      return $urandom_range(3) == 0 ? 4'hF : 4'($urandom);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Checks against the values written
+    // -------------------------------------------------------------------------
+    task check_read(bit [15:0] addr, bit [31:0] expected, string what);
+      bit [31:0] data;
+      bit        slverr;
+      env.apb.read(addr, data, slverr, $urandom_range(2));
+      env.log.checks++;
+      if (slverr || data !== expected)
+        env.log.error($sformatf(
+                      "%s, enables %b: read 0x%04h = %h, PSLVERR %b, expected %h",
+                      what,
+                      enables,
+                      addr,
+                      data,
+                      slverr,
+                      expected
+                      ));
+    endtask
+
+    // The last sampled cycle is at least one cycle after the write
+    function void check_outputs(string what);
+      cycle_sample_t s = env.last;
+      env.log.checks++;
+      for (int k = 0; k < cfg.interleaves; k++) begin
+        logic [5:0] seen[3];
+        seen[0] = s.trim_offset[6*k+:6];
+        seen[1] = s.trim_gain[6*k+:6];
+        seen[2] = s.trim_delay[6*k+:6];
+        for (int kind = 0; kind < 3; kind++)
+        if (seen[kind] !== 6'(trim_expected[kind][k])) begin
+          env.log.error($sformatf(
+                        "%s, cycle %0d: o_trim_%s[%0d] %h, expected %h",
+                        what,
+                        s.cycle,
+                        kind == 0 ? "offset" : kind == 1 ? "gain" : "delay",
+                        k,
+                        seen[kind],
+                        6'(trim_expected[kind][k])
+                        ));
+          return;
+        end
+      end
+      if (s.pi_code !== 7'(pi_expected))
+        env.log.error(
+            $sformatf(
+            "%s, cycle %0d: o_pi_code %0d, expected %0d", what, s.cycle, s.pi_code, pi_expected));
+    endfunction
+
+    // Owned field kept, other fields take the byte lanes written
+    function int updated(int field, int value, bit strobe, bit owned);
+      if (!strobe || value == field) return field;
+      if (owned) begin
+        ignored++;
+        return field;
+      end
+      landed++;
+      return value;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Writes
+    // -------------------------------------------------------------------------
+    task write_trim(int k, bit [31:0] data, bit [3:0] strb);
+      string what = $sformatf("TRIM[%0d] written %h with strobes %b", k, data, strb);
+      write(ADDR_TRIM + 16'(4 * k), data, strb, $urandom_range(2));
+      for (int kind = 0; kind < 3; kind++)
+        trim_expected[kind][k] =
+            updated(trim_expected[kind][k], int'(data[8*kind+:6]), strb[kind], enables[kind]);
+      check_read(ADDR_TRIM + 16'(4 * k), trim_word(k), what);
+      check_outputs(what);
+    endtask
+
+    task write_res(int k, bit [31:0] data, bit [3:0] strb);
+      string what = $sformatf("RES[%0d] written %h with strobes %b", k, data, strb);
+      write(ADDR_RES + 16'(4 * k), data, strb, $urandom_range(2));
+      res_expected[0][k] = updated(res_expected[0][k], int'(data[7:0]), strb[0], enables[0]);
+      res_expected[1][k] = updated(res_expected[1][k], int'(data[23:16]), strb[2], enables[1]);
+      check_read(ADDR_RES + 16'(4 * k), res_word(k), what);
+      check_outputs(what);
+    endtask
+
+    task write_pi(bit [31:0] data, bit [3:0] strb);
+      string what = $sformatf("PI_CODE written %h with strobes %b", data, strb);
+      write(ADDR_PI_CODE, data, strb, $urandom_range(2));
+      pi_expected = updated(pi_expected, int'(data[6:0]), strb[0], enables[CDR_BIT]);
+      check_read(ADDR_PI_CODE, 32'(pi_expected), what);
+      check_outputs(what);
+    endtask
+
+    task random_write();
+      case ($urandom_range(
+          2
+      ))
+        0:       write_trim(pick_interleave(), $urandom, random_strobes());
+        1:       write_res(pick_interleave(), $urandom, random_strobes());
+        default: write_pi($urandom, random_strobes());
+      endcase
+    endtask
+
+    // Every field of both end interleaves and one more, all strobes set
+    task write_all_fields();
+      int picked[3] = '{0, cfg.interleaves - 1, $urandom_range(cfg.interleaves - 1)};
+      foreach (picked[i]) begin
+        write_trim(picked[i], ~trim_word(picked[i]), 4'hF);
+        write_res(picked[i], ~res_word(picked[i]), 4'hF);
+      end
+      write_pi(~32'(pi_expected), 4'hF);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Enables
+    // -------------------------------------------------------------------------
+    // Other control fields are written with their reset values, so no loop
+    // setting changes along with the enable.
+    task write_enable(int index, bit value, bit [3:0] strb);
+      bit [3:0] next = enables;
+      next[index] = value;
+      if (index == CDR_BIT) begin
+        write(ADDR_CDR_CTRL, {16'($urandom), 8'hA4, 4'($urandom), 3'b111, next[CDR_BIT]}, strb,
+              $urandom_range(2));
+      end else begin
+        write(ADDR_CAL_CTRL, {24'($urandom), 3'($urandom), 2'b10, next[2:0]}, strb, $urandom_range(2
+              ));
+      end
+      if (strb[0]) enables = next;
+      check_read(ADDR_CAL_CTRL, {27'd0, 2'b10, enables[2:0]}, "CAL_CTRL");
+      check_read(ADDR_CDR_CTRL, 32'hA40E | 32'(enables[CDR_BIT]), "CDR_CTRL");
+    endtask
+
+    // One enable at a time in random order, each retried until its lane lands
+    task move_to(bit [3:0] target, bit random_lanes);
+      int order[$];
+      for (int index = 0; index < 4; index++)
+        if (enables[index] != target[index]) order.push_back(index);
+      for (int i = order.size() - 1; i > 0; i--) begin
+        int j = $urandom_range(i);
+        int held = order[i];
+        order[i] = order[j];
+        order[j] = held;
+      end
+      foreach (order[i]) begin
+        while (enables[order[i]] != target[order[i]]) begin
+          write_enable(order[i], target[order[i]], random_lanes ? random_strobes() : 4'hF);
+          if (random_lanes) random_write();
+        end
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Body
+    // -------------------------------------------------------------------------
+    task body();
+      int per_state = cfg.words / 160;
+      int states[16];
+      int ends[2] = '{0, cfg.interleaves - 1};
+      if (per_state < 8) per_state = 8;
+
+      foreach (states[i]) states[i] = i;
+      for (int i = 15; i > 0; i--) begin
+        int j = $urandom_range(i);
+        int held = states[i];
+        states[i] = states[j];
+        states[j] = held;
+      end
+
+      // Reset values
+      foreach (ends[i]) begin
+        check_read(ADDR_TRIM + 16'(4 * ends[i]), 0, "TRIM after reset");
+        check_read(ADDR_RES + 16'(4 * ends[i]), 0, "RES after reset");
+      end
+      check_read(ADDR_PI_CODE, 0, "PI_CODE after reset");
+      run_words(50);
+
+      // Every combination of the four enables
+      foreach (states[i]) begin
+        move_to(4'(states[i]), 1'b1);
+        write_all_fields();
+        repeat (per_state) begin
+          random_write();
+          run_words($urandom_range(6));
+        end
+      end
+
+      // Enables off, then every field lands again
+      move_to(4'h0, 1'b1);
+      write_all_fields();
+      run_words(20);
+      move_to(4'hF, 1'b0);
+      move_to(4'h0, 1'b0);
+      write_all_fields();
+      check_read(ADDR_CAL_CTRL, 32'h10, "CAL_CTRL at the end");
+      check_read(ADDR_CDR_CTRL, 32'hA40E, "CDR_CTRL at the end");
+
+      $display("ownership: %0d field writes landed, %0d ignored", landed, ignored);
+      env.log.checks++;
+      if (landed == 0 || ignored == 0)
+        env.log.error($sformatf("ownership: %0d writes landed and %0d were ignored", landed, ignored
+                      ));
+      run_words(50);
+    endtask
+  endclass
+
+  // ===========================================================================
   // Test by name
   // ===========================================================================
   function automatic gbk_test create_test(string name, gbk_env env);
@@ -1226,6 +1473,7 @@ package gbk_test_pkg;
     gbk_channel_test     channel;
     gbk_random_test      random;
     gbk_strobe_w1c_test  strobe_w1c;
+    gbk_ownership_test   ownership;
     case (name)
       "smoke": begin
         smoke = new(env);
@@ -1270,6 +1518,10 @@ package gbk_test_pkg;
       "strobe_w1c": begin
         strobe_w1c = new(env);
         return strobe_w1c;
+      end
+      "ownership": begin
+        ownership = new(env);
+        return ownership;
       end
       default: return null;
     endcase
