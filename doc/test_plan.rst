@@ -226,6 +226,10 @@ gbk_tb_strobe_w1c_s16           S=16                    CLIP and IRQ_STATUS clea
                                                         after a clipping word, COMMIT with lane 0
                                                         not strobed and with a zero mask
 gbk_tb_strobe_w1c_s128          S=128                   As above, with CLIP[1] and every byte lane
+gbk_tb_ownership_s16            S=16                    TRIM, RES and PI_CODE written under every
+                                                        combination of the calibration enables and
+                                                        CDR_CTRL.EN, field by field, in traffic
+gbk_tb_ownership_s128           S=128                   As above, 64 interleaves
 ==============================  ======================  ============================================
 
 3.5 Random
