@@ -18,6 +18,8 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
 import run_tests  # noqa: E402  (dv/run_tests.py)
 
+# Lines a mutant may have moved since the draw and still be found
+RELOCATE = 20
 ROOT = run_tests.ROOT
 MAX_WAIVERS = 2
 
@@ -44,7 +46,14 @@ def plant(m, work):
     lines = target.read_text().splitlines(keepends=True)
     at = m["line"] - 1
     if not (0 <= at < len(lines) and lines[at].strip() == m["old"]):
+        # The line moved: take the one copy of its text, or the copy nearest
+        # the drawn line if exactly one lies within RELOCATE lines of it.
         hits = [i for i, l in enumerate(lines) if l.strip() == m["old"]]
+        if len(hits) > 1:
+            near = sorted(hits, key=lambda i: abs(i - at))
+            near = [i for i in near if abs(i - at) <= RELOCATE]
+            if len(near) == 1 or (len(near) > 1 and abs(near[0] - at) < abs(near[1] - at)):
+                hits = near[:1]
         if len(hits) != 1:
             return False
         at = hits[0]
