@@ -498,7 +498,7 @@ Note 1: tap 2 resets to 0x40 (1.0) and every other tap to 0, so the reset set
 passes samples straight through with the main cursor at position 2.
 
 Note 2: MLSE_EN is read-only zero in a build without the MLSE, and in a
-build whose MLSE slot holds no detector (section 13).
+build whose MLSE slot holds no detector.
 
 8.4 Calibration
 ---------------
