@@ -41,9 +41,10 @@ PNR_GATESYN := gatesyn --top $(TOP) $(PNR_GENERICS) $(addprefix --lib ,$(SYNTH_L
 # -----------------------------------------------------------------------------
 # 1_2_yosys.v and .sdc are put in place by hand and given to make as old
 # (-o), so the flow starts from gatesyn's netlist and never runs Yosys.
+LAYPNR_EXE := $(shell command -v laypnr)
 PNR_ORFS := make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
             WORK_HOME=$(PNR_WORK) FLOW_HOME=$(FLOW_HOME) \
-            OPENROAD_EXE=/usr/local/bin/laypnr NUM_CORES=$(NPROC) \
+            OPENROAD_EXE=$(LAYPNR_EXE) NUM_CORES=$(NPROC) \
             SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) \
             -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
@@ -103,6 +104,8 @@ define pnr_step
 endef
 
 pnr:
+	@[ -n "$(FLOW_HOME)" ] || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@[ -n "$(LAYPNR_EXE)" ] || { echo "pnr: laypnr is not on PATH"; exit 1; }
 	@rm -rf $(PNR) && mkdir -p $(PNR)/synth && : > $(PNR)/steps.txt
 	@$(MAKE) --no-print-directory pnr-synth && \
 	{ $(MAKE) --no-print-directory pnr-layout && $(MAKE) --no-print-directory pnr-eqcheck; \

@@ -93,7 +93,9 @@ mutants:
 # RVT alone, deliberately: it is the platform's primary Vt, the one its LEF,
 # GDS and fill cells are set up for, and gatesyn takes every Vt it is given,
 # so mixing in LVT/SLVT would buy timing with leakage and hide slow paths.
-FLOW_HOME    ?= /opt/orfs/flow
+# OpenROAD-flow-scripts' flow folder comes from the environment; synth and
+# pnr fail when it is not set, other targets do not need it.
+FLOW_HOME    ?=
 ASAP7_LIBDIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_LIBS   := $(addprefix $(ASAP7_LIBDIR)/asap7sc7p5t_, \
                   SEQ_RVT_SS_nldm_220123.lib \
@@ -110,6 +112,7 @@ SYNTH_DIR      := $(FLOW)/synth
 .PHONY: synth
 synth:
 	@mkdir -p $(SYNTH_DIR)
+	@[ -n "$(FLOW_HOME)" ] || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@for f in $(SYNTH_LIBS); do [ -f $$f ] || { echo "synth: missing Liberty file $$f"; exit 1; }; done
 	set -o pipefail; gatesyn tools/synth.tcl top=$(TOP) filelist=$(FILELIST) sdc=$(SDC) out=$(SYNTH_DIR) \
 	  threads=$(NPROC) params=$(SYNTH_PARAMS) "libs=$(SYNTH_LIBS)" \
