@@ -76,7 +76,7 @@ elab:
 # test and mutants: Poppy
 # -----------------------------------------------------------------------------
 # One thread a simulation: the runners start one per core.
-SIM          := poppy sim --threads 1
+SIM          := bash tools/sim.sh
 TESTS        ?=
 TEST_TIMEOUT ?= 300
 
