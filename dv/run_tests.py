@@ -24,6 +24,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 ERROR_LINE = re.compile(r"^\s*(%Error|%Fatal|ERROR:|Error:|FATAL:|Fatal:)")
+BUILD_ERROR = 125
 PASS_LINE = re.compile(r"^TEST PASSED\b.*\bchecks=(\d+)")
 
 
@@ -100,22 +101,23 @@ def run_test(t, sim, timeout, logdir, rtl_dir=None):
     """Runs one test; returns (kind, reason), kind in pass/fail/build/timeout."""
     logdir = Path(logdir)
     logdir.mkdir(parents=True, exist_ok=True)
-    log, status = logdir / f"{t['name']}.log", logdir / f"{t['name']}.status"
+    log = logdir / f"{t['name']}.log"
     flist = t["filelist"]
     if rtl_dir:
         flist = str(remap_filelist(flist, rtl_dir, logdir / "filelists"))
     cmd = shlex.split(sim) + ["-f", flist, "--top", t["top"], "--seed", t["seed"]]
     for p in t["params"]:
         cmd += ["-G", p]
-    # --status: the simulator writes "refused" there when it cannot build.
-    cmd += t["plusargs"] + ["--status", str(status), "--status-ended"]
-    status.unlink(missing_ok=True)
+    cmd += t["plusargs"]
+    # The simulator command learns the test's name and log folder from these,
+    # and exits with BUILD_ERROR when it cannot build the sources.
+    env = dict(os.environ, GBK_TEST_NAME=t["name"], GBK_TEST_LOGDIR=str(logdir.resolve()))
     start = time.monotonic()
     with open(log, "w") as fh:
         fh.write("# " + shlex.join(cmd) + "\n")
         fh.flush()
         proc = subprocess.Popen(cmd, cwd=ROOT, stdout=fh, stderr=subprocess.STDOUT,
-                                stdin=subprocess.DEVNULL, start_new_session=True)
+                                stdin=subprocess.DEVNULL, start_new_session=True, env=env)
         try:
             rc = proc.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -124,8 +126,8 @@ def run_test(t, sim, timeout, logdir, rtl_dir=None):
             return "timeout", f"wall-clock timeout after {timeout} s"
     secs = time.monotonic() - start
     lines = log.read_text(errors="replace").splitlines()[1:]
-    if status.exists() and status.read_text().startswith("refused"):
-        return "build", "build error: the simulator refused the sources"
+    if rc == BUILD_ERROR:
+        return "build", "build error: the simulator could not build the sources"
     errors = [l.strip() for l in lines if ERROR_LINE.match(l) or "TEST FAILED" in l]
     passes = [int(m.group(1)) for m in map(PASS_LINE.match, lines) if m]
     if errors:

@@ -120,25 +120,23 @@ endef
 # -----------------------------------------------------------------------------
 # Runner of one test
 # -----------------------------------------------------------------------------
-# dv/run_tests.py calls it as its simulator. The coverage file takes the name
-# of the status file, which is the test's.
+# dv/run_tests.py calls it as its simulator. The coverage file takes the
+# test's name and goes to its log folder, and a missing build exits 125.
 define VLT_RUN_SH
 set -f
-top= seed= params= status= plusargs=
+top= seed= params= plusargs=
 while [ $$# -gt 0 ]; do
   case $$1 in
     --top) top=$$2; shift ;;
     --seed) seed=$$2; shift ;;
     -G) params=$$params,$$2; shift ;;
-    --status) status=$$2; shift ;;
     -f) shift ;;
-    --status-ended) ;;
     *) plusargs="$$plusargs $$1" ;;
   esac
   shift
 done
 
-coverage=$${status%.status}.dat
+coverage=$$GBK_TEST_LOGDIR/$$GBK_TEST_NAME.dat
 rm -f "$$coverage"
 build=$$(awk -v key="$$top$$params" '$$1 == key { print $$2; exit }' $(VLT_DIR)/builds.map)
 if [ -z "$$build" ]; then
@@ -147,8 +145,7 @@ elif [ ! -x $(VLT_DIR)/$$build/Vtb ]; then
   echo "%Error: the Verilator build of $$top$$params failed, see $(VLT_DIR)/$$build/build.log"
 fi
 if [ -z "$$build" ] || [ ! -x $(VLT_DIR)/$$build/Vtb ]; then
-  echo refused > "$$status"
-  exit 1
+  exit 125
 fi
 exec $(VLT_DIR)/$$build/Vtb $(VLT_RUN_FLAGS) +verilator+seed+$$seed \
   +verilator+coverage+file+$$coverage $$plusargs
