@@ -76,7 +76,9 @@ elab:
 # test and mutants: Poppy
 # -----------------------------------------------------------------------------
 # One thread a simulation: the runners start one per core.
-SIM          := bash tools/sim.sh
+# Every test starts the design under test from a random state.
+RANDOM_START := gbk_top gbk_dfe
+SIM          := env RANDOM_START='$(RANDOM_START)' bash tools/sim.sh
 TESTS        ?=
 TEST_TIMEOUT ?= 300
 
