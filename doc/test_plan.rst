@@ -51,8 +51,9 @@ PREADY are all high.
 
 The design starts from an unknown state. The environment drives every input
 from time zero with the reset asserted, and compares nothing before the first
-rising edge that sees ``i_rst_n`` low. The runner can therefore start the
-design from a random state.
+rising edge that sees ``i_rst_n`` low. Every run starts ``gbk_top``, and
+``gbk_dfe`` in its own bench, from a random state drawn from the test's seed
+(``RANDOM_START`` of the flow's make include).
 
 1.3 Checks
 ----------
