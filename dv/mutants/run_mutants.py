@@ -46,8 +46,8 @@ def plant(m, work):
     lines = target.read_text().splitlines(keepends=True)
     at = m["line"] - 1
     if not (0 <= at < len(lines) and lines[at].strip() == m["old"]):
-        # The line moved: take the one copy of its text, or the copy nearest
-        # the drawn line if exactly one lies within RELOCATE lines of it.
+        # The line moved: take the one copy of its text, or, among the copies
+        # within RELOCATE lines of the drawn line, the one strictly nearest it.
         hits = [i for i, l in enumerate(lines) if l.strip() == m["old"]]
         if len(hits) > 1:
             near = sorted(hits, key=lambda i: abs(i - at))
