@@ -10,6 +10,13 @@ rtl/gbk_dfe_compose.sv
 rtl/gbk_dfe_prefix.sv
 rtl/gbk_dfe.sv
 rtl/gbk_symout.sv
+rtl/gbk_mlse.sv
+rtl/gbk_cdr.sv
+rtl/gbk_cal_og.sv
+rtl/gbk_cal_skew.sv
+rtl/gbk_adapt.sv
+rtl/gbk_mon.sv
+rtl/gbk_seq.sv
 rtl/gbk_coef.sv
 rtl/gbk_regs_apb.sv
 rtl/gbk_regs.sv

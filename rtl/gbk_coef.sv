@@ -15,12 +15,18 @@ module gbk_coef
     input logic        i_commit,
     input group_mask_t i_commit_mask,
 
+    // Adaptation update of the active set
+    input logic        i_update,
+    input group_mask_t i_update_mask,
+    input coef_set_t   i_update_set,
+
     output coef_set_t o_active_set,
     output set_id_t   o_active_set_id,
 
-    output ffe_set_t o_ffe_set,
-    output dfe_set_t o_dfe_set,
-    output sym_set_t o_sym_set
+    output ffe_set_t  o_ffe_set,
+    output dfe_set_t  o_dfe_set,
+    output mlse_set_t o_mlse_set,
+    output sym_set_t  o_sym_set
 );
 
   // ---------------------------------------------------------------------------
@@ -28,6 +34,7 @@ module gbk_coef
   // ---------------------------------------------------------------------------
   localparam int FFE_DELAY = STAGE_FFE;
   localparam int DFE_DELAY = STAGE_DFE;
+  localparam int MLSE_DELAY = STAGE_MLSE;
   localparam int SYM_DELAY = HAS_MLSE ? STAGE_SYMOUT + MLSE_EXTRA : STAGE_SYMOUT;
 
   // The last two DFE stages derive the thresholds, the rest carry raw fields
@@ -49,6 +56,8 @@ module gbk_coef
     coef_t [THRESHOLDS-1:0] midpoint;
     thresh_t                tap;
     thresh_t                tap_x3;
+    coef_t [LEVELS-1:0]     level;
+    coef_t                  dfe_tap;
   } slicer_mid_t;
 
   typedef logic signed [COEF_BITS:0] level_sum_t;
@@ -114,11 +123,16 @@ module gbk_coef
   set_id_t     set_id_nxt;
   set_id_t     set_id_r;
 
+  group_mask_t update_groups;
+  coef_set_t   adapted;
+
   assign commit_groups = i_commit ? i_commit_mask : '0;
-  assign set_changed   = |commit_groups;
+  assign update_groups = i_update ? i_update_mask & ~commit_groups : '0;
+  assign set_changed   = |{commit_groups, update_groups};
+  assign adapted       = merge_groups(active_r, i_update_set, update_groups);
 
   always_comb begin
-    active_nxt = merge_groups(active_r, i_shadow_set, commit_groups);
+    active_nxt = merge_groups(adapted, i_shadow_set, commit_groups);
     set_id_nxt = set_id_r;
     if (set_changed) begin
       set_id_nxt = set_id_r + set_id_t'(1);
@@ -214,8 +228,10 @@ module gbk_coef
       level_sum = level_sum_t'(raw.level[i]) + level_sum_t'(raw.level[i+1]);
       mid.midpoint[i] = raw.thresh_prog ? raw.thresh[i] : coef_t'(level_sum >>> 1);
     end
-    mid.tap    = thresh_t'(raw.dfe_tap);
-    mid.tap_x3 = thresh_t'(raw.dfe_tap) + (thresh_t'(raw.dfe_tap) <<< 1);
+    mid.tap     = thresh_t'(raw.dfe_tap);
+    mid.tap_x3  = thresh_t'(raw.dfe_tap) + (thresh_t'(raw.dfe_tap) <<< 1);
+    mid.level   = raw.level;
+    mid.dfe_tap = raw.dfe_tap;
     return mid;
   endfunction
 
@@ -241,7 +257,9 @@ module gbk_coef
   function automatic dfe_set_t derive_spec(slicer_mid_t mid);
     dfe_set_t spec;
     thresh_t  midpoint;
-    spec.set_id = mid.set_id;
+    spec.set_id  = mid.set_id;
+    spec.level   = mid.level;
+    spec.dfe_tap = mid.dfe_tap;
     for (int i = 0; i < THRESHOLDS; i++) begin
       midpoint = thresh_t'(mid.midpoint[i]);
       spec.spec_thresh[0][i] = midpoint - mid.tap_x3;
@@ -264,6 +282,38 @@ module gbk_coef
   end
 
   assign o_dfe_set = dfe_r;
+
+  // ---------------------------------------------------------------------------
+  // MLSE delay line
+  // ---------------------------------------------------------------------------
+  mlse_set_t                  mlse_head;
+  mlse_set_t                  mlse_reset;
+  mlse_set_t [MLSE_DELAY-1:0] mlse_line_r;
+
+  assign mlse_head.set_id = set_id_r;
+  assign mlse_head.level = active_r.level;
+  assign mlse_head.alpha = active_r.alpha;
+  assign mlse_head.mlse_en = active_r.mlse_en;
+
+  assign mlse_reset.set_id = '0;
+  assign mlse_reset.level = RESET_SET.level;
+  assign mlse_reset.alpha = RESET_SET.alpha;
+  assign mlse_reset.mlse_en = RESET_SET.mlse_en;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 0; stage < MLSE_DELAY; stage++) begin
+        mlse_line_r[stage] <= mlse_reset;
+      end
+    end else begin
+      mlse_line_r[0] <= mlse_head;
+      for (int stage = 1; stage < MLSE_DELAY; stage++) begin
+        mlse_line_r[stage] <= mlse_line_r[stage-1];
+      end
+    end
+  end
+
+  assign o_mlse_set = mlse_line_r[MLSE_DELAY-1];
 
   // ---------------------------------------------------------------------------
   // Symbol output delay line
@@ -318,7 +368,7 @@ module gbk_coef
     int   midpoint;
     int   expected;
     logic match;
-    match = dfe.set_id == raw.set_id;
+    match = dfe.set_id == raw.set_id && dfe.level == raw.level && dfe.dfe_tap == raw.dfe_tap;
     for (int i = 0; i < THRESHOLDS; i++) begin
       if (raw.thresh_prog) begin
         midpoint = int'(raw.thresh[i]);
@@ -340,12 +390,12 @@ module gbk_coef
   assert property (@(posedge i_clk) disable iff (!i_rst_n) history_r >= 1 && set_id_r != $past(
       set_id_r
   ) |-> $past(
-      i_commit && |i_commit_mask
+      set_changed
   ));
 
   a_set_id_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) history_r >= 1 && $past(
-      i_commit && |i_commit_mask
+      set_changed
   ) |-> set_id_r == $past(
       set_id_r
   ) + 1'b1);

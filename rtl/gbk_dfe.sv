@@ -165,6 +165,10 @@ module gbk_dfe
     check_set_r <= i_set;
   end
 
+  // Levels and tap travel with the set for other units
+  logic unused_set_fields;
+  assign unused_set_fields = ^{check_set_r.level, check_set_r.dfe_tap};
+
   // Slicer maps recomputed in integer arithmetic from the captured word
   logic map_matches;
 

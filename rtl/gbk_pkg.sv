@@ -25,6 +25,7 @@ package gbk_pkg;
   localparam int RES_GAIN_FRAC = 12;
   localparam int PI_BITS = 7;
   localparam int SET_ID_BITS = 4;
+  localparam int CDR_FREQ_BITS = 24;
 
   // ---------------------------------------------------------------------------
   // Published latency, cycles from i_adc_data to o_sym_data
@@ -88,10 +89,13 @@ package gbk_pkg;
     cursor_t              cursor;
   } ffe_set_t;
 
-  // Speculative thresholds, [previous decision][threshold]
+  // Speculative thresholds, [previous decision][threshold], with the levels
+  // and tap they came from for the units that work beside the DFE
   typedef struct packed {
     set_id_t                              set_id;
     thresh_t [LEVELS-1:0][THRESHOLDS-1:0] spec_thresh;
+    coef_t [LEVELS-1:0]                   level;
+    coef_t                                dfe_tap;
   } dfe_set_t;
 
   // Set as seen by the MLSE

@@ -41,8 +41,35 @@ module gbk_regs
     output trim_t       [INTERLEAVES-1:0] o_trim_delay,
     output res_offset_t [INTERLEAVES-1:0] o_res_offset,
     output res_gain_t   [INTERLEAVES-1:0] o_res_gain,
-    output pi_code_t                      o_pi_code,
     input  logic        [INTERLEAVES-1:0] i_clip,
+
+    // Stored trims and residues, the start values of the estimators
+    output trim_t       [INTERLEAVES-1:0] o_held_trim_offset,
+    output trim_t       [INTERLEAVES-1:0] o_held_trim_gain,
+    output trim_t       [INTERLEAVES-1:0] o_held_trim_delay,
+    output res_offset_t [INTERLEAVES-1:0] o_held_res_offset,
+    output res_gain_t   [INTERLEAVES-1:0] o_held_res_gain,
+
+    // Live values of the estimators, used while their loop is enabled
+    input trim_t       [INTERLEAVES-1:0] i_cal_trim_offset,
+    input trim_t       [INTERLEAVES-1:0] i_cal_trim_gain,
+    input trim_t       [INTERLEAVES-1:0] i_cal_trim_delay,
+    input res_offset_t [INTERLEAVES-1:0] i_cal_res_offset,
+    input res_gain_t   [INTERLEAVES-1:0] i_cal_res_gain,
+    input pi_code_t                      i_pi_code_live,
+
+    // Settings and status of the units beside the main path
+    output cal_cfg_t      o_cal_cfg,
+    output cdr_cfg_t      o_cdr_cfg,
+    output adapt_cfg_t    o_adapt_cfg,
+    output mon_cfg_t      o_mon_cfg,
+    output seq_cfg_t      o_seq_cfg,
+    input  cal_status_t   i_cal_status,
+    input  cdr_status_t   i_cdr_status,
+    input  adapt_status_t i_adapt_status,
+    input  mon_status_t   i_mon_status,
+    input  seq_status_t   i_seq_status,
+    input  seq_drive_t    i_seq_drive,
 
     output logic o_irq
 );
@@ -51,22 +78,19 @@ module gbk_regs
   localparam int TAP_INDEX_BITS = $clog2(FFE_TAPS);
 
   // ---------------------------------------------------------------------------
-  // Units not built in this release
+  // Unit status
   // ---------------------------------------------------------------------------
-  // Calibration, CDR, adaptation, link monitor and sequencer report through
-  // these structures. They are tied to zero until those units drive them
-  // through input ports of this module.
   cal_status_t   cal_status;
   cdr_status_t   cdr_status;
   adapt_status_t adapt_status;
   mon_status_t   mon_status;
   seq_status_t   seq_status;
 
-  assign cal_status   = '0;
-  assign cdr_status   = '0;
-  assign adapt_status = '0;
-  assign mon_status   = '0;
-  assign seq_status   = '0;
+  assign cal_status   = i_cal_status;
+  assign cdr_status   = i_cdr_status;
+  assign adapt_status = i_adapt_status;
+  assign mon_status   = i_mon_status;
+  assign seq_status   = i_seq_status;
 
   // Monitor registers read zero in a build without the monitor
   mon_status_t mon_view;
@@ -125,14 +149,14 @@ module gbk_regs
   // ---------------------------------------------------------------------------
   // Plain read-write registers
   // ---------------------------------------------------------------------------
-  word_t cfg_r     [CFG_REGS];
-  word_t cfg_locked[CFG_REGS];
+  word_t cfg_r        [CFG_REGS];
+  word_t cfg_locked   [CFG_REGS];
 
   // Trims, residues and the PI code belong to their loop while it is enabled
-  logic owns_offset;
-  logic owns_gain;
-  logic owns_delay;
-  logic owns_pi_code;
+  logic  owns_offset;
+  logic  owns_gain;
+  logic  owns_delay;
+  logic  owns_pi_code;
 
   assign owns_offset  = cfg_r[CFG_CAL_CTRL][CAL_OFS_EN_BIT];
   assign owns_gain    = cfg_r[CFG_CAL_CTRL][CAL_GAIN_EN_BIT];
@@ -145,11 +169,25 @@ module gbk_regs
       cfg_locked[index] = '0;
     end
     cfg_locked[CFG_PI_CODE]                   = {APB_DATA_BITS{owns_pi_code}};
-    cfg_locked[CFG_CAL_CTRL][CAL_OFS_EN_BIT]  = seq_status.busy;
-    cfg_locked[CFG_CAL_CTRL][CAL_GAIN_EN_BIT] = seq_status.busy;
-    cfg_locked[CFG_CAL_CTRL][CAL_SKEW_EN_BIT] = seq_status.busy;
-    cfg_locked[CFG_CDR_CTRL][CDR_EN_BIT]      = seq_status.busy;
-    cfg_locked[CFG_ADAPT_CTRL][ADAPT_EN_BIT]  = seq_status.busy;
+    cfg_locked[CFG_CAL_CTRL][CAL_OFS_EN_BIT]  = i_seq_drive.busy;
+    cfg_locked[CFG_CAL_CTRL][CAL_GAIN_EN_BIT] = i_seq_drive.busy;
+    cfg_locked[CFG_CAL_CTRL][CAL_SKEW_EN_BIT] = i_seq_drive.busy;
+    cfg_locked[CFG_CDR_CTRL][CDR_EN_BIT]      = i_seq_drive.busy;
+    cfg_locked[CFG_ADAPT_CTRL][ADAPT_EN_BIT]  = i_seq_drive.busy;
+  end
+
+  // Values of the bits that the sequencer drives while busy
+  word_t cfg_driven[CFG_REGS];
+
+  always_comb begin
+    for (int index = 0; index < CFG_REGS; index++) begin
+      cfg_driven[index] = '0;
+    end
+    cfg_driven[CFG_CAL_CTRL][CAL_OFS_EN_BIT]  = i_seq_drive.cal_en[0];
+    cfg_driven[CFG_CAL_CTRL][CAL_GAIN_EN_BIT] = i_seq_drive.cal_en[1];
+    cfg_driven[CFG_CAL_CTRL][CAL_SKEW_EN_BIT] = i_seq_drive.cal_en[2];
+    cfg_driven[CFG_CDR_CTRL][CDR_EN_BIT]      = i_seq_drive.cdr_en;
+    cfg_driven[CFG_ADAPT_CTRL][ADAPT_EN_BIT]  = i_seq_drive.adapt_en;
   end
 
   for (genvar index = 0; index < CFG_REGS; index++) begin : g_cfg
@@ -161,11 +199,21 @@ module gbk_regs
 
       assign writable = SPEC.bits & ~cfg_locked[index] & wmask;
 
+      word_t written;
+
+      assign written = write_id == REG_CFG && sel.index == REG_INDEX_BITS'(index) ? cfg_clamp(
+          index, (value_r & ~writable) | (wdata & writable)
+      ) : value_r;
+
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
           value_r <= SPEC.reset;
-        end else if (write_id == REG_CFG && sel.index == REG_INDEX_BITS'(index)) begin
-          value_r <= cfg_clamp(index, (value_r & ~writable) | (wdata & writable));
+        end else if (index == CFG_PI_CODE && owns_pi_code) begin
+          value_r <= word_t'(i_pi_code_live);
+        end else if (i_seq_drive.busy) begin
+          value_r <= (written & ~cfg_locked[index]) | (cfg_driven[index] & cfg_locked[index]);
+        end else begin
+          value_r <= written;
         end
       end
 
@@ -176,7 +224,95 @@ module gbk_regs
   end
 
   assign o_soft_rst = cfg_r[CFG_CTRL][SOFT_RESET_BIT];
-  assign o_pi_code  = cfg_r[CFG_PI_CODE][PI_BITS-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Unit settings
+  // ---------------------------------------------------------------------------
+  word_t cal_ctrl;
+  word_t cal_window;
+  word_t cal_gain;
+  word_t cal_floor;
+  word_t cdr_ctrl;
+  word_t cdr_lock;
+  word_t adapt_ctrl;
+  word_t adapt_step;
+  word_t mon_ctrl;
+  word_t seq_ctrl;
+
+  assign cal_ctrl   = cfg_r[CFG_CAL_CTRL];
+  assign cal_window = cfg_r[CFG_CAL_WINDOW];
+  assign cal_gain   = cfg_r[CFG_CAL_GAIN];
+  assign cal_floor  = cfg_r[CFG_CAL_FLOOR];
+  assign cdr_ctrl   = cfg_r[CFG_CDR_CTRL];
+  assign cdr_lock   = cfg_r[CFG_CDR_LOCK];
+  assign adapt_ctrl = cfg_r[CFG_ADAPT_CTRL];
+  assign adapt_step = cfg_r[CFG_ADAPT_STEP];
+  assign mon_ctrl   = cfg_r[CFG_MON_CTRL];
+  assign seq_ctrl   = cfg_r[CFG_SEQ_CTRL];
+
+  // Bits above the fields read zero and drive nothing
+  logic unused_cfg_bits;
+  assign unused_cfg_bits = ^{
+    cal_window[31:8], cal_gain[31:12], adapt_step[31:16], mon_ctrl[31:12], mon_ctrl[7:2],
+    seq_ctrl[31:15], seq_ctrl[7:2], seq_ctrl[0]
+  };
+
+  always_comb begin
+    o_cal_cfg.ofs_en = cal_ctrl[CAL_OFS_EN_BIT];
+    o_cal_cfg.gain_en = cal_ctrl[CAL_GAIN_EN_BIT];
+    o_cal_cfg.skew_en = cal_ctrl[CAL_SKEW_EN_BIT];
+    o_cal_cfg.skew_dd = cal_ctrl[3];
+    o_cal_cfg.gear_en = cal_ctrl[4];
+    o_cal_cfg.win_log2 = cal_window[WIN_LOG2_LSB+:LOG2_BITS];
+    o_cal_cfg.sub_log2 = cal_window[SUB_LOG2_LSB+:LOG2_BITS];
+    o_cal_cfg.ofs_shift = cal_gain[3:0];
+    o_cal_cfg.gain_shift = cal_gain[7:4];
+    o_cal_cfg.skew_shift = cal_gain[11:8];
+    o_cal_cfg.win_floor = cal_floor[15:0];
+    o_cal_cfg.sub_floor = cal_floor[31:16];
+
+    o_cdr_cfg.en = cdr_ctrl[CDR_EN_BIT];
+    o_cdr_cfg.fsearch = cdr_ctrl[1];
+    o_cdr_cfg.gear_en = cdr_ctrl[2];
+    o_cdr_cfg.dfe_sub = cdr_ctrl[3];
+    o_cdr_cfg.kp_shift = cdr_ctrl[11:8];
+    o_cdr_cfg.ki_shift = cdr_ctrl[15:12];
+    o_cdr_cfg.pi_code = cfg_r[CFG_PI_CODE][PI_BITS-1:0];
+    o_cdr_cfg.lock_dwell = cdr_lock[15:0];
+    o_cdr_cfg.lock_limit = cdr_lock[31:16];
+
+    o_adapt_cfg.en = adapt_ctrl[ADAPT_EN_BIT];
+    o_adapt_cfg.n_log2 = adapt_ctrl[N_LOG2_LSB+:LOG2_BITS];
+    o_adapt_cfg.frz_ffe = adapt_ctrl[8];
+    o_adapt_cfg.frz_main = adapt_ctrl[9];
+    o_adapt_cfg.frz_pre1 = adapt_ctrl[10];
+    o_adapt_cfg.frz_dfe = adapt_ctrl[11];
+    o_adapt_cfg.frz_alpha = adapt_ctrl[12];
+    o_adapt_cfg.frz_levels = adapt_ctrl[13];
+    o_adapt_cfg.step_ffe = adapt_step[3:0];
+    o_adapt_cfg.step_dfe = adapt_step[7:4];
+    o_adapt_cfg.step_alpha = adapt_step[11:8];
+    o_adapt_cfg.step_level = adapt_step[15:12];
+    o_adapt_cfg.floor = cfg_r[CFG_ADAPT_FLOOR][7:0];
+
+    // SNAPSHOT and CLEAR are single-cycle actions of a MON_CTRL write
+    o_mon_cfg.en = mon_ctrl[0];
+    o_mon_cfg.prbs_en = mon_ctrl[1];
+    o_mon_cfg.snapshot  = write_id == REG_CFG && sel.index == REG_INDEX_BITS'(CFG_MON_CTRL)
+                       && clear[2] && HAS_MONITOR;
+    o_mon_cfg.clear     = write_id == REG_CFG && sel.index == REG_INDEX_BITS'(CFG_MON_CTRL)
+                       && clear[3] && HAS_MONITOR;
+    o_mon_cfg.mse_log2 = mon_ctrl[11:8];
+    o_mon_cfg.lol_limit = cfg_r[CFG_MON_LOL];
+
+    // START is a single-cycle action of a SEQ_CTRL write
+    o_seq_cfg.start = write_id == REG_CFG && sel.index == REG_INDEX_BITS'(CFG_SEQ_CTRL) && clear[0];
+    o_seq_cfg.stop_on_timeout = seq_ctrl[1];
+    o_seq_cfg.skip = seq_ctrl[SEQ_DONE_LSB+:SEQ_PHASES];
+    for (int phase = 0; phase < SEQ_PHASES; phase++) begin
+      o_seq_cfg.timeout[phase] = cfg_r[CFG_SEQ_TIMEOUT+phase][SEQ_TIMEOUT_BITS-1:0];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Shadow coefficient set
@@ -279,6 +415,17 @@ module gbk_regs
       res_offset_r  <= '0;
       res_gain_r    <= '0;
     end else begin
+      if (owns_offset) begin
+        trim_offset_r <= i_cal_trim_offset;
+        res_offset_r  <= i_cal_res_offset;
+      end
+      if (owns_gain) begin
+        trim_gain_r <= i_cal_trim_gain;
+        res_gain_r  <= i_cal_res_gain;
+      end
+      if (owns_delay) begin
+        trim_delay_r <= i_cal_trim_delay;
+      end
       if (write_id == REG_TRIM) begin
         if (!owns_offset) begin
           trim_offset_r[ilv_index] <= merged[TRIM_OFFSET_LSB+:TRIM_BITS];
@@ -301,11 +448,29 @@ module gbk_regs
     end
   end
 
-  assign o_trim_offset = trim_offset_r;
-  assign o_trim_gain   = trim_gain_r;
-  assign o_trim_delay  = trim_delay_r;
-  assign o_res_offset  = res_offset_r;
-  assign o_res_gain    = res_gain_r;
+  // While a loop is enabled its live values drive the outputs and the reads
+  trim_t       [INTERLEAVES-1:0] trim_offset_live;
+  trim_t       [INTERLEAVES-1:0] trim_gain_live;
+  trim_t       [INTERLEAVES-1:0] trim_delay_live;
+  res_offset_t [INTERLEAVES-1:0] res_offset_live;
+  res_gain_t   [INTERLEAVES-1:0] res_gain_live;
+
+  assign trim_offset_live   = owns_offset ? i_cal_trim_offset : trim_offset_r;
+  assign trim_gain_live     = owns_gain ? i_cal_trim_gain : trim_gain_r;
+  assign trim_delay_live    = owns_delay ? i_cal_trim_delay : trim_delay_r;
+  assign res_offset_live    = owns_offset ? i_cal_res_offset : res_offset_r;
+  assign res_gain_live      = owns_gain ? i_cal_res_gain : res_gain_r;
+
+  assign o_trim_offset      = trim_offset_live;
+  assign o_trim_gain        = trim_gain_live;
+  assign o_trim_delay       = trim_delay_live;
+  assign o_res_offset       = res_offset_live;
+  assign o_res_gain         = res_gain_live;
+  assign o_held_trim_offset = trim_offset_r;
+  assign o_held_trim_gain   = trim_gain_r;
+  assign o_held_trim_delay  = trim_delay_r;
+  assign o_held_res_offset  = res_offset_r;
+  assign o_held_res_gain    = res_gain_r;
 
   // ---------------------------------------------------------------------------
   // Sticky status
@@ -394,6 +559,7 @@ module gbk_regs
         for (int index = 0; index < CFG_REGS; index++) begin
           if (sel.index == REG_INDEX_BITS'(index)) rdata = cfg_r[index];
         end
+        if (sel.index == REG_INDEX_BITS'(CFG_PI_CODE)) rdata = word_t'(i_pi_code_live);
       end
       REG_SET_ID:     rdata[SET_ID_BITS-1:0] = i_active_set_id;
       REG_STATUS: begin
@@ -481,13 +647,13 @@ module gbk_regs
 
       // Per-interleave arrays
       REG_TRIM: begin
-        rdata[TRIM_OFFSET_LSB+:TRIM_BITS] = trim_offset_r[ilv_index];
-        rdata[TRIM_GAIN_LSB+:TRIM_BITS]   = trim_gain_r[ilv_index];
-        rdata[TRIM_DELAY_LSB+:TRIM_BITS]  = trim_delay_r[ilv_index];
+        rdata[TRIM_OFFSET_LSB+:TRIM_BITS] = trim_offset_live[ilv_index];
+        rdata[TRIM_GAIN_LSB+:TRIM_BITS]   = trim_gain_live[ilv_index];
+        rdata[TRIM_DELAY_LSB+:TRIM_BITS]  = trim_delay_live[ilv_index];
       end
       REG_RES: begin
-        rdata[RES_OFFSET_LSB+:RES_OFFSET_BITS] = res_offset_r[ilv_index];
-        rdata[RES_GAIN_LSB+:RES_GAIN_BITS]     = res_gain_r[ilv_index];
+        rdata[RES_OFFSET_LSB+:RES_OFFSET_BITS] = res_offset_live[ilv_index];
+        rdata[RES_GAIN_LSB+:RES_GAIN_BITS]     = res_gain_live[ilv_index];
       end
       REG_CLIP: begin
         for (int k = 0; k < INTERLEAVES; k++) begin
@@ -541,7 +707,7 @@ module gbk_regs
 
   assign apb_known = !$isunknown({o_prdata, o_pready, o_pslverr});
   assign control_known = !$isunknown({o_soft_rst, o_shadow_set, o_commit, o_commit_mask, o_irq});
-  assign trims_known = !$isunknown({o_trim_offset, o_trim_gain, o_trim_delay, o_pi_code});
+  assign trims_known = !$isunknown({o_trim_offset, o_trim_gain, o_trim_delay, o_cdr_cfg});
   assign residues_known = !$isunknown({o_res_offset, o_res_gain});
   assign outputs_known = apb_known && control_known && trims_known && residues_known;
 

@@ -181,6 +181,80 @@ package gbk_regs_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Settings of the units beside the main path, as held in the register file
+  // ---------------------------------------------------------------------------
+  typedef logic [LOG2_BITS-1:0] shift_t;
+
+  typedef struct packed {
+    logic        ofs_en;
+    logic        gain_en;
+    logic        skew_en;
+    logic        skew_dd;
+    logic        gear_en;
+    shift_t      win_log2;
+    shift_t      sub_log2;
+    shift_t      ofs_shift;
+    shift_t      gain_shift;
+    shift_t      skew_shift;
+    logic [15:0] win_floor;
+    logic [15:0] sub_floor;
+  } cal_cfg_t;
+
+  typedef struct packed {
+    logic        en;
+    logic        fsearch;
+    logic        gear_en;
+    logic        dfe_sub;
+    shift_t      kp_shift;
+    shift_t      ki_shift;
+    pi_code_t    pi_code;
+    logic [15:0] lock_dwell;
+    logic [15:0] lock_limit;
+  } cdr_cfg_t;
+
+  typedef struct packed {
+    logic       en;
+    shift_t     n_log2;
+    logic       frz_ffe;
+    logic       frz_main;
+    logic       frz_pre1;
+    logic       frz_dfe;
+    logic       frz_alpha;
+    logic       frz_levels;
+    shift_t     step_ffe;
+    shift_t     step_dfe;
+    shift_t     step_alpha;
+    shift_t     step_level;
+    logic [7:0] floor;
+  } adapt_cfg_t;
+
+  typedef struct packed {
+    logic        en;
+    logic        prbs_en;
+    logic        snapshot;
+    logic        clear;
+    shift_t      mse_log2;
+    logic [31:0] lol_limit;
+  } mon_cfg_t;
+
+  localparam int SEQ_TIMEOUT_BITS = 24;
+
+  typedef struct packed {
+    logic                                        start;
+    logic                                        stop_on_timeout;
+    logic [SEQ_PHASES-1:0]                       skip;
+    logic [SEQ_PHASES-1:0][SEQ_TIMEOUT_BITS-1:0] timeout;
+  } seq_cfg_t;
+
+  // Enables that the sequencer drives while it is busy
+  typedef struct packed {
+    logic                 busy;
+    logic [CAL_LOOPS-1:0] cal_en;
+    logic                 cdr_en;
+    logic                 adapt_en;
+  } seq_drive_t;
+
+  // ---------------------------------------------------------------------------
   // Status and events from the units beside the main path
   // ---------------------------------------------------------------------------
   // Event fields are single-cycle pulses that set sticky bits. An owns_ field

@@ -4,6 +4,7 @@
 
 module gbk_top
   import gbk_pkg::*;
+  import gbk_regs_pkg::*;
 #(
     parameter int SYMBOLS     = 128,
     parameter bit HAS_MLSE    = 1'b1,
@@ -49,51 +50,93 @@ module gbk_top
   // ---------------------------------------------------------------------------
   // Register file
   // ---------------------------------------------------------------------------
-  logic                          soft_rst;
-  coef_set_t                     shadow_set;
-  logic                          commit;
-  group_mask_t                   commit_mask;
-  coef_set_t                     active_set;
-  set_id_t                       active_set_id;
-  trim_t       [INTERLEAVES-1:0] trim_offset;
-  trim_t       [INTERLEAVES-1:0] trim_gain;
-  trim_t       [INTERLEAVES-1:0] trim_delay;
-  res_offset_t [INTERLEAVES-1:0] res_offset;
-  res_gain_t   [INTERLEAVES-1:0] res_gain;
-  pi_code_t                      pi_code;
-  logic        [INTERLEAVES-1:0] clip;
+  logic                            soft_rst;
+  coef_set_t                       shadow_set;
+  logic                            commit;
+  group_mask_t                     commit_mask;
+  coef_set_t                       active_set;
+  set_id_t                         active_set_id;
+  trim_t         [INTERLEAVES-1:0] trim_offset;
+  trim_t         [INTERLEAVES-1:0] trim_gain;
+  trim_t         [INTERLEAVES-1:0] trim_delay;
+  res_offset_t   [INTERLEAVES-1:0] res_offset;
+  res_gain_t     [INTERLEAVES-1:0] res_gain;
+  trim_t         [INTERLEAVES-1:0] held_trim_offset;
+  trim_t         [INTERLEAVES-1:0] held_trim_gain;
+  trim_t         [INTERLEAVES-1:0] held_trim_delay;
+  res_offset_t   [INTERLEAVES-1:0] held_res_offset;
+  res_gain_t     [INTERLEAVES-1:0] held_res_gain;
+  trim_t         [INTERLEAVES-1:0] cal_trim_offset;
+  trim_t         [INTERLEAVES-1:0] cal_trim_gain;
+  trim_t         [INTERLEAVES-1:0] cal_trim_delay;
+  res_offset_t   [INTERLEAVES-1:0] cal_res_offset;
+  res_gain_t     [INTERLEAVES-1:0] cal_res_gain;
+  pi_code_t                        pi_code;
+  logic          [INTERLEAVES-1:0] clip;
+  cal_cfg_t                        cal_cfg;
+  cdr_cfg_t                        cdr_cfg;
+  adapt_cfg_t                      adapt_cfg;
+  mon_cfg_t                        mon_cfg;
+  seq_cfg_t                        seq_cfg;
+  cal_status_t                     cal_status;
+  cdr_status_t                     cdr_status;
+  adapt_status_t                   adapt_status;
+  mon_status_t                     mon_status;
+  seq_status_t                     seq_status;
+  seq_drive_t                      seq_drive;
 
   gbk_regs #(
       .SYMBOLS    (SYMBOLS),
       .HAS_MLSE   (HAS_MLSE),
       .HAS_MONITOR(HAS_MONITOR)
   ) u_regs (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_psel         (i_psel),
-      .i_penable      (i_penable),
-      .i_pwrite       (i_pwrite),
-      .i_paddr        (i_paddr),
-      .i_pwdata       (i_pwdata),
-      .i_pstrb        (i_pstrb),
-      .i_pprot        (i_pprot),
-      .o_prdata       (o_prdata),
-      .o_pready       (o_pready),
-      .o_pslverr      (o_pslverr),
-      .o_soft_rst     (soft_rst),
-      .o_shadow_set   (shadow_set),
-      .o_commit       (commit),
-      .o_commit_mask  (commit_mask),
-      .i_active_set   (active_set),
-      .i_active_set_id(active_set_id),
-      .o_trim_offset  (trim_offset),
-      .o_trim_gain    (trim_gain),
-      .o_trim_delay   (trim_delay),
-      .o_res_offset   (res_offset),
-      .o_res_gain     (res_gain),
-      .o_pi_code      (pi_code),
-      .i_clip         (clip),
-      .o_irq          (o_irq)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_psel            (i_psel),
+      .i_penable         (i_penable),
+      .i_pwrite          (i_pwrite),
+      .i_paddr           (i_paddr),
+      .i_pwdata          (i_pwdata),
+      .i_pstrb           (i_pstrb),
+      .i_pprot           (i_pprot),
+      .o_prdata          (o_prdata),
+      .o_pready          (o_pready),
+      .o_pslverr         (o_pslverr),
+      .o_soft_rst        (soft_rst),
+      .o_shadow_set      (shadow_set),
+      .o_commit          (commit),
+      .o_commit_mask     (commit_mask),
+      .i_active_set      (active_set),
+      .i_active_set_id   (active_set_id),
+      .o_trim_offset     (trim_offset),
+      .o_trim_gain       (trim_gain),
+      .o_trim_delay      (trim_delay),
+      .o_res_offset      (res_offset),
+      .o_res_gain        (res_gain),
+      .i_clip            (clip),
+      .o_held_trim_offset(held_trim_offset),
+      .o_held_trim_gain  (held_trim_gain),
+      .o_held_trim_delay (held_trim_delay),
+      .o_held_res_offset (held_res_offset),
+      .o_held_res_gain   (held_res_gain),
+      .i_cal_trim_offset (cal_trim_offset),
+      .i_cal_trim_gain   (cal_trim_gain),
+      .i_cal_trim_delay  (cal_trim_delay),
+      .i_cal_res_offset  (cal_res_offset),
+      .i_cal_res_gain    (cal_res_gain),
+      .i_pi_code_live    (pi_code),
+      .o_cal_cfg         (cal_cfg),
+      .o_cdr_cfg         (cdr_cfg),
+      .o_adapt_cfg       (adapt_cfg),
+      .o_mon_cfg         (mon_cfg),
+      .o_seq_cfg         (seq_cfg),
+      .i_cal_status      (cal_status),
+      .i_cdr_status      (cdr_status),
+      .i_adapt_status    (adapt_status),
+      .i_mon_status      (mon_status),
+      .i_seq_status      (seq_status),
+      .i_seq_drive       (seq_drive),
+      .o_irq             (o_irq)
   );
 
   assign o_trim_offset = trim_offset;
@@ -104,9 +147,13 @@ module gbk_top
   // ---------------------------------------------------------------------------
   // Coefficient bank
   // ---------------------------------------------------------------------------
-  ffe_set_t ffe_set;
-  dfe_set_t dfe_set;
-  sym_set_t sym_set;
+  ffe_set_t    ffe_set;
+  dfe_set_t    dfe_set;
+  mlse_set_t   mlse_set;
+  sym_set_t    sym_set;
+  logic        adapt_update;
+  group_mask_t adapt_update_mask;
+  coef_set_t   adapt_update_set;
 
   gbk_coef #(
       .SYMBOLS (SYMBOLS),
@@ -117,10 +164,14 @@ module gbk_top
       .i_shadow_set   (shadow_set),
       .i_commit       (commit),
       .i_commit_mask  (commit_mask),
+      .i_update       (adapt_update),
+      .i_update_mask  (adapt_update_mask),
+      .i_update_set   (adapt_update_set),
       .o_active_set   (active_set),
       .o_active_set_id(active_set_id),
       .o_ffe_set      (ffe_set),
       .o_dfe_set      (dfe_set),
+      .o_mlse_set     (mlse_set),
       .o_sym_set      (sym_set)
   );
 
@@ -201,16 +252,41 @@ module gbk_top
       .o_dec     (dfe_dec)
   );
 
+  // FFE outputs and slicer set beside their decisions, for the estimators,
+  // adaptation and the monitor
+  localparam int DEC_DELAY = STAGE_SYMOUT - STAGE_DFE;
+
+  logic                   dec_y_valid;
+  sample_t  [SYMBOLS-1:0] dec_y;
+  dfe_set_t               dec_set;
+
+  gbk_delay #(
+      .WIDTH(SYMBOLS * SAMPLE_BITS + $bits(dfe_set_t)),
+      .DEPTH(DEC_DELAY)
+  ) u_dec_y_delay (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_soft_rst(soft_rst),
+      .i_valid   (ffe_valid),
+      .i_data    ({ffe_y, dfe_set}),
+      .o_valid   (dec_y_valid),
+      .o_data    ({dec_y, dec_set})
+  );
+
   // ---------------------------------------------------------------------------
   // MLSE slot
   // ---------------------------------------------------------------------------
-  // The detector itself is not in this release. The MLSE build still delays
-  // the DFE decisions to the detector's output cycle so that its published
-  // latency is the one it will keep.
+  // The DFE decisions are delayed to the detector's output cycle, so that
+  // the latency is the same with the detector enabled or not.
   logic               sel_valid;
   dec_t [SYMBOLS-1:0] sel_dec;
 
-  if (HAS_MLSE) begin : g_mlse_slot
+  if (HAS_MLSE) begin : g_mlse
+    logic               dfe_late_valid;
+    dec_t [SYMBOLS-1:0] dfe_late_dec;
+    logic               mlse_valid;
+    dec_t [SYMBOLS-1:0] mlse_dec;
+
     gbk_delay #(
         .WIDTH(SYMBOLS * DEC_BITS),
         .DEPTH(MLSE_EXTRA)
@@ -220,12 +296,35 @@ module gbk_top
         .i_soft_rst(soft_rst),
         .i_valid   (dfe_valid),
         .i_data    (dfe_dec),
-        .o_valid   (sel_valid),
-        .o_data    (sel_dec)
+        .o_valid   (dfe_late_valid),
+        .o_data    (dfe_late_dec)
     );
-  end else begin : g_no_mlse_slot
+
+    gbk_mlse #(
+        .SYMBOLS(SYMBOLS)
+    ) u_mlse (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_soft_rst(soft_rst),
+        .i_valid   (ffe_valid),
+        .i_y       (ffe_y),
+        .i_set     (mlse_set),
+        .o_valid   (mlse_valid),
+        .o_dec     (mlse_dec)
+    );
+
+    // The word's own MODE.MLSE_EN picks the detector
+    assign sel_valid = dfe_late_valid;
+    assign sel_dec   = sym_set.mlse_en ? mlse_dec : dfe_late_dec;
+
+    logic unused_mlse_valid;
+    assign unused_mlse_valid = mlse_valid;
+  end else begin : g_no_mlse
     assign sel_valid = dfe_valid;
     assign sel_dec   = dfe_dec;
+
+    logic unused_mlse_set;
+    assign unused_mlse_set = ^mlse_set;
   end
 
   // ---------------------------------------------------------------------------
@@ -242,6 +341,172 @@ module gbk_top
       .i_set      (sym_set),
       .o_sym_valid(o_sym_valid),
       .o_sym_data (o_sym_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Offset and gain estimators
+  // ---------------------------------------------------------------------------
+  logic       win_close;
+  logic       win_keep;
+  logic [1:0] og_settled;
+  logic [1:0] og_saturated;
+  logic       og_discarded;
+
+  gbk_cal_og #(
+      .SYMBOLS(SYMBOLS)
+  ) u_cal_og (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_soft_rst   (soft_rst),
+      .i_cfg        (cal_cfg),
+      .i_valid      (corr_valid),
+      .i_sample     (corr_sample),
+      .i_clip       (clip),
+      .i_trim_offset(held_trim_offset),
+      .i_trim_gain  (held_trim_gain),
+      .i_res_offset (held_res_offset),
+      .i_res_gain   (held_res_gain),
+      .o_trim_offset(cal_trim_offset),
+      .o_trim_gain  (cal_trim_gain),
+      .o_res_offset (cal_res_offset),
+      .o_res_gain   (cal_res_gain),
+      .o_win_close  (win_close),
+      .o_win_keep   (win_keep),
+      .o_settled    (og_settled),
+      .o_saturated  (og_saturated),
+      .o_discarded  (og_discarded)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Skew estimator
+  // ---------------------------------------------------------------------------
+  logic skew_settled;
+  logic skew_saturated;
+  logic adapt_active;
+
+  gbk_cal_skew #(
+      .SYMBOLS(SYMBOLS)
+  ) u_cal_skew (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_soft_rst    (soft_rst),
+      .i_cfg         (cal_cfg),
+      .i_valid       (corr_valid),
+      .i_sample      (corr_sample),
+      .i_dec_valid   (dfe_valid),
+      .i_dec         (dfe_dec),
+      .i_dec_y       (dec_y),
+      .i_dec_set     (dec_set),
+      .i_win_close   (win_close),
+      .i_win_keep    (win_keep),
+      .i_ofs_settled (og_settled[0]),
+      .i_cdr_locked  (cdr_status.locked),
+      .i_cdr_freq    (cdr_status.freq),
+      .i_adapt_active(adapt_active),
+      .i_trim_delay  (held_trim_delay),
+      .o_trim_delay  (cal_trim_delay),
+      .o_settled     (skew_settled),
+      .o_saturated   (skew_saturated)
+  );
+
+  assign cal_status.settled   = {skew_settled, og_settled};
+  assign cal_status.discarded = og_discarded;
+  assign cal_status.saturated = {skew_saturated, og_saturated};
+
+  // ---------------------------------------------------------------------------
+  // CDR
+  // ---------------------------------------------------------------------------
+  gbk_cdr #(
+      .SYMBOLS(SYMBOLS)
+  ) u_cdr (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_soft_rst(soft_rst),
+      .i_cfg     (cdr_cfg),
+      .i_valid   (ffe_valid),
+      .i_y       (ffe_y),
+      .i_set     (dfe_set),
+      .o_pi_code (pi_code),
+      .o_status  (cdr_status)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Adaptation
+  // ---------------------------------------------------------------------------
+  gbk_adapt #(
+      .SYMBOLS (SYMBOLS),
+      .HAS_MLSE(HAS_MLSE)
+  ) u_adapt (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_soft_rst    (soft_rst),
+      .i_cfg         (adapt_cfg),
+      .i_cdr_en      (cdr_cfg.en),
+      .i_sample_valid(corr_valid),
+      .i_sample      (corr_sample),
+      .i_dec_valid   (dfe_valid),
+      .i_dec         (dfe_dec),
+      .i_dec_y       (dec_y),
+      .i_dec_set     (dec_set),
+      .i_sel_valid   (sel_valid),
+      .i_sel_dec     (sel_dec),
+      .i_sel_set     (sym_set),
+      .i_active_set  (active_set),
+      .i_commit      (commit),
+      .i_commit_mask (commit_mask),
+      .o_update      (adapt_update),
+      .o_update_mask (adapt_update_mask),
+      .o_update_set  (adapt_update_set),
+      .o_status      (adapt_status),
+      .o_active      (adapt_active)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Link monitor
+  // ---------------------------------------------------------------------------
+  if (HAS_MONITOR) begin : g_mon
+    gbk_mon #(
+        .SYMBOLS(SYMBOLS)
+    ) u_mon (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_soft_rst  (soft_rst),
+        .i_cfg       (mon_cfg),
+        .i_sym_valid (o_sym_valid),
+        .i_sym_data  (o_sym_data),
+        .i_dec_valid (dfe_valid),
+        .i_dec       (dfe_dec),
+        .i_dec_y     (dec_y),
+        .i_dec_set   (dec_set),
+        .i_cdr_status(cdr_status),
+        .o_status    (mon_status)
+    );
+  end else begin : g_no_mon
+    assign mon_status = '0;
+
+    logic unused_mon;
+    assign unused_mon = ^mon_cfg;
+  end
+
+  // The decisions' own valid qualifies the delayed FFE outputs
+  logic unused_dec_y_valid;
+  assign unused_dec_y_valid = dec_y_valid;
+
+  // ---------------------------------------------------------------------------
+  // Sequencer
+  // ---------------------------------------------------------------------------
+  gbk_seq #(
+      .HAS_MLSE(HAS_MLSE)
+  ) u_seq (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_soft_rst    (soft_rst),
+      .i_cfg         (seq_cfg),
+      .i_cal_status  (cal_status),
+      .i_cdr_status  (cdr_status),
+      .i_adapt_status(adapt_status),
+      .o_drive       (seq_drive),
+      .o_status      (seq_status)
   );
 
   // ---------------------------------------------------------------------------

@@ -3,124 +3,16 @@
 // =============================================================================
 
 #include "gbk_ref.h"
+#include "gbk_ref_int.h"
 
 #include <stdint.h>
 #include <stdlib.h>
 #include <string.h>
 
 // -----------------------------------------------------------------------------
-// Constants
-// -----------------------------------------------------------------------------
-#define MAX_SYMBOLS      128
-#define MAX_INTERLEAVES  (MAX_SYMBOLS / 2)
-#define FFE_TAPS         12
-#define LEVELS           4
-#define THRESHOLDS       3
-#define LATENCY_BASE     11
-#define LATENCY_MLSE     18
-#define RING             32
-#define CLIP_STAGES      1
-#define ID_VALUE         0x47424B01u
-#define IRQ_CLIP         0x001u
-#define IRQ_MASK         0x1FFu
-#define SEQ_PHASES       7
-
-// -----------------------------------------------------------------------------
 // State
 // -----------------------------------------------------------------------------
-typedef struct {
-  int tap[FFE_TAPS];
-  int cursor;
-  int dfe_tap;
-  int level[LEVELS];
-  int thresh[THRESHOLDS];
-  int alpha;
-  int precode;
-  int mlse_en;
-  int thresh_prog;
-} coef_set_t;
-
-typedef struct {
-  uint64_t   cycle;
-  int        present;
-  int        valid;
-  int        alive;
-  int        z[MAX_SYMBOLS];
-  coef_set_t set;
-  int        set_id;
-} word_t;
-
-typedef struct {
-  int      soft_reset;
-  uint32_t irq_status;
-  uint32_t irq_enable;
-
-  coef_set_t shadow;
-  coef_set_t active;
-  int        set_id;
-  int        commit_mask;
-  coef_set_t commit_set;
-
-  uint32_t cal_ctrl;
-  uint32_t cal_window;
-  uint32_t cal_gain;
-  uint32_t cal_floor;
-  int      trim[3][MAX_INTERLEAVES];
-  int      res_offset[MAX_INTERLEAVES];
-  int      res_gain[MAX_INTERLEAVES];
-  uint64_t clip;
-
-  uint32_t cdr_ctrl;
-  int      pi_code;
-  uint32_t cdr_lock;
-
-  uint32_t adapt_ctrl;
-  uint32_t adapt_step;
-  uint32_t adapt_floor;
-
-  uint32_t mon_ctrl;
-  uint32_t mon_lol;
-
-  uint32_t seq_ctrl;
-  uint32_t seq_timeout[SEQ_PHASES];
-
-  int irq;
-} regs_t;
-
-typedef struct {
-  int       valid;
-  int       sym[MAX_SYMBOLS];
-  int       y[MAX_SYMBOLS];
-  int       dec[MAX_SYMBOLS];
-  int       set_id;
-  uint64_t  word_cycle;
-} output_t;
-
-static struct {
-  int      symbols;
-  int      interleaves;
-  int      has_mlse;
-  int      has_monitor;
-  int      latency;
-  uint64_t cycle;
-
-  int adc[MAX_SYMBOLS];
-
-  int      apb_valid;
-  int      apb_write;
-  unsigned apb_addr;
-  uint32_t apb_wdata;
-  int      apb_strb;
-  uint32_t prdata;
-  int      pslverr;
-
-  regs_t   r;
-  word_t   ring[RING];
-  uint64_t clip_pipe[CLIP_STAGES];
-  int      dfe_carry;
-  int      sym_carry;
-  output_t out;
-} m;
+model_t gbk_m;
 
 // -----------------------------------------------------------------------------
 // Arithmetic helpers
@@ -225,7 +117,7 @@ static void reset_set(coef_set_t *s) {
 }
 
 static void reset_regs(void) {
-  regs_t *r = &m.r;
+  regs_t *r = &gbk_m.r;
   memset(r, 0, sizeof(*r));
   reset_set(&r->shadow);
   reset_set(&r->active);
@@ -244,20 +136,20 @@ static void reset_regs(void) {
 }
 
 static void kill_words(void) {
-  for (int i = 0; i < RING; i++) m.ring[i].alive = 0;
-  for (int i = 0; i < CLIP_STAGES; i++) m.clip_pipe[i] = 0;
-  m.dfe_carry = 0;
-  m.sym_carry = 0;
+  for (int i = 0; i < RING; i++) gbk_m.ring[i].alive = 0;
+  for (int i = 0; i < CLIP_STAGES; i++) gbk_m.clip_pipe[i] = 0;
+  gbk_m.dfe_carry = 0;
+  gbk_m.sym_carry = 0;
 }
 
 void gbk_ref_init(int symbols, int has_mlse, int has_monitor) {
-  memset(&m, 0, sizeof(m));
+  memset(&gbk_m, 0, sizeof(gbk_m));
   if (symbols < 8 || symbols > MAX_SYMBOLS || symbols % 8) abort();
-  m.symbols     = symbols;
-  m.interleaves = symbols / 2;
-  m.has_mlse    = has_mlse ? 1 : 0;
-  m.has_monitor = has_monitor ? 1 : 0;
-  m.latency     = m.has_mlse ? LATENCY_MLSE : LATENCY_BASE;
+  gbk_m.symbols     = symbols;
+  gbk_m.interleaves = symbols / 2;
+  gbk_m.has_mlse    = has_mlse ? 1 : 0;
+  gbk_m.has_monitor = has_monitor ? 1 : 0;
+  gbk_m.latency     = gbk_m.has_mlse ? LATENCY_MLSE : LATENCY_BASE;
   reset_regs();
   kill_words();
 }
@@ -293,7 +185,7 @@ static uint32_t pack_mode(const coef_set_t *s) {
 }
 
 static int interleave_of(unsigned addr, unsigned base) {
-  if (addr < base || addr >= base + 4u * (unsigned)m.interleaves) return -1;
+  if (addr < base || addr >= base + 4u * (unsigned)gbk_m.interleaves) return -1;
   return (int)((addr - base) / 4);
 }
 
@@ -317,7 +209,7 @@ static int is_monitor(unsigned a) {
 
 // Read value of a mapped address; 0 for an unmapped one
 static int reg_read(unsigned a, uint32_t *v) {
-  regs_t *r = &m.r;
+  regs_t *r = &gbk_m.r;
   int k;
   *v = 0;
 
@@ -334,13 +226,13 @@ static int reg_read(unsigned a, uint32_t *v) {
     return 1;
   }
   if (a == 0x1200) { *v = (uint32_t)r->clip; return 1; }
-  if (a == 0x1204 && m.interleaves > 32) { *v = (uint32_t)(r->clip >> 32); return 1; }
+  if (a == 0x1204 && gbk_m.interleaves > 32) { *v = (uint32_t)(r->clip >> 32); return 1; }
 
   if (is_monitor(a)) {
     if (a >= 0x500) return 1;
     switch (a) {
-      case 0x400: if (m.has_monitor) *v = r->mon_ctrl & 0xF03; return 1;
-      case 0x40C: if (m.has_monitor) *v = r->mon_lol; return 1;
+      case 0x400: if (gbk_m.has_monitor) *v = r->mon_ctrl & 0xF03; return 1;
+      case 0x40C: if (gbk_m.has_monitor) *v = r->mon_lol; return 1;
       case 0x404: case 0x408: case 0x410: case 0x414:
       case 0x418: case 0x41C: case 0x420: case 0x424: return 1;
       default: return 0;
@@ -354,8 +246,8 @@ static int reg_read(unsigned a, uint32_t *v) {
 
   switch (a) {
     case 0x000: *v = ID_VALUE; return 1;
-    case 0x004: *v = (uint32_t)m.has_mlse | (uint32_t)m.has_monitor << 1 |
-                     (uint32_t)m.symbols << 16; return 1;
+    case 0x004: *v = (uint32_t)gbk_m.has_mlse | (uint32_t)gbk_m.has_monitor << 1 |
+                     (uint32_t)gbk_m.symbols << 16; return 1;
     case 0x008: *v = (uint32_t)r->soft_reset; return 1;
     case 0x00C: return 1;
     case 0x010: *v = (uint32_t)r->set_id; return 1;
@@ -430,7 +322,7 @@ static void merge_set(coef_set_t *dst, const coef_set_t *src, int groups) {
 // Write at the edge that ends the access phase; returns the commit mask
 static int reg_write(unsigned a, uint32_t wd, int strb, uint32_t *clip_clear,
                      uint32_t *irq_clear) {
-  regs_t *r = &m.r;
+  regs_t *r = &gbk_m.r;
   uint32_t mask = strobe_mask(strb);
   int k;
 
@@ -456,7 +348,7 @@ static int reg_write(unsigned a, uint32_t wd, int strb, uint32_t *clip_clear,
   if (a == 0x1204) { clip_clear[1] = wd & mask; return 0; }
 
   if (is_monitor(a)) {
-    if (!m.has_monitor) return 0;
+    if (!gbk_m.has_monitor) return 0;
     if (a == 0x400) r->mon_ctrl = merge(r->mon_ctrl, wd, mask & 0xF03);
     if (a == 0x40C) r->mon_lol = merge(r->mon_lol, wd, mask);
     return 0;
@@ -506,52 +398,52 @@ static int reg_write(unsigned a, uint32_t wd, int strb, uint32_t *clip_clear,
 // Cycle interface
 // -----------------------------------------------------------------------------
 void gbk_ref_set_adc_field(int field, int code) {
-  if (field >= 0 && field < m.symbols) m.adc[field] = code & 63;
+  if (field >= 0 && field < gbk_m.symbols) gbk_m.adc[field] = code & 63;
 }
 
 void gbk_ref_apb(int write, int addr, unsigned wdata, int strb) {
   uint32_t v;
   unsigned a = (unsigned)addr & 0xFFFC;
   int mapped = reg_read(a, &v);
-  m.apb_valid = 1;
-  m.apb_write = write != 0;
-  m.apb_addr  = a;
-  m.apb_wdata = wdata;
-  m.apb_strb  = strb & 15;
-  m.pslverr   = !mapped;
-  m.prdata    = (mapped && !write) ? v : 0;
+  gbk_m.apb_valid = 1;
+  gbk_m.apb_write = write != 0;
+  gbk_m.apb_addr  = a;
+  gbk_m.apb_wdata = wdata;
+  gbk_m.apb_strb  = strb & 15;
+  gbk_m.pslverr   = !mapped;
+  gbk_m.prdata    = (mapped && !write) ? v : 0;
 }
 
-unsigned gbk_ref_prdata(void) { return m.prdata; }
-int gbk_ref_pslverr(void) { return m.pslverr; }
+unsigned gbk_ref_prdata(void) { return gbk_m.prdata; }
+int gbk_ref_pslverr(void) { return gbk_m.pslverr; }
 
 static word_t *word_at(uint64_t cycle) {
-  word_t *w = &m.ring[cycle % RING];
+  word_t *w = &gbk_m.ring[cycle % RING];
   return (w->present && w->cycle == cycle) ? w : NULL;
 }
 
 static void capture_word(int valid) {
-  word_t *w = &m.ring[m.cycle % RING];
-  int interleaves = m.interleaves;
-  w->cycle   = m.cycle;
+  word_t *w = &gbk_m.ring[gbk_m.cycle % RING];
+  int interleaves = gbk_m.interleaves;
+  w->cycle   = gbk_m.cycle;
   w->present = 1;
   w->valid   = valid;
   w->alive   = valid;
-  w->set     = m.r.active;
-  w->set_id  = m.r.set_id;
+  w->set     = gbk_m.r.active;
+  w->set_id  = gbk_m.r.set_id;
   for (int k = 0; k < interleaves; k++) {
     for (int half = 0; half < 2; half++) {
       int n = k + half * interleaves;
-      int x = valid ? gbk_ref_align(m.adc[2 * k + half]) : 0;
-      w->z[n] = gbk_ref_correct(x, m.r.res_offset[k], m.r.res_gain[k]);
+      int x = valid ? gbk_ref_align(gbk_m.adc[2 * k + half]) : 0;
+      w->z[n] = gbk_ref_correct(x, gbk_m.r.res_offset[k], gbk_m.r.res_gain[k]);
     }
   }
 }
 
 static uint64_t clip_mask(void) {
   uint64_t mask = 0;
-  for (int f = 0; f < m.symbols; f++)
-    if (m.adc[f] == 0 || m.adc[f] == 63) mask |= 1ull << (f / 2);
+  for (int f = 0; f < gbk_m.symbols; f++)
+    if (gbk_m.adc[f] == 0 || gbk_m.adc[f] == 63) mask |= 1ull << (f / 2);
   return mask;
 }
 
@@ -560,23 +452,23 @@ static void deliver(word_t *w) {
   word_t *next = word_at(w->cycle + 1);
   const coef_set_t *s = &w->set;
   int thresh[LEVELS * THRESHOLDS];
-  output_t *o = &m.out;
+  output_t *o = &gbk_m.out;
 
-  gbk_ref_ffe(m.symbols, (prev && prev->alive) ? prev->z : NULL, w->z,
+  gbk_ref_ffe(gbk_m.symbols, (prev && prev->alive) ? prev->z : NULL, w->z,
               (next && next->alive) ? next->z : NULL, s->tap, s->cursor, o->y);
   gbk_ref_dfe_thresholds(s->level, s->thresh, s->dfe_tap, s->thresh_prog, thresh);
-  m.dfe_carry = gbk_ref_dfe(m.symbols, o->y, thresh, m.dfe_carry, o->dec);
-  m.sym_carry = gbk_ref_decode(m.symbols, o->dec, s->precode, m.sym_carry, o->sym);
+  gbk_m.dfe_carry = gbk_ref_dfe(gbk_m.symbols, o->y, thresh, gbk_m.dfe_carry, o->dec);
+  gbk_m.sym_carry = gbk_ref_decode(gbk_m.symbols, o->dec, s->precode, gbk_m.sym_carry, o->sym);
   o->valid      = 1;
   o->set_id     = w->set_id;
   o->word_cycle = w->cycle;
 }
 
 void gbk_ref_clock(int rst_n, int adc_valid) {
-  regs_t *r = &m.r;
+  regs_t *r = &gbk_m.r;
   int hard = !rst_n;
   int in_reset = hard || r->soft_reset;
-  int access = m.apb_valid && !hard;
+  int access = gbk_m.apb_valid && !hard;
   uint32_t clip_clear[2] = {0, 0};
   uint32_t irq_clear = 0;
   uint64_t clip_set;
@@ -590,25 +482,25 @@ void gbk_ref_clock(int rst_n, int adc_valid) {
   if (in_reset) kill_words();
 
   // Word on the output in the next cycle
-  memset(&m.out, 0, sizeof(m.out));
-  if (m.cycle + 1 >= (uint64_t)m.latency) {
-    word_t *w = word_at(m.cycle + 1 - (uint64_t)m.latency);
+  memset(&gbk_m.out, 0, sizeof(gbk_m.out));
+  if (gbk_m.cycle + 1 >= (uint64_t)gbk_m.latency) {
+    word_t *w = word_at(gbk_m.cycle + 1 - (uint64_t)gbk_m.latency);
     if (w && w->alive) deliver(w);
   }
 
   // Clip detection pipeline
-  clip_set       = m.clip_pipe[CLIP_STAGES - 1];
-  for (int i = CLIP_STAGES - 1; i > 0; i--) m.clip_pipe[i] = m.clip_pipe[i - 1];
-  m.clip_pipe[0] = (adc_valid && !in_reset) ? clip_mask() : 0;
+  clip_set       = gbk_m.clip_pipe[CLIP_STAGES - 1];
+  for (int i = CLIP_STAGES - 1; i > 0; i--) gbk_m.clip_pipe[i] = gbk_m.clip_pipe[i - 1];
+  gbk_m.clip_pipe[0] = (adc_valid && !in_reset) ? clip_mask() : 0;
   if (hard) {
-    for (int i = 0; i < CLIP_STAGES; i++) m.clip_pipe[i] = 0;
+    for (int i = 0; i < CLIP_STAGES; i++) gbk_m.clip_pipe[i] = 0;
     clip_set = 0;
   }
 
   // APB write
-  if (access && m.apb_write && !m.pslverr)
-    commit = reg_write(m.apb_addr, m.apb_wdata, m.apb_strb, clip_clear, &irq_clear);
-  m.apb_valid = 0;
+  if (access && gbk_m.apb_write && !gbk_m.pslverr)
+    commit = reg_write(gbk_m.apb_addr, gbk_m.apb_wdata, gbk_m.apb_strb, clip_clear, &irq_clear);
+  gbk_m.apb_valid = 0;
 
   // Sticky bits, a new event wins over a clear
   r->clip = (r->clip & ~((uint64_t)clip_clear[0] | (uint64_t)clip_clear[1] << 32)) | clip_set;
@@ -627,37 +519,37 @@ void gbk_ref_clock(int rst_n, int adc_valid) {
     reset_regs();
     kill_words();
   }
-  m.cycle++;
+  gbk_m.cycle++;
 }
 
 // -----------------------------------------------------------------------------
 // Outputs
 // -----------------------------------------------------------------------------
-int gbk_ref_sym_valid(void) { return m.out.valid; }
+int gbk_ref_sym_valid(void) { return gbk_m.out.valid; }
 
 int gbk_ref_sym(int symbol) {
-  return (symbol >= 0 && symbol < m.symbols) ? m.out.sym[symbol] : 0;
+  return (symbol >= 0 && symbol < gbk_m.symbols) ? gbk_m.out.sym[symbol] : 0;
 }
 
-int gbk_ref_pi_code(void) { return m.r.pi_code; }
+int gbk_ref_pi_code(void) { return gbk_m.r.pi_code; }
 
 int gbk_ref_trim(int kind, int interleave) {
-  if (kind < 0 || kind > 2 || interleave < 0 || interleave >= m.interleaves) return 0;
-  return m.r.trim[kind][interleave] & 63;
+  if (kind < 0 || kind > 2 || interleave < 0 || interleave >= gbk_m.interleaves) return 0;
+  return gbk_m.r.trim[kind][interleave] & 63;
 }
 
-int gbk_ref_irq(void) { return m.r.irq; }
+int gbk_ref_irq(void) { return gbk_m.r.irq; }
 
 int gbk_ref_y(int symbol) {
-  return (symbol >= 0 && symbol < m.symbols) ? m.out.y[symbol] : 0;
+  return (symbol >= 0 && symbol < gbk_m.symbols) ? gbk_m.out.y[symbol] : 0;
 }
 
 int gbk_ref_dec(int symbol) {
-  return (symbol >= 0 && symbol < m.symbols) ? m.out.dec[symbol] : 0;
+  return (symbol >= 0 && symbol < gbk_m.symbols) ? gbk_m.out.dec[symbol] : 0;
 }
 
-int gbk_ref_out_set_id(void) { return m.out.set_id; }
+int gbk_ref_out_set_id(void) { return gbk_m.out.set_id; }
 
-unsigned long long gbk_ref_out_word_cycle(void) { return m.out.word_cycle; }
+unsigned long long gbk_ref_out_word_cycle(void) { return gbk_m.out.word_cycle; }
 
-unsigned long long gbk_ref_cycle(void) { return m.cycle; }
+unsigned long long gbk_ref_cycle(void) { return gbk_m.cycle; }

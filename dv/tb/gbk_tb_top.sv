@@ -93,7 +93,12 @@ module gbk_tb_top #(
 
     cfg  = new(SYMBOLS, int'(HAS_MLSE), int'(HAS_MONITOR));
     env  = new(cfg, lane, bus);
-    test = create_test(cfg.test_name, env);
+    test = gbk_test_pkg::create_test(cfg.test_name, env);
+    if (test == null) test = gbk_test_mlse_pkg::create_test(cfg.test_name, env);
+    if (test == null) test = gbk_test_cdr_pkg::create_test(cfg.test_name, env);
+    if (test == null) test = gbk_test_cal_pkg::create_test(cfg.test_name, env);
+    if (test == null) test = gbk_test_adapt_pkg::create_test(cfg.test_name, env);
+    if (test == null) test = gbk_test_mon_pkg::create_test(cfg.test_name, env);
     if (test == null) begin
       $display("TEST FAILED: %s errors=1 (no test named %s)", cfg.run_name, cfg.test_name);
       $fatal(1, "unknown test %s", cfg.test_name);

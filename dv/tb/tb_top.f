@@ -7,6 +7,11 @@ dv/tb/gbk_apb_if.sv
 dv/tb/gbk_lane_if.sv
 dv/tb/gbk_tb_pkg.sv
 dv/tb/gbk_test_pkg.sv
+dv/tb/gbk_test_mlse_pkg.sv
+dv/tb/gbk_test_cdr_pkg.sv
+dv/tb/gbk_test_cal_pkg.sv
+dv/tb/gbk_test_adapt_pkg.sv
+dv/tb/gbk_test_mon_pkg.sv
 dv/tb/gbk_tb_top.sv
 dv/model/gbk_ref.c
 dv/model/gbk_chan.c

@@ -1,0 +1,127 @@
+// =============================================================================
+// gbk_ref_int.h : state of the reference model, shared by its unit files
+// =============================================================================
+
+#ifndef GBK_REF_INT_H
+#define GBK_REF_INT_H
+
+#include <stdint.h>
+
+// -----------------------------------------------------------------------------
+// Constants
+// -----------------------------------------------------------------------------
+#define MAX_SYMBOLS      128
+#define MAX_INTERLEAVES  (MAX_SYMBOLS / 2)
+#define FFE_TAPS         12
+#define LEVELS           4
+#define THRESHOLDS       3
+#define LATENCY_BASE     11
+#define LATENCY_MLSE     18
+#define RING             32
+#define CLIP_STAGES      1
+#define ID_VALUE         0x47424B01u
+#define IRQ_CLIP         0x001u
+#define IRQ_MASK         0x1FFu
+#define SEQ_PHASES       7
+
+// -----------------------------------------------------------------------------
+// State
+// -----------------------------------------------------------------------------
+typedef struct {
+  int tap[FFE_TAPS];
+  int cursor;
+  int dfe_tap;
+  int level[LEVELS];
+  int thresh[THRESHOLDS];
+  int alpha;
+  int precode;
+  int mlse_en;
+  int thresh_prog;
+} coef_set_t;
+
+typedef struct {
+  uint64_t   cycle;
+  int        present;
+  int        valid;
+  int        alive;
+  int        z[MAX_SYMBOLS];
+  coef_set_t set;
+  int        set_id;
+} word_t;
+
+typedef struct {
+  int      soft_reset;
+  uint32_t irq_status;
+  uint32_t irq_enable;
+
+  coef_set_t shadow;
+  coef_set_t active;
+  int        set_id;
+  int        commit_mask;
+  coef_set_t commit_set;
+
+  uint32_t cal_ctrl;
+  uint32_t cal_window;
+  uint32_t cal_gain;
+  uint32_t cal_floor;
+  int      trim[3][MAX_INTERLEAVES];
+  int      res_offset[MAX_INTERLEAVES];
+  int      res_gain[MAX_INTERLEAVES];
+  uint64_t clip;
+
+  uint32_t cdr_ctrl;
+  int      pi_code;
+  uint32_t cdr_lock;
+
+  uint32_t adapt_ctrl;
+  uint32_t adapt_step;
+  uint32_t adapt_floor;
+
+  uint32_t mon_ctrl;
+  uint32_t mon_lol;
+
+  uint32_t seq_ctrl;
+  uint32_t seq_timeout[SEQ_PHASES];
+
+  int irq;
+} regs_t;
+
+typedef struct {
+  int       valid;
+  int       sym[MAX_SYMBOLS];
+  int       y[MAX_SYMBOLS];
+  int       dec[MAX_SYMBOLS];
+  int       set_id;
+  uint64_t  word_cycle;
+} output_t;
+
+typedef struct {
+  int      symbols;
+  int      interleaves;
+  int      has_mlse;
+  int      has_monitor;
+  int      latency;
+  uint64_t cycle;
+
+  int adc[MAX_SYMBOLS];
+
+  int      apb_valid;
+  int      apb_write;
+  unsigned apb_addr;
+  uint32_t apb_wdata;
+  int      apb_strb;
+  uint32_t prdata;
+  int      pslverr;
+
+  regs_t   r;
+  word_t   ring[RING];
+  uint64_t clip_pipe[CLIP_STAGES];
+  int      dfe_carry;
+  int      sym_carry;
+  output_t out;
+} model_t;
+
+// The one model instance, shared by the unit files of the model
+extern model_t gbk_m;
+
+#endif

@@ -1,0 +1,19 @@
+// =============================================================================
+// gbk_test_cdr_pkg.sv : top-level tests of the clock recovery
+// =============================================================================
+
+package gbk_test_cdr_pkg;
+
+  import gbk_tb_pkg::*;
+  import gbk_test_pkg::*;
+
+  // ===========================================================================
+  // Test by name
+  // ===========================================================================
+  function automatic gbk_test create_test(string name, gbk_env env);
+    case (name)
+      default: return null;
+    endcase
+  endfunction
+
+endpackage
