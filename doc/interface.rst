@@ -419,7 +419,7 @@ Shadow write after a commit                         Reaches the shadow only, unt
 TRIM or RES write while the owning estimator        Ignored. The field reads the live value
 is enabled
 PI_CODE write while the CDR is enabled              Ignored. The register reads the live code
-Enable write while the sequencer is busy            Ignored for the enables the sequencer drives (section 12)
+Enable write while the sequencer is busy            Ignored for the enables the sequencer drives (section 15)
 Write-one-to-clear and a new event on one bit,      The bit stays set
 same cycle
 ==================================================  ===========================================================
@@ -666,6 +666,15 @@ lower bits drive the fine residue. The residue change that matches a trim
 change is delayed by TRIM_LATENCY, and words in flight during that gap are
 left out of the next window.
 
+A transition is an adjacent symbol pair whose coarse slices differ. A window
+is discarded by all three estimators when its transition count is below the
+window floor, or when any of its sub-windows of ``2^SUB_LOG2`` cycles is
+below the sub-window floor. The second check catches a long run of one level
+that covers only part of a window.
+
+10. Skew estimator
+==================
+
 The skew estimator correlates each interleave with its neighbours and solves
 for every delay error against interleave 0 once per window. The pair of
 interleave ``I-1`` and interleave 0 is taken only inside a word. In the
@@ -675,13 +684,7 @@ the CDR within a word removed before it steers the delay code. That drift is
 step, and without this correction a frequency offset reads as a skew ramp
 across the interleaves.
 
-A transition is an adjacent symbol pair whose coarse slices differ. A window
-is discarded by all three estimators when its transition count is below the
-window floor, or when any of its sub-windows of ``2^SUB_LOG2`` cycles is
-below the sub-window floor. The second check catches a long run of one level
-that covers only part of a window.
-
-10. CDR
+11. CDR
 =======
 
 The CDR takes the FFE output at cycle 6, forms tentative decisions with the
@@ -704,7 +707,7 @@ holds for CDR_LOCK dwell cycles. While the CDR is disabled its phase register
 follows PI_CODE, so enabling it starts from the current code. Soft reset
 clears the frequency accumulator and keeps the phase register.
 
-11. Adaptation
+12. Adaptation
 ==============
 
 Adaptation captures one word in ``2^N_LOG2`` and forms block sign-sign LMS
@@ -717,8 +720,8 @@ the pre-cursor that the phase detector steers by, and the phase would drift.
 An update is dropped when the captured word's transition count is below
 ADAPT_FLOOR.
 
-12. MLSE, link monitor and sequencer
-====================================
+13. MLSE
+========
 
 The MLSE is a windowed 4-state detector for ``y(n) = L(a(n)) + alpha L(a(n-1))``,
 with 16 symbols of warm-up and 16 of traceback per 16-symbol block. Its
@@ -727,12 +730,18 @@ absolute-error metric loses about a factor of four in error rate against the
 squared metric at the intended operating point. The warm-up and traceback
 spans of a word are formed again with that word's own references.
 
+14. Link monitor
+================
+
 The link monitor works on every valid word. It keeps per-level error
 histograms, a windowed sum of squared errors, a self-synchronizing PRBS31Q
 checker on the output bits, saturating counters with a snapshot, and loss of
 lock from the windowed MSE and the frequency accumulator. The checker expects
 PRBS31 with the polynomial x^31 + x^28 + 1, not inverted, taken two bits per
 symbol with the first bit as bit 1 of the Gray-coded symbol.
+
+15. Sequencer
+=============
 
 The sequencer runs offset, gain, skew, CDR lock, FFE, DFE and MLSE in that
 order. Each phase has a timeout, a settle criterion, a skip bit and status. A
@@ -741,7 +750,7 @@ whether the sequence stops or goes on. While the sequencer is busy it drives
 the enables in CAL_CTRL, CDR_CTRL.EN, ADAPT_CTRL.EN and MODE.MLSE_EN, and
 APB writes to those bits are ignored.
 
-13. Build options
+16. Build options
 =================
 
 The build options are top-level parameters, and ports never change between
