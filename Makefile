@@ -6,8 +6,8 @@
 
 .DEFAULT_GOAL := ci
 include tools/tools.mk
-# Verilator, coverage and proof steps (vlt-test, coverage, formal)
-include $(wildcard dv/verilator.mk formal/formal.mk)
+# Verilator, coverage, proof and long-measurement steps (dv/*.mk, formal/formal.mk)
+include $(wildcard dv/*.mk formal/formal.mk)
 
 .PHONY: ci clean link
 
