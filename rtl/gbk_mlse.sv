@@ -4,6 +4,7 @@
 
 module gbk_mlse
   import gbk_pkg::*;
+  import gbk_mlse_pkg::*;
 #(
     parameter int SYMBOLS = 128
 ) (
@@ -21,11 +22,258 @@ module gbk_mlse
     output dec_t [SYMBOLS-1:0] o_dec
 );
 
-  // Detector not built: no decisions, and MODE.MLSE_EN stays zero
-  assign o_valid = 1'b0;
-  assign o_dec   = '0;
+  // ---------------------------------------------------------------------------
+  // Parameters
+  // ---------------------------------------------------------------------------
+  localparam int BLOCKS = SYMBOLS / MLSE_BLOCK;
 
-  logic unused;
-  assign unused = ^{i_clk, i_rst_n, i_soft_rst, i_valid, i_y, i_set};
+  // Cycles after the input cycle 6
+  localparam int DETECT_STAGES = 11;
+  localparam int START_STAGE = 6;
+  localparam int SAMPLE_STAGE = 8;
+
+  logic clear;
+
+  assign clear = !i_rst_n || i_soft_rst;
+
+  // ---------------------------------------------------------------------------
+  // Previous word's last segment
+  // ---------------------------------------------------------------------------
+  sample_t [MLSE_BLOCK-1:0] history_r;
+  logic                     history_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      history_valid_r <= 1'b0;
+    end else begin
+      history_valid_r <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    history_r <= i_y[SYMBOLS-MLSE_BLOCK+:MLSE_BLOCK];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Word control, cycles 7 to 17
+  // ---------------------------------------------------------------------------
+  // Stage s of each register is cycle 7+s. The next word is on i_valid while
+  // this word is in cycle 7.
+  logic [DETECT_STAGES-1:0] valid_r;
+  logic [  START_STAGE-1:0] prev_ok_r;
+  logic [  START_STAGE-1:1] next_ok_r;
+
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      valid_r   <= '0;
+      prev_ok_r <= '0;
+      next_ok_r <= '0;
+    end else begin
+      valid_r   <= {valid_r[DETECT_STAGES-2:0], i_valid};
+      prev_ok_r <= {prev_ok_r[START_STAGE-2:0], history_valid_r};
+      next_ok_r <= {next_ok_r[START_STAGE-2:1], i_valid};
+    end
+  end
+
+  assign o_valid = valid_r[DETECT_STAGES-1];
+
+  // ---------------------------------------------------------------------------
+  // Samples and references held for the last level
+  // ---------------------------------------------------------------------------
+  sample_t    [SAMPLE_STAGE-1:0][SYMBOLS-1:0] y_r;
+  ref_table_t [SAMPLE_STAGE-1:0]              target_r;
+
+  always_ff @(posedge i_clk) begin
+    y_r[0]      <= i_y;
+    target_r[0] <= i_set.target;
+    for (int s = 1; s < SAMPLE_STAGE; s++) begin
+      y_r[s]      <= y_r[s-1];
+      target_r[s] <= target_r[s-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Segment trees
+  // ---------------------------------------------------------------------------
+  // Own segments take their branch metrics in cycle 7. The previous word's
+  // segment is formed in the same cycle with this word's references, and the
+  // next word's first segment in cycle 8, when it reaches the input.
+  mat_t    [MLSE_BLOCK-1:0]                     prev_bm;
+  mat_t    [MLSE_BLOCK-1:0]                     next_bm;
+  vec_t                                         next_end;
+  mat_t    [    BLOCKS-1:0][    MLSE_BLOCK-1:0] own_bm;
+
+  vec_t                                         prev_fwd_start;
+  vec_t                                         next_bwd_start;
+  vec_t    [    BLOCKS-1:0]                     own_fwd_start;
+  vec_t    [    BLOCKS-1:0]                     own_bwd_start;
+  p2_mat_t [    BLOCKS-1:0][ SEGMENT_PAIRS-1:0] own_p2;
+  p4_mat_t [    BLOCKS-1:0][ SEGMENT_QUADS-1:0] own_p4;
+  p8_mat_t [    BLOCKS-1:0][SEGMENT_OCTETS-1:0] own_p8;
+  p8_mat_t [    BLOCKS-1:0]                     own_p8_late;
+
+  always_comb begin
+    for (int n = 0; n < MLSE_BLOCK; n++) begin
+      prev_bm[n] = branch_metrics(history_r[n], i_set.target);
+      next_bm[n] = branch_metrics(i_y[n], target_r[0]);
+    end
+    next_end = branch_row_min(i_y[MLSE_BLOCK-1], target_r[0]);
+    for (int b = 0; b < BLOCKS; b++) begin
+      for (int n = 0; n < MLSE_BLOCK; n++) begin
+        own_bm[b][n] = branch_metrics(i_y[MLSE_BLOCK*b+n], i_set.target);
+      end
+    end
+  end
+
+  // Only the start vector that faces this word is used from each neighbour
+  p2_mat_t [ SEGMENT_PAIRS-1:0] prev_p2;
+  p4_mat_t [ SEGMENT_QUADS-1:0] prev_p4;
+  p8_mat_t [SEGMENT_OCTETS-1:0] prev_p8;
+  p8_mat_t                      prev_p8_late;
+  vec_t                         prev_bwd_start;
+  p2_mat_t [ SEGMENT_PAIRS-1:0] next_p2;
+  p4_mat_t [ SEGMENT_QUADS-1:0] next_p4;
+  p8_mat_t [SEGMENT_OCTETS-1:0] next_p8;
+  p8_mat_t                      next_p8_late;
+  vec_t                         next_fwd_start;
+
+  gbk_mlse_tree #(
+      .END_GIVEN(1'b0)
+  ) u_prev_tree (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_soft_rst (i_soft_rst),
+      .i_valid    (history_valid_r),
+      .i_bm       (prev_bm),
+      .i_end      ('0),
+      .o_p2       (prev_p2),
+      .o_p4       (prev_p4),
+      .o_p8       (prev_p8),
+      .o_p8_late  (prev_p8_late),
+      .o_fwd_start(prev_fwd_start),
+      .o_bwd_start(prev_bwd_start)
+  );
+
+  gbk_mlse_tree #(
+      .END_GIVEN(1'b1)
+  ) u_next_tree (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_soft_rst (i_soft_rst),
+      .i_valid    (i_valid),
+      .i_bm       (next_bm),
+      .i_end      (next_end),
+      .o_p2       (next_p2),
+      .o_p4       (next_p4),
+      .o_p8       (next_p8),
+      .o_p8_late  (next_p8_late),
+      .o_fwd_start(next_fwd_start),
+      .o_bwd_start(next_bwd_start)
+  );
+
+  for (genvar b = 0; b < BLOCKS; b++) begin : g_segment
+    gbk_mlse_tree #(
+        .END_GIVEN(1'b0)
+    ) u_tree (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_soft_rst (i_soft_rst),
+        .i_valid    (i_valid),
+        .i_bm       (own_bm[b]),
+        .i_end      ('0),
+        .o_p2       (own_p2[b]),
+        .o_p4       (own_p4[b]),
+        .o_p8       (own_p8[b]),
+        .o_p8_late  (own_p8_late[b]),
+        .o_fwd_start(own_fwd_start[b]),
+        .o_bwd_start(own_bwd_start[b])
+    );
+  end
+
+  logic unused_neighbours;
+  assign unused_neighbours = ^{
+    prev_p2, prev_p4, prev_p8, prev_p8_late, prev_bwd_start,
+    next_p2, next_p4, next_p8, next_p8_late, next_fwd_start,
+    own_fwd_start[BLOCKS-1], own_bwd_start[0], i_set.set_id, i_set.mlse_en
+  };
+
+  // ---------------------------------------------------------------------------
+  // Blocks
+  // ---------------------------------------------------------------------------
+  // A neighbour word that does not count leaves equal metrics at the edge of
+  // this word.
+  vec_t                              first_fwd_start;
+  vec_t                              last_bwd_start;
+  dec_t [BLOCKS-1:0][MLSE_BLOCK-1:0] block_dec;
+
+  assign first_fwd_start = prev_ok_r[START_STAGE-1] ? prev_fwd_start : '0;
+  assign last_bwd_start  = next_ok_r[START_STAGE-1] ? next_bwd_start : '0;
+
+  for (genvar b = 0; b < BLOCKS; b++) begin : g_block
+    vec_t fwd_start;
+    vec_t bwd_start;
+
+    assign fwd_start = b == 0 ? first_fwd_start : own_fwd_start[(b+BLOCKS-1)%BLOCKS];
+    assign bwd_start = b == BLOCKS - 1 ? last_bwd_start : own_bwd_start[(b+1)%BLOCKS];
+
+    gbk_mlse_block u_block (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_soft_rst (i_soft_rst),
+        .i_valid    (valid_r[START_STAGE-1]),
+        .i_fwd_start(fwd_start),
+        .i_bwd_start(bwd_start),
+        .i_p8       (own_p8[b]),
+        .i_p8_late  (own_p8_late[b]),
+        .i_p4       (own_p4[b]),
+        .i_p2       (own_p2[b]),
+        .i_y        (y_r[SAMPLE_STAGE-1][MLSE_BLOCK*b+:MLSE_BLOCK]),
+        .i_target   (target_r[SAMPLE_STAGE-1]),
+        .o_dec      (block_dec[b])
+    );
+  end
+
+  assign o_dec = block_dec;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  initial begin
+    assert (SYMBOLS >= MLSE_BLOCK && SYMBOLS % MLSE_BLOCK == 0)
+    else $fatal(1, "The MLSE needs SYMBOLS to be a multiple of 16");
+  end
+
+  // Cycles since either reset, saturating at the detector's depth
+  int unsigned run_r;
+
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      run_r <= 0;
+    end else if (run_r < DETECT_STAGES) begin
+      run_r <= run_r + 1;
+    end
+  end
+
+  // verilator lint_off TICKCOUNT
+  a_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == (run_r >= DETECT_STAGES && $past(
+      i_valid, DETECT_STAGES
+  )));
+  // verilator lint_on TICKCOUNT
+
+  a_history_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(clear) |-> !history_valid_r);
+
+  a_first_word_no_history :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r < START_STAGE |->
+      !prev_ok_r[START_STAGE-1]);
+
+  a_no_x_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_valid));
+
+  a_no_x_dec :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(o_dec));
+`endif
 
 endmodule

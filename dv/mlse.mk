@@ -1,0 +1,33 @@
+# =============================================================================
+# mlse.mk : long MLSE error-rate measurements, outside make ci
+# =============================================================================
+
+.PHONY: mlse-ber
+
+MLSE_DIR     := build/mlse
+MLSE_SYMBOLS ?= 1e7
+MLSE_MODEL   := $(filter-out dv/model/gbk_link.c,$(wildcard dv/model/gbk_ref*.c)) \
+                dv/model/gbk_chan.c dv/model/gbk_float.c dv/model/gbk_float_mlse.c
+MLSE_PR1     := -a,18,-j,0,-f,dv/tests/cases
+
+# Runs: name, then the options of the measurement program, comma separated. The 20 dB channel
+# takes the twin's MMSE taps, the 1 + alpha D channels a unit main tap.
+MLSE_RUNS := \
+  20db:-w,1.6 \
+  pr1_a03_n20:-w,2.0,-A,0.3,$(MLSE_PR1)/pulse_pr1_a03.txt \
+  pr1_a05_n18:-w,1.8,-A,0.5,$(MLSE_PR1)/pulse_pr1_a05.txt \
+  pr1_a05_n20:-w,2.0,-A,0.5,$(MLSE_PR1)/pulse_pr1_a05.txt
+
+# Every run goes ahead, and the target fails if any of them missed a limit
+# or saw fewer than 100 floating-point MLSE errors
+mlse-ber:
+	@mkdir -p $(MLSE_DIR)
+	gcc -std=c99 -O2 -Wall -Idv/model -o $(MLSE_DIR)/gbk_mlse_ber \
+	  dv/model/gbk_mlse_ber.c $(MLSE_MODEL) -lm
+	@rc=0; for run in $(MLSE_RUNS); do \
+	  name=$${run%%:*}; options=$$(echo $${run#*:} | tr ',' ' '); \
+	  echo "==== $$name: gbk_mlse_ber -n $(MLSE_SYMBOLS) $$options"; \
+	  $(MLSE_DIR)/gbk_mlse_ber -n $(MLSE_SYMBOLS) $$options > $(MLSE_DIR)/ber_$$name.txt \
+	    || rc=1; \
+	  cat $(MLSE_DIR)/ber_$$name.txt; \
+	done; exit $$rc
