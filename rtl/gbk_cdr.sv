@@ -5,6 +5,7 @@
 module gbk_cdr
   import gbk_pkg::*;
   import gbk_regs_pkg::*;
+  import gbk_cdr_pkg::*;
 #(
     parameter int SYMBOLS = 128
 ) (
@@ -23,11 +24,91 @@ module gbk_cdr
     output cdr_status_t o_status
 );
 
-  // Loop not built: the manual code drives the interpolator
-  assign o_pi_code = i_cfg.pi_code;
-  assign o_status  = '0;
+  localparam int STEP_CODES = step_codes(SYMBOLS);
+  localparam int STATUS_PHASE_BITS = 16;
 
-  logic unused;
-  assign unused = ^{i_clk, i_rst_n, i_soft_rst, i_cfg, i_valid, i_y, i_set};
+  // ---------------------------------------------------------------------------
+  // Cycles 7 and 8: phase detector
+  // ---------------------------------------------------------------------------
+  logic       detect_valid;
+  detect_t    detect_sum;
+  ambiguous_t detect_ambiguous;
+
+  gbk_cdr_detect #(
+      .SYMBOLS(SYMBOLS)
+  ) u_detect (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_soft_rst (i_soft_rst),
+      .i_dfe_sub  (i_cfg.dfe_sub),
+      .i_valid    (i_valid),
+      .i_y        (i_y),
+      .i_set      (i_set),
+      .o_valid    (detect_valid),
+      .o_sum      (detect_sum),
+      .o_ambiguous(detect_ambiguous)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Cycle 9: loop filter
+  // ---------------------------------------------------------------------------
+  phase_t phase;
+  freq_t  freq;
+  logic   locked;
+  logic   saturated;
+
+  gbk_cdr_loop #(
+      .SYMBOLS(SYMBOLS)
+  ) u_loop (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_soft_rst (i_soft_rst),
+      .i_cfg      (i_cfg),
+      .i_valid    (detect_valid),
+      .i_sum      (detect_sum),
+      .i_ambiguous(detect_ambiguous),
+      .o_phase    (phase),
+      .o_freq     (freq),
+      .o_locked   (locked),
+      .o_saturated(saturated)
+  );
+
+  // ---------------------------------------------------------------------------
+  // PI code and status
+  // ---------------------------------------------------------------------------
+  // While the loop is off the manual code passes straight through, because a
+  // PI_CODE write must reach the interpolator in the next cycle.
+  assign o_pi_code               = i_cfg.en ? phase[PHASE_BITS-1-:PI_BITS] : i_cfg.pi_code;
+
+  assign o_status.phase          = phase[PHASE_BITS-1-:STATUS_PHASE_BITS];
+  assign o_status.freq           = freq;
+  assign o_status.locked         = locked;
+  assign o_status.searching      = i_cfg.en && i_cfg.fsearch && !locked;
+  assign o_status.freq_saturated = saturated;
+
+  logic unused_phase_fraction;
+  assign unused_phase_fraction = ^phase[PHASE_BITS-STATUS_PHASE_BITS-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The code moves by at most STEP_CODES modulo 128 between enabled cycles
+  function automatic logic step_ok(pi_code_t current, pi_code_t previous);
+    pi_code_t ahead;
+    ahead = current - previous;
+    return ahead <= pi_code_t'(STEP_CODES) || ahead >= pi_code_t'(2 ** PI_BITS - STEP_CODES);
+  endfunction
+
+  a_pi_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && i_cfg.en |-> step_ok(
+      o_pi_code, $past(o_pi_code)
+  ));
+
+  a_no_x_pi_code :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_pi_code));
+`endif
 
 endmodule

@@ -1,0 +1,87 @@
+// =============================================================================
+// gbk_cdr_step_check.sv : proof harness for the PI code step clamp
+// =============================================================================
+
+module gbk_cdr_step_check
+  import gbk_pkg::*;
+  import gbk_regs_pkg::*;
+  import gbk_cdr_pkg::*;
+#(
+    parameter int SYMBOLS = 8
+) (
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic                   i_soft_rst,
+    input cdr_cfg_t               i_cfg,
+    input logic                   i_valid,
+    input sample_t  [SYMBOLS-1:0] i_y,
+    input dfe_set_t               i_set
+);
+
+  localparam int STEP_CODES = step_codes(SYMBOLS);
+
+  // ---------------------------------------------------------------------------
+  // Design
+  // ---------------------------------------------------------------------------
+  pi_code_t    pi_code;
+  cdr_status_t status;
+
+  gbk_cdr #(
+      .SYMBOLS(SYMBOLS)
+  ) u_cdr (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_soft_rst(i_soft_rst),
+      .i_cfg     (i_cfg),
+      .i_valid   (i_valid),
+      .i_y       (i_y),
+      .i_set     (i_set),
+      .o_pi_code (pi_code),
+      .o_status  (status)
+  );
+
+  logic unused_status;
+  assign unused_status = ^status;
+
+  // ---------------------------------------------------------------------------
+  // Start in reset
+  // ---------------------------------------------------------------------------
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Previous cycle
+  // ---------------------------------------------------------------------------
+  logic     previous_rst_n_r;
+  pi_code_t previous_code_r;
+
+  always_ff @(posedge i_clk) begin
+    previous_rst_n_r <= i_rst_n;
+    previous_code_r  <= pi_code;
+  end
+
+  // ---------------------------------------------------------------------------
+  // At most one step per update, modulo 128
+  // ---------------------------------------------------------------------------
+  pi_code_t ahead;
+  logic     step_ok;
+
+  assign ahead = pi_code - previous_code_r;
+  assign step_ok = ahead <= pi_code_t'(STEP_CODES) || ahead >= pi_code_t'(2 ** PI_BITS - STEP_CODES);
+
+  always_comb begin
+    if (started_r && previous_rst_n_r && i_rst_n && i_cfg.en) begin
+      assert (step_ok);
+    end
+  end
+
+endmodule
