@@ -5,6 +5,7 @@
 module gbk_cal_og
   import gbk_pkg::*;
   import gbk_regs_pkg::*;
+  import gbk_cal_pkg::*;
 #(
     parameter int SYMBOLS = 128,
 
@@ -34,8 +35,10 @@ module gbk_cal_og
     output res_gain_t   [INTERLEAVES-1:0] o_res_gain,
 
     // Window shared with the skew estimator
-    output logic o_win_close,
-    output logic o_win_keep,
+    output logic      o_win_word,
+    output logic      o_win_close,
+    output logic      o_win_keep,
+    output win_log2_t o_win_log2,
 
     // Status: [0] offset, [1] gain
     output logic [1:0] o_settled,
@@ -43,18 +46,314 @@ module gbk_cal_og
     output logic       o_discarded
 );
 
-  // Estimators not built: the stored values pass through
-  assign o_trim_offset = i_trim_offset;
-  assign o_trim_gain   = i_trim_gain;
-  assign o_res_offset  = i_res_offset;
-  assign o_res_gain    = i_res_gain;
-  assign o_win_close   = 1'b0;
-  assign o_win_keep    = 1'b0;
-  assign o_settled     = '0;
-  assign o_saturated   = '0;
-  assign o_discarded   = 1'b0;
+  localparam int LOOPS = 2;
+  localparam int LOOP_OFFSET = 0;
+  localparam int LOOP_GAIN = 1;
+  localparam int INDEX_BITS = $clog2(INTERLEAVES);
+  localparam int COUNT_BITS = $clog2(INTERLEAVES + 1);
+  localparam int TOTAL_BITS = ABS_BITS + INDEX_BITS;
+  localparam int LEAD_BITS = $clog2(TOTAL_BITS);
+
+  // ---------------------------------------------------------------------------
+  // Enables
+  // ---------------------------------------------------------------------------
+  logic             active;
+  logic [LOOPS-1:0] enable;
+  logic [LOOPS-1:0] enable_r;
+  logic [LOOPS-1:0] live;
+
+  assign active = (i_cfg.ofs_en || i_cfg.gain_en || i_cfg.skew_en) && !i_soft_rst;
+  assign enable = {i_cfg.gain_en, i_cfg.ofs_en};
+  assign live   = enable & enable_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enable_r <= '0;
+    end else begin
+      enable_r <= enable;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Gear stages
+  // ---------------------------------------------------------------------------
+  gear_t [LOOPS-1:0]                stage_r;
+  logic  [LOOPS-1:0][GEAR_BITS-1:0] stage_windows_r;
+  gear_t                            window_gear;
+  logic                             close;
+  logic                             keep;
+
+  assign close = o_win_close;
+  assign keep  = o_win_keep;
+
+  always_ff @(posedge i_clk) begin
+    for (int loop = 0; loop < LOOPS; loop++) begin
+      if (!i_rst_n || i_soft_rst || !enable[loop]) begin
+        stage_r[loop]         <= '0;
+        stage_windows_r[loop] <= '0;
+      end else if (keep && live[loop] && stage_r[loop] != gear_t'(GEAR_LAST)) begin
+        if (stage_windows_r[loop] == GEAR_BITS'(GEAR_WINDOWS - 1)) begin
+          stage_r[loop]         <= stage_r[loop] + gear_t'(1);
+          stage_windows_r[loop] <= '0;
+        end else begin
+          stage_windows_r[loop] <= stage_windows_r[loop] + GEAR_BITS'(1);
+        end
+      end
+    end
+  end
+
+  // The shortest window among the enabled loops, tracking when none is
+  always_comb begin
+    window_gear = gear_t'(GEAR_LAST);
+    if (i_cfg.gear_en) begin
+      for (int loop = 0; loop < LOOPS; loop++) begin
+        if (enable[loop] && stage_r[loop] < window_gear) begin
+          window_gear = stage_r[loop];
+        end
+      end
+    end
+  end
+
+  // Shifts and tracking of the pass, taken at the close
+  shift_t [LOOPS-1:0] shift_nxt;
+  shift_t [LOOPS-1:0] shift_r;
+  logic   [LOOPS-1:0] track_nxt;
+  logic   [LOOPS-1:0] track_r;
+  gear_t  [LOOPS-1:0] pass_stage;
+  shift_t [LOOPS-1:0] loop_shift;
+
+  assign loop_shift = {i_cfg.gain_shift, i_cfg.ofs_shift};
+
+  function automatic shift_t stage_shift(shift_t shift, gear_t stage);
+    logic [LOG2_BITS:0] raised;
+    raised = (LOG2_BITS + 1)'(shift) + (LOG2_BITS + 1)'(stage);
+    if (raised < (LOG2_BITS + 1)'(GEAR_LAST)) begin
+      return '0;
+    end
+    return shift_t'(raised - (LOG2_BITS + 1)'(GEAR_LAST));
+  endfunction
+
+  always_comb begin
+    for (int loop = 0; loop < LOOPS; loop++) begin
+      pass_stage[loop] = i_cfg.gear_en ? stage_r[loop] : gear_t'(GEAR_LAST);
+      shift_nxt[loop]  = stage_shift(loop_shift[loop], pass_stage[loop]);
+      track_nxt[loop]  = pass_stage[loop] == gear_t'(GEAR_LAST);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shift_r <= '0;
+      track_r <= '0;
+    end else if (close) begin
+      shift_r <= shift_nxt;
+      track_r <= track_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window
+  // ---------------------------------------------------------------------------
+  logic                  restart;
+  logic                  read;
+  logic [INDEX_BITS-1:0] read_index;
+
+  gbk_cal_window #(
+      .SYMBOLS(SYMBOLS)
+  ) u_window (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_active    (active),
+      .i_cfg       (i_cfg),
+      .i_gear      (window_gear),
+      .i_valid     (i_valid),
+      .i_sample    (i_sample),
+      .o_restart   (restart),
+      .o_win_word  (o_win_word),
+      .o_win_close (o_win_close),
+      .o_win_keep  (o_win_keep),
+      .o_win_log2  (o_win_log2),
+      .o_discarded (o_discarded),
+      .o_read      (read),
+      .o_read_index(read_index)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Window sums
+  // ---------------------------------------------------------------------------
+  logic     [TOTAL_BITS-1:0] total;
+  logic     [ LEAD_BITS-1:0] lead;
+  logic     [COUNT_BITS-1:0] count;
+  win_sum_t                  sum;
+  win_abs_t                  magnitude;
+  logic                      heavy;
+
+  gbk_cal_sums #(
+      .SYMBOLS(SYMBOLS)
+  ) u_sums (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_restart   (restart),
+      .i_word      (o_win_word),
+      .i_win_log2  (o_win_log2),
+      .i_close     (close),
+      .i_sample    (i_sample),
+      .i_clip      (i_clip),
+      .o_total     (total),
+      .o_lead      (lead),
+      .o_count     (count),
+      .i_read_index(read_index),
+      .o_sum       (sum),
+      .o_abs       (magnitude),
+      .o_heavy     (heavy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Update pass, read stage
+  // ---------------------------------------------------------------------------
+  localparam int OFS_WIDE_BITS = SUM_BITS + OFS_UPDATE_SHIFT;
+  localparam int DIFF_BITS = TOTAL_BITS + 1;
+  localparam int GAIN_WIDE_BITS = DIFF_BITS + GAIN_UPDATE_SHIFT;
+  localparam int OFS_AMOUNT_BITS = WIN_LOG2_BITS + 1;
+  localparam int GAIN_AMOUNT_BITS = LEAD_BITS + 2;
+
+  typedef logic signed [OFS_WIDE_BITS-1:0] ofs_wide_t;
+  typedef logic signed [DIFF_BITS-1:0] diff_t;
+  typedef logic signed [GAIN_WIDE_BITS-1:0] gain_wide_t;
+
+  localparam gain_wide_t STEP_HIGH = GAIN_WIDE_BITS'(2 ** (STEP_BITS - 1) - 1);
+  localparam gain_wide_t STEP_LOW = -GAIN_WIDE_BITS'(2 ** (STEP_BITS - 1));
+
+  // Clamped to the step range, which leaves every clamped accumulator result
+  // as it would be without the clamp. The accumulator subtracts the step, so
+  // no wide negation is needed.
+  function automatic step_t clamp_step(gain_wide_t value);
+    if (value > STEP_HIGH) begin
+      return step_t'(STEP_HIGH);
+    end else if (value < STEP_LOW) begin
+      return step_t'(STEP_LOW);
+    end
+    return step_t'(value);
+  endfunction
+
+  ofs_wide_t                       ofs_scaled;
+  logic      [OFS_AMOUNT_BITS-1:0] ofs_amount;
+  diff_t                           diff_nxt;
+
+  assign ofs_scaled = ofs_wide_t'(sum) <<< OFS_UPDATE_SHIFT;
+  assign ofs_amount = OFS_AMOUNT_BITS'(o_win_log2) + OFS_AMOUNT_BITS'(shift_r[LOOP_OFFSET]);
+  assign diff_nxt   = diff_t'(count) * diff_t'(magnitude) - diff_t'(total);
+
+  logic                   read_r;
+  logic  [INDEX_BITS-1:0] index_r;
+  logic                   heavy_r;
+  step_t                  ofs_step_r;
+  diff_t                  diff_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_r <= 1'b0;
+    end else begin
+      read_r <= read;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    index_r    <= read_index;
+    heavy_r    <= heavy;
+    ofs_step_r <= clamp_step(GAIN_WIDE_BITS'(ofs_scaled >>> ofs_amount));
+    diff_r     <= diff_nxt;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Update pass, write stage
+  // ---------------------------------------------------------------------------
+  logic                              slot;
+  logic       [GAIN_AMOUNT_BITS-1:0] gain_amount;
+  gain_wide_t                        gain_scaled;
+  step_t                             gain_step;
+  logic       [           LOOPS-1:0] write;
+
+  assign slot = read_r && active;
+  assign gain_amount = GAIN_AMOUNT_BITS'(lead) + GAIN_AMOUNT_BITS'(1)
+                     + GAIN_AMOUNT_BITS'(shift_r[LOOP_GAIN]);
+  assign gain_scaled = gain_wide_t'(diff_r) <<< GAIN_UPDATE_SHIFT;
+  assign gain_step = clamp_step(gain_scaled >>> gain_amount);
+  assign write[LOOP_OFFSET] = slot && !heavy_r;
+  assign write[LOOP_GAIN] = slot && !heavy_r && total != '0;
+
+  // ---------------------------------------------------------------------------
+  // Accumulators
+  // ---------------------------------------------------------------------------
+  gbk_cal_acc #(
+      .SYMBOLS(SYMBOLS),
+      .GAIN   (1'b0)
+  ) u_offset (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_soft_rst (i_soft_rst),
+      .i_en       (enable[LOOP_OFFSET]),
+      .i_live     (live[LOOP_OFFSET]),
+      .i_trim     (i_trim_offset),
+      .i_res      (i_res_offset),
+      .i_slot     (slot),
+      .i_write    (write[LOOP_OFFSET]),
+      .i_index    (index_r),
+      .i_step     (ofs_step_r),
+      .i_track    (track_r[LOOP_OFFSET]),
+      .o_trim     (o_trim_offset),
+      .o_res      (o_res_offset),
+      .o_saturated(o_saturated[LOOP_OFFSET]),
+      .o_settled  (o_settled[LOOP_OFFSET])
+  );
+
+  gbk_cal_acc #(
+      .SYMBOLS(SYMBOLS),
+      .GAIN   (1'b1)
+  ) u_gain (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_soft_rst (i_soft_rst),
+      .i_en       (enable[LOOP_GAIN]),
+      .i_live     (live[LOOP_GAIN]),
+      .i_trim     (i_trim_gain),
+      .i_res      (i_res_gain),
+      .i_slot     (slot),
+      .i_write    (write[LOOP_GAIN]),
+      .i_index    (index_r),
+      .i_step     (gain_step),
+      .i_track    (track_r[LOOP_GAIN]),
+      .o_trim     (o_trim_gain),
+      .o_res      (o_res_gain),
+      .o_saturated(o_saturated[LOOP_GAIN]),
+      .o_settled  (o_settled[LOOP_GAIN])
+  );
 
   logic unused;
-  assign unused = ^{i_clk, i_rst_n, i_soft_rst, i_cfg, i_valid, i_sample, i_clip};
+  assign unused = ^{i_cfg.skew_dd, i_cfg.skew_shift};
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_pass_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    read_r && read && active |-> read_index == index_r + INDEX_BITS'(1));
+
+  a_stage_disabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+      enable[LOOP_OFFSET]
+  ) |-> stage_r[LOOP_OFFSET] == '0);
+
+  a_live_outputs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    enable[LOOP_OFFSET] && !live[LOOP_OFFSET]
+    |-> o_trim_offset == i_trim_offset && o_res_offset == i_res_offset);
+
+  a_no_x_status :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {o_settled, o_saturated, o_discarded, o_win_close, o_win_keep}
+  ));
+`endif
 
 endmodule

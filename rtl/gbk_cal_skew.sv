@@ -5,6 +5,7 @@
 module gbk_cal_skew
   import gbk_pkg::*;
   import gbk_regs_pkg::*;
+  import gbk_cal_skew_pkg::*;
 #(
     parameter int SYMBOLS = 128,
 
@@ -16,9 +17,10 @@ module gbk_cal_skew
 
     input cal_cfg_t i_cfg,
 
-    // Corrected samples, cycle 3
-    input logic                  i_valid,
-    input sample_t [SYMBOLS-1:0] i_sample,
+    // Corrected samples, cycle 3, and clip flags of the aligned word, cycle 1
+    input logic                      i_valid,
+    input sample_t [    SYMBOLS-1:0] i_sample,
+    input logic    [INTERLEAVES-1:0] i_clip,
 
     // DFE decisions with their FFE outputs and slicer set, cycle 10
     input logic                   i_dec_valid,
@@ -27,8 +29,10 @@ module gbk_cal_skew
     input dfe_set_t               i_dec_set,
 
     // Window and loop state of the other units
+    input logic                            i_win_word,
     input logic                            i_win_close,
     input logic                            i_win_keep,
+    input logic        [    LOG2_BITS-1:0] i_win_log2,
     input logic                            i_ofs_settled,
     input logic                            i_cdr_locked,
     input logic signed [CDR_FREQ_BITS-1:0] i_cdr_freq,
@@ -42,15 +46,257 @@ module gbk_cal_skew
     output logic o_saturated
 );
 
-  // Estimator not built: the stored codes pass through
-  assign o_trim_delay = i_trim_delay;
-  assign o_settled    = 1'b0;
-  assign o_saturated  = 1'b0;
+  // Words reach the decision stage this many cycles after the estimators
+  localparam int DEC_DELAY = STAGE_SYMOUT - STAGE_FFE;
+  localparam int SETTLED_STEP = 1;
 
-  logic unused;
-  assign unused = ^{
-    i_clk, i_rst_n, i_soft_rst, i_cfg, i_valid, i_sample, i_dec_valid, i_dec, i_dec_y,
-    i_dec_set, i_win_close, i_win_keep, i_ofs_settled, i_cdr_locked, i_cdr_freq, i_adapt_active
+  // ---------------------------------------------------------------------------
+  // Enables
+  // ---------------------------------------------------------------------------
+  logic run;
+  logic directed_ok;
+
+  assign run         = i_cfg.skew_en && !i_soft_rst;
+  assign directed_ok = i_cfg.skew_dd && i_cdr_locked && i_adapt_active;
+
+  // Window settings reach this unit through i_win_log2
+  logic unused_cfg;
+  assign unused_cfg = ^{
+    i_cfg.gain_en,
+    i_cfg.gear_en,
+    i_cfg.win_log2,
+    i_cfg.sub_log2,
+    i_cfg.ofs_shift,
+    i_cfg.gain_shift,
+    i_cfg.win_floor,
+    i_cfg.sub_floor
   };
+
+  // ---------------------------------------------------------------------------
+  // Window bookkeeping
+  // ---------------------------------------------------------------------------
+  // armed: the offset loop has settled since the estimator was enabled.
+  // whole: no counted word of the open window went by while disabled.
+  // directed_all: the decision-directed conditions held since the last close.
+  logic armed_r;
+  logic whole_r;
+  logic directed_all_r;
+  logic blind_word;
+  logic heavy;
+  logic start;
+  logic directed;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !run) begin
+      armed_r <= 1'b0;
+    end else if (i_ofs_settled || !i_cfg.ofs_en) begin
+      armed_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_soft_rst || i_win_close) begin
+      whole_r <= 1'b1;
+    end else if (blind_word && !i_cfg.skew_en) begin
+      whole_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !run || i_win_close) begin
+      directed_all_r <= 1'b1;
+    end else if (!directed_ok) begin
+      directed_all_r <= 1'b0;
+    end
+  end
+
+  // A heavily clipped interleave spoils both of its pairs and, through the
+  // running sum, every estimate after it, so such a window is not solved.
+  // With SKEW_DD set, a window that cannot use the decision-directed form is
+  // dropped rather than solved blind, because the blind form does not
+  // converge on a lossy channel sampled near the pulse peak.
+  assign directed = directed_all_r && directed_ok;
+  assign start    = i_win_close && i_win_keep && run && armed_r && whole_r && !heavy
+                 && (directed || !i_cfg.skew_dd);
+
+  // ---------------------------------------------------------------------------
+  // Window sums
+  // ---------------------------------------------------------------------------
+  skew_agree_t [INTERLEAVES-1:0] agree;
+  skew_dd_t    [INTERLEAVES-1:0] dd;
+  logic        [  DEC_DELAY-1:0] counted_r;
+
+  gbk_cal_skew_blind #(
+      .SYMBOLS(SYMBOLS)
+  ) u_blind (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_word    (i_valid && i_win_word),
+      .i_sample  (i_sample),
+      .i_clip    (i_clip),
+      .i_win_log2(i_win_log2),
+      .i_run     (run),
+      .i_close   (i_win_close),
+      .o_word    (blind_word),
+      .o_agree   (agree),
+      .o_heavy   (heavy)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_soft_rst) begin
+      counted_r <= '0;
+    end else begin
+      counted_r <= {counted_r[DEC_DELAY-2:0], i_valid && i_win_word};
+    end
+  end
+
+  gbk_cal_skew_dd #(
+      .SYMBOLS(SYMBOLS)
+  ) u_dd (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_soft_rst (i_soft_rst),
+      .i_dec_valid(i_dec_valid),
+      .i_counted  (counted_r[DEC_DELAY-1]),
+      .i_dec      (i_dec),
+      .i_dec_y    (i_dec_y),
+      .i_dec_set  (i_dec_set),
+      .i_run      (run),
+      .i_close    (i_win_close),
+      .o_dd       (dd)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Direct solution
+  // ---------------------------------------------------------------------------
+  logic                        est_valid;
+  skew_est_t [INTERLEAVES-1:0] est;
+  logic      [  LOG2_BITS-1:0] shift_r;
+
+  gbk_cal_skew_solve #(
+      .SYMBOLS(SYMBOLS)
+  ) u_solve (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_start   (start),
+      .i_directed(directed),
+      .i_win_log2(i_win_log2),
+      .i_cdr_freq(i_cdr_freq),
+      .i_agree   (agree),
+      .i_dd      (dd),
+      .i_run     (run),
+      .o_valid   (est_valid),
+      .o_est     (est)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shift_r <= '0;
+    end else if (start) begin
+      shift_r <= i_cfg.skew_shift;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Code update
+  // ---------------------------------------------------------------------------
+  skew_acc_t  [INTERLEAVES-1:0] acc_r;
+  trim_t      [INTERLEAVES-1:0] code;
+  skew_step_t [INTERLEAVES-1:0] step;
+  skew_step_t [INTERLEAVES-1:0] moved;
+  skew_acc_t  [INTERLEAVES-1:0] acc_nxt;
+  logic       [INTERLEAVES-1:0] clamped;
+  logic       [INTERLEAVES-1:0] settle_step;
+
+  always_comb begin
+    for (int k = 0; k < INTERLEAVES; k++) begin
+      code[k] = trim_t'(acc_r[k] >>> SKEW_ACC_FRAC);
+      step[k] = (skew_step_t'(est[k]) <<< (SKEW_ACC_FRAC - SKEW_EST_FRAC)) >>> shift_r;
+      moved[k] = skew_step_t'(acc_r[k]) - step[k];
+      clamped[k] = moved[k] < skew_step_t'(SKEW_ACC_MIN) || moved[k] > skew_step_t'(SKEW_ACC_MAX);
+      if (moved[k] < skew_step_t'(SKEW_ACC_MIN)) begin
+        acc_nxt[k] = SKEW_ACC_MIN;
+      end else if (moved[k] > skew_step_t'(SKEW_ACC_MAX)) begin
+        acc_nxt[k] = SKEW_ACC_MAX;
+      end else begin
+        acc_nxt[k] = skew_acc_t'(moved[k]);
+      end
+      settle_step[k] = (acc_nxt[k] >>> SKEW_ACC_FRAC) - (acc_r[k] >>> SKEW_ACC_FRAC)
+                     <= skew_acc_t'(SETTLED_STEP)
+                     && (acc_nxt[k] >>> SKEW_ACC_FRAC) - (acc_r[k] >>> SKEW_ACC_FRAC)
+                     >= -skew_acc_t'(SETTLED_STEP);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Delay codes and status
+  // ---------------------------------------------------------------------------
+  // While disabled the accumulators follow the stored codes, so enabling
+  // starts from them. Soft reset keeps them.
+  logic settled_r;
+  logic saturated_r;
+  logic update;
+
+  assign update = est_valid && run;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_r <= '0;
+    end else if (!i_cfg.skew_en) begin
+      for (int k = 0; k < INTERLEAVES; k++) begin
+        acc_r[k] <= {i_trim_delay[k], {SKEW_ACC_FRAC{1'b0}}};
+      end
+    end else if (update) begin
+      acc_r <= acc_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !run) begin
+      settled_r <= 1'b0;
+    end else if (update) begin
+      settled_r <= &settle_step;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      saturated_r <= 1'b0;
+    end else begin
+      saturated_r <= update && |clamped;
+    end
+  end
+
+  assign o_trim_delay = code;
+  assign o_settled    = settled_r;
+  assign o_saturated  = saturated_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_reference_fixed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) update |-> acc_nxt[0] == acc_r[0]);
+
+  // Codes move only in the cycle after an update
+  a_codes_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && i_cfg.skew_en && $past(
+      i_cfg.skew_en
+  ) && !$past(
+      update
+  ) |-> code == $past(
+      code
+  ));
+
+  a_update_after_close :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) est_valid |-> $past(start, 6));
+
+  a_no_x_codes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {o_trim_delay, o_settled, o_saturated}
+  ));
+`endif
 
 endmodule

@@ -4,14 +4,884 @@
 
 package gbk_test_cal_pkg;
 
+  import gbk_pkg::*;
   import gbk_tb_pkg::*;
   import gbk_test_pkg::*;
+
+  // Window position of the model, used to place stimulus only
+  import "DPI-C" function int gbk_ref_cal_window_age();
+  import "DPI-C" function int gbk_ref_cal_window_left();
+
+  localparam int CAL_OFS = 0;
+  localparam int CAL_GAIN = 1;
+  localparam int CAL_SKEW = 2;
+  localparam int CAL_SKEW_DD = 3;
+  localparam int CAL_GEAR_BIT = 4;
+  localparam int CAL_SAT_OFS_BIT = 8;
+  localparam real OFFSET_STEP_LSB = 0.25;
+  localparam real GAIN_STEP = 0.005;
+  localparam real DELAY_STEP_PS = 0.15;
+  localparam real RES_OFFSET_LSB = 1.0 / 64.0;
+  localparam real RES_GAIN_STEP = 1.0 / 4096.0;
+
+  // Residual targets of the calibration, rms over the interleaves
+  localparam real TARGET_OFFSET_LSB = 0.25;
+  localparam real TARGET_GAIN_PCT = 0.5;
+  localparam real TARGET_SKEW_PS = 0.2;
+
+  // Residuals of one snapshot
+  typedef struct {
+    real offset_lsb;
+    real gain_pct;
+    real skew_ps;
+  } residual_t;
+
+  // ===========================================================================
+  // Calibration base: channel with sub-ADC errors, snapshots and residuals
+  // ===========================================================================
+  class gbk_cal_test extends gbk_test;
+    // Start errors given to the channel model
+    string     pattern;
+    int        saturating;
+    real       offset_lsb     [MAX_INTERLEAVES];
+    real       gain_frac      [MAX_INTERLEAVES];
+    real       skew_ps        [MAX_INTERLEAVES];
+
+    // Loop settings
+    int        loops;
+    int        gear;
+    int        win_log2;
+    int        sub_log2;
+    int        cal_gain;
+    longint    cal_cycles;
+
+    // Snapshot: trims from the ports, residues read over APB
+    int        trim           [              3] [MAX_INTERLEAVES];
+    int        res            [              2] [MAX_INTERLEAVES];
+    residual_t start_residual;
+
+    function new(gbk_env env);
+      super.new(env);
+      pattern  = "random";
+      loops    = 7;
+      gear     = 1;
+      win_log2 = -1;
+      sub_log2 = -1;
+      cal_gain = -1;
+    endfunction
+
+    virtual function void configure();
+      void'($value$plusargs("PATTERN=%s", pattern));
+      void'($value$plusargs("LOOPS=%d", loops));
+      void'($value$plusargs("GEAR=%d", gear));
+      void'($value$plusargs("WIN_LOG2=%d", win_log2));
+      void'($value$plusargs("SUB_LOG2=%d", sub_log2));
+      void'($value$plusargs("CAL_GAIN=%h", cal_gain));
+      if (!$value$plusargs("CAL_CYCLES=%d", cal_cycles)) cal_cycles = 32768;
+      if (!$value$plusargs("GAP_PCT=%d", env.adc.gap_pct)) env.adc.gap_pct = 2;
+      env.adc.gap_max = 3;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Start errors
+    // -------------------------------------------------------------------------
+    static function real uniform(real limit);
+      return limit * (2.0 * real'($urandom_range(1000000)) / 1000000.0 - 1.0);
+    endfunction
+
+    function void draw_errors();
+      int other = 1 + $urandom_range(cfg.interleaves - 2);
+      int low = $urandom_range(cfg.interleaves - 1);
+      saturating = $urandom_range(cfg.interleaves - 1);
+      for (int k = 0; k < cfg.interleaves; k++) begin
+        offset_lsb[k] = uniform(6.0);
+        gain_frac[k]  = uniform(0.06);
+        skew_ps[k]    = uniform(2.0);
+      end
+      case (pattern)
+        // Interleave 0 late and another early by the full start error
+        "skew_extreme": begin
+          skew_ps[0]     = 2.0;
+          skew_ps[other] = -2.0;
+        end
+        // One interleave low among the rest high
+        "gain_extreme": begin
+          for (int k = 0; k < cfg.interleaves; k++) gain_frac[k] = k == low ? -0.06 : 0.06;
+        end
+        // One offset beyond the reach of its trim, in either direction
+        "saturate": begin
+          offset_lsb[saturating] = $urandom_range(1) ? 9.5 : -9.5;
+        end
+        // Offset and gain errors only
+        "no_skew": begin
+          for (int k = 0; k < cfg.interleaves; k++) skew_ps[k] = 0.0;
+        end
+        "none": begin
+          for (int k = 0; k < cfg.interleaves; k++) begin
+            offset_lsb[k] = 0.0;
+            gain_frac[k]  = 0.0;
+            skew_ps[k]    = 0.0;
+          end
+        end
+        default: ;
+      endcase
+      if ($test$plusargs("NO_SKEW")) foreach (skew_ps[k]) skew_ps[k] = 0.0;
+      for (int k = 0; k < cfg.interleaves; k++)
+      gbk_chan_set_error(k, offset_lsb[k], gain_frac[k], skew_ps[k]);
+      $display("cal: pattern %s, interleave 0 errors %.3f LSB %.3f %% %.3f ps", pattern,
+               offset_lsb[0], 100.0 * gain_frac[0], skew_ps[0]);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Channel, receiver and loop setup
+    // -------------------------------------------------------------------------
+    task start_channel();
+      gbk_channel_test reader = new(env);
+      gbk_coef_set     set = new();
+      if (!reader.load_case("dv/tests/cases/chan_20db_coef.txt")) return;
+
+      gbk_chan_init(cfg.symbols, cfg.pulse_file, cfg.seed);
+      gbk_chan_config(reader.amplitude, reader.noise, reader.jitter, 0.0, 0, 0);
+      draw_errors();
+      env.adc.source = SRC_CHANNEL;
+
+      write(ADDR_PI_CODE, 32'(reader.pi_code));
+      set.cursor = reader.cursor;
+      foreach (reader.taps[k]) set.tap[k] = reader.taps[k];
+      set.dfe_tap     = reader.dfe_tap;
+      set.level       = '{-96, -32, 32, 96};
+      set.thresh      = '{-64, 0, 64};
+      set.alpha       = 0;
+      set.precode     = 1'b0;
+      set.thresh_prog = 1'b0;
+      set.mlse_en     = 1'b0;
+      program_set(set, 5'h1F);
+    endtask
+
+    task write_loop_settings();
+      if (win_log2 >= 0 || sub_log2 >= 0) begin
+        int win = win_log2 >= 0 ? win_log2 : 12;
+        int sub = sub_log2 >= 0 ? sub_log2 : 8;
+        write(ADDR_CAL_WINDOW, 32'(win | sub << 4));
+      end
+      if (cal_gain >= 0) write(ADDR_CAL_GAIN, 32'(cal_gain));
+    endtask
+
+    function bit [31:0] ctrl_word(int enables);
+      return 32'((enables & 15) | gear << CAL_GEAR_BIT);
+    endfunction
+
+    task enable_loops(int enables);
+      write(ADDR_CAL_CTRL, ctrl_word(enables));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Snapshots and residuals
+    // -------------------------------------------------------------------------
+    static function int signed6(logic [5:0] value);
+      return int'($signed(value));
+    endfunction
+
+    function int port_trim(int kind, int k);
+      cycle_sample_t s = env.last;
+      case (kind)
+        0:       return signed6(s.trim_offset[6*k+:6]);
+        1:       return signed6(s.trim_gain[6*k+:6]);
+        default: return signed6(s.trim_delay[6*k+:6]);
+      endcase
+    endfunction
+
+    // Trims read over APB must match the trim ports, residues are stored
+    task take_snapshot(string what);
+      int port_before[3][MAX_INTERLEAVES];
+      for (int k = 0; k < cfg.interleaves; k++)
+        for (int kind = 0; kind < 3; kind++) port_before[kind][k] = port_trim(kind, k);
+      for (int k = 0; k < cfg.interleaves; k++) begin
+        bit [31:0] data;
+        read(ADDR_TRIM + 16'(4 * k), data);
+        for (int kind = 0; kind < 3; kind++) begin
+          int seen = signed6(data[8*kind+:6]);
+          env.log.checks++;
+          if (seen != port_before[kind][k] && seen != port_trim(kind, k))
+            env.log.error($sformatf(
+                          "%s: TRIM[%0d] field %0d reads %0d, trim port %0d then %0d",
+                          what,
+                          k,
+                          kind,
+                          seen,
+                          port_before[kind][k],
+                          port_trim(
+                              kind, k
+                          )
+                          ));
+          trim[kind][k] = seen;
+        end
+        read(ADDR_RES + 16'(4 * k), data);
+        res[0][k] = int'($signed(data[7:0]));
+        res[1][k] = int'($signed(data[23:16]));
+      end
+    endtask
+
+    // Offset in LSB, gain against the all-interleave average in %, skew
+    // against interleave 0 in ps, from the channel's errors and the snapshot
+    // An interleave given as skip is left out of every figure
+    function residual_t residual(int skip = -1);
+      residual_t r;
+      real       total_gain                                                [MAX_INTERLEAVES];
+      real       delay                                                     [MAX_INTERLEAVES];
+      real       average;
+      real       sum_offset;
+      real       sum_gain;
+      real       sum_skew;
+      int        count = skip >= 0 ? cfg.interleaves - 1 : cfg.interleaves;
+      for (int k = 0; k < cfg.interleaves; k++) begin
+        real digital_gain = 1.0 + RES_GAIN_STEP * res[1][k];
+        real offset = (offset_lsb[k] + OFFSET_STEP_LSB * trim[0][k] +
+                       RES_OFFSET_LSB * res[0][k]) * digital_gain;
+        total_gain[k] = (1.0 + gain_frac[k]) * (1.0 + GAIN_STEP * trim[1][k]) * digital_gain;
+        delay[k] = skew_ps[k] + DELAY_STEP_PS * trim[2][k];
+        if (k == skip) continue;
+        sum_offset += offset * offset;
+        average += total_gain[k] / count;
+      end
+      for (int k = 0; k < cfg.interleaves; k++) begin
+        real gain_error = 100.0 * (total_gain[k] / average - 1.0);
+        real skew_error = delay[k] - delay[0];
+        if (k == skip) continue;
+        sum_gain += gain_error * gain_error;
+        sum_skew += skew_error * skew_error;
+      end
+      r.offset_lsb = $sqrt(sum_offset / count);
+      r.gain_pct   = $sqrt(sum_gain / count);
+      r.skew_ps    = $sqrt(sum_skew / count);
+      return r;
+    endfunction
+
+    function void report(string what, residual_t r);
+      $display("residual %s: offset %.4f LSB rms, gain %.4f %% rms, skew %.4f ps rms", what,
+               r.offset_lsb, r.gain_pct, r.skew_ps);
+    endfunction
+
+    // The offset loop must have moved the snapshot's residual, so that a
+    // check of held values cannot pass on loops that never ran
+    function void require_progress(string what);
+      residual_t r = residual();
+      report(what, r);
+      check_below($sformatf("%s: offset residual against three quarters of its start", what),
+                  r.offset_lsb, 0.75 * start_residual.offset_lsb);
+    endfunction
+
+    function void check_below(string what, real seen, real limit);
+      env.log.checks++;
+      if (!(seen < limit)) env.log.error($sformatf("%s: %.4f, limit %.4f", what, seen, limit));
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Window placement
+    // -------------------------------------------------------------------------
+    // Cycles kept clear of a window's end on either side, so that no update
+    // engine is running or pending
+    function int guard();
+      return 2 * cfg.interleaves + 48;
+    endfunction
+
+    // Waits for a stretch of span cycles that holds no window end
+    task wait_quiet(int span);
+      int tries;
+      while (gbk_ref_cal_window_age() < guard() || gbk_ref_cal_window_left() < span + guard()) begin
+        @(posedge env.lane.clk);
+        tries++;
+        if (tries > 200000) begin
+          env.log.error("no quiet stretch between window ends was found");
+          return;
+        end
+      end
+    endtask
+
+    // Waits until the running window is at fraction percent of its length
+    task wait_window_fraction(int percent);
+      int tries;
+      forever begin
+        int age = gbk_ref_cal_window_age();
+        int left = gbk_ref_cal_window_left();
+        if (age >= 0 && left >= 0 && 100 * age >= percent * (age + left)) begin
+          if (100 * age < percent * (age + left) + 400) return;
+        end
+        @(posedge env.lane.clk);
+        tries++;
+        if (tries > 200000) begin
+          env.log.error($sformatf("window never reached %0d %%", percent));
+          return;
+        end
+      end
+    endtask
+
+    task run_cycles(longint count);
+      repeat (count) @(posedge env.lane.clk);
+    endtask
+
+    task stop_loops();
+      enable_loops(0);
+      run_cycles(guard());
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Convergence from random or extreme start errors
+  // ===========================================================================
+  // Runs the loops for CAL_CYCLES from a start pattern and reports the
+  // residuals. With +TARGETS the residual targets are checked, otherwise
+  // each enabled loop must at least halve its residual and move every trim
+  // with a large start error toward it.
+  class gbk_cal_converge_test extends gbk_cal_test;
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    // The trim and residue together must oppose a start error above the limit
+    function void check_direction(string what, int k, real error, real correction, real limit);
+      if (error > -limit && error < limit) return;
+      env.log.checks++;
+      if (error * correction >= 0.0)
+        env.log.error(
+            $sformatf(
+            "%s of interleave %0d: start error %.3f, correction %.3f", what, k, error, correction));
+    endfunction
+
+    // The trim at the end of its range, the sticky bit and the interrupt cause
+    task check_saturation();
+      int        rail = offset_lsb[saturating] > 0.0 ? -32 : 31;
+      bit [31:0] status;
+      env.log.checks++;
+      if (trim[0][saturating] != rail)
+        env.log.error($sformatf(
+                      "interleave %0d, offset %.1f LSB: offset trim %0d, not %0d",
+                      saturating,
+                      offset_lsb[saturating],
+                      trim[0][saturating],
+                      rail
+                      ));
+      read(ADDR_CAL_STATUS, status);
+      env.log.checks++;
+      if (!status[CAL_SAT_OFS_BIT])
+        env.log.error($sformatf("CAL_STATUS %h: offset saturation not set", status));
+      read(ADDR_IRQ_STATUS, status);
+      env.log.checks++;
+      if (!status[IRQ_CAL_SAT]) env.log.error($sformatf("IRQ_STATUS %h: CAL_SAT not set", status));
+      write(ADDR_CAL_STATUS, 32'h700);
+      expect_read(ADDR_CAL_STATUS, 0, "CAL_STATUS after its clear");
+    endtask
+
+    task body();
+      residual_t r;
+      bit        targets = $test$plusargs("TARGETS");
+
+      start_channel();
+      write_loop_settings();
+      run_words(64);
+      take_snapshot("start");
+      start_residual = residual();
+      report("at start", start_residual);
+
+      enable_loops(loops);
+      run_cycles(cal_cycles);
+      stop_loops();
+      take_snapshot("end");
+      r = residual();
+      report($sformatf("after %0d cycles", cal_cycles), r);
+
+      if (pattern == "saturate") check_saturation();
+      if (targets) begin
+        if (loops & 1 << CAL_OFS)
+          check_below("offset residual, LSB rms", r.offset_lsb, TARGET_OFFSET_LSB);
+        if (loops & 1 << CAL_GAIN) check_below("gain residual, % rms", r.gain_pct, TARGET_GAIN_PCT);
+        if (loops & 1 << CAL_SKEW) check_below("skew residual, ps rms", r.skew_ps, TARGET_SKEW_PS);
+        return;
+      end
+
+      if (loops & 1 << CAL_OFS) begin
+        check_below("offset residual against half its start", r.offset_lsb,
+                    0.5 * start_residual.offset_lsb);
+        for (int k = 0; k < cfg.interleaves; k++)
+        check_direction("offset", k, offset_lsb[k],
+                        OFFSET_STEP_LSB * trim[0][k] + RES_OFFSET_LSB * res[0][k], 1.0);
+      end
+      if (loops & 1 << CAL_GAIN) begin
+        real average;
+        for (int k = 0; k < cfg.interleaves; k++) average += gain_frac[k] / cfg.interleaves;
+        check_below("gain residual against half its start", r.gain_pct,
+                    0.5 * start_residual.gain_pct);
+        for (int k = 0; k < cfg.interleaves; k++)
+        check_direction("gain", k, gain_frac[k] - average,
+                        GAIN_STEP * trim[1][k] + RES_GAIN_STEP * res[1][k], 0.02);
+      end
+      // Without a locked CDR no window qualifies for the decision-directed
+      // form, so every skew update is dropped
+      if (loops & 1 << CAL_SKEW && loops & 1 << CAL_SKEW_DD) begin
+        env.log.checks++;
+        for (int k = 0; k < cfg.interleaves; k++)
+        if (trim[2][k] != 0)
+          env.log.error(
+              $sformatf(
+              "SKEW_DD without CDR lock: delay code of interleave %0d moved to %0d", k, trim[2][k]
+              ));
+      end else if (loops & 1 << CAL_SKEW) begin
+        check_below("skew residual against its start", r.skew_ps, start_residual.skew_ps);
+        for (int k = 1; k < cfg.interleaves; k++)
+        check_direction("skew", k, skew_ps[k] - skew_ps[0],
+                        DELAY_STEP_PS * (trim[2][k] - trim[2][0]), 1.5);
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Long runs of one level, not aligned to windows
+  // ===========================================================================
+  // Each run starts at a set fraction of a window and covers at least three
+  // sub-windows. A window whose last sub-window is mostly ordinary data can
+  // still be kept as the run begins, so the check starts one sub-window and
+  // a guard after the start. From there to its end no trim port moves, and
+  // every residue reads the same at both ends.
+  class gbk_cal_long_run_test extends gbk_cal_test;
+    localparam int FRACTIONS = 6;
+
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    function bit [MAX_SYMBOLS*ADC_BITS-1:0] level_word(bit high);
+      bit [MAX_SYMBOLS*ADC_BITS-1:0] word;
+      int code = high ? 56 + $urandom_range(4) : 3 + $urandom_range(4);
+      for (int f = 0; f < cfg.symbols; f++) word[6*f+:6] = 6'(code);
+      return word;
+    endfunction
+
+    task body();
+      int fractions[FRACTIONS] = '{70, 15, 40, 55, 85, 95};
+      int runs;
+
+      start_channel();
+      write_loop_settings();
+      take_snapshot("start");
+      start_residual = residual();
+      enable_loops(loops);
+      run_cycles(4 << (win_log2 >= 0 ? win_log2 : 12));
+      wait_quiet(guard());
+      take_snapshot("before the runs");
+      require_progress("before the runs");
+
+      foreach (fractions[i]) begin
+        int age, left, length, sub_length;
+        int held[3][MAX_INTERLEAVES];
+        int res_before[2][MAX_INTERLEAVES];
+
+        wait_window_fraction(fractions[i]);
+        age        = gbk_ref_cal_window_age();
+        left       = gbk_ref_cal_window_left();
+        sub_length = 1 << (sub_log2 >= 0 ? sub_log2 : 8);
+        length     = 3 * sub_length + guard() + $urandom_range(2 * (age + left));
+        $display("cal: run %0d of one level, %0d cycles from %0d %% of a window of %0d", i, length,
+                 fractions[i], age + left);
+
+        env.adc.hold_data = level_word($urandom_range(1));
+        env.adc.hold      = 1'b1;
+        run_cycles(guard() + sub_length);
+        for (int k = 0; k < cfg.interleaves; k++)
+        for (int kind = 0; kind < 3; kind++) held[kind][k] = port_trim(kind, k);
+        take_snapshot("run start");
+        res_before = res;
+
+        for (int c = guard() + sub_length; c < length; c++) begin
+          @(posedge env.lane.clk);
+          #1;
+          env.log.checks++;
+          for (int k = 0; k < cfg.interleaves; k++)
+          for (int kind = 0; kind < 3; kind++)
+          if (port_trim(kind, k) != held[kind][k]) begin
+            env.log.error($sformatf(
+                          "run %0d: trim %0d of interleave %0d moved from %0d to %0d in the run",
+                          i,
+                          kind,
+                          k,
+                          held[kind][k],
+                          port_trim(
+                              kind, k
+                          )
+                          ));
+            held[kind][k] = port_trim(kind, k);
+          end
+        end
+        post_read(ADDR_CAL_STATUS);
+        take_snapshot("run end");
+        env.adc.hold = 1'b0;
+        for (int k = 0; k < cfg.interleaves; k++)
+        for (int kind = 0; kind < 2; kind++) begin
+          env.log.checks++;
+          if (res[kind][k] != res_before[kind][k])
+            env.log.error($sformatf(
+                          "run %0d: residue %0d of interleave %0d moved from %0d to %0d in the run",
+                          i,
+                          kind,
+                          k,
+                          res_before[kind][k],
+                          res[kind][k]
+                          ));
+        end
+        runs++;
+        run_cycles(2 << (win_log2 >= 0 ? win_log2 : 12));
+      end
+      env.log.checks++;
+      if (runs != FRACTIONS) env.log.error($sformatf("%0d of %0d runs made", runs, FRACTIONS));
+    endtask
+  endclass
+
+  // ===========================================================================
+  // One interleave clipping at full scale
+  // ===========================================================================
+  // The channel holds one interleave at code 63 or 0, so it is heavily
+  // clipped in every window. Its trims and residues must stay as they were,
+  // no saturation bit may be set, and the other interleaves must still
+  // converge in offset and gain with it left out of the gain reference.
+  class gbk_cal_clip_test extends gbk_cal_test;
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      int               clipped = $urandom_range(cfg.interleaves - 1);
+      bit               high = $urandom_range(1);
+      int               held                                          [3];
+      residual_t        r;
+      bit        [31:0] status;
+
+      start_channel();
+      offset_lsb[clipped] = high ? 100.0 : -100.0;
+      gbk_chan_set_error(clipped, offset_lsb[clipped], gain_frac[clipped], skew_ps[clipped]);
+      $display("cal: interleave %0d held at code %0d", clipped, high ? 63 : 0);
+      write_loop_settings();
+      take_snapshot("start");
+      start_residual = residual(clipped);
+      report("of the other interleaves at start", start_residual);
+      for (int kind = 0; kind < 3; kind++) held[kind] = trim[kind][clipped];
+
+      enable_loops(loops);
+      for (longint c = 0; c < cal_cycles; c++) begin
+        @(posedge env.lane.clk);
+        #1;
+        env.log.checks++;
+        for (int kind = 0; kind < 2; kind++)
+        if (port_trim(kind, clipped) != held[kind]) begin
+          env.log.error($sformatf(
+                        "clipped interleave %0d: trim %0d moved from %0d to %0d",
+                        clipped,
+                        kind,
+                        held[kind],
+                        port_trim(
+                            kind, clipped
+                        )
+                        ));
+          held[kind] = port_trim(kind, clipped);
+        end
+      end
+      stop_loops();
+      take_snapshot("end");
+
+      env.log.checks++;
+      if (res[0][clipped] != 0 || res[1][clipped] != 0)
+        env.log.error($sformatf(
+                      "clipped interleave %0d: residues moved to %0d and %0d",
+                      clipped,
+                      res[0][clipped],
+                      res[1][clipped]
+                      ));
+      read(ADDR_CAL_STATUS, status);
+      env.log.checks++;
+      if (status[CAL_SAT_OFS_BIT+:2] != 0)
+        env.log.error($sformatf("CAL_STATUS %h: a saturation bit is set", status));
+
+      r = residual(clipped);
+      report("of the other interleaves at end", r);
+      if (loops & 1 << CAL_OFS)
+        check_below("offset residual of the other interleaves against half its start", r.offset_lsb,
+                    0.5 * start_residual.offset_lsb);
+      if (loops & 1 << CAL_GAIN)
+        check_below("gain residual of the other interleaves against its start", r.gain_pct,
+                    start_residual.gain_pct);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Soft reset during calibration
+  // ===========================================================================
+  // Trims and residues are kept through the soft reset, and the loops carry
+  // on from them once it ends.
+  class gbk_cal_reset_soft_test extends gbk_cal_test;
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    function void compare(string what, int kept[3][MAX_INTERLEAVES],
+                          int kept_res[2][MAX_INTERLEAVES]);
+      for (int k = 0; k < cfg.interleaves; k++) begin
+        env.log.checks++;
+        for (int kind = 0; kind < 3; kind++)
+        if (trim[kind][k] != kept[kind][k])
+          env.log.error($sformatf(
+                        "%s: trim %0d of interleave %0d is %0d, %0d before the soft reset",
+                        what,
+                        kind,
+                        k,
+                        trim[kind][k],
+                        kept[kind][k]
+                        ));
+        for (int kind = 0; kind < 2; kind++)
+        if (res[kind][k] != kept_res[kind][k])
+          env.log.error($sformatf(
+                        "%s: residue %0d of interleave %0d is %0d, %0d before the soft reset",
+                        what,
+                        kind,
+                        k,
+                        res[kind][k],
+                        kept_res[kind][k]
+                        ));
+      end
+    endfunction
+
+    task body();
+      int        rounds = 4;
+      int        window = 1 << (win_log2 >= 0 ? win_log2 : 12);
+      residual_t r;
+
+      start_channel();
+      write_loop_settings();
+      take_snapshot("start");
+      start_residual = residual();
+      report("at start", start_residual);
+      enable_loops(loops);
+
+      for (int round = 0; round < rounds; round++) begin
+        int kept[3][MAX_INTERLEAVES];
+        int kept_res[2][MAX_INTERLEAVES];
+        run_cycles(window + $urandom_range(2 * window));
+        wait_quiet(4 * cfg.interleaves + 64);
+        take_snapshot("before the soft reset");
+        kept     = trim;
+        kept_res = res;
+
+        write(ADDR_CTRL, 32'h1);
+        post_read(ADDR_STATUS);
+        post_read(ADDR_CAL_STATUS);
+        run_cycles(cfg.latency + $urandom_range(window / 2));
+        take_snapshot("in the soft reset");
+        compare("in the soft reset", kept, kept_res);
+
+        post_write(ADDR_CTRL, 32'h0);
+        post_read(ADDR_TRIM, 0);
+        env.apb.wait_all();
+        take_snapshot("after the soft reset");
+        compare("after the soft reset", kept, kept_res);
+      end
+
+      run_cycles(cal_cycles);
+      stop_loops();
+      take_snapshot("end");
+      r = residual();
+      report("at end", r);
+      if (loops & 1 << CAL_OFS)
+        check_below("offset residual against half its start", r.offset_lsb,
+                    0.5 * start_residual.offset_lsb);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Hard reset in mid-calibration
+  // ===========================================================================
+  // Every calibration register, trim and residue returns to its reset value,
+  // with an APB setup phase in the first cycle after the reset.
+  class gbk_cal_reset_hard_test extends gbk_cal_test;
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      int rounds = 3;
+      int window = 1 << (win_log2 >= 0 ? win_log2 : 12);
+      int moved_total;
+      start_channel();
+
+      for (int round = 0; round < rounds; round++) begin
+        int moved;
+        write_loop_settings();
+        enable_loops(loops);
+        run_cycles(2 * window + $urandom_range(2 * window));
+
+        for (int k = 0; k < cfg.interleaves; k++)
+        for (int kind = 0; kind < 3; kind++) if (port_trim(kind, k) != 0) moved++;
+        $display("cal: round %0d, %0d trim codes away from zero at the reset", round, moved);
+        moved_total += moved;
+
+        env.apb.hold_in_reset = 1'b1;
+        env.reset_left = 1 + $urandom_range(4);
+        @(posedge env.lane.clk);
+        post_read(ADDR_CAL_CTRL, 0);
+        env.apb.wait_all();
+        env.apb.hold_in_reset = 1'b0;
+
+        expect_read(ADDR_CAL_CTRL, 32'h10, "CAL_CTRL after hard reset");
+        expect_read(ADDR_CAL_WINDOW, 32'h8C, "CAL_WINDOW after hard reset");
+        expect_read(ADDR_CAL_STATUS, 32'h0, "CAL_STATUS after hard reset");
+        for (int k = 0; k < cfg.interleaves; k++) begin
+          expect_read(ADDR_TRIM + 16'(4 * k), 0, "TRIM after hard reset");
+          expect_read(ADDR_RES + 16'(4 * k), 0, "RES after hard reset");
+        end
+        env.log.checks++;
+        for (int k = 0; k < cfg.interleaves; k++)
+        for (int kind = 0; kind < 3; kind++)
+        if (port_trim(kind, k) != 0)
+          env.log.error(
+              $sformatf(
+              "trim %0d of interleave %0d is %0d after hard reset", kind, k, port_trim(kind, k)));
+        write(ADDR_PI_CODE, 32'd116);
+        run_words(50);
+      end
+      env.log.checks++;
+      if (moved_total == 0) env.log.error("no trim code had moved at any of the hard resets");
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Ownership while the estimators run
+  // ===========================================================================
+  // Writes to owned fields are ignored and reads return the live values.
+  // Every write and its readback fall between two window ends, so an owned
+  // field cannot move in between.
+  class gbk_cal_ownership_test extends gbk_cal_test;
+    int landed;
+    int ignored;
+
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    function void expect_field(string what, int k, int seen, int previous, int written, bit strobe,
+                               bit owned);
+      int expected = strobe && !owned ? written : previous;
+      env.log.checks++;
+      if (strobe && owned && written != previous) ignored++;
+      if (strobe && !owned && written != previous) landed++;
+      if (seen != expected)
+        env.log.error($sformatf(
+                      "%s of interleave %0d, %s: reads %0d, before %0d, written %0d",
+                      what,
+                      k,
+                      owned ? "owned" : "not owned",
+                      seen,
+                      previous,
+                      written
+                      ));
+    endfunction
+
+    task body();
+      int window = 1 << (win_log2 >= 0 ? win_log2 : 12);
+      int subsets[4] = '{7, 1, 2, 4};
+
+      start_channel();
+      write_loop_settings();
+      take_snapshot("start");
+      start_residual = residual();
+      enable_loops(7);
+      run_cycles(4 * window);
+      wait_quiet(guard());
+      take_snapshot("loops running");
+      require_progress("loops running");
+      foreach (subsets[i]) begin
+        enable_loops(subsets[i]);
+        run_cycles(window + $urandom_range(window));
+        repeat (6) begin
+          int        k = $urandom_range(cfg.interleaves - 1);
+          bit [31:0] data = $urandom;
+          bit [ 3:0] strb = $urandom_range(3) == 0 ? 4'hF : 4'($urandom);
+          int        trim_before                                         [3];
+          int        res_before                                          [2];
+          bit [31:0] seen;
+
+          wait_quiet(40);
+          read(ADDR_TRIM + 16'(4 * k), seen);
+          for (int kind = 0; kind < 3; kind++) trim_before[kind] = signed6(seen[8*kind+:6]);
+          write(ADDR_TRIM + 16'(4 * k), data, strb, 0);
+          read(ADDR_TRIM + 16'(4 * k), seen);
+          for (int kind = 0; kind < 3; kind++) begin
+            expect_field($sformatf("TRIM field %0d", kind), k, signed6(seen[8*kind+:6]),
+                         trim_before[kind], signed6(data[8*kind+:6]), strb[kind], subsets[i][kind]);
+            env.log.checks++;
+            if (signed6(seen[8*kind+:6]) != port_trim(kind, k))
+              env.log.error($sformatf(
+                            "TRIM[%0d] field %0d reads %0d, the port holds %0d",
+                            k,
+                            kind,
+                            signed6(
+                                seen[8*kind+:6]
+                            ),
+                            port_trim(
+                                kind, k
+                            )
+                            ));
+          end
+
+          read(ADDR_RES + 16'(4 * k), seen);
+          res_before[0] = int'($signed(seen[7:0]));
+          res_before[1] = int'($signed(seen[23:16]));
+          data = $urandom;
+          write(ADDR_RES + 16'(4 * k), data, strb, 0);
+          read(ADDR_RES + 16'(4 * k), seen);
+          expect_field("RES offset", k, int'($signed(seen[7:0])), res_before[0], int'($signed(
+                       data[7:0])), strb[0], subsets[i][CAL_OFS]);
+          expect_field("RES gain", k, int'($signed(seen[23:16])), res_before[1], int'($signed(
+                       data[23:16])), strb[2], subsets[i][CAL_GAIN]);
+        end
+      end
+      stop_loops();
+      $display("cal ownership: %0d field writes landed, %0d ignored", landed, ignored);
+      env.log.checks++;
+      if (ignored == 0) env.log.error("cal ownership: no write to an owned field was made");
+    endtask
+  endclass
 
   // ===========================================================================
   // Test by name
   // ===========================================================================
   function automatic gbk_test create_test(string name, gbk_env env);
+    gbk_cal_converge_test   converge;
+    gbk_cal_long_run_test   long_run;
+    gbk_cal_clip_test       clip;
+    gbk_cal_reset_soft_test reset_soft;
+    gbk_cal_reset_hard_test reset_hard;
+    gbk_cal_ownership_test  ownership;
     case (name)
+      "cal_converge": begin
+        converge = new(env);
+        return converge;
+      end
+      "cal_long_run": begin
+        long_run = new(env);
+        return long_run;
+      end
+      "cal_clip": begin
+        clip = new(env);
+        return clip;
+      end
+      "cal_reset_soft": begin
+        reset_soft = new(env);
+        return reset_soft;
+      end
+      "cal_reset_hard": begin
+        reset_hard = new(env);
+        return reset_hard;
+      end
+      "cal_ownership": begin
+        ownership = new(env);
+        return ownership;
+      end
       default: return null;
     endcase
   endfunction

@@ -1,0 +1,198 @@
+// =============================================================================
+// gbk_cal_sums.sv : per-interleave window sums, clip counts and gain reference
+// =============================================================================
+
+module gbk_cal_sums
+  import gbk_pkg::*;
+  import gbk_cal_pkg::*;
+#(
+    parameter int SYMBOLS = 128,
+
+    localparam int INTERLEAVES = SYMBOLS / 2,
+    localparam int INDEX_BITS  = $clog2(INTERLEAVES),
+    localparam int COUNT_BITS  = $clog2(INTERLEAVES + 1),
+    localparam int TOTAL_BITS  = ABS_BITS + INDEX_BITS,
+    localparam int LEAD_BITS   = $clog2(TOTAL_BITS)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic      i_restart,
+    input logic      i_word,
+    input win_log2_t i_win_log2,
+    input logic      i_close,
+
+    input sample_t [    SYMBOLS-1:0] i_sample,
+    input logic    [INTERLEAVES-1:0] i_clip,
+
+    // Gain reference, valid from two cycles after the close
+    output logic [TOTAL_BITS-1:0] o_total,
+    output logic [ LEAD_BITS-1:0] o_lead,
+    output logic [COUNT_BITS-1:0] o_count,
+
+    // Interleave read by the update pass
+    input  logic     [INDEX_BITS-1:0] i_read_index,
+    output win_sum_t                  o_sum,
+    output win_abs_t                  o_abs,
+    output logic                      o_heavy
+);
+
+  // ---------------------------------------------------------------------------
+  // Pairs of the counted word
+  // ---------------------------------------------------------------------------
+  // The clip flags come from the aligned word, two cycles ahead of i_sample.
+  logic      [INTERLEAVES-1:0] clip_d1_r;
+  logic      [INTERLEAVES-1:0] clip_d2_r;
+  pair_sum_t [INTERLEAVES-1:0] pair_sum_r;
+  pair_abs_t [INTERLEAVES-1:0] pair_abs_r;
+  logic      [INTERLEAVES-1:0] pair_clip_r;
+  logic                        word_r;
+
+  function automatic pair_abs_t magnitude(sample_t value);
+    return value[SAMPLE_BITS-1] ? pair_abs_t'(-PAIR_BITS'(value)) : pair_abs_t'(value);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clip_d1_r <= '0;
+      clip_d2_r <= '0;
+      word_r    <= 1'b0;
+    end else begin
+      clip_d1_r <= i_clip;
+      clip_d2_r <= clip_d1_r;
+      word_r    <= i_word;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < INTERLEAVES; k++) begin
+      pair_sum_r[k]  <= pair_sum_t'(i_sample[k]) + pair_sum_t'(i_sample[k+INTERLEAVES]);
+      pair_abs_r[k]  <= magnitude(i_sample[k]) + magnitude(i_sample[k+INTERLEAVES]);
+      pair_clip_r[k] <= clip_d2_r[k];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window sums
+  // ---------------------------------------------------------------------------
+  win_sum_t    [INTERLEAVES-1:0] sum_r;
+  win_abs_t    [INTERLEAVES-1:0] abs_r;
+  clip_count_t [INTERLEAVES-1:0] clip_count_r;
+  logic        [INTERLEAVES-1:0] heavy_r;
+  clip_count_t                   heavy_last;
+
+  // An interleave clipped in half the window's words or more sits out the
+  // pass. Its count stops there, and the flag is a register so that the gain
+  // reference starts from flops.
+  assign heavy_last = (clip_count_t'(1) << (i_win_log2 - win_log2_t'(1))) - clip_count_t'(1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      sum_r        <= '0;
+      abs_r        <= '0;
+      clip_count_r <= '0;
+      heavy_r      <= '0;
+    end else if (word_r) begin
+      for (int k = 0; k < INTERLEAVES; k++) begin
+        sum_r[k] <= sum_r[k] + win_sum_t'(pair_sum_r[k]);
+        abs_r[k] <= abs_r[k] + win_abs_t'(pair_abs_r[k]);
+        if (pair_clip_r[k] && !heavy_r[k]) begin
+          clip_count_r[k] <= clip_count_r[k] + clip_count_t'(1);
+          heavy_r[k]      <= clip_count_r[k] == heavy_last;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Gain reference
+  // ---------------------------------------------------------------------------
+  // Two adder levels, groups of eight and their sum, then the leading one.
+  localparam int ADD_GROUP = 8;
+  localparam int ADD_GROUPS = (INTERLEAVES + ADD_GROUP - 1) / ADD_GROUP;
+
+  typedef logic [TOTAL_BITS-1:0] total_t;
+
+  total_t [ADD_GROUPS-1:0] part_nxt;
+  total_t [ADD_GROUPS-1:0] part_r;
+  total_t                  total_nxt;
+  total_t                  total_r;
+  logic   [COUNT_BITS-1:0] count_r;
+  logic   [ LEAD_BITS-1:0] lead_r;
+  logic                    close_r;
+
+  always_comb begin
+    for (int group = 0; group < ADD_GROUPS; group++) begin
+      part_nxt[group] = '0;
+      for (int k = group * ADD_GROUP; k < (group + 1) * ADD_GROUP && k < INTERLEAVES; k++) begin
+        part_nxt[group] += heavy_r[k] ? '0 : total_t'(abs_r[k]);
+      end
+    end
+    total_nxt = '0;
+    for (int group = 0; group < ADD_GROUPS; group++) begin
+      total_nxt += part_r[group];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      close_r <= 1'b0;
+      part_r  <= '0;
+      count_r <= '0;
+      total_r <= '0;
+    end else begin
+      close_r <= i_close;
+      if (i_close) begin
+        part_r  <= part_nxt;
+        count_r <= COUNT_BITS'(INTERLEAVES) - COUNT_BITS'($countones(heavy_r));
+      end
+      if (close_r) begin
+        total_r <= total_nxt;
+      end
+    end
+  end
+
+  function automatic logic [LEAD_BITS-1:0] leading_one(total_t value);
+    logic [LEAD_BITS-1:0] position;
+    position = '0;
+    for (int bit_index = 0; bit_index < TOTAL_BITS; bit_index++) begin
+      if (value[bit_index]) begin
+        position = LEAD_BITS'(bit_index);
+      end
+    end
+    return position;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lead_r <= '0;
+    end else begin
+      lead_r <= leading_one(total_r);
+    end
+  end
+
+  assign o_total = total_r;
+  assign o_lead  = lead_r;
+  assign o_count = count_r;
+
+  // ---------------------------------------------------------------------------
+  // Read port of the update pass
+  // ---------------------------------------------------------------------------
+  assign o_sum   = sum_r[i_read_index];
+  assign o_abs   = abs_r[i_read_index];
+  assign o_heavy = heavy_r[i_read_index];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_heavy_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_count <= COUNT_BITS'(INTERLEAVES));
+
+  a_no_x_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {o_sum, o_abs, o_heavy, o_total, o_lead}
+  ));
+`endif
+
+endmodule
