@@ -5,6 +5,7 @@
 module gbk_adapt
   import gbk_pkg::*;
   import gbk_regs_pkg::*;
+  import gbk_adapt_pkg::*;
 #(
     parameter int SYMBOLS  = 128,
     parameter bit HAS_MLSE = 1'b1
@@ -45,17 +46,496 @@ module gbk_adapt
     output logic          o_active
 );
 
-  // Adaptation not built: no updates
-  assign o_update      = 1'b0;
-  assign o_update_mask = '0;
-  assign o_update_set  = i_active_set;
-  assign o_status      = '0;
-  assign o_active      = 1'b0;
+  // ---------------------------------------------------------------------------
+  // Engine schedule, in cycles after the capture
+  // ---------------------------------------------------------------------------
+  localparam int BLOCKS = SYMBOLS / BLOCK;
+  localparam int BLOCK_BITS = BLOCKS > 1 ? $clog2(BLOCKS) : 1;
+  localparam int WINDOW = SYMBOLS + EDGE_SAMPLES;
+  localparam int LATENCY = HAS_MLSE ? LATENCY_MLSE : LATENCY_BASE;
 
+  localparam int NEXT_AGE = 1;
+  localparam int Y_AGE = STAGE_SYMOUT - STAGE_CAPTURE;
+  localparam int SEL_AGE = LATENCY - 1 - STAGE_CAPTURE;
+  localparam int FIRST_BLOCK_AGE = SEL_AGE + 1;
+  localparam int SETTINGS_AGE = FIRST_BLOCK_AGE + BLOCKS + 1;
+  localparam int CANDIDATE_AGE = SETTINGS_AGE + 1;
+  localparam int UPDATE_AGE = CANDIDATE_AGE + 1;
+  localparam int AGE_BITS = $clog2(UPDATE_AGE + 1);
+
+  localparam int COMMIT_HISTORY = STAGE_CAPTURE;
+
+  typedef logic [AGE_BITS-1:0] age_t;
+  typedef logic [SINCE_BITS-1:0] since_t;
+
+  // ---------------------------------------------------------------------------
+  // Control
+  // ---------------------------------------------------------------------------
+  logic   live;
+  logic   busy_r;
+  age_t   age_r;
+  since_t since_r;
+  logic   spaced;
+  logic   capture;
+  logic   at_update;
+
+  assign live      = i_cfg.en && !i_soft_rst;
+  assign spaced    = since_r >= (since_t'(1) << i_cfg.n_log2);
+  assign capture   = live && !busy_r && spaced && i_sample_valid;
+  assign at_update = busy_r && live && age_r == age_t'(UPDATE_AGE);
+
+  // Leaving EN or entering soft reset abandons the word in flight
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_soft_rst) begin
+      busy_r <= 1'b0;
+      age_r  <= '0;
+    end else if (capture) begin
+      busy_r <= 1'b1;
+      age_r  <= age_t'(1);
+    end else if (busy_r && (!live || age_r == age_t'(UPDATE_AGE))) begin
+      busy_r <= 1'b0;
+      age_r  <= '0;
+    end else if (busy_r) begin
+      age_r <= age_r + age_t'(1);
+    end
+  end
+
+  // Cycles since the last capture, saturating. A reset counts as long ago.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_soft_rst) begin
+      since_r <= '1;
+    end else if (capture) begin
+      since_r <= since_t'(1);
+    end else if (since_r != '1) begin
+      since_r <= since_r + since_t'(1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Set of the word at the capture stage
+  // ---------------------------------------------------------------------------
+  // The active set of cycle v is the set of the word offered in cycle v, so
+  // a delay of STAGE_CAPTURE cycles gives the captured word's own cursor and
+  // alpha.
+  typedef struct packed {
+    cursor_t cursor;
+    coef_t   alpha;
+  } word_set_t;
+
+  word_set_t word_set_head;
+  word_set_t [STAGE_CAPTURE-1:0] word_set_line_r;
+
+  assign word_set_head.cursor = i_active_set.ffe_cursor;
+  assign word_set_head.alpha  = i_active_set.alpha;
+
+  always_ff @(posedge i_clk) begin
+    word_set_line_r[0] <= word_set_head;
+    for (int stage = 1; stage < STAGE_CAPTURE; stage++) begin
+      word_set_line_r[stage] <= word_set_line_r[stage-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Capture
+  // ---------------------------------------------------------------------------
+  sign_t     [PREV_SAMPLES-1:0] tail_r;
+  sign_t     [      WINDOW-1:0] window_r;
+  sample_t   [     SYMBOLS-1:0] y_r;
+  dec_t      [     SYMBOLS-1:0] dec_r;
+  coef_t     [      LEVELS-1:0] level_r;
+  post_t                        dfe_post_r;
+  post_t                        mlse_post_r;
+  logic                         mlse_en_r;
+  word_set_t                    word_set_r;
+
+  logic                         at_next;
+  logic                         at_y;
+  logic                         at_sel;
+
+  assign at_next = busy_r && age_r == age_t'(NEXT_AGE);
+  assign at_y    = busy_r && age_r == age_t'(Y_AGE);
+  assign at_sel  = busy_r && age_r == age_t'(SEL_AGE);
+
+  // Last samples of every word, zeros for a word that is not valid
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < PREV_SAMPLES; i++) begin
+      tail_r[i] <= i_sample_valid ? sample_sign(i_sample[SYMBOLS-PREV_SAMPLES+i]) : 2'sd0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (capture) begin
+      window_r[PREV_SAMPLES-1:0] <= tail_r;
+      for (int n = 0; n < SYMBOLS; n++) begin
+        window_r[PREV_SAMPLES+n] <= sample_sign(i_sample[n]);
+      end
+      word_set_r <= word_set_line_r[STAGE_CAPTURE-1];
+    end
+    if (at_next) begin
+      for (int i = 0; i < NEXT_SAMPLES; i++) begin
+        window_r[PREV_SAMPLES+SYMBOLS+i] <= i_sample_valid ? sample_sign(i_sample[i]) : 2'sd0;
+      end
+    end
+  end
+
+  // FFE outputs and the post-cursor terms of both targets
+  function automatic post_t dfe_post(coef_t tap);
+    post_t post;
+    for (int j = 0; j < LEVELS; j++) begin
+      post[j] = error_t'(tap) * error_t'(2 * j - 3);
+    end
+    return post;
+  endfunction
+
+  function automatic post_t mlse_post(coef_t alpha, coef_t [LEVELS-1:0] level);
+    localparam int PRODUCT_BITS = 2 * COEF_BITS;
+    localparam logic signed [PRODUCT_BITS-1:0] HALF = PRODUCT_BITS'(1) <<< (COEF_FRAC - 1);
+    post_t post;
+    logic signed [PRODUCT_BITS-1:0] product;
+    for (int j = 0; j < LEVELS; j++) begin
+      product = PRODUCT_BITS'(alpha) * PRODUCT_BITS'(level[j]);
+      post[j] = error_t'((product + HALF) >>> COEF_FRAC);
+    end
+    return post;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (at_y) begin
+      y_r         <= i_dec_y;
+      level_r     <= i_dec_set.level;
+      dfe_post_r  <= dfe_post(i_dec_set.dfe_tap);
+      mlse_post_r <= mlse_post(word_set_r.alpha, i_dec_set.level);
+    end
+    if (at_sel) begin
+      dec_r     <= i_sel_dec;
+      mlse_en_r <= HAS_MLSE && i_sel_set.mlse_en;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Block sums
+  // ---------------------------------------------------------------------------
+  logic                   block_valid;
+  logic  [BLOCK_BITS-1:0] block;
+  sums_t                  sums;
+
+  assign block_valid = busy_r && age_r >= age_t'(FIRST_BLOCK_AGE)
+                    && age_r < age_t'(FIRST_BLOCK_AGE + BLOCKS);
+  assign block = BLOCK_BITS'(age_r - age_t'(FIRST_BLOCK_AGE));
+
+  gbk_adapt_sums #(
+      .SYMBOLS(SYMBOLS)
+  ) u_sums (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_soft_rst   (i_soft_rst),
+      .i_window     (window_r),
+      .i_y          (y_r),
+      .i_dec        (dec_r),
+      .i_cursor     (word_set_r.cursor),
+      .i_level      (level_r),
+      .i_dfe_post   (dfe_post_r),
+      .i_mlse_post  (mlse_post_r),
+      .i_mlse_en    (mlse_en_r),
+      .i_clear      (capture),
+      .i_block_valid(block_valid),
+      .i_block      (block),
+      .o_sums       (sums)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Commits that overlap a capture
+  // ---------------------------------------------------------------------------
+  // A group committed between the captured word and its update has moved
+  // away from the values the sums were taken on, so its update is dropped.
+  group_mask_t                      commit_now;
+  group_mask_t [COMMIT_HISTORY-1:0] commit_history_r;
+  group_mask_t                      stale_r;
+  group_mask_t                      stale;
+  group_mask_t                      recent;
+
+  assign commit_now = i_commit ? i_commit_mask : '0;
+  assign stale      = stale_r | commit_now;
+
+  always_comb begin
+    recent = commit_now;
+    for (int cycle = 0; cycle < COMMIT_HISTORY; cycle++) begin
+      recent |= commit_history_r[cycle];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_soft_rst) begin
+      commit_history_r <= '0;
+      stale_r          <= '0;
+    end else begin
+      commit_history_r[0] <= commit_now;
+      for (int cycle = 1; cycle < COMMIT_HISTORY; cycle++) begin
+        commit_history_r[cycle] <= commit_history_r[cycle-1];
+      end
+      if (capture) begin
+        stale_r <= recent;
+      end else if (busy_r) begin
+        stale_r <= stale;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Coefficient map
+  // ---------------------------------------------------------------------------
+  function automatic group_e group_of(int index);
+    if (index < DFE_INDEX) return GROUP_FFE;
+    if (index == DFE_INDEX) return GROUP_DFE;
+    if (index == ALPHA_INDEX) return GROUP_MLSE;
+    return GROUP_SLICER;
+  endfunction
+
+  function automatic coef_t [COEFS-1:0] coefs_of(coef_t [FFE_TAPS-1:0] ffe_tap, coef_t dfe_tap,
+                                                 coef_t alpha, coef_t [LEVELS-1:0] level);
+    coef_t [COEFS-1:0] coefs;
+    for (int k = 0; k < FFE_TAPS; k++) begin
+      coefs[FFE_FIRST+k] = ffe_tap[k];
+    end
+    coefs[DFE_INDEX]   = dfe_tap;
+    coefs[ALPHA_INDEX] = alpha;
+    for (int i = 0; i < LEVELS; i++) begin
+      coefs[LEVEL_FIRST+i] = level[i];
+    end
+    return coefs;
+  endfunction
+
+  function automatic coef_set_t with_coefs(coef_set_t set, coef_t [COEFS-1:0] coefs);
+    coef_set_t set_out;
+    set_out = set;
+    for (int k = 0; k < FFE_TAPS; k++) begin
+      set_out.ffe_tap[k] = coefs[FFE_FIRST+k];
+    end
+    set_out.dfe_tap = coefs[DFE_INDEX];
+    set_out.alpha   = coefs[ALPHA_INDEX];
+    for (int i = 0; i < LEVELS; i++) begin
+      set_out.level[i] = coefs[LEVEL_FIRST+i];
+    end
+    return set_out;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Freeze and step of each coefficient
+  // ---------------------------------------------------------------------------
+  logic    [COEFS-1:0] frozen;
+  step_t   [COEFS-1:0] step;
+  cursor_t             cursor;
+
+  assign cursor = word_set_r.cursor;
+
+  always_comb begin
+    for (int k = 0; k < FFE_TAPS; k++) begin
+      frozen[FFE_FIRST+k] = i_cfg.frz_ffe
+                         || (i_cfg.frz_main && cursor == cursor_t'(k))
+                         || (i_cfg.frz_pre1 && i_cdr_en && cursor == cursor_t'(k + 1));
+      step[FFE_FIRST+k] = i_cfg.step_ffe;
+    end
+    frozen[DFE_INDEX]   = i_cfg.frz_dfe;
+    step[DFE_INDEX]     = i_cfg.step_dfe;
+    frozen[ALPHA_INDEX] = i_cfg.frz_alpha || !HAS_MLSE;
+    step[ALPHA_INDEX]   = i_cfg.step_alpha;
+    for (int i = 0; i < LEVELS; i++) begin
+      frozen[LEVEL_FIRST+i] = i_cfg.frz_levels;
+      step[LEVEL_FIRST+i]   = i_cfg.step_level;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Settings and scaled sums, two cycles before the update
+  // ---------------------------------------------------------------------------
+  logic                  at_settings;
+  step_sum_t [COEFS-1:0] step_sum_r;
+  logic      [COEFS-1:0] frozen_r;
+  logic                  floor_ok_r;
+
+  assign at_settings = busy_r && age_r == age_t'(SETTINGS_AGE);
+
+  always_ff @(posedge i_clk) begin
+    if (at_settings) begin
+      for (int c = 0; c < COEFS; c++) begin
+        step_sum_r[c] <= shift_sum(sums.coef[c], step[c]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_soft_rst) begin
+      frozen_r   <= '1;
+      floor_ok_r <= 1'b0;
+    end else if (at_settings) begin
+      frozen_r   <= frozen;
+      floor_ok_r <= sums.transitions >= count_t'(i_cfg.floor);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Candidate values, the cycle before the update
+  // ---------------------------------------------------------------------------
+  // The active values of a group that is not dropped are the same in this
+  // cycle and the next, because a commit in either cycle marks it stale and
+  // no other update is in flight.
+  logic                     at_candidate;
+  coef_t        [COEFS-1:0] active_coefs;
+  frac_t        [COEFS-1:0] frac_r;
+  step_result_t [COEFS-1:0] result;
+  coef_t        [COEFS-1:0] candidate_coefs;
+
+  assign at_candidate = busy_r && age_r == age_t'(CANDIDATE_AGE);
+  assign active_coefs = coefs_of(
+      i_active_set.ffe_tap, i_active_set.dfe_tap, i_active_set.alpha, i_active_set.level
+  );
+
+  always_comb begin
+    for (int c = 0; c < COEFS; c++) begin
+      result[c] = integrate(active_coefs[c], frac_r[c], step_sum_r[c]);
+      candidate_coefs[c] = frozen_r[c] ? active_coefs[c] : result[c].value;
+    end
+  end
+
+  coef_set_t             candidate_set_r;
+  frac_t     [COEFS-1:0] candidate_frac_r;
+  logic      [COEFS-1:0] changed_r;
+  logic      [COEFS-1:0] limit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_soft_rst) begin
+      changed_r <= '0;
+      limit_r   <= '0;
+    end else if (at_candidate) begin
+      for (int c = 0; c < COEFS; c++) begin
+        changed_r[c] <= !frozen_r[c] && result[c].value != active_coefs[c];
+        limit_r[c]   <= !frozen_r[c] && result[c].limit;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (at_candidate) begin
+      candidate_set_r <= with_coefs(i_active_set, candidate_coefs);
+      for (int c = 0; c < COEFS; c++) begin
+        candidate_frac_r[c] <= result[c].frac;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Update
+  // ---------------------------------------------------------------------------
+  logic        [COEFS-1:0] coef_live;
+  group_mask_t             changed_groups;
+  logic                    limit_event;
+  logic                    counted;
+
+  always_comb begin
+    changed_groups = '0;
+    for (int c = 0; c < COEFS; c++) begin
+      coef_live[c] = at_update && floor_ok_r && !frozen_r[c] && !stale[group_of(c)];
+      if (coef_live[c] && changed_r[c]) begin
+        changed_groups[group_of(c)] = 1'b1;
+      end
+    end
+  end
+
+  assign limit_event   = |(coef_live & limit_r);
+  assign counted       = at_update && floor_ok_r;
+
+  assign o_update      = changed_groups != '0;
+  assign o_update_mask = changed_groups;
+  assign o_update_set  = candidate_set_r;
+
+  // ---------------------------------------------------------------------------
+  // Fractions
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_soft_rst) begin
+      frac_r <= {COEFS{FRAC_RESET}};
+    end else begin
+      for (int c = 0; c < COEFS; c++) begin
+        if (commit_now[group_of(c)]) begin
+          frac_r[c] <= FRAC_RESET;
+        end else if (coef_live[c]) begin
+          frac_r[c] <= candidate_frac_r[c];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Status
+  // ---------------------------------------------------------------------------
+  logic [UPDATE_COUNT_BITS-1:0] updates_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_soft_rst) begin
+      updates_r <= '0;
+    end else if (counted && updates_r != '1) begin
+      updates_r <= updates_r + 1'b1;
+    end
+  end
+
+  assign o_status.updates       = updates_r;
+  assign o_status.limit_reached = limit_event;
+  assign o_active               = i_cfg.en && !i_cfg.frz_ffe && !i_soft_rst;
+
+  // DFE decisions arrive again, selected, at symbol output's input
   logic unused;
-  assign unused = ^{
-    HAS_MLSE, i_clk, i_rst_n, i_soft_rst, i_cfg, i_cdr_en, i_sample_valid, i_sample, i_dec_valid, i_dec,
-    i_dec_y, i_dec_set, i_sel_valid, i_sel_dec, i_sel_set, i_commit, i_commit_mask
-  };
+  assign unused = ^{i_dec, i_dec_set.spec_thresh, i_dec_set.set_id, i_sel_set.set_id,
+                    i_sel_set.precode_en};
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  initial begin
+    assert (SEL_AGE >= Y_AGE && Y_AGE > NEXT_AGE)
+    else $fatal(1, "adaptation schedule out of order");
+  end
+
+  // The captured word is still in the pipeline when its results arrive
+  a_word_at_dfe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) at_y && live |-> i_dec_valid);
+
+  a_word_at_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) at_sel && live |-> i_sel_valid);
+
+  // One word in flight, updates only in the update cycle
+  a_no_capture_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> !capture);
+
+  a_update_in_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_update |-> at_update);
+
+  a_update_not_stale :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_update_mask & stale) == '0);
+
+  // A named group carries new values and keeps its other fields
+  a_update_changes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_update |-> coefs_of(
+      o_update_set.ffe_tap, o_update_set.dfe_tap, o_update_set.alpha, o_update_set.level
+  ) != active_coefs);
+
+  a_update_keeps_cursor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_update_mask[GROUP_FFE] |-> o_update_set.ffe_cursor == i_active_set.ffe_cursor);
+
+  a_update_keeps_thresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_update_mask[GROUP_SLICER] |-> o_update_set.thresh == i_active_set.thresh);
+
+  if (!HAS_MLSE) begin : g_no_alpha
+    a_frozen_alpha :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_update_mask[GROUP_MLSE]);
+  end
+
+  a_no_x_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {o_update, o_update_mask, o_status, o_active}
+  ));
+`endif
 
 endmodule

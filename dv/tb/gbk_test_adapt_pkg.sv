@@ -4,14 +4,912 @@
 
 package gbk_test_adapt_pkg;
 
+  import gbk_pkg::*;
   import gbk_tb_pkg::*;
   import gbk_test_pkg::*;
+
+  import "DPI-C" function int gbk_ref_adapt_out_coef(input int which);
+  import "DPI-C" function longint unsigned gbk_ref_adapt_count(input int kind);
+  import "DPI-C" function int gbk_ref_adapt_in_flight();
+  import "DPI-C" function longint unsigned gbk_ref_adapt_update_cycle();
+
+  // ---------------------------------------------------------------------------
+  // Register fields
+  // ---------------------------------------------------------------------------
+  localparam bit [31:0] CTRL_EN = 32'h0000_0001;
+  localparam bit [31:0] FRZ_FFE = 32'h0000_0100;
+  localparam bit [31:0] FRZ_MAIN = 32'h0000_0200;
+  localparam bit [31:0] FRZ_PRE1 = 32'h0000_0400;
+  localparam bit [31:0] FRZ_DFE = 32'h0000_0800;
+  localparam bit [31:0] FRZ_ALPHA = 32'h0000_1000;
+  localparam bit [31:0] FRZ_LEVELS = 32'h0000_2000;
+  localparam bit [31:0] FRZ_DEFAULT = FRZ_MAIN | FRZ_PRE1;
+  localparam bit [31:0] ADAPT_CTRL_RESET = 32'h0000_0640;
+  localparam bit [31:0] ADAPT_FLOOR_RESET = 32'h0000_0010;
+  localparam bit [31:0] UPDATES_MASK = 32'h0000_FFFF;
+  localparam bit [31:0] LIMIT_MASK = 32'h0001_0000;
+  localparam bit [31:0] CDR_CTRL_RESET = 32'h0000_A40E;
+  localparam int IRQ_ADAPT = 2;
+
+  // Adapted coefficients in the model's order
+  localparam int COEFS = 18;
+  localparam int COEF_DFE = 12;
+  localparam int COEF_ALPHA = 13;
+  localparam int COEF_LEVEL = 14;
+
+  // Counts kept by the model
+  localparam int COUNT_UPDATES = 0;
+  localparam int COUNT_CAPTURES = 3;
+
+  localparam string DEFAULT_CASE = "dv/tests/cases/chan_20db_coef.txt";
+
+  function automatic bit [31:0] ctrl_word(int n_log2, bit [31:0] freeze);
+    return CTRL_EN | 32'(n_log2) << 4 | freeze;
+  endfunction
+
+  // Level index of two transmitted bits, Gray decoded
+  function automatic int level_of_bits(int bits);
+    case (bits & 3)
+      0: return 0;
+      1: return 1;
+      3: return 2;
+      default: return 3;
+    endcase
+  endfunction
+
+  function automatic int sext8(bit [31:0] value, int lsb);
+    return int'($signed(value[lsb+:8]));
+  endfunction
+
+  // ===========================================================================
+  // Base of the adaptation tests
+  // ===========================================================================
+  class gbk_adapt_test extends gbk_test;
+    // Channel case
+    int     case_taps      [FFE_TAPS];
+    int     case_cursor;
+    int     case_dfe;
+    int     pi_code;
+    real    amplitude;
+    real    noise;
+    real    jitter;
+
+    // Slicer SNR over the words now on the output
+    bit     measure;
+    real    signal_sum;
+    real    error_sum;
+    longint snr_symbols;
+
+    // Commit timing against the update in flight
+    int     commit_same;
+    int     commit_inside;
+    int     commit_outside;
+
+    function new(gbk_env env);
+      super.new(env);
+      amplitude = 20.0;
+      noise     = 0.5;
+      jitter    = 0.01;
+      pi_code   = 116;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Channel
+    // -------------------------------------------------------------------------
+    function bit load_case();
+      gbk_channel_test reader = new(env);
+      string           path = cfg.case_file == "" ? DEFAULT_CASE : cfg.case_file;
+      if (!reader.load_case(path)) return 0;
+      foreach (case_taps[k]) case_taps[k] = reader.taps[k];
+      case_cursor = reader.cursor;
+      case_dfe    = reader.dfe_tap;
+      return 1;
+    endfunction
+
+    task start_channel(int gap_pct = 0);
+      real value;
+      if (!load_case()) return;
+      if ($value$plusargs("AMPLITUDE=%f", value)) amplitude = value;
+      if ($value$plusargs("NOISE=%f", value)) noise = value;
+      gbk_chan_init(cfg.symbols, cfg.pulse_file, cfg.seed);
+      gbk_chan_config(amplitude, noise, jitter, 0.0, 0, 0);
+      env.adc.source     = SRC_CHANNEL;
+      env.adc.gap_pct    = gap_pct;
+      env.track_tx       = 1'b1;
+      env.ser_skip_until = 64'h7FFF_FFFF_FFFF_FFFF;
+      write(ADDR_PI_CODE, 32'(pi_code));
+      fork
+        snr_loop();
+      join_none
+    endtask
+
+    // Case coefficients with small random offsets, default levels
+    function gbk_coef_set case_set(int spread);
+      gbk_coef_set set = new();
+      set.cursor = case_cursor;
+      foreach (set.tap[k]) set.tap[k] = case_taps[k] + $urandom_range(2 * spread) - spread;
+      set.dfe_tap = case_dfe + $urandom_range(2 * spread) - spread;
+      set.level   = '{-96, -32, 32, 96};
+      foreach (set.level[i]) set.level[i] += $urandom_range(2 * spread) - spread;
+      set.thresh      = '{-64, 0, 64};
+      set.alpha       = $urandom_range(2 * spread) - spread;
+      set.precode     = 1'b0;
+      set.thresh_prog = 1'b0;
+      set.mlse_en     = 1'b0;
+      return set;
+    endfunction
+
+    task set_adapt(bit [31:0] ctrl, bit [31:0] step, int floor);
+      write(ADDR_ADAPT_STEP, step);
+      write(ADDR_ADAPT_FLOOR, 32'(floor));
+      write(ADDR_ADAPT_CTRL, ctrl);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Readback
+    // -------------------------------------------------------------------------
+    task read_coefs(output int value[COEFS]);
+      bit [31:0] data;
+      for (int k = 0; k < FFE_TAPS; k++) begin
+        read(ADDR_ACT_FFE_TAP + 16'(4 * k), data);
+        value[k] = sext8(data, 0);
+      end
+      read(ADDR_ACT_DFE_TAP, data);
+      value[COEF_DFE] = sext8(data, 0);
+      read(ADDR_ACT_ALPHA, data);
+      value[COEF_ALPHA] = sext8(data, 0);
+      read(ADDR_ACT_LEVELS, data);
+      for (int i = 0; i < LEVELS; i++) value[COEF_LEVEL+i] = sext8(data, 8 * i);
+    endtask
+
+    task read_field(bit [15:0] addr, bit [31:0] mask, output bit [31:0] value);
+      read(addr, value);
+      value &= mask;
+    endtask
+
+    function string coefs_text(const ref int value[COEFS]);
+      string text = "taps";
+      for (int k = 0; k < FFE_TAPS; k++) text = {text, $sformatf(" %0d", value[k])};
+      text = {text, $sformatf(" dfe %0d alpha %0d levels", value[COEF_DFE], value[COEF_ALPHA])};
+      for (int i = 0; i < LEVELS; i++) text = {text, $sformatf(" %0d", value[COEF_LEVEL+i])};
+      return text;
+    endfunction
+
+    task check(bit condition, string text);
+      env.log.checks++;
+      if (!condition) env.log.error(text);
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Slicer SNR of the model's FFE outputs with the word's own levels and
+    // DFE tap, against the transmitted levels; symbol 0 is left out
+    // -------------------------------------------------------------------------
+    task snr_loop();
+      forever begin
+        @(negedge env.lane.clk);
+        if (measure && env.sb.exp_valid) begin
+          longint source = env.sb.exp_word_cycle;
+          int     dfe = gbk_ref_adapt_out_coef(4);
+          int     level                           [LEVELS];
+          for (int i = 0; i < LEVELS; i++) level[i] = gbk_ref_adapt_out_coef(i);
+          for (int n = 1; n < cfg.symbols; n++) begin
+            int  sent = level_of_bits(env.tx_bits[source%HISTORY][n]);
+            int  previous = level_of_bits(env.tx_bits[source%HISTORY][n-1]);
+            real error = real'(env.sb.exp_y[n] - dfe * (2 * previous - 3) - level[sent]);
+            signal_sum += real'(level[sent] * level[sent]);
+            error_sum += error * error;
+            snr_symbols++;
+          end
+        end
+      end
+    endtask
+
+    function void restart_snr();
+      signal_sum  = 0.0;
+      error_sum   = 0.0;
+      snr_symbols = 0;
+    endfunction
+
+    function real snr_db();
+      if (snr_symbols == 0 || error_sum <= 0.0) return 0.0;
+      return 10.0 * $log10(signal_sum / error_sum);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Commit placed near the update cycle of the capture in flight
+    // -------------------------------------------------------------------------
+    task wait_in_flight();
+      int waited;
+      @(negedge env.lane.clk);
+      while (!gbk_ref_adapt_in_flight() && waited < 4000) begin
+        @(negedge env.lane.clk);
+        waited++;
+      end
+      if (!gbk_ref_adapt_in_flight()) env.log.error("no capture in flight within 4000 cycles");
+    endtask
+
+    // Register write completing near cycle U + offset of the capture in flight
+    task timed_write(bit [15:0] addr, bit [31:0] data, int offset);
+      longint target;
+      wait_in_flight();
+      target = longint'(gbk_ref_adapt_update_cycle()) + offset;
+      while (env.cycle < target - 2) @(negedge env.lane.clk);
+      write(addr, data, 4'hF, 0);
+    endtask
+
+    task timed_commits(bit [4:0] first, bit [4:0] second, int offset);
+      longint      update;
+      longint      target;
+      longint      word;
+      gbk_apb_item item   [2];
+      wait_in_flight();
+      update = longint'(gbk_ref_adapt_update_cycle());
+      word   = update - cfg.latency - 3 - cfg.symbols / 16;
+      target = update - 1 + offset;
+      while (env.cycle < target - 2) @(negedge env.lane.clk);
+      item[0] = env.apb.post(1'b1, ADDR_COMMIT, 32'(first), 4'hF, 0);
+      if (second != 0) item[1] = env.apb.post(1'b1, ADDR_COMMIT, 32'(second), 4'hF, 0);
+      env.apb.wait_all();
+      foreach (item[i]) begin
+        longint done;
+        if (item[i] == null) continue;
+        done = item[i].done_cycle;
+        if (done == update - 1) commit_same++;
+        else if (done >= word - 1 && done < update - 1) commit_inside++;
+        else commit_outside++;
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Adaptation from the reset coefficients on the channel
+  // ===========================================================================
+  class gbk_adapt_channel_test extends gbk_adapt_test;
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      bit  [31:0] status;
+      real        start_snr;
+      int         value                         [COEFS];
+      int         floor = (cfg.symbols - 1) / 2;
+      bit         mlse = $test$plusargs("MLSE");
+      int         reads = 8;
+
+      start_channel();
+
+      // MLSE detector on, alpha adapted from 0.25
+      if (mlse) begin
+        gbk_coef_set set = new();
+        set.make_unit(RESET_CURSOR);
+        set.level   = '{-96, -32, 32, 96};
+        set.thresh  = '{-64, 0, 64};
+        set.alpha   = 16;
+        set.mlse_en = 1'b1;
+        program_set(set, 5'h1F);
+      end
+
+      // Reset coefficients first, for comparison
+      run_words(64);
+      measure = 1'b1;
+      run_words(cfg.words / 10);
+      start_snr = snr_db();
+      measure   = 1'b0;
+
+      set_adapt(ctrl_word(4, FRZ_DEFAULT), 32'h2222, floor);
+      for (int i = 0; i < reads; i++) begin
+        run_words(cfg.words / (2 * reads));
+        post_read(ADDR_ADAPT_STATUS);
+        read_active();
+      end
+
+      // Second half measured
+      restart_snr();
+      measure            = 1'b1;
+      env.ser_skip_until = env.cycle;
+      run_words(cfg.words / 2);
+      measure = 1'b0;
+
+      read_field(ADDR_ADAPT_STATUS, UPDATES_MASK, status);
+      read_coefs(value);
+      $display("adapt: %0d updates read, model %0d captures and %0d updates", status,
+               gbk_ref_adapt_count(COUNT_CAPTURES), gbk_ref_adapt_count(COUNT_UPDATES));
+      $display("adapt: active set %s", coefs_text(value));
+      $display(
+          "adapt: slicer SNR %.2f dB with the reset coefficients, %.2f dB adapted (%0d symbols)",
+          start_snr, snr_db(), snr_symbols);
+      $display("adapt: DUT symbol error rate %0d / %0d = %.3e", env.ser_errors, env.ser_symbols,
+               env.ser_symbols > 0 ? real'(env.ser_errors) / real'(env.ser_symbols) : 0.0);
+      check(status != 0, "ADAPT_STATUS.UPDATES reads 0 after the run");
+      check(snr_symbols > 0, "no symbol was measured for the slicer SNR");
+      check(snr_db() > start_snr + 6.0, $sformatf(
+            "adaptation gained %.2f dB of slicer SNR, less than 6 dB", snr_db() - start_snr));
+      check(env.ser_symbols > 0, "no symbol was scored against the channel");
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Commits and coefficient writes while adaptation runs (review row 2)
+  // ===========================================================================
+  class gbk_adapt_commit_test extends gbk_adapt_test;
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      int rounds = cfg.words / 40;
+      int floor = (cfg.symbols - 1) / 3;
+      if (rounds < 40) rounds = 40;
+
+      start_channel(3);
+      program_set(case_set(0), 5'h1F);
+      set_adapt(ctrl_word(4, FRZ_DEFAULT), 32'h3333, floor);
+      run_words(200);
+
+      for (int round = 0; round < rounds; round++) begin
+        gbk_coef_set set = case_set(3);
+        bit [4:0] first = 5'($urandom_range(1, 15));
+        bit [4:0] second = 5'($urandom_range(1, 15));
+        int offset = $urandom_range(10) - 8;
+
+        // Spacing from 8 cycles, below the processing time, to 64
+        if (round % 8 == 0) write(ADDR_ADAPT_CTRL, ctrl_word(3 + $urandom_range(3), FRZ_DEFAULT));
+
+        case (round % 8)
+          0: begin
+            post_set(set, 5'h0F);
+            env.apb.wait_all();
+            timed_commits(first, 0, offset);
+          end
+          1: begin
+            // Back to back, two cycles apart
+            post_set(set, 5'h0F);
+            env.apb.wait_all();
+            timed_commits(first, second, offset);
+          end
+          2: begin
+            // Shadow writes in traffic, then a partial commit at a random time
+            post_set(set, 5'($urandom_range(1, 15)), $urandom_range(1) ? 0 : -1);
+            env.apb.wait_all();
+            run_words($urandom_range(20));
+            post_write(ADDR_COMMIT, 32'(first), 4'hF, $urandom_range(3));
+            post_read(ADDR_SET_ID, 0);
+          end
+          3: begin
+            // Same group as the update, in its cycle
+            post_set(set, 5'h0F);
+            env.apb.wait_all();
+            timed_commits(5'h0F, 0, 0);
+          end
+          4: begin
+            // Enable cleared around the update cycle, then set again
+            timed_write(ADDR_ADAPT_CTRL, 32'h0000_0040 | FRZ_DEFAULT, $urandom_range(4) - 3);
+            env.wait_cycles($urandom_range(3));
+            write(ADDR_ADAPT_CTRL, ctrl_word(4, FRZ_DEFAULT), 4'hF, 0);
+          end
+          5: begin
+            // Steps changed around cycle U-2, where they are read
+            timed_write(ADDR_ADAPT_STEP, 32'($urandom_range(16'h4444)) & 32'h7777, $urandom_range(3
+                        ) - 4);
+          end
+          6: begin
+            // Freeze bits changed around cycle U-2
+            timed_write(ADDR_ADAPT_CTRL, ctrl_word(4, 32'($urandom_range(63)) << 8), $urandom_range(
+                        3) - 4);
+            run_words(5 + $urandom_range(20));
+            write(ADDR_ADAPT_CTRL, ctrl_word(4, FRZ_DEFAULT));
+          end
+          default: begin
+            // Floor changed around cycle U-2
+            timed_write(ADDR_ADAPT_FLOOR, 32'(floor - 3 + $urandom_range(6)), $urandom_range(3
+                        ) - 4);
+          end
+        endcase
+        env.apb.wait_all();
+        if (round % 4 == 0) begin
+          post_read(ADDR_ADAPT_STATUS);
+          read_active();
+        end
+        run_words(5 + $urandom_range(30));
+      end
+
+      $display(
+          "adapt: commits completing in the cycle before the update %0d, inside the window %0d, outside %0d",
+          commit_same, commit_inside, commit_outside);
+      $display("adapt: model %0d captures and %0d updates", gbk_ref_adapt_count(COUNT_CAPTURES),
+               gbk_ref_adapt_count(COUNT_UPDATES));
+      check(commit_same >= 4, "fewer than four commits met an update in its cycle");
+      check(commit_inside >= 4, "fewer than four commits fell between a capture and its update");
+      check(gbk_ref_adapt_count(COUNT_UPDATES) > 0, "no update was applied");
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Long run of one level while adaptation runs (review row 5)
+  // ===========================================================================
+  class gbk_adapt_long_run_test extends gbk_adapt_test;
+    bit running;
+    int run_code;
+
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    // One level with a code of dither, refreshed every cycle
+    task hold_loop();
+      forever begin
+        @(negedge env.lane.clk);
+        for (int f = 0; f < cfg.symbols; f++)
+        env.adc.hold_data[6*f+:6] = 6'(run_code - 1 + $urandom_range(2));
+      end
+    endtask
+
+    task body();
+      int            held                                              [ COEFS];
+      int            later                                             [ COEFS];
+      bit     [31:0] id_before;
+      bit     [31:0] id_after;
+      bit     [31:0] status_before;
+      bit     [31:0] status_after;
+      longint        captures;
+      int            settle = 2 * (cfg.latency + cfg.symbols / 16 + 4);
+      int            codes                                             [LEVELS] = '{2, 26, 38, 61};
+
+      start_channel();
+      program_set(case_set(0), 5'h1F);
+      set_adapt(ctrl_word(3, FRZ_MAIN), 32'h4444, 4);
+      run_words(1000);
+      fork
+        hold_loop();
+      join_none
+
+      for (int round = 0; round < 2 * LEVELS; round++) begin
+        run_code = codes[round%LEVELS];
+        @(negedge env.lane.clk);
+        env.adc.hold = 1'b1;
+        env.wait_cycles(settle);
+        read_coefs(held);
+        read(ADDR_SET_ID, id_before);
+        read_field(ADDR_ADAPT_STATUS, UPDATES_MASK, status_before);
+        captures = gbk_ref_adapt_count(COUNT_CAPTURES);
+
+        run_words(400);
+        read_coefs(later);
+        read(ADDR_SET_ID, id_after);
+        read_field(ADDR_ADAPT_STATUS, UPDATES_MASK, status_after);
+
+        check(gbk_ref_adapt_count(COUNT_CAPTURES) > captures + 10,
+              "fewer than ten captures during the run of one level");
+        check(
+            status_after == status_before, $sformatf(
+            "run at code %0d: UPDATES moved from %0d to %0d", run_code, status_before, status_after
+            ));
+        check(id_after == id_before, $sformatf(
+              "run at code %0d: SET_ID moved from %0d to %0d", run_code, id_before, id_after));
+        for (int i = 0; i < COEFS; i++)
+        check(
+            later[i] == held[i], $sformatf(
+            "run at code %0d: coefficient %0d moved from %0d to %0d", run_code, i, held[i], later[i]
+            ));
+
+        // Data again, so adaptation resumes
+        env.adc.hold = 1'b0;
+        run_words(300);
+        read_field(ADDR_ADAPT_STATUS, UPDATES_MASK, status_after);
+        check(status_after > status_before, "UPDATES did not resume after the run");
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Each freeze bit stops exactly its loop
+  // ===========================================================================
+  class gbk_adapt_freeze_test extends gbk_adapt_test;
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    function bit is_frozen(int index, bit [31:0] freeze, int cursor, bit cdr);
+      if (index < FFE_TAPS)
+        return freeze[8] || (index == cursor && freeze[9]) ||
+            (index == cursor - 1 && freeze[10] && cdr);
+      if (index == COEF_DFE) return freeze[11];
+      if (index == COEF_ALPHA) return freeze[12] || !cfg.has_mlse;
+      return freeze[13];
+    endfunction
+
+    // Loop of a coefficient: 0 FFE, 1 DFE, 2 alpha, 3 levels
+    static function int loop_of(int index);
+      if (index < FFE_TAPS) return 0;
+      if (index == COEF_DFE) return 1;
+      if (index == COEF_ALPHA) return 2;
+      return 3;
+    endfunction
+
+    task run_phase(string name, bit [31:0] freeze, bit cdr, int reads);
+      int first[COEFS];
+      int value[COEFS];
+      bit moved[COEFS];
+      bit loop_moved[4];
+      bit loop_free[4];
+
+      if (cdr) write(ADDR_CDR_CTRL, CDR_CTRL_RESET | 32'h1);
+      write(ADDR_ADAPT_CTRL, ctrl_word(3, freeze));
+      env.wait_cycles(2 * (cfg.latency + cfg.symbols / 16 + 4));
+      read_coefs(first);
+      for (int r = 0; r < reads; r++) begin
+        run_words(40);
+        read_coefs(value);
+        for (int i = 0; i < COEFS; i++) if (value[i] != first[i]) moved[i] = 1'b1;
+      end
+      write(ADDR_ADAPT_CTRL, 32'h0000_0030 | freeze);
+      if (cdr) write(ADDR_CDR_CTRL, CDR_CTRL_RESET);
+
+      for (int i = 0; i < COEFS; i++) begin
+        if (is_frozen(i, freeze, case_cursor, cdr)) begin
+          check(!moved[i], $sformatf("%s: frozen coefficient %0d moved from %0d", name, i, first[i]
+                ));
+        end else begin
+          loop_free[loop_of(i)] = 1'b1;
+          if (moved[i]) loop_moved[loop_of(i)] = 1'b1;
+        end
+      end
+      for (int l = 0; l < 4; l++)
+        if (loop_free[l])
+          check(loop_moved[l], $sformatf("%s: loop %0d did not adapt while free", name, l));
+      $display("adapt: %s: %s", name, coefs_text(value));
+    endtask
+
+    task body();
+      int reads = cfg.words / 400;
+      if (reads < 6) reads = 6;
+
+      start_channel();
+      program_set(case_set(0), 5'h1F);
+      set_adapt(32'h0000_0030, 32'h4444, (cfg.symbols - 1) / 3);
+
+      run_phase("FRZ_FFE", FRZ_FFE, 1'b0, reads);
+      run_phase("FRZ_MAIN", FRZ_MAIN, 1'b0, reads);
+      run_phase("FRZ_PRE1 with the CDR off", FRZ_MAIN | FRZ_PRE1, 1'b0, reads);
+      run_phase("FRZ_DFE", FRZ_MAIN | FRZ_DFE, 1'b0, reads);
+      run_phase("FRZ_ALPHA", FRZ_MAIN | FRZ_ALPHA, 1'b0, reads);
+      run_phase("FRZ_LEVELS", FRZ_LEVELS, 1'b0, reads);
+      run_phase("none", 32'h0, 1'b0, reads);
+      if (!$test$plusargs("NO_CDR"))
+        run_phase("FRZ_PRE1 with the CDR on", FRZ_MAIN | FRZ_PRE1, 1'b1, reads);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // A tap driven past its range saturates and raises LIMIT and ADAPT_SAT
+  // ===========================================================================
+  class gbk_adapt_saturate_test extends gbk_adapt_test;
+    function new(gbk_env env);
+      super.new(env);
+      amplitude = 3.0;
+      noise     = 0.2;
+    endfunction
+
+    // The main tap must reach the end, and after that stay near it and never
+    // take the other sign
+    task drive_to(int limit, int reads);
+      bit [31:0] data;
+      int        main_tap;
+      int        reached = -1;
+      for (int r = 0; r < reads; r++) begin
+        run_words(50);
+        read(ADDR_ACT_FFE_TAP + 16'(4 * RESET_CURSOR), data);
+        main_tap = sext8(data, 0);
+        if (reached >= 0)
+          check(limit > 0 ? main_tap >= limit - 16 : main_tap <= limit + 16, $sformatf(
+                "main tap left its limit %0d for %0d (read %0d after reaching it)",
+                limit,
+                main_tap,
+                r - reached
+                ));
+        else if (main_tap == limit) reached = r;
+      end
+      check(reached >= 0, $sformatf("main tap did not reach %0d", limit));
+      $display("adapt: main tap reached %0d after %0d words", limit, 50 * (reached + 1));
+
+      read(ADDR_ADAPT_STATUS, data);
+      check((data & LIMIT_MASK) != 0, "ADAPT_STATUS.LIMIT not set with the tap at its limit");
+      read(ADDR_IRQ_STATUS, data);
+      check(data[IRQ_ADAPT], "IRQ_STATUS.ADAPT_SAT not set with the tap at its limit");
+
+      // Cleared, and set again while the loop keeps pushing
+      write(ADDR_ADAPT_STATUS, LIMIT_MASK);
+      write(ADDR_IRQ_STATUS, 32'(1 << IRQ_ADAPT));
+      run_words(400);
+      read(ADDR_ADAPT_STATUS, data);
+      check((data & LIMIT_MASK) != 0, "ADAPT_STATUS.LIMIT not set again after its clear");
+      read(ADDR_IRQ_STATUS, data);
+      check(data[IRQ_ADAPT], "IRQ_STATUS.ADAPT_SAT not set again after its clear");
+    endtask
+
+    task body();
+      gbk_coef_set set = new();
+      int          reads = cfg.words / 100;
+
+      start_channel();
+      write(ADDR_IRQ_ENABLE, 32'(1 << IRQ_ADAPT));
+      set_adapt(ctrl_word(4, FRZ_PRE1 | FRZ_LEVELS), 32'h2225, (cfg.symbols - 1) / 2);
+      drive_to(127, reads);
+
+      // LIMIT is a status bit and not engine state, so soft reset keeps it
+      write(ADDR_CTRL, 32'h1);
+      post_read(ADDR_ADAPT_STATUS, 0);
+      env.wait_cycles(4);
+      post_write(ADDR_CTRL, 32'h0);
+      post_read(ADDR_ADAPT_STATUS, 0);
+      env.apb.wait_all();
+
+      // Inverted main tap, driven to the other end
+      write(ADDR_ADAPT_CTRL, 32'h0000_0040);
+      set.make_unit(RESET_CURSOR);
+      set.tap[RESET_CURSOR] = -64;
+      program_set(set, 5'h01);
+      write(ADDR_ADAPT_STATUS, LIMIT_MASK);
+      write(ADDR_ADAPT_CTRL, ctrl_word(4, FRZ_PRE1 | FRZ_LEVELS));
+      drive_to(-128, reads);
+
+      // From 127 with its fraction at 128 in steps of one fraction LSB per
+      // unit of sum, so that some updates land exactly on the top of the range
+      write(ADDR_ADAPT_STEP, 32'h2220);
+      for (int approach = 0; approach < 24; approach++) begin
+        set.tap[RESET_CURSOR] = 127;
+        program_set(set, 5'h01);
+        write(ADDR_ADAPT_STATUS, LIMIT_MASK);
+        write(ADDR_IRQ_STATUS, 32'(1 << IRQ_ADAPT));
+        run_words(400 + $urandom_range(200));
+      end
+      write(ADDR_IRQ_ENABLE, 32'h0);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Soft reset during adaptation
+  // ===========================================================================
+  class gbk_adapt_reset_soft_test extends gbk_adapt_test;
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      int        rounds = cfg.words / 400;
+      bit [31:0] trim                     [MAX_INTERLEAVES];
+      bit [31:0] res                      [MAX_INTERLEAVES];
+      bit [31:0] data;
+      if (rounds < 6) rounds = 6;
+
+      start_channel();
+      program_set(case_set(0), 5'h1F);
+
+      // Small trims and residues, so the eye stays open
+      for (int k = 0; k < cfg.interleaves; k++) begin
+        trim[k] = {
+          10'd0,
+          6'($urandom_range(6) - 3),
+          2'd0,
+          6'($urandom_range(6) - 3),
+          2'd0,
+          6'($urandom_range(6) - 3)
+        };
+        res[k] = {8'd0, 8'($urandom_range(16) - 8), 8'd0, 8'($urandom_range(16) - 8)};
+        post_write(ADDR_TRIM + 16'(4 * k), trim[k]);
+        post_write(ADDR_RES + 16'(4 * k), res[k]);
+      end
+      env.apb.wait_all();
+      set_adapt(ctrl_word(3 + $urandom_range(2), FRZ_DEFAULT), 32'h3333, (cfg.symbols - 1) / 3);
+
+      for (int round = 0; round < rounds; round++) begin
+        run_words(50 + $urandom_range(100));
+        wait_in_flight();
+        env.wait_cycles($urandom_range(cfg.latency + cfg.symbols / 16));
+
+        write(ADDR_CTRL, 32'h1, 4'hF, 0);
+        post_read(ADDR_STATUS);
+        if (round % 2 == 0) program_set(case_set(2), 5'($urandom_range(1, 15)));
+        env.wait_cycles($urandom_range(cfg.latency + 4));
+
+        read_field(ADDR_ADAPT_STATUS, UPDATES_MASK, data);
+        check(data == 0, $sformatf("UPDATES reads %0d during soft reset", data));
+        for (int k = 0; k < cfg.interleaves; k += 1 + cfg.interleaves / 4) begin
+          expect_read(ADDR_TRIM + 16'(4 * k), trim[k], "TRIM through soft reset");
+          expect_read(ADDR_RES + 16'(4 * k), res[k], "RES through soft reset");
+        end
+        expect_read(ADDR_PI_CODE, 32'(pi_code), "PI_CODE through soft reset");
+        read_active();
+
+        // Release, then an access in the first cycle after it
+        post_write(ADDR_CTRL, 32'h0);
+        post_read(ADDR_ADAPT_STATUS, 0);
+        env.apb.wait_all();
+        run_words(100 + $urandom_range(50));
+        read_field(ADDR_ADAPT_STATUS, UPDATES_MASK, data);
+        check(data != 0, "UPDATES did not resume after soft reset");
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Hard reset in mid-adaptation
+  // ===========================================================================
+  class gbk_adapt_reset_hard_test extends gbk_adapt_test;
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      int rounds = cfg.words / 400;
+      if (rounds < 6) rounds = 6;
+
+      start_channel();
+      for (int round = 0; round < rounds; round++) begin
+        bit [15:0] first_access;
+        if (round > 0) write(ADDR_PI_CODE, 32'(pi_code));
+        program_set(case_set(1), 5'h1F);
+        set_adapt(ctrl_word(3 + $urandom_range(3), FRZ_DEFAULT), 32'h3333, (cfg.symbols - 1) / 3);
+        run_words(100 + $urandom_range(100));
+        wait_in_flight();
+        env.wait_cycles($urandom_range(cfg.latency + cfg.symbols / 16));
+
+        // Setup phase in the first cycle after the reset
+        case (round % 3)
+          0:       first_access = ADDR_ADAPT_STATUS;
+          1:       first_access = ADDR_ADAPT_CTRL;
+          default: first_access = ADDR_ACT_FFE_TAP + 16'(4 * RESET_CURSOR);
+        endcase
+        env.apb.hold_in_reset = 1'b1;
+        env.reset_left        = 1 + $urandom_range(4);
+        @(posedge env.lane.clk);
+        if (round % 2 == 0) post_read(first_access, 0);
+        else post_write(ADDR_ADAPT_CTRL, ctrl_word(3, FRZ_DEFAULT), 4'hF, 0);
+        env.apb.wait_all();
+        env.apb.hold_in_reset = 1'b0;
+
+        if (round % 2 == 0)
+          expect_read(ADDR_ADAPT_CTRL, ADAPT_CTRL_RESET, "ADAPT_CTRL after hard reset");
+        expect_read(ADDR_ADAPT_STEP, 0, "ADAPT_STEP after hard reset");
+        expect_read(ADDR_ADAPT_FLOOR, ADAPT_FLOOR_RESET, "ADAPT_FLOOR after hard reset");
+        expect_read(ADDR_ADAPT_STATUS, 0, "ADAPT_STATUS after hard reset");
+        expect_read(ADDR_SET_ID, 0, "SET_ID after hard reset");
+        expect_read(ADDR_ACT_FFE_TAP + 16'(4 * RESET_CURSOR), 32'(RESET_MAIN_TAP),
+                    "ACT main tap after hard reset");
+        expect_read(ADDR_ACT_LEVELS, 32'h6020E0A0, "ACT_LEVELS after hard reset");
+        write(ADDR_ADAPT_CTRL, ADAPT_CTRL_RESET);
+        run_words(20 + $urandom_range(40));
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Random mix of adaptation, commits, register writes and resets
+  // ===========================================================================
+  class gbk_adapt_random_test extends gbk_adapt_test;
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    function bit [15:0] adapt_address();
+      case ($urandom_range(
+          4
+      ))
+        0: return ADDR_ADAPT_CTRL;
+        1: return ADDR_ADAPT_STEP;
+        2: return ADDR_ADAPT_FLOOR;
+        3: return ADDR_ADAPT_STATUS;
+        default: return ADDR_IRQ_STATUS;
+      endcase
+    endfunction
+
+    task body();
+      int steps = cfg.words / 25;
+
+      start_channel();
+      program_set(case_set(0), 5'h1F);
+      write(ADDR_IRQ_ENABLE, 32'(1 << IRQ_ADAPT));
+      set_adapt(ctrl_word(3, FRZ_DEFAULT), 32'h3333, (cfg.symbols - 1) / 3);
+
+      for (int step = 0; step < steps; step++) begin
+        int choice = $urandom_range(99);
+        env.adc.gap_pct = $urandom_range(3) == 0 ? 30 : 3;
+        env.adc.gap_max = 1 + $urandom_range(6);
+        env.adc.source  = $urandom_range(9) == 0 ? SRC_UNIFORM : SRC_CHANNEL;
+
+        if (choice < 25) begin
+          // Adaptation registers with random data and strobes
+          repeat (1 + $urandom_range(
+              3
+          )) begin
+            bit [15:0] addr = adapt_address();
+            if ($urandom_range(1)) post_read(addr, $urandom_range(2));
+            else post_write(addr, $urandom, 4'($urandom), $urandom_range(2));
+          end
+          post_write(ADDR_ADAPT_CTRL, ctrl_word(3 + $urandom_range(3), 32'($urandom_range(63)) << 8
+                     ), 4'h3, $urandom_range(2));
+        end else if (choice < 50) begin
+          // Set near the case with a random mask, sometimes twice
+          post_set(case_set(4), 5'($urandom_range(31)), $urandom_range(1) ? 0 : -1);
+          post_write(ADDR_COMMIT, 32'($urandom_range(31)), 4'hF, $urandom_range(2));
+          if ($urandom_range(1)) post_write(ADDR_COMMIT, 32'($urandom_range(31)), 4'hF, 0);
+        end else if (choice < 60) begin
+          write(ADDR_CTRL, 32'h1);
+          if ($urandom_range(1)) program_set(case_set(2), 5'($urandom_range(1, 31)));
+          env.wait_cycles($urandom_range(25));
+          post_write(ADDR_CTRL, 32'h0);
+          post_read(ADDR_ADAPT_STATUS, 0);
+        end else if (choice < 65) begin
+          env.hard_reset(1 + $urandom_range(3));
+          post_write(ADDR_PI_CODE, 32'(pi_code), 4'hF, 0);
+          program_set(case_set(0), 5'h1F);
+          write(ADDR_IRQ_ENABLE, 32'(1 << IRQ_ADAPT));
+          set_adapt(ctrl_word(3 + $urandom_range(2), FRZ_DEFAULT), 32'h3333, (cfg.symbols - 1) / 3);
+        end else if (choice < 75) begin
+          // Reads of the active set, SET_ID and the status
+          read_active();
+          post_read(ADDR_ADAPT_STATUS);
+          post_read(ADDR_IRQ_STATUS);
+        end else if (choice < 80) begin
+          // Back to the working settings
+          set_adapt(ctrl_word(3 + $urandom_range(3), FRZ_DEFAULT), 32'($urandom_range(16'h4444)),
+                    (cfg.symbols - 1) / 3);
+        end
+        env.apb.wait_all();
+        run_words(5 + $urandom_range(30));
+      end
+      $display("adapt: model %0d captures, %0d updates, %0d abandoned", gbk_ref_adapt_count(
+               COUNT_CAPTURES), gbk_ref_adapt_count(COUNT_UPDATES), gbk_ref_adapt_count(1));
+      check(gbk_ref_adapt_count(COUNT_UPDATES) > 0, "no update was applied");
+    endtask
+  endclass
 
   // ===========================================================================
   // Test by name
   // ===========================================================================
   function automatic gbk_test create_test(string name, gbk_env env);
+    gbk_adapt_channel_test    channel;
+    gbk_adapt_commit_test     commit;
+    gbk_adapt_long_run_test   long_run;
+    gbk_adapt_freeze_test     freeze;
+    gbk_adapt_saturate_test   saturate;
+    gbk_adapt_reset_soft_test reset_soft;
+    gbk_adapt_reset_hard_test reset_hard;
+    gbk_adapt_random_test     random;
     case (name)
+      "adapt_channel": begin
+        channel = new(env);
+        return channel;
+      end
+      "adapt_commit": begin
+        commit = new(env);
+        return commit;
+      end
+      "adapt_long_run": begin
+        long_run = new(env);
+        return long_run;
+      end
+      "adapt_freeze": begin
+        freeze = new(env);
+        return freeze;
+      end
+      "adapt_saturate": begin
+        saturate = new(env);
+        return saturate;
+      end
+      "adapt_reset_soft": begin
+        reset_soft = new(env);
+        return reset_soft;
+      end
+      "adapt_reset_hard": begin
+        reset_hard = new(env);
+        return reset_hard;
+      end
+      "adapt_random": begin
+        random = new(env);
+        return random;
+      end
       default: return null;
     endcase
   endfunction

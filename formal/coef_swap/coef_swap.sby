@@ -14,10 +14,11 @@ depth 14
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS gbk_pkg.sv gbk_coef.sv gbk_coef_swap_check.sv --top gbk_coef_swap_check
+read_slang -D SYNTHESIS gbk_pkg.sv gbk_coef_line.sv gbk_coef.sv gbk_coef_swap_check.sv --top gbk_coef_swap_check
 prep -top gbk_coef_swap_check
 
 [files]
 rtl/gbk_pkg.sv
+rtl/gbk_coef_line.sv
 rtl/gbk_coef.sv
 formal/coef_swap/gbk_coef_swap_check.sv

@@ -9,7 +9,10 @@ module gbk_coef_swap_check
     input logic        i_rst_n,
     input coef_set_t   i_shadow_set,
     input logic        i_commit,
-    input group_mask_t i_commit_mask
+    input group_mask_t i_commit_mask,
+    input logic        i_update,
+    input group_mask_t i_update_mask,
+    input coef_set_t   i_update_set
 );
 
   localparam int SYMBOLS = 8;
@@ -35,6 +38,9 @@ module gbk_coef_swap_check
       .i_shadow_set   (i_shadow_set),
       .i_commit       (i_commit),
       .i_commit_mask  (i_commit_mask),
+      .i_update       (i_update),
+      .i_update_mask  (i_update_mask),
+      .i_update_set   (i_update_set),
       .o_active_set   (active_set),
       .o_active_set_id(active_set_id),
       .o_ffe_set      (ffe_set),
@@ -83,6 +89,9 @@ module gbk_coef_swap_check
   logic        prev_commit_r;
   group_mask_t prev_mask_r;
   coef_set_t   prev_shadow_r;
+  logic        prev_update_r;
+  group_mask_t prev_update_mask_r;
+  coef_set_t   prev_update_set_r;
   coef_set_t   prev_active_r;
   set_id_t     prev_set_id_r;
 
@@ -92,6 +101,9 @@ module gbk_coef_swap_check
     prev_commit_r <= i_commit;
     prev_mask_r   <= i_commit_mask;
     prev_shadow_r <= i_shadow_set;
+    prev_update_r <= i_update;
+    prev_update_mask_r <= i_update_mask;
+    prev_update_set_r <= i_update_set;
     prev_active_r <= active_set;
     prev_set_id_r <= active_set_id;
   end
@@ -99,40 +111,51 @@ module gbk_coef_swap_check
   // ---------------------------------------------------------------------------
   // Active set update
   // ---------------------------------------------------------------------------
+  // A commit wins over an adaptation update on the groups it names
+  function automatic coef_set_t apply_groups(coef_set_t base, coef_set_t source,
+                                             logic [GROUPS-1:0] mask);
+    coef_set_t set;
+    set = base;
+    if (mask[0]) begin
+      set.ffe_tap    = source.ffe_tap;
+      set.ffe_cursor = source.ffe_cursor;
+    end
+    if (mask[1]) begin
+      set.dfe_tap = source.dfe_tap;
+    end
+    if (mask[2]) begin
+      set.level  = source.level;
+      set.thresh = source.thresh;
+    end
+    if (mask[3]) begin
+      set.alpha = source.alpha;
+    end
+    if (mask[4]) begin
+      set.precode_en  = source.precode_en;
+      set.mlse_en     = source.mlse_en;
+      set.thresh_prog = source.thresh_prog;
+    end
+    return set;
+  endfunction
+
   logic      [GROUPS-1:0] named;
+  logic      [GROUPS-1:0] adapted;
   coef_set_t              expect_active;
 
   always_comb begin
-    named         = prev_commit_r ? prev_mask_r : '0;
-    expect_active = prev_active_r;
-    if (named[0]) begin
-      expect_active.ffe_tap    = prev_shadow_r.ffe_tap;
-      expect_active.ffe_cursor = prev_shadow_r.ffe_cursor;
-    end
-    if (named[1]) begin
-      expect_active.dfe_tap = prev_shadow_r.dfe_tap;
-    end
-    if (named[2]) begin
-      expect_active.level  = prev_shadow_r.level;
-      expect_active.thresh = prev_shadow_r.thresh;
-    end
-    if (named[3]) begin
-      expect_active.alpha = prev_shadow_r.alpha;
-    end
-    if (named[4]) begin
-      expect_active.precode_en  = prev_shadow_r.precode_en;
-      expect_active.mlse_en     = prev_shadow_r.mlse_en;
-      expect_active.thresh_prog = prev_shadow_r.thresh_prog;
-    end
+    named = prev_commit_r ? prev_mask_r : '0;
+    adapted = prev_update_r ? prev_update_mask_r & ~named : '0;
+    expect_active =
+        apply_groups(apply_groups(prev_active_r, prev_update_set_r, adapted), prev_shadow_r, named);
   end
 
   always_comb begin
     if (prev_reset_r) begin
       assert (active_set == reset_set);
-      assert (active_set_id == 4'd0);
+      assert (active_set_id == '0);
     end else if (prev_run_r) begin
       assert (active_set == expect_active);
-      assert (active_set_id == prev_set_id_r + {3'd0, named != '0});
+      assert (active_set_id == prev_set_id_r + set_id_t'({named, adapted} != '0));
     end
   end
 
@@ -191,14 +214,14 @@ module gbk_coef_swap_check
       if (ffe_word.valid) begin
         assert (ffe_set.set_id == ffe_word.active_id);
       end else begin
-        assert (ffe_set.set_id == 4'd0);
+        assert (ffe_set.set_id == '0);
       end
 
       if (dfe_word.valid) begin
         assert (dfe_set.set_id == dfe_word.active_id);
         assert (dfe_set.set_id == dfe_word.ffe_id);
       end else begin
-        assert (dfe_set.set_id == 4'd0);
+        assert (dfe_set.set_id == '0);
       end
 
       if (sym_word.valid) begin
@@ -206,7 +229,7 @@ module gbk_coef_swap_check
         assert (sym_set.set_id == sym_word.ffe_id);
         assert (sym_set.set_id == sym_word.dfe_id);
       end else begin
-        assert (sym_set.set_id == 4'd0);
+        assert (sym_set.set_id == '0);
       end
     end
   end

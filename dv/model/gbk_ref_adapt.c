@@ -1,0 +1,347 @@
+// =============================================================================
+// gbk_ref_adapt.c : sign-sign LMS adaptation of the reference model
+// =============================================================================
+
+#include "gbk_ref_adapt.h"
+#include "gbk_ref.h"
+#include "gbk_ref_int.h"
+
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+// -----------------------------------------------------------------------------
+// Constants
+// -----------------------------------------------------------------------------
+#define COEFS          18
+#define COEF_DFE       12
+#define COEF_ALPHA     13
+#define COEF_LEVEL     14
+#define FRACTION_RESET 128
+#define V_MIN          (-128 * 256)
+#define V_MAX          (127 * 256 + 255)
+#define UPDATES_MAX    65535
+#define HISTORY        4
+
+#define CTRL_EN        0x001u
+#define CTRL_FRZ_FFE   0x100u
+#define CTRL_FRZ_MAIN  0x200u
+#define CTRL_FRZ_PRE1  0x400u
+#define CTRL_FRZ_DFE   0x800u
+#define CTRL_FRZ_ALPHA 0x1000u
+#define CTRL_FRZ_LEVEL 0x2000u
+#define CDR_EN         0x1u
+
+#define GROUP_FFE      0x01
+#define GROUP_DFE      0x02
+#define GROUP_SLICER   0x04
+#define GROUP_MLSE     0x08
+
+#define STATUS_LIMIT   0x10000u
+#define IRQ_ADAPT_SAT  0x004u
+
+// -----------------------------------------------------------------------------
+// State
+// -----------------------------------------------------------------------------
+typedef struct {
+  // Capture in flight
+  int      in_flight;
+  uint64_t t;
+  uint64_t update;
+  int      stale;
+  int      have_sums;
+  int      sum[COEFS];
+  int      transitions;
+  int      cursor;
+
+  // Spacing rule
+  int      have_last;
+  uint64_t last;
+
+  // Registers read in cycle U-2
+  uint32_t ctrl;
+  uint32_t step;
+  uint32_t floor;
+  uint32_t cdr_ctrl;
+
+  // COMMIT writes of the last cycles, by cycle modulo HISTORY
+  int history[HISTORY];
+
+  int fraction[COEFS];
+  int updates;
+  int limit;
+
+  // Update of this edge
+  int pending;
+  int counted;
+  int write[COEFS];
+  int value[COEFS];
+  int new_fraction[COEFS];
+  int limit_event;
+
+  // Last delivered word's set, and counts for tests
+  int                out_level[LEVELS];
+  int                out_dfe;
+  unsigned long long count[5];
+} adapt_t;
+
+static adapt_t ad;
+
+// -----------------------------------------------------------------------------
+// Helpers
+// -----------------------------------------------------------------------------
+static int64_t asr(int64_t v, int n) {
+  int64_t d = (int64_t)1 << n;
+  return v >= 0 ? v / d : -((-v + d - 1) / d);
+}
+
+static int sgn(int64_t v) {
+  return v > 0 ? 1 : (v < 0 ? -1 : 0);
+}
+
+static int group_of(int index) {
+  if (index < FFE_TAPS) return GROUP_FFE;
+  if (index == COEF_DFE) return GROUP_DFE;
+  if (index == COEF_ALPHA) return GROUP_MLSE;
+  return GROUP_SLICER;
+}
+
+static int *active_coef(coef_set_t *s, int index) {
+  if (index < FFE_TAPS) return &s->tap[index];
+  if (index == COEF_DFE) return &s->dfe_tap;
+  if (index == COEF_ALPHA) return &s->alpha;
+  return &s->level[index - COEF_LEVEL];
+}
+
+static int step_of(int index) {
+  int field = index < FFE_TAPS ? 0 : index == COEF_DFE ? 1 : index == COEF_ALPHA ? 2 : 3;
+  return (int)((ad.step >> (4 * field)) & 15);
+}
+
+static int frozen(int index) {
+  uint32_t c = ad.ctrl;
+  if (index < FFE_TAPS) {
+    if (c & CTRL_FRZ_FFE) return 1;
+    if (index == ad.cursor && (c & CTRL_FRZ_MAIN)) return 1;
+    if (index == ad.cursor - 1 && (c & CTRL_FRZ_PRE1) && (ad.cdr_ctrl & CDR_EN)) return 1;
+    return 0;
+  }
+  if (index == COEF_DFE) return (c & CTRL_FRZ_DFE) != 0;
+  if (index == COEF_ALPHA) return (c & CTRL_FRZ_ALPHA) || !gbk_m.has_mlse;
+  return (c & CTRL_FRZ_LEVEL) != 0;
+}
+
+static void engine_reset(void) {
+  ad.in_flight = 0;
+  ad.have_last = 0;
+  ad.have_sums = 0;
+  ad.pending   = 0;
+  ad.updates   = 0;
+  for (int i = 0; i < COEFS; i++) ad.fraction[i] = FRACTION_RESET;
+}
+
+// -----------------------------------------------------------------------------
+// Hooks
+// -----------------------------------------------------------------------------
+void gbk_adapt_reset(void) {
+  unsigned long long count[5];
+  memcpy(count, ad.count, sizeof(count));
+  memset(&ad, 0, sizeof(ad));
+  memcpy(ad.count, count, sizeof(count));
+  engine_reset();
+}
+
+// Sums of section 12.2 over symbols 1..S-1 of the captured word
+void gbk_adapt_deliver(const word_t *w, const word_t *prev, const word_t *next, const int *y,
+                       const int *r) {
+  const coef_set_t *s = &w->set;
+  int symbols = gbk_m.symbols;
+  int window[3 * MAX_SYMBOLS];
+
+  memcpy(ad.out_level, s->level, sizeof(ad.out_level));
+  ad.out_dfe = s->dfe_tap;
+  if (!ad.in_flight || w->cycle != ad.t) return;
+
+  for (int m = 0; m < symbols; m++) {
+    window[m]               = prev ? prev->z[m] : 0;
+    window[symbols + m]     = w->z[m];
+    window[2 * symbols + m] = next ? next->z[m] : 0;
+  }
+
+  memset(ad.sum, 0, sizeof(ad.sum));
+  ad.transitions = 0;
+  ad.cursor      = s->cursor;
+  for (int n = 1; n < symbols; n++) {
+    int     a_prev = 2 * r[n - 1] - 3;
+    int     q      = r[n - 1] >= 2 ? 1 : -1;
+    int64_t ed     = (int64_t)y[n] - s->level[r[n]] - (int64_t)s->dfe_tap * a_prev;
+    int64_t em     = (int64_t)y[n] - s->level[r[n]] -
+                 asr((int64_t)s->alpha * s->level[r[n - 1]] + 32, 6);
+    int e = sgn(s->mlse_en ? em : ed);
+
+    for (int k = 0; k < FFE_TAPS; k++)
+      ad.sum[k] -= e * sgn(window[symbols + n + s->cursor - k]);
+    ad.sum[COEF_DFE] += sgn(ed) * q;
+    ad.sum[COEF_ALPHA] += sgn(em) * q;
+    ad.sum[COEF_LEVEL + r[n]] += e;
+    if (r[n] != r[n - 1]) ad.transitions++;
+  }
+  ad.have_sums = 1;
+}
+
+static void compute_update(void) {
+  const coef_set_t *active = &gbk_m.r.active;
+
+  if (!ad.have_sums) {
+    // Cannot happen by the capture and abandon rules; a model fault
+    fprintf(stderr, "gbk_ref_adapt: cycle %llu: update without the captured word\n",
+            (unsigned long long)gbk_m.cycle);
+    abort();
+  }
+  if (ad.transitions < (int)(ad.floor & 0xFF)) return;
+
+  ad.pending = 1;
+  ad.counted = 1;
+  for (int i = 0; i < COEFS; i++) {
+    int     c = *active_coef((coef_set_t *)active, i);
+    int64_t v, w;
+    ad.write[i] = 0;
+    if (frozen(i) || (ad.stale & group_of(i))) continue;
+    v = 256 * (int64_t)c + ad.fraction[i];
+    w = v + (int64_t)ad.sum[i] * ((int64_t)1 << step_of(i));
+    if (w < V_MIN || w > V_MAX) ad.limit_event = 1;
+    if (w < V_MIN) w = V_MIN;
+    if (w > V_MAX) w = V_MAX;
+    ad.write[i]        = 1;
+    ad.value[i]        = (int)asr(w, 8);
+    ad.new_fraction[i] = (int)(w - 256 * asr(w, 8));
+  }
+}
+
+void gbk_adapt_clock(int hard, int soft) {
+  const regs_t *r = &gbk_m.r;
+  uint64_t      c = gbk_m.cycle;
+  int           enabled = (r->adapt_ctrl & CTRL_EN) != 0;
+  int           ended = 0;
+
+  ad.pending     = 0;
+  ad.counted     = 0;
+  ad.limit_event = 0;
+
+  if (hard) {
+    if (ad.in_flight) ad.count[1]++;
+    gbk_adapt_reset();
+    return;
+  }
+  if (soft) {
+    if (ad.in_flight) ad.count[1]++;
+    engine_reset();
+    return;
+  }
+
+  if (ad.in_flight) {
+    if (!enabled) {
+      ad.in_flight = 0;
+      ad.count[1]++;
+    } else {
+      if (c + 2 == ad.update) {
+        ad.ctrl     = r->adapt_ctrl;
+        ad.step     = r->adapt_step;
+        ad.floor    = r->adapt_floor;
+        ad.cdr_ctrl = r->cdr_ctrl;
+      }
+      if (c == ad.update) {
+        compute_update();
+        ad.in_flight = 0;
+        ended        = 1;
+      }
+    }
+  }
+
+  // Capture of the word offered three cycles ago
+  if (enabled && !ad.in_flight && !ended && c >= 3) {
+    int            spacing = 1 << ((r->adapt_ctrl >> 4) & 15);
+    const word_t  *w = &gbk_m.ring[(c - 3) % RING];
+    int            word_ok = w->present && w->cycle == c - 3 && w->alive;
+    if (word_ok && (!ad.have_last || c - ad.last >= (uint64_t)spacing)) {
+      ad.in_flight = 1;
+      ad.have_sums = 0;
+      ad.t         = c - 3;
+      ad.update    = ad.t + (uint64_t)gbk_m.latency + 3 + (uint64_t)(gbk_m.symbols / 16);
+      ad.have_last = 1;
+      ad.last      = c;
+      ad.stale     = 0;
+      for (int i = 0; i < HISTORY; i++) ad.stale |= ad.history[i];
+      ad.count[3]++;
+    }
+  }
+}
+
+int gbk_adapt_commit(int commit, int merging) {
+  uint64_t    c = gbk_m.cycle;
+  coef_set_t *active = &gbk_m.r.active;
+  int         named = 0;
+
+  ad.history[c % HISTORY] = commit;
+  if (ad.in_flight && c + 1 <= ad.update) ad.stale |= commit;
+
+  if (ad.pending) {
+    for (int i = 0; i < COEFS; i++) {
+      int *coef;
+      if (!ad.write[i] || (merging & group_of(i))) continue;
+      coef = active_coef(active, i);
+      if (*coef != ad.value[i]) named |= group_of(i);
+      *coef            = ad.value[i];
+      ad.fraction[i]   = ad.new_fraction[i];
+    }
+    if (ad.limit_event) {
+      ad.limit = 1;
+      ad.count[2]++;
+    }
+    if (named) ad.count[4]++;
+  }
+  if (ad.counted) {
+    if (ad.updates < UPDATES_MAX) ad.updates++;
+    ad.count[0]++;
+  }
+
+  for (int i = 0; i < COEFS; i++)
+    if (merging & group_of(i)) ad.fraction[i] = FRACTION_RESET;
+
+  ad.pending = 0;
+  ad.counted = 0;
+  return named;
+}
+
+uint32_t gbk_adapt_status(void) {
+  return (uint32_t)ad.updates | (ad.limit ? STATUS_LIMIT : 0);
+}
+
+void gbk_adapt_status_clear(uint32_t bits) {
+  if (bits & STATUS_LIMIT) ad.limit = 0;
+}
+
+uint32_t gbk_adapt_irq_events(void) {
+  return ad.pending && ad.limit_event ? IRQ_ADAPT_SAT : 0;
+}
+
+// -----------------------------------------------------------------------------
+// Views for tests
+// -----------------------------------------------------------------------------
+int gbk_ref_adapt_out_coef(int which) {
+  if (which >= 0 && which < LEVELS) return ad.out_level[which];
+  return ad.out_dfe;
+}
+
+unsigned long long gbk_ref_adapt_count(int kind) {
+  return (kind >= 0 && kind < 5) ? ad.count[kind] : 0;
+}
+
+int gbk_ref_adapt_fraction(int index) {
+  return (index >= 0 && index < COEFS) ? ad.fraction[index] : 0;
+}
+
+int gbk_ref_adapt_in_flight(void) { return ad.in_flight; }
+
+unsigned long long gbk_ref_adapt_update_cycle(void) { return ad.update; }
