@@ -29,13 +29,64 @@ module gbk_mon
     output mon_status_t o_status
 );
 
-  // Monitor not built: status reads zero
-  assign o_status = '0;
+  // ---------------------------------------------------------------------------
+  // Error statistics
+  // ---------------------------------------------------------------------------
+  logic stats_saturated;
 
+  gbk_mon_stats #(
+      .SYMBOLS(SYMBOLS)
+  ) u_stats (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_soft_rst       (i_soft_rst),
+      .i_en             (i_cfg.en),
+      .i_clear          (i_cfg.clear),
+      .i_mse_log2       (i_cfg.mse_log2),
+      .i_hist_shift     (i_cfg.hist_shift),
+      .i_lol_limit      (i_cfg.lol_limit),
+      .i_dec_valid      (i_dec_valid),
+      .i_dec            (i_dec),
+      .i_dec_y          (i_dec_y),
+      .i_dec_set        (i_dec_set),
+      .i_cdr_locked     (i_cdr_status.locked),
+      .o_mse            (o_status.mse),
+      .o_loss_of_lock   (o_status.loss_of_lock),
+      .o_hist           (o_status.hist),
+      .o_lol_event      (o_status.lol_detected),
+      .o_saturated_event(stats_saturated)
+  );
+
+  // ---------------------------------------------------------------------------
+  // PRBS checker
+  // ---------------------------------------------------------------------------
+  logic prbs_saturated;
+
+  gbk_mon_prbs #(
+      .SYMBOLS(SYMBOLS)
+  ) u_prbs (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_soft_rst       (i_soft_rst),
+      .i_prbs_en        (i_cfg.prbs_en),
+      .i_snapshot       (i_cfg.snapshot),
+      .i_clear          (i_cfg.clear),
+      .i_sym_valid      (i_sym_valid),
+      .i_sym_data       (i_sym_data),
+      .o_sync           (o_status.prbs_sync),
+      .o_bits           (o_status.bits_checked),
+      .o_bit_errors     (o_status.bit_errors),
+      .o_symbol_errors  (o_status.symbol_errors),
+      .o_error_event    (o_status.prbs_error),
+      .o_saturated_event(prbs_saturated)
+  );
+
+  assign o_status.counter_saturated = stats_saturated || prbs_saturated;
+
+  // The CDR's phase and frequency are not monitored
   logic unused;
   assign unused = ^{
-    i_clk, i_rst_n, i_soft_rst, i_cfg, i_sym_valid, i_sym_data, i_dec_valid, i_dec, i_dec_y,
-    i_dec_set, i_cdr_status
+    i_cdr_status.phase, i_cdr_status.freq, i_cdr_status.searching, i_cdr_status.freq_saturated
   };
 
 endmodule

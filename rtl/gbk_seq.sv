@@ -22,11 +22,220 @@ module gbk_seq
     output seq_status_t o_status
 );
 
-  // Sequencer not built: it never runs
-  assign o_drive  = '0;
-  assign o_status = '0;
+  // ---------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    PHASE_OFFSET = 3'd0,
+    PHASE_GAIN   = 3'd1,
+    PHASE_SKEW   = 3'd2,
+    PHASE_CDR    = 3'd3,
+    PHASE_FFE    = 3'd4,
+    PHASE_DFE    = 3'd5,
+    PHASE_MLSE   = 3'd6
+  } phase_e;
 
+  localparam int SETTLE_UPDATES = 256;
+  localparam int UPDATE_COUNT_BITS = $clog2(SETTLE_UPDATES + 1);
+
+  typedef logic [SEQ_TIMEOUT_BITS-1:0] timer_t;
+  typedef logic [UPDATE_COUNT_BITS-1:0] update_count_t;
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  logic                           busy_r;
+  logic                           done_r;
+  phase_e                         phase_r;
+  logic          [SEQ_PHASES-1:0] completed_r;
+  logic          [SEQ_PHASES-1:0] timed_out_r;
+  timer_t                         timer_r;
+  update_count_t                  updates_r;
+  logic          [          15:0] updates_seen_r;
+  logic                           timeout_event_r;
+  logic                           done_event_r;
+
+  // ---------------------------------------------------------------------------
+  // Phase outcome
+  // ---------------------------------------------------------------------------
+  logic          [SEQ_PHASES-1:0] skipped;
+  logic                           update_seen;
+  logic                           settled;
+  logic                           timeout;
+  logic                           phase_end;
+  logic                           last_phase;
+
+  always_comb begin
+    skipped = i_cfg.skip;
+    if (!HAS_MLSE) begin
+      skipped[PHASE_MLSE] = 1'b1;
+    end
+  end
+
+  assign update_seen = i_adapt_status.updates != updates_seen_r;
+
+  always_comb begin
+    case (phase_r)
+      PHASE_OFFSET: settled = i_cal_status.settled[0];
+      PHASE_GAIN:   settled = i_cal_status.settled[1];
+      PHASE_SKEW:   settled = i_cal_status.settled[2];
+      PHASE_CDR:    settled = i_cdr_status.locked;
+      default:      settled = updates_r >= update_count_t'(SETTLE_UPDATES);
+    endcase
+  end
+
+  assign timeout    = !skipped[phase_r] && !settled && timer_r >= i_cfg.timeout[phase_r];
+  assign phase_end  = busy_r && (skipped[phase_r] || settled || timeout);
+  assign last_phase = phase_r == PHASE_MLSE;
+
+  // ---------------------------------------------------------------------------
+  // Next state
+  // ---------------------------------------------------------------------------
+  logic                           busy_nxt;
+  logic                           done_nxt;
+  phase_e                         phase_nxt;
+  logic          [SEQ_PHASES-1:0] completed_nxt;
+  logic          [SEQ_PHASES-1:0] timed_out_nxt;
+  timer_t                         timer_nxt;
+  update_count_t                  updates_nxt;
+  logic                           timeout_event_nxt;
+  logic                           done_event_nxt;
+
+  always_comb begin
+    busy_nxt          = busy_r;
+    done_nxt          = done_r;
+    phase_nxt         = phase_r;
+    completed_nxt     = completed_r;
+    timed_out_nxt     = timed_out_r;
+    timer_nxt         = timer_r;
+    updates_nxt       = updates_r;
+    timeout_event_nxt = 1'b0;
+    done_event_nxt    = 1'b0;
+
+    if (!busy_r) begin
+      if (i_cfg.start) begin
+        busy_nxt      = 1'b1;
+        done_nxt      = 1'b0;
+        phase_nxt     = PHASE_OFFSET;
+        completed_nxt = '0;
+        timed_out_nxt = '0;
+        timer_nxt     = '0;
+        updates_nxt   = '0;
+      end
+    end else if (phase_end) begin
+      if (!skipped[phase_r] && settled) begin
+        completed_nxt[phase_r] = 1'b1;
+      end
+      if (timeout) begin
+        timed_out_nxt[phase_r] = 1'b1;
+        timeout_event_nxt      = 1'b1;
+      end
+      timer_nxt   = '0;
+      updates_nxt = '0;
+      if (timeout && i_cfg.stop_on_timeout) begin
+        busy_nxt = 1'b0;
+      end else if (last_phase) begin
+        busy_nxt       = 1'b0;
+        done_nxt       = 1'b1;
+        done_event_nxt = 1'b1;
+      end else begin
+        phase_nxt = phase_e'(phase_r + 3'd1);
+      end
+    end else begin
+      if (timer_r != '1) begin
+        timer_nxt = timer_r + 1'b1;
+      end
+      if (update_seen && updates_r != '1) begin
+        updates_nxt = updates_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_soft_rst) begin
+      busy_r          <= 1'b0;
+      done_r          <= 1'b0;
+      phase_r         <= PHASE_OFFSET;
+      completed_r     <= '0;
+      timed_out_r     <= '0;
+      timer_r         <= '0;
+      updates_r       <= '0;
+      updates_seen_r  <= '0;
+      timeout_event_r <= 1'b0;
+      done_event_r    <= 1'b0;
+    end else begin
+      busy_r          <= busy_nxt;
+      done_r          <= done_nxt;
+      phase_r         <= phase_nxt;
+      completed_r     <= completed_nxt;
+      timed_out_r     <= timed_out_nxt;
+      timer_r         <= timer_nxt;
+      updates_r       <= updates_nxt;
+      updates_seen_r  <= i_adapt_status.updates;
+      timeout_event_r <= timeout_event_nxt;
+      done_event_r    <= done_event_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Enables driven while busy
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    o_drive          = '0;
+    o_drive.busy     = busy_r;
+    o_drive.cal_en   = '0;
+    o_drive.cdr_en   = 1'b0;
+    o_drive.adapt_en = 1'b0;
+    if (busy_r) begin
+      for (int loop = 0; loop < CAL_LOOPS; loop++) begin
+        o_drive.cal_en[loop] = phase_r >= phase_e'(loop) && !skipped[loop];
+      end
+      o_drive.cdr_en = phase_r >= PHASE_CDR && !skipped[PHASE_CDR];
+      o_drive.adapt_en = phase_r >= PHASE_FFE
+                      && !(skipped[PHASE_FFE] && skipped[PHASE_DFE] && skipped[PHASE_MLSE]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Status
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    o_status               = '0;
+    o_status.phase         = phase_r;
+    o_status.busy          = busy_r;
+    o_status.done          = done_r;
+    o_status.completed     = completed_r;
+    o_status.timed_out     = timed_out_r;
+    o_status.timeout_event = timeout_event_r;
+    o_status.done_event    = done_event_r;
+  end
+
+  // Calibration discards and saturation, and the CDR's other status, are not
+  // settle criteria
   logic unused;
-  assign unused = ^{HAS_MLSE, i_clk, i_rst_n, i_soft_rst, i_cfg, i_cal_status, i_cdr_status, i_adapt_status};
+  assign unused = ^{
+    i_cal_status.discarded,
+    i_cal_status.saturated,
+    i_cdr_status.phase,
+    i_cdr_status.freq,
+    i_cdr_status.searching,
+    i_cdr_status.freq_saturated,
+    i_adapt_status.limit_reached
+  };
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_phase_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r <= PHASE_MLSE);
+
+  a_done_not_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(busy_r && done_r));
+
+  a_no_mlse_phase_without_mlse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      busy_r && phase_r == PHASE_MLSE && !HAS_MLSE |-> phase_end && !settled && !timeout);
+`endif
 
 endmodule

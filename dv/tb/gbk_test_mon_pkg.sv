@@ -4,14 +4,734 @@
 
 package gbk_test_mon_pkg;
 
+  import gbk_pkg::*;
   import gbk_tb_pkg::*;
   import gbk_test_pkg::*;
+
+  // ===========================================================================
+  // Monitor settings
+  // ===========================================================================
+  localparam bit [31:0] MON_SNAPSHOT = 32'h4;
+  localparam bit [31:0] MON_CLEAR = 32'h8;
+  localparam bit [31:0] MON_CTRL_RESET = 32'h0000_0A00;
+  localparam int MON_HIST_ENTRIES = LEVELS * MON_HIST_BINS;
+  localparam int CHAN_PRBS31Q = 0;
+
+  function automatic bit [31:0] mon_ctrl(bit en, bit prbs_en, int mse_log2, int hist_shift);
+    return {16'd0, 4'(hist_shift), 4'(mse_log2), 6'd0, prbs_en, en};
+  endfunction
+
+  // ===========================================================================
+  // Base of the monitor tests: channel traffic and an independent bit count
+  // ===========================================================================
+  class gbk_mon_base extends gbk_channel_test;
+    // Bits, bit errors and symbol errors of each output word against the
+    // channel's transmitted bits, by the cycle of the output word
+    longint scored_bits[longint];
+    longint scored_bit_errors[longint];
+    longint scored_symbol_errors[longint];
+    bit     counting;
+
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    task start_channel(real noise_lsb, int gap_pct);
+      gbk_coef_set set = new();
+      if (!load_case(cfg.case_file)) return;
+      gbk_chan_init(cfg.symbols, cfg.pulse_file, cfg.seed);
+      gbk_chan_config(amplitude, noise_lsb, jitter, 0.0, CHAN_PRBS31Q, 0);
+      env.adc.source     = SRC_CHANNEL;
+      env.adc.gap_pct    = gap_pct;
+      env.ser_skip_until = 64'h7FFF_FFFF_FFFF_FFFF;
+      env.track_tx       = 1'b1;
+
+      write(ADDR_PI_CODE, 32'(pi_code));
+      set.cursor = cursor;
+      foreach (taps[k]) set.tap[k] = taps[k];
+      set.dfe_tap     = dfe_tap;
+      set.level       = '{-96, -32, 32, 96};
+      set.thresh      = '{-64, 0, 64};
+      set.alpha       = 0;
+      set.precode     = 1'b0;
+      set.thresh_prog = 1'b0;
+      set.mlse_en     = 1'b0;
+      program_set(set, 5'h1F);
+      if (!counting) begin
+        counting = 1'b1;
+        fork
+          count_loop();
+        join_none
+      end
+    endtask
+
+    // Output word of the cycle now running against the word sent for it
+    task count_loop();
+      forever begin
+        @(negedge env.lane.clk);
+        if (env.lane.sym_valid === 1'b1 && env.cycle >= cfg.latency) begin
+          longint source = env.cycle - cfg.latency;
+          int     berr = 0;
+          int     serr = 0;
+          for (int n = 0; n < cfg.symbols; n++) begin
+            logic [1:0] seen = env.lane.sym_data[2*n+:2];
+            logic [1:0] sent = 2'(env.tx_bits[source%HISTORY][n]);
+            berr += int'(seen[0] != sent[0]) + int'(seen[1] != sent[1]);
+            serr += int'(seen != sent);
+          end
+          scored_bits[env.cycle] = 2 * cfg.symbols;
+          scored_bit_errors[env.cycle] = berr;
+          scored_symbol_errors[env.cycle] = serr;
+        end
+      end
+    endtask
+
+    function void sum_range(longint first, longint last, output longint bits, output longint berr,
+                            output longint serr);
+      bits = 0;
+      berr = 0;
+      serr = 0;
+      for (longint c = first; c <= last; c++)
+      if (scored_bits.exists(c)) begin
+        bits += scored_bits[c];
+        berr += scored_bit_errors[c];
+        serr += scored_symbol_errors[c];
+      end
+    endfunction
+
+    // MON_CTRL write; returns the cycle its access phase completed
+    task ctrl_write(bit [31:0] value, output longint done_cycle, input int idle = -1);
+      gbk_apb_item item = env.apb.post(1'b1, ADDR_MON_CTRL, value, 4'hF, idle);
+      env.apb.wait_done(item);
+      done_cycle = item.done_cycle;
+    endtask
+
+    task read_counter(bit [15:0] low_addr, output longint value);
+      bit [31:0] low, high;
+      read(low_addr, low);
+      read(low_addr + 16'h4, high);
+      value = {16'd0, high[15:0], low};
+      env.log.checks++;
+      if (high[31:16] != 0)
+        env.log.error($sformatf("read 0x%04h = %h, bits 31:16 not zero", low_addr + 16'h4, high));
+    endtask
+
+    task read_snapshot(output longint bits, output longint berr, output longint serr);
+      read_counter(ADDR_MON_BITS_LO, bits);
+      read_counter(ADDR_MON_BERR_LO, berr);
+      read_counter(ADDR_MON_SERR_LO, serr);
+    endtask
+
+    // Waits for MON_STATUS.0, reading it every few cycles
+    task wait_sync(int limit);
+      bit [31:0] status;
+      for (int i = 0; i < limit; i++) begin
+        read(ADDR_MON_STATUS, status);
+        if (status[0]) return;
+        env.wait_cycles(4);
+      end
+      env.log.error($sformatf("PRBS checker not synchronized after %0d reads", limit));
+    endtask
+
+    task check_irq_bit(int cause, bit expected, string what);
+      bit [31:0] status;
+      read(ADDR_IRQ_STATUS, status);
+      env.log.checks++;
+      if (status[cause] !== expected)
+        env.log.error(
+            $sformatf(
+            "%s: IRQ_STATUS bit %0d is %b, expected %b", what, cause, status[cause], expected));
+    endtask
+
+    // Every bin, checked against the model by the scoreboard
+    task read_histograms();
+      for (int i = 0; i < MON_HIST_ENTRIES; i++) post_read(ADDR_MON_HIST + 16'(4 * i));
+      post_read(ADDR_MON_MSE);
+      post_read(ADDR_MON_STATUS);
+      env.apb.wait_all();
+    endtask
+  endclass
+
+  // ===========================================================================
+  // PRBS checker against an independent count, snapshots while counting
+  // ===========================================================================
+  class gbk_mon_prbs_test extends gbk_mon_base;
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      real noise = 2.0;
+      int  gaps = 0;
+      int  rounds = 6;
+      longint start_cycle, snap_cycle, done;
+      longint bits, berr, serr, exp_bits, exp_berr, exp_serr;
+      longint again_bits, again_berr, again_serr;
+      bit [31:0] status;
+      bit clear_each;
+      longint total_berr;
+      void'($value$plusargs("NOISE=%f", noise));
+      void'($value$plusargs("GAP_PCT=%d", gaps));
+      void'($value$plusargs("ROUNDS=%d", rounds));
+      clear_each = $test$plusargs("CLEAR_EACH");
+      start_channel(noise, gaps);
+      run_words(40);
+
+      ctrl_write(mon_ctrl(1'b1, 1'b1, 6, 2), done);
+      wait_sync(100);
+
+      // Counting starts with the words of start_cycle - 3
+      ctrl_write(mon_ctrl(1'b1, 1'b1, 6, 2) | MON_SNAPSHOT | MON_CLEAR, start_cycle, 6);
+
+      for (int round = 0; round < rounds; round++) begin
+        run_words(cfg.words / rounds);
+        ctrl_write(mon_ctrl(1'b1, 1'b1, 6, 2) | MON_SNAPSHOT | (clear_each ? MON_CLEAR : 0),
+                   snap_cycle);
+        read_snapshot(bits, berr, serr);
+        sum_range(start_cycle - 3, snap_cycle - 4, exp_bits, exp_berr, exp_serr);
+        env.log.checks += 3;
+        if (bits != exp_bits || berr != exp_berr || serr != exp_serr)
+          env.log.error($sformatf(
+                        "snapshot at cycle %0d: bits %0d berr %0d serr %0d, channel count %0d %0d %0d",
+                        snap_cycle,
+                        bits,
+                        berr,
+                        serr,
+                        exp_bits,
+                        exp_berr,
+                        exp_serr
+                        ));
+        $display("mon: snapshot at cycle %0d: %0d bits, %0d bit errors, %0d symbol errors",
+                 snap_cycle, bits, berr, serr);
+
+        // The snapshot holds still while the counters go on
+        run_words(10);
+        read_snapshot(again_bits, again_berr, again_serr);
+        env.log.checks++;
+        if (again_bits != bits || again_berr != berr || again_serr != serr)
+          env.log.error("snapshot changed without a SNAPSHOT write");
+        env.log.checks++;
+        if (serr > berr || berr > 2 * serr)
+          env.log.error($sformatf("%0d bit errors for %0d symbol errors", berr, serr));
+
+        // With a clear in every snapshot, the next range starts where this one ended
+        if (clear_each) begin
+          start_cycle = snap_cycle;
+          total_berr += berr;
+        end else begin
+          total_berr = berr;
+        end
+      end
+      read(ADDR_MON_STATUS, status);
+      env.log.checks++;
+      if (!status[0]) env.log.error("PRBS checker lost synchronization");
+      check_irq_bit(IRQ_PRBS_ERR, total_berr > 0, "PRBS_ERR");
+      read_histograms();
+      if (total_berr == 0) env.log.error("no bit error in the run, raise NOISE");
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Histogram and window saturation on a held word
+  // ===========================================================================
+  class gbk_mon_sat_test extends gbk_mon_base;
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      env.adc.gap_pct   = 0;
+
+      // Code 63 everywhere, top level at -128: every symbol decides 3 with an
+      // error of 254, so q is 16129 and bin 15 of level 3 takes 16 a word
+      env.adc.hold_data = '0;
+      for (int f = 0; f < cfg.symbols; f++) env.adc.hold_data[6*f+:6] = 6'd63;
+      env.adc.hold = 1'b1;
+      write(ADDR_LEVELS, 32'h8020_E0A0);
+      write(ADDR_COMMIT, 32'h4);
+      write(ADDR_IRQ_ENABLE, 32'h100);
+      run_words(20);
+      write(ADDR_MON_CTRL, mon_ctrl(1'b1, 1'b0, 15, 0) | MON_CLEAR);
+      check_irq_bit(IRQ_MON_SAT, 1'b0, "MON_SAT before saturation");
+
+      // Bins saturate after 4096 words
+      run_words(65535 / cfg.symbols + 50);
+      expect_read(ADDR_MON_HIST + 16'(4 * (16 * 3 + 15)), 32'd65535, "level 3 bin 15");
+      check_irq_bit(IRQ_MON_SAT, 1'b1, "MON_SAT after bin saturation");
+      read_histograms();
+      write(ADDR_IRQ_STATUS, 32'h100);
+      check_irq_bit(IRQ_MON_SAT, 1'b1, "MON_SAT while bins stay saturated");
+
+      // A CLEAR restarts the bins, the window sum saturates near word 16644
+      write(ADDR_MON_CTRL, mon_ctrl(1'b1, 1'b0, 15, 0) | MON_CLEAR);
+      write(ADDR_IRQ_STATUS, 32'h100);
+      check_irq_bit(IRQ_MON_SAT, 1'b0, "MON_SAT after CLEAR");
+      run_words(32'hFFFF_FFFF / (16129 * cfg.symbols) - 4096 + 100);
+      read_histograms();
+
+      // One word closes the shrunk window with the clamped sum
+      env.adc.force_valid = 0;
+      env.wait_cycles(cfg.latency + 20);
+      write(ADDR_MON_CTRL, mon_ctrl(1'b1, 1'b0, 0, 0));
+      env.adc.force_valid = 1;
+      @(posedge env.lane.clk);
+      env.adc.force_valid = 0;
+      env.wait_cycles(cfg.latency + 20);
+      expect_read(ADDR_MON_MSE, 32'hFFFF_FFFF, "MON_MSE of the saturated window");
+      env.adc.force_valid = -1;
+      run_words(20);
+      expect_read(ADDR_MON_MSE, 32'd16129 * cfg.symbols, "MON_MSE of a one-word window");
+      check_irq_bit(IRQ_MON_SAT, 1'b1, "MON_SAT after window saturation");
+      env.adc.hold = 1'b0;
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Loss of lock on a noise burst
+  // ===========================================================================
+  class gbk_mon_lol_test extends gbk_mon_base;
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      bit [31:0] mse, status, limit;
+      start_channel(0.5, 0);
+      write(ADDR_IRQ_ENABLE, 32'h40);
+      write(ADDR_MON_CTRL, mon_ctrl(1'b1, 1'b0, 6, 1));
+      run_words(300);
+      read(ADDR_MON_MSE, mse);
+      limit = 4 * mse + 64 * cfg.symbols * 4;
+      $display("mon: quiet MSE window sum %0d, MON_LOL %0d", mse, limit);
+      write(ADDR_MON_LOL, limit);
+      run_words(200);
+      expect_read(ADDR_MON_STATUS, 32'h0, "MON_STATUS before the burst");
+      check_irq_bit(IRQ_LOL, 1'b0, "LOL before the burst");
+
+      // Burst
+      gbk_chan_config(amplitude, 6.0, jitter, 0.0, CHAN_PRBS31Q, 0);
+      run_words(300);
+      read(ADDR_MON_MSE, mse);
+      $display("mon: MSE window sum in the burst %0d", mse);
+      read(ADDR_MON_STATUS, status);
+      env.log.checks++;
+      if (!status[1]) env.log.error("MON_STATUS.LOL clear in the noise burst");
+      read(ADDR_STATUS, status);
+      env.log.checks++;
+      if (!status[4]) env.log.error("STATUS.4 clear in the noise burst");
+      check_irq_bit(IRQ_LOL, 1'b1, "LOL in the burst");
+      write(ADDR_IRQ_STATUS, 32'h40);
+
+      // Quiet again: cleared by the next window below the limit
+      gbk_chan_config(amplitude, 0.5, jitter, 0.0, CHAN_PRBS31Q, 0);
+      run_words(300);
+      expect_read(ADDR_MON_STATUS, 32'h0, "MON_STATUS after the burst");
+      check_irq_bit(IRQ_LOL, 1'b0, "LOL after the burst");
+
+      // Frequency step of 300 ppm, then back to zero
+      write(ADDR_IRQ_STATUS, 32'h40);
+      gbk_chan_config(amplitude, 0.5, jitter, 300.0, CHAN_PRBS31Q, 0);
+      run_words(300);
+      read(ADDR_MON_STATUS, status);
+      env.log.checks++;
+      if (!status[1]) env.log.error("MON_STATUS.LOL clear after the frequency step");
+      check_irq_bit(IRQ_LOL, 1'b1, "LOL after the frequency step");
+      write(ADDR_IRQ_STATUS, 32'h40);
+      gbk_chan_config(amplitude, 0.5, jitter, 0.0, CHAN_PRBS31Q, 0);
+      run_words(300);
+      expect_read(ADDR_MON_STATUS, 32'h0, "MON_STATUS after the frequency step");
+
+      // A second burst, then EN cleared while LOL is set
+      gbk_chan_config(amplitude, 6.0, jitter, 0.0, CHAN_PRBS31Q, 0);
+      run_words(300);
+      check_irq_bit(IRQ_LOL, 1'b1, "LOL in the second burst");
+      write(ADDR_MON_CTRL, mon_ctrl(1'b0, 1'b0, 6, 1));
+      expect_read(ADDR_MON_STATUS, 32'h0, "MON_STATUS with EN clear");
+      gbk_chan_config(amplitude, 0.5, jitter, 0.0, CHAN_PRBS31Q, 0);
+      run_words(50);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Hard and soft reset in traffic
+  // ===========================================================================
+  class gbk_mon_reset_test extends gbk_mon_base;
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    task expect_cleared(bit [31:0] ctrl, string what);
+      expect_read(ADDR_MON_CTRL, ctrl, {what, ": MON_CTRL"});
+      expect_read(ADDR_MON_MSE, 0, {what, ": MON_MSE"});
+      for (int a = 0; a < 6; a++)
+        expect_read(ADDR_MON_BITS_LO + 16'(4 * a), 0, {what, ": counter snapshot"});
+      for (int i = 0; i < MON_HIST_ENTRIES; i += 5)
+        expect_read(ADDR_MON_HIST + 16'(4 * i), 0, {what, ": histogram bin"});
+    endtask
+
+    task fill();
+      longint done;
+      ctrl_write(mon_ctrl(1'b1, 1'b1, 4, 3), done);
+      wait_sync(100);
+      run_words(200 + $urandom_range(100));
+      ctrl_write(mon_ctrl(1'b1, 1'b1, 4, 3) | MON_SNAPSHOT, done);
+      run_words($urandom_range(20));
+    endtask
+
+    task body();
+      int rounds = 3;
+      start_channel(1.5, 0);
+      for (int round = 0; round < rounds; round++) begin
+        // Hard reset with a read held through it
+        fill();
+        void'(env.apb.post(1'b0, ADDR_MON_STATUS, 0, 4'h0, 0));
+        while (env.apb.phase != gbk_apb_agent::PHASE_SETUP) @(posedge env.lane.clk);
+        env.reset_left = 1 + $urandom_range(4);
+        env.apb.wait_all();
+        expect_cleared(MON_CTRL_RESET, "after hard reset");
+        start_channel(1.5, 0);
+
+        // Hard reset with a setup phase in the first cycle after it
+        fill();
+        env.apb.hold_in_reset = 1'b1;
+        env.reset_left = 1 + $urandom_range(4);
+        @(posedge env.lane.clk);
+        post_read(ADDR_MON_BITS_LO, 0);
+        env.apb.wait_all();
+        env.apb.hold_in_reset = 1'b0;
+        expect_cleared(MON_CTRL_RESET, "after hard reset");
+        start_channel(1.5, 0);
+
+        // Soft reset keeps MON_CTRL and clears the rest
+        fill();
+        write(ADDR_CTRL, 32'h1);
+        post_read(ADDR_MON_STATUS);
+        env.wait_cycles($urandom_range(cfg.latency + 4));
+        env.adc.force_valid = 0;
+        post_write(ADDR_CTRL, 32'h0);
+        post_read(ADDR_MON_STATUS, 0);
+        env.apb.wait_all();
+        env.wait_cycles(cfg.latency + 4);
+        expect_cleared(mon_ctrl(1'b1, 1'b1, 4, 3), "after soft reset");
+        env.adc.force_valid = -1;
+        run_words(50);
+        read_histograms();
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Random settings, sets, strobes and resets against the model
+  // ===========================================================================
+  class gbk_mon_random_test extends gbk_mon_base;
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    function bit [31:0] random_ctrl();
+      bit [31:0] value = mon_ctrl(
+          $urandom_range(
+              4
+          ) != 0,
+          $urandom_range(
+              4
+          ) != 0,
+          $urandom_range(
+              7
+          ) == 0 ? $urandom_range(
+              15
+          ) : $urandom_range(
+              5
+          ),
+          $urandom_range(
+              7
+          ) == 0 ? $urandom_range(
+              15
+          ) : $urandom_range(
+              6)
+      );
+      if ($urandom_range(3) == 0) value |= MON_SNAPSHOT;
+      if ($urandom_range(5) == 0) value |= MON_CLEAR;
+      return value;
+    endfunction
+
+    function bit [15:0] random_mon_address();
+      case ($urandom_range(
+          4
+      ))
+        0:       return ADDR_MON_HIST + 16'(4 * $urandom_range(MON_HIST_ENTRIES - 1));
+        1:       return ADDR_MON_CTRL + 16'(4 * $urandom_range(9));
+        2:       return ADDR_IRQ_STATUS;
+        3:       return ADDR_STATUS;
+        default: return ADDR_MON_MSE + 16'(4 * $urandom_range(1));
+      endcase
+    endfunction
+
+    task body();
+      int        steps = cfg.words / 25;
+      bit [31:0] quiet_mse;
+      start_channel(1.5, 0);
+      write(ADDR_IRQ_ENABLE, 32'h1C0);
+      write(ADDR_MON_CTRL, mon_ctrl(1'b1, 1'b1, 4, 2));
+      run_words(200);
+      read(ADDR_MON_MSE, quiet_mse);
+
+      for (int step = 0; step < steps; step++) begin
+        int choice = $urandom_range(99);
+        env.adc.gap_pct = $urandom_range(3) == 0 ? 20 : 2;
+        env.adc.gap_max = 1 + $urandom_range(6);
+        if ($urandom_range(5) == 0) env.adc.source = SRC_UNIFORM;
+        else env.adc.source = SRC_CHANNEL;
+
+        if (choice < 25) begin
+          // Another set, or back to the channel's own
+          if ($urandom_range(1)) begin
+            gbk_coef_set set = random_set();
+            post_set(set, 5'($urandom_range(31)), $urandom_range(1) ? 0 : -1);
+            post_write(ADDR_COMMIT, 32'($urandom_range(31)), 4'hF, $urandom_range(2));
+          end else begin
+            start_channel(0.5 + 0.5 * $urandom_range(4), env.adc.gap_pct);
+          end
+        end else if (choice < 60) begin
+          post_write(ADDR_MON_CTRL, random_ctrl(), 4'($urandom | 1), $urandom_range(2));
+          if ($urandom_range(3) == 0)
+            post_write(ADDR_MON_LOL, quiet_mse * (1 + $urandom_range(6)), 4'hF, $urandom_range(2));
+        end else if (choice < 85) begin
+          repeat (1 + $urandom_range(8)) post_read(random_mon_address(), $urandom_range(2));
+          if ($urandom_range(3) == 0) post_write(ADDR_IRQ_STATUS, 32'h1C0, 4'hF, 0);
+        end else if (choice < 92) begin
+          write(ADDR_CTRL, 32'h1);
+          post_read(random_mon_address(), 0);
+          env.wait_cycles($urandom_range(20));
+          post_write(ADDR_CTRL, 32'h0);
+          post_read(random_mon_address(), 0);
+        end else if (choice < 95) begin
+          env.apb.hold_in_reset = 1'b1;
+          env.reset_left = 1 + $urandom_range(3);
+          @(posedge env.lane.clk);
+          post_read(random_mon_address(), 0);
+          env.apb.wait_all();
+          env.apb.hold_in_reset = 1'b0;
+          write(ADDR_IRQ_ENABLE, 32'h1C0);
+          start_channel(1.5, env.adc.gap_pct);
+          write(ADDR_MON_CTRL, random_ctrl());
+        end
+        env.apb.wait_all();
+        run_words(5 + $urandom_range(40));
+      end
+      read_histograms();
+      for (int a = 0; a < 10; a++) post_read(ADDR_MON_CTRL + 16'(4 * a));
+      env.apb.wait_all();
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Build without the monitor
+  // ===========================================================================
+  class gbk_mon_absent_test extends gbk_mon_base;
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      longint done;
+      start_channel(1.5, 5);
+      write(ADDR_MON_LOL, 32'h0);
+      ctrl_write(32'hFFFF_FFFF, done);
+      run_words(cfg.words);
+      ctrl_write(32'hFFFF_FFFF, done);
+      for (int a = 0; a <= 9; a++)
+        expect_read(ADDR_MON_CTRL + 16'(4 * a), 0, "monitor register of the build without it");
+      for (int i = 0; i < MON_HIST_ENTRIES; i++)
+        expect_read(ADDR_MON_HIST + 16'(4 * i), 0, "histogram bin of the build without it");
+      expect_read(ADDR_STATUS, 0, "STATUS of the build without the monitor");
+      check_irq_bit(IRQ_LOL, 1'b0, "LOL without the monitor");
+      check_irq_bit(IRQ_PRBS_ERR, 1'b0, "PRBS_ERR without the monitor");
+      check_irq_bit(IRQ_MON_SAT, 1'b0, "MON_SAT without the monitor");
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Sequencer: timeouts, skip bits, settled phases and resets in a sequence
+  // ===========================================================================
+  // The CDR phase is always skipped, because the CDR's o_pi_code does not yet
+  // agree with the model once the loop runs.
+  class gbk_seq_test extends gbk_mon_base;
+    localparam bit [31:0] SEQ_START = 32'h1;
+    localparam bit [31:0] SEQ_STOP = 32'h2;
+    localparam int SEQ_BUSY_BIT = 3;
+    localparam int SEQ_DONE_BIT = 4;
+
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    function bit [31:0] seq_ctrl(bit [6:0] skip, bit stop, bit start);
+      return {17'd0, skip, 6'd0, stop, start};
+    endfunction
+
+    // Polls SEQ_STATUS until BUSY clears
+    task wait_idle(int limit, output bit [31:0] status);
+      for (int i = 0; i < limit; i++) begin
+        read(ADDR_SEQ_STATUS, status);
+        if (!status[SEQ_BUSY_BIT]) return;
+        env.wait_cycles(20);
+      end
+      env.log.error($sformatf("sequencer still busy after %0d reads", limit));
+    endtask
+
+    task expect_status(bit [31:0] expected, string what);
+      expect_read(ADDR_SEQ_STATUS, expected, what);
+    endtask
+
+    function bit [31:0] seq_status(int phase, bit busy, bit done, bit [6:0] completed,
+                                   bit [6:0] timed_out);
+      return {9'd0, timed_out, 1'b0, completed, 3'd0, done, busy, 3'(phase)};
+    endfunction
+
+    task set_timeouts(int cycles);
+      for (int p = 0; p < SEQ_PHASES; p++) post_write(ADDR_SEQ_TIMEOUT + 16'(4 * p), cycles);
+      env.apb.wait_all();
+    endtask
+
+    task body();
+      bit [31:0] status, value;
+      bit [6:0] skip_last = cfg.has_mlse ? 7'h00 : 7'h40;
+      start_channel(0.5, 0);
+      write(ADDR_IRQ_ENABLE, 32'h30);
+      set_timeouts(300);
+
+      // Only the FFE phase runs, and the floor of 16 holds back every update
+      write(ADDR_SEQ_CTRL, seq_ctrl(7'h6F, 1'b1, 1'b1));
+      read(ADDR_SEQ_STATUS, status);
+      env.log.checks++;
+      if (!status[SEQ_BUSY_BIT]) env.log.error("SEQ_STATUS.BUSY clear after START");
+      write(ADDR_SEQ_CTRL, seq_ctrl(7'h6F, 1'b1, 1'b1));
+      write(ADDR_ADAPT_CTRL, 32'h640);
+      wait_idle(100, status);
+      expect_status(seq_status(4, 0, 0, 0, 7'h10), "stop on timeout");
+      check_irq_bit(IRQ_SEQ_TIMEOUT, 1'b1, "SEQ_TIMEOUT after stop");
+      check_irq_bit(IRQ_SEQ_DONE, 1'b0, "SEQ_DONE after stop");
+      expect_read(ADDR_ADAPT_CTRL, 32'h641, "ADAPT_CTRL.EN left set by the stopped sequence");
+      expect_read(ADDR_CAL_CTRL, 32'h10, "CAL_CTRL with the calibration phases skipped");
+      expect_read(ADDR_STATUS, 32'h0, "STATUS after stop");
+
+      // The same with the sequence going on
+      write(ADDR_ADAPT_CTRL, 32'h640);
+      write(ADDR_IRQ_STATUS, 32'h30);
+      write(ADDR_SEQ_CTRL, seq_ctrl(7'h6F, 1'b0, 1'b1));
+      wait_idle(100, status);
+      expect_status(seq_status(6, 0, 1, 0, 7'h10), "go on after timeout");
+      check_irq_bit(IRQ_SEQ_TIMEOUT, 1'b1, "SEQ_TIMEOUT going on");
+      check_irq_bit(IRQ_SEQ_DONE, 1'b1, "SEQ_DONE going on");
+      expect_read(ADDR_STATUS, 32'h4, "STATUS.DONE");
+
+      // Calibration phases with short timeouts, then every phase skipped
+      write(ADDR_IRQ_STATUS, 32'h30);
+      set_timeouts(200);
+      write(ADDR_SEQ_CTRL, seq_ctrl(7'h78 | skip_last, 1'b0, 1'b1));
+      wait_idle(100, status);
+      env.log.checks++;
+      if (status[SEQ_DONE_BIT] !== 1'b1 || status[22:16] & 7'h78)
+        env.log.error($sformatf("calibration phases: SEQ_STATUS %h", status));
+      read(ADDR_CAL_CTRL, value);
+      env.log.checks++;
+      if (value[2:0] !== 3'b111) env.log.error($sformatf("CAL_CTRL %h after the sequence", value));
+      write(ADDR_CAL_CTRL, 32'h10);
+      write(ADDR_SEQ_CTRL, seq_ctrl(7'h7F, 1'b0, 1'b1));
+      env.wait_cycles(12);
+      expect_status(seq_status(6, 0, 1, 0, 0), "every phase skipped");
+
+      // The FFE phase settles once the floor lets updates through
+      write(ADDR_ADAPT_FLOOR, 32'h2);
+      set_timeouts(24'h00FFFF);
+      write(ADDR_SEQ_CTRL, seq_ctrl(7'h6F, 1'b1, 1'b1));
+      write(ADDR_ADAPT_CTRL, 32'h640);
+      wait_idle(2000, status);
+      expect_status(seq_status(6, 0, 1, 7'h10, 0), "FFE phase settled");
+      write(ADDR_ADAPT_CTRL, 32'h640);
+      write(ADDR_ADAPT_FLOOR, 32'h10);
+
+      // Soft reset in mid-sequence, a read in the first cycle after it, and a
+      // START during the soft reset that has no effect
+      for (int round = 0; round < 3; round++) begin
+        set_timeouts(100 + $urandom_range(400));
+        write(ADDR_SEQ_CTRL, seq_ctrl(7'h08 | skip_last, 1'b0, 1'b1));
+        env.wait_cycles($urandom_range(600));
+        write(ADDR_CTRL, 32'h1);
+        post_read(ADDR_SEQ_STATUS);
+        post_write(ADDR_SEQ_CTRL, seq_ctrl(7'h08, 1'b0, 1'b1));
+        env.wait_cycles($urandom_range(10));
+        post_write(ADDR_CTRL, 32'h0);
+        post_read(ADDR_SEQ_STATUS, 0);
+        env.apb.wait_all();
+        expect_status(0, "after soft reset in a sequence");
+        post_read(ADDR_CAL_CTRL);
+        post_read(ADDR_ADAPT_CTRL);
+        write(ADDR_CAL_CTRL, 32'h10);
+        write(ADDR_ADAPT_CTRL, 32'h640);
+        run_words(100);
+      end
+
+      // Hard reset in mid-sequence with a read held through it
+      for (int round = 0; round < 2; round++) begin
+        set_timeouts(100 + $urandom_range(400));
+        write(ADDR_SEQ_CTRL, seq_ctrl(7'h08 | skip_last, 1'b1, 1'b1));
+        env.wait_cycles($urandom_range(600));
+        void'(env.apb.post(1'b0, ADDR_SEQ_STATUS, 0, 4'h0, 0));
+        while (env.apb.phase != gbk_apb_agent::PHASE_SETUP) @(posedge env.lane.clk);
+        env.reset_left = 1 + $urandom_range(3);
+        env.apb.wait_all();
+        expect_status(0, "after hard reset in a sequence");
+        expect_read(ADDR_SEQ_CTRL, 0, "SEQ_CTRL after hard reset");
+        expect_read(ADDR_CAL_CTRL, 32'h10, "CAL_CTRL after hard reset");
+        expect_read(ADDR_SEQ_TIMEOUT, 32'h010000, "SEQ_TIMEOUT[0] after hard reset");
+        start_channel(0.5, 0);
+        write(ADDR_IRQ_ENABLE, 32'h30);
+      end
+    endtask
+  endclass
 
   // ===========================================================================
   // Test by name
   // ===========================================================================
   function automatic gbk_test create_test(string name, gbk_env env);
+    gbk_mon_prbs_test   prbs;
+    gbk_mon_sat_test    sat;
+    gbk_mon_lol_test    lol;
+    gbk_mon_reset_test  reset;
+    gbk_mon_absent_test absent;
+    gbk_mon_random_test random;
+    gbk_seq_test        sequencer;
     case (name)
+      "mon_prbs": begin
+        prbs = new(env);
+        return prbs;
+      end
+      "mon_sat": begin
+        sat = new(env);
+        return sat;
+      end
+      "mon_lol": begin
+        lol = new(env);
+        return lol;
+      end
+      "mon_reset": begin
+        reset = new(env);
+        return reset;
+      end
+      "mon_random": begin
+        random = new(env);
+        return random;
+      end
+      "seq": begin
+        sequencer = new(env);
+        return sequencer;
+      end
+      "mon_absent": begin
+        absent = new(env);
+        return absent;
+      end
       default: return null;
     endcase
   endfunction
