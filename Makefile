@@ -19,11 +19,12 @@ ci:
 
 # Floating-point and fixed-point receivers on the 20 dB channel
 LINK_DIR     := build/link
+REF_SOURCES  := $(wildcard dv/model/gbk_ref*.c)
 LINK_SYMBOLS ?= 1e7
 link:
 	@mkdir -p $(LINK_DIR)
 	gcc -std=c99 -O2 -Wall -Idv/model -o $(LINK_DIR)/gbk_link \
-	  dv/model/gbk_link.c dv/model/gbk_chan.c dv/model/gbk_float.c dv/model/gbk_ref.c -lm
+	  dv/model/gbk_link.c dv/model/gbk_chan.c dv/model/gbk_float.c $(REF_SOURCES) -lm
 	$(LINK_DIR)/gbk_link -n $(LINK_SYMBOLS) | tee $(LINK_DIR)/link.txt
 
 clean:

@@ -25,13 +25,14 @@ Symbol output               gbk_symout      Precoder inverse, Gray decode, outpu
 Coefficient bank            gbk_coef        Active set, derived thresholds, per-unit delay lines
 Register file               gbk_regs        APB4 slave, shadows, trims, residues, status, interrupt
 Delay line                  gbk_delay       Valid-qualified pipeline delay (MLSE slot)
-Offset and gain estimators  gbk_cal_og      Planned
-Skew estimator              gbk_cal_skew    Planned
-MLSE                        gbk_mlse        Planned
-CDR                         gbk_cdr         Planned
-Adaptation                  gbk_adapt       Planned
-Link monitor                gbk_mon         Planned
-Sequencer                   gbk_seq         Planned
+Coefficient delay line      gbk_coef_line   Delay of a set field group, reset to its reset value
+Offset and gain estimators  gbk_cal_og      Window, sums, update pass, trims and residues (section 5)
+Skew estimator              gbk_cal_skew    Neighbour correlations, direct solution, delay codes
+MLSE                        gbk_mlse        Windowed min-plus detector (section 6)
+CDR                         gbk_cdr         Phase detector, loop filter, search and lock (section 9)
+Adaptation                  gbk_adapt       Capture, sign correlation and integrators (section 7)
+Link monitor                gbk_mon         Error statistics and PRBS checker (section 10)
+Sequencer                   gbk_seq         Phase order, timeouts and enables (section 11)
 ==========================  ==============  ===========================================================
 
 2. Pipeline
@@ -48,6 +49,7 @@ align       t             t+1                    1
 corr        t+1           t+3                    2
 ffe         t+3           t+6                    3
 dfe         t+6           t+10                   4
+mlse        t+6           t+17                   11 (MLSE build only)
 MLSE slot   t+10          t+17                   7 (MLSE build only)
 symout      t+10 or t+17  t+11 or t+18           1
 ==========  ============  =====================  =========
@@ -68,7 +70,7 @@ the set of the word offered in cycle ``v``. It then delays the set to each
 unit by that unit's input cycle offset: 3 cycles to the FFE, 6 to the DFE
 (with the speculative thresholds derived inside the delay), and 10 or 17 to
 symbol output. Each unit receives the set in the same cycle as the word it
-belongs to and carries it along with the word. A 4-bit set identifier travels
+belongs to and carries it along with the word. A 5-bit set identifier travels
 with every copy, so assertions and the swap proof can check that every stage
 of a word used one set.
 
@@ -89,3 +91,531 @@ precoder's last decision. The FFE always waits for the next word, so its
 latency does not depend on the cursor position. The DFE resolves a whole word
 with a parallel prefix of decision maps, and the loop from one word to the
 next is a single four-way select of the carried decision.
+
+5. Offset and gain calibration
+==============================
+
+The offset and gain estimators are split into the modules below. The
+behaviour at the ports and registers is given in the interface datasheet,
+section 9, and this section covers only how it is built.
+
+==================  ==============================================================
+Module              Contents
+==================  ==============================================================
+gbk_cal_og          Enables, gear stages, the two stages of the update pass
+gbk_cal_window      Window sequence, transition counts, floors, pass slots
+gbk_cal_sums        Per-interleave sums and clip counts, gain reference
+gbk_cal_acc         One loop's accumulators, outputs and residue delay
+gbk_cal_pkg         Widths, accumulator format and clamps
+==================  ==============================================================
+
+5.1 Window and sums
+-------------------
+
+The window runs as a small state machine (idle, wait, open, pass) with a
+counter of counted words and a counter of cycles since the window's last
+word. Every counted word is registered once as pair sums, pair magnitudes, a
+transition count and clip flags, and the next cycle adds them into the
+per-interleave sums. The sums are wide enough for the longest window
+(2^16 samples), so they need no clamp. The clip flags come from the
+alignment stage and are delayed two cycles to meet the corrected samples.
+
+The transition count of a word is a popcount of ``S-1`` slice comparisons,
+registered before it is added to the window and sub-window counts. Both
+counts are exact (22 bits at 128 symbols), and the floors are turned from
+densities into counts once per window, at the restart, by a product with the
+constant ``S-1`` and a shift. The floor comparison of the last word is made in
+the cycle after, so the close is registered two cycles after the last word.
+
+5.2 Update pass
+---------------
+
+The pass handles one interleave per cycle, which is allowed because it runs
+once per window. The gain reference is formed in the two cycles after the
+close by two levels of adders over groups of eight interleaves, and its
+leading one is registered in the cycle after that. The pass then has two
+stages per interleave, listed below.
+
+=======  ==================================================================
+Stage    Work
+=======  ==================================================================
+Read     Select the interleave's sums, shift the offset error, form
+         ``n * ABS - T``
+Write    Shift the gain error by the leading one, add both updates to the
+         accumulators, clamp, derive trim codes and residues
+=======  ==================================================================
+
+The read selects one of ``I`` sums through a multiplexer and the write
+selects one accumulator per loop the same way, so the logic per interleave is
+only the registers and their write enables. Each barrel shift is a single
+instance shared by all interleaves. Both steps are clamped to 20 bits and
+subtracted from the accumulator, which leaves every clamped result unchanged,
+keeps the adder narrow and avoids negating the wide shifted value. The delay
+line of a residue holds the accumulator's fraction, and the gain residue's
+constant product is formed on the way out of it, off the update path.
+
+5.3 Trims, residues and ownership
+---------------------------------
+
+A loop's outputs come from its own registers while the loop is live and from
+the register file's stored values otherwise, and those registers and the
+accumulators load the stored values in every cycle in which the loop is not
+live. The first enabled cycle therefore shows the stored values, as the
+ownership rule of the register file requires, and nothing depends on the
+enable edge itself.
+
+A residue change waits in a four-entry delay line of interleave number and
+value, which suffices because the pass writes at most one interleave per
+cycle. Only hard reset clears it, so a soft reset in the middle of a pass
+never leaves a trim code without its residue.
+
+5.4 Choice of the schedule
+--------------------------
+
+The loops must remove up to 6 LSB and 12 % (twice the start error, because
+gain is measured against the average) within 65,536 cycles and then sit below
+0.25 LSB and 0.5 % rms. With a window of 4,096 words and a shift of 3 alone,
+the offset would shrink to only 12 % of its start value in that time, so the
+gear schedule begins with a shift of 0, which removes the measured offset in
+one window, and doubles the window at each stage. The gain update's
+normalization by the reference's leading one leaves its loop gain between
+0.64 and 1.28, which stays stable at a shift of 0.
+
+The heavy-clip count of half a window was chosen because a healthy interleave
+with a 6 LSB offset and a 6 % gain error already clips a few per cent of its
+samples at the start. A count of a sixteenth of the window would freeze such
+an interleave for good, because it stops the very loop that would end its
+clipping, while an interleave held at full scale clips in every word.
+
+6. MLSE detector
+================
+
+The detector is split into the modules below. Its behaviour is given in the
+interface datasheet, section 13, and this section covers how it is built.
+
+==============  ==================================================================
+Module          Contents
+==============  ==================================================================
+gbk_mlse        Branch metrics, previous word's segment, control, block wiring
+gbk_mlse_tree   One segment's products over spans 2, 4 and 8, start vectors
+gbk_mlse_block  One block's down-sweep, second branch metrics, decisions
+gbk_mlse_pkg    Metric widths, min-plus products, four-way minimum
+==============  ==================================================================
+
+The coefficient bank derives the 16 references in the last two stages of the
+MLSE delay line (alpha products, then the sums), so they reach the detector
+with the word's FFE outputs in cycle 6.
+
+6.1 Segments and blocks
+-----------------------
+
+The extended word of ``S + 32`` symbols is cut into ``S/16 + 2`` segments of
+16 symbols. Each segment has a tree (``gbk_mlse_tree``) that forms the
+min-plus products over aligned spans of 2, 4 and 8 symbols, 14 matrix
+products in all, and beside them the two vectors that start from equal
+metrics at the segment's far end, one level per cycle. The forward start
+vector of a segment is the warm-up of the block after it, and its backward
+start vector the traceback of the block before it. The previous word's
+segment only needs its forward vector and the next word's segment only its
+backward vector, so synthesis keeps 12 and 11 of their products.
+
+Each block (``gbk_mlse_block``) receives its two start vectors in cycle 12
+and runs a four-level down-sweep, spans 8, 4, 2 and 1, over its own
+segment's products. The forward and backward vectors of all 16 symbols are
+registered in cycle 16 and the decisions in cycle 17.
+
+The next word reaches the detector one cycle after the word itself, so its
+segment's branch metrics are registered in cycle 8. Its last symbol's row
+minimum is taken on the error magnitudes before they are squared, in the same
+cycle as the branch metrics, which brings its backward start vector to cycle
+12 with the others.
+
+6.2 Stages
+----------
+
+The table below lists the work of each cycle. Every cycle after the branch
+metrics holds at most one min-plus level: an add and a four-way minimum
+taken with six parallel comparisons and a one-hot select.
+
+=========  ===================================================================
+Cycle      Work
+=========  ===================================================================
+7          Branch metrics of the previous word's segment and the own segments
+8          Products over span 2. Next word's branch metrics and last row minimum
+9          Products over span 4. Start vectors over span 2
+10         Products over span 8. Start vectors over span 4
+11         Start vectors over span 8
+12         Start vectors over span 16, gated by the neighbour words' valid
+13         Down-sweep level 1 (span 8)
+14         Down-sweep level 2 (span 4)
+15         Down-sweep level 3 (span 2). Branch metrics formed again
+16         Down-sweep level 4 (single symbols)
+17         Sum of forward and backward vectors, least level, decision register
+=========  ===================================================================
+
+Products are held from the cycle they are formed to the level that reads
+them: span 2 for six cycles, span 4 for four and span 8 for two or three. The
+single-symbol matrices would need eight cycles of 224 bits per symbol, so the
+samples (8 bits per symbol) and the references are held instead, and the
+branch metrics are formed a second time in cycle 15.
+
+6.3 Metric widths
+-----------------
+
+Every metric is an exact sum of a known number of branch metrics, so the
+widths below follow from the number of terms, and nothing but the error
+magnitude is saturated. The combinational logic works on the 19-bit type,
+and each register keeps only the bits that its bound allows. Assertions in
+the tree and block modules check every bound on valid words.
+
+=====================  =======  ===========  =======
+Metric                 Terms    Bound        Bits
+=====================  =======  ===========  =======
+Branch metric          1        16,129       14
+Product, span 2        2        32,258       15
+Product, span 4        4        64,516       16
+Product, span 8        8        129,032      17
+Start vector           16       258,064      18
+Down-sweep vector      32       516,128      19
+Decision sum           48       774,192      20
+=====================  =======  ===========  =======
+
+The error ``y - ref`` takes 11 bits and its magnitude is clamped to 7 bits
+before the square, so the squarer is 7 by 7 bits.
+
+6.4 Timing and size
+-------------------
+
+At the full width of 128 symbols, ``make synth`` reports the detector's worst
+path at +168 ps of slack against the 2409 ps clock (ideal clock, slow
+corner). It is the next word's last row minimum in cycle 8, which chains the
+error, its clamp, a four-way minimum and the square. The detector is most of
+that build's 2,455,623 cells and 332,299 registers, and the held products over
+spans 2 and 4 make up about half of its registers.
+
+7. Adaptation
+=============
+
+Adaptation works on one captured word at a time and returns at most one
+update of the active set per capture. ``gbk_adapt`` holds the capture
+registers, the schedule, the commit tracking and the integrators, and
+``gbk_adapt_sums`` forms the error signs and block sums. The arithmetic is
+the one of the interface datasheet, section 12.
+
+7.1 Schedule
+------------
+
+The engine takes the word's data from the main path as the word passes, so it
+needs no copy of the FFE or the DFE. Ages in the table below count cycles
+from the capture cycle ``u``, in which the word's corrected samples leave the
+correction stage. ``B`` is ``S/16``, and ``M`` is 0 without the MLSE and 7
+with it.
+
+===================  ================================================================
+Age                  Work
+===================  ================================================================
+0                    Signs of the word's samples and of the previous word's last 11
+                     samples, the word's cursor and alpha (a 3-stage copy of the
+                     active set)
+1                    Signs of the next word's first 11 samples
+7                    FFE outputs, levels, and the post-cursor terms ``b (2j - 3)``
+                     and ``(A L[j] + 32) >>> 6`` for the four previous decisions
+7 + M                Selected decisions and MODE.MLSE_EN of the word
+8 + M to 7 + M + B   Stage A, one block of 16 symbols a cycle: error signs, and the
+                     27 sample signs that the block's taps reach
+9 + M to 8 + M + B   Stage B: block sums added into the word's sums
+9 + M + B            Settings, floor check and the sums scaled by their steps
+                     (cycle ``U-2``)
+10 + M + B           Candidate values of all 18 coefficients (cycle ``U-1``)
+11 + M + B           Update cycle ``U``: gating and the write into the active set
+===================  ================================================================
+
+Only signs are kept of the samples, so the capture holds 2 bits per sample,
+8 bits per FFE output and 2 bits per decision, about 1,600 flops at 128
+symbols.
+
+7.2 Timing
+----------
+
+Each cycle holds one short step. Stage A is a 4-way select of the level and
+of the post-cursor term, a three-input add of 12 bits and a sign. Stage B is
+a tree of 16 signed values in {-1, 0, 1} per sum and an 8-bit accumulate.
+The scaled sum is saturated to 18 bits in cycle ``U-2``, which changes no
+result, because any step beyond twice the integrator's range saturates the
+integrator from every value it can hold. The integrator's 19-bit add and
+clamp then run alone in cycle ``U-1`` into registers, so the update cycle
+adds only the group gating in front of the coefficient bank's merge.
+
+Computing the candidates a cycle early is exact. A group whose active values
+differ between ``U-1`` and ``U`` has had a commit in one of those cycles, and
+every commit between the captured word and its update drops that group's
+update, while no other update can be in flight.
+
+7.3 Commits, resets and identifiers
+-----------------------------------
+
+The engine keeps the commit masks of the last three cycles, so that at the
+capture it knows the commits that reached the active set after the captured
+word was offered, and it ORs every later commit into a stale mask until the
+update. Each commit also sets the fractions of its groups to one half. Either
+reset, and a cleared ADAPT_CTRL.EN, abandons the word in flight. Soft reset
+also clears the fractions and the update count, and the active set keeps the
+adapted values.
+
+An update writes only the groups in which a coefficient changes, so SET_ID
+moves only when the active set does. The 5-bit identifier cannot repeat
+within the 17 cycles of the longest delay line even at one write per cycle,
+and the swap proof drives adaptation updates in every cycle beside the
+commits.
+
+8. Skew estimator
+=================
+
+``gbk_cal_skew`` holds the delay codes and the window bookkeeping, and three
+modules do the arithmetic. ``gbk_cal_skew_blind`` forms the sign agreements
+of neighbouring corrected samples at cycle 3 and sums them per interleave
+pair, and counts the clipped words of every interleave so that a window with
+a heavily clipped interleave can be left unsolved. ``gbk_cal_skew_dd`` forms
+the equalized error of every symbol against its neighbours' decisions at
+cycle 10 and sums it per interleave. ``gbk_cal_skew_solve`` turns the window
+sums into one estimate per interleave in six pipeline stages after the
+close, listed below. Each delay code is the upper six bits of an accumulator
+with eight fraction bits, because a step rounded to whole codes would leave
+a dead band of several codes at the smaller loop gains.
+
+=======  ==============================================================
+Cycle    Work
+=======  ==============================================================
+e+1      Copy of the sums, totals of groups of eight pairs, D[k] - D[0],
+         13 F
+e+2      Total over all pairs, drift term of every interleave
+e+3      Spacing terms I A[j] - SA, scaled decision-directed sums
+e+4      First half of the running sum, decision-directed estimate
+e+5      Second half of the running sum
+e+6      Blind estimate and choice of form
+e+7      Accumulators updated, new delay codes on ``o_trim_delay``
+=======  ==============================================================
+
+The running sum is a log-depth prefix over the interleave pairs, split over
+two stages so that no stage chains more than three 31-bit additions. A
+serial pass like the offset and gain update would take ``I`` cycles after
+the close, which the window restart does not leave. The decision-directed
+sums take the counted words seven cycles late, so the last words of a window
+fall into the next one. That costs less than 1 % of a window and keeps the
+solution ahead of the next window's first counted word.
+
+8.1 Floor study
+---------------
+
+Both forms were run in floating point on the 20 dB channel by
+``make skew-floor``, which builds ``dv/model/gbk_skew_floor.c`` on the
+channel model. The study follows the update arithmetic of the interface
+datasheet, section 10, on floating-point sums. It starts from uniform skews
+within +-2 ps on all 64 interleaves, uses the gear schedule's window
+lengths, an MMSE equalizer and an ideal CDR, and reports the skew residual
+against interleave 0 after 65,536 cycles and its mean over the windows that
+follow. The figures below are the rms over four seeds, for the reset
+SKEW_SHIFT of 3 (``make skew-floor``) and for SKEW_SHIFT 1
+(``make skew-floor SKEW_FLOOR_SHIFT=1``).
+
+==========================================  =====  =============  ============  =============
+Form                                        ppm    s = 3, 65,536  s = 3, later  s = 1, 65,536
+==========================================  =====  =============  ============  =============
+Blind                                       0      0.987 ps       0.988 ps      2.255 ps
+Blind                                       +300   0.873 ps       0.979 ps      2.493 ps
+Decision-directed                           0      0.117 ps       0.070 ps      0.061 ps
+Decision-directed                           +300   0.114 ps       0.071 ps      0.065 ps
+Decision-directed                           -300   0.117 ps       0.072 ps      0.064 ps
+Decision-directed without drift removal     +300   0.264 ps       0.226 ps      0.211 ps
+==========================================  =====  =============  ============  =============
+
+The decision-directed form meets the 0.2 ps target at both gains, and its
+floor of about 0.07 ps includes the 0.043 ps rms quantization of the delay
+code. Without the drift removal it misses the target at 300 ppm. The study
+starts the decision-directed form at once, while the block reaches it only
+after CDR lock and adaptation, so the figures at 65,536 cycles are a lower
+bound for the calibration test.
+
+The blind form does not converge with 64 interleaves. The floor of about
+0.25 ps that was expected for it counted only the data noise. On this
+channel the sign agreement of two neighbouring samples depends on where
+each of them sits on the pulse as well as on their spacing, because PAM4
+data sampled at the symbol rate is cyclostationary. A late sample changes
+the agreement of both of its pairs in the same direction, and the running
+sum turns that into an error that grows along the ring. The slow modes of
+the ring then do not decay at any usable loop gain. For that reason a
+window that does not qualify for the decision-directed form is dropped when
+SKEW_DD is set, instead of being solved blind. The blind form remains for
+SKEW_DD clear. It was not measured here at 8 interleaves, the 16-symbol
+build, where the ring has no slow modes of that kind.
+
+9. CDR
+======
+
+The CDR is split into a detector (``gbk_cdr_detect``), a loop
+(``gbk_cdr_loop``) and a top (``gbk_cdr``) that selects the PI code and
+packs the status. Widths, gains and the preset order live in
+``gbk_cdr_pkg``. The behaviour is specified in the interface datasheet,
+section 11, and the stages are listed below.
+
+=====  ==================  ===================================================
+Cycle  Module              Work
+=====  ==================  ===================================================
+7      gbk_cdr_detect      Plain slices, tentative decisions, one term per
+                           symbol
+8      gbk_cdr_detect      Sum of the terms over the word
+9      gbk_cdr_loop        Phase step, frequency accumulator, lock detector
+=====  ==================  ===================================================
+
+9.1 Detector
+------------
+
+Each symbol's tentative decision is taken by the speculative slicer that
+the plain slice of the previous output selects, so the longest path of
+cycle 7 is three comparisons and two four-way selects (the ambiguity flag of
+section 9.3), whatever the word width.
+The level midpoints are recovered from the speculative thresholds of slicers
+1 and 2, whose sum is exactly twice the midpoint, so the CDR needs no copy
+of the slicer group beside the DFE set it already receives.
+
+The term ``u[n] a[n-1] - u[n-1] a[n]`` is expanded into the sample products
+and a tap product, ``b (a[n-2] a[n] - a[n-1]^2)``. Every product is then a
+sample or the DFE tap times a constant from a small set, and no product
+waits for the subtraction of the DFE tap. The detector carries the last
+three outputs of the previous valid word and slices them again with the
+current word's set, so a word boundary needs no stored decisions.
+
+9.2 Loop filter
+---------------
+
+The phase register holds 24 bits with the PI code on top, and the frequency
+accumulator is in the same units per cycle, so the accumulator is added to
+the phase without a shift. The word sum is scaled to the 128-symbol width by
+a shift of ``W`` before the gains, so the loop has the same dynamics in
+cycles at every word width, while the noise of a word sum grows as the word
+narrows.
+
+The clamp is applied without chaining an add, a clamp and a second add. The
+sums ``P + f - C`` and ``P + f + C`` and the free phase ``phi + P + f`` are
+formed side by side from three-input adds, while ``phi + C`` and
+``phi - C`` need only a constant. The signs of the first two select one of
+the three phases. The proportional and integral shifts are barrel shifts of
+the scaled sum by four-bit amounts.
+
+9.3 Acquisition
+---------------
+
+With 13 cycles from a word to the first word that its PI code steers, a
+proportional-integral loop cannot pull in 300 ppm from a zero frequency
+accumulator, and a strong integral path winds up while the phase swings
+through the detector's curve. The search therefore holds the accumulator
+at each preset and runs the loop on the proportional path alone, with the
+gain one step higher, for the first half of a lock detector window. The
+integral path joins in the second half, which is judged, so that the
+residual of the preset does not leave a static phase error that the limit
+on ``|D|`` would count. The acquisition gear stays until a second window
+passes after lock, and the tracking gains take over then.
+
+The Mueller-Muller curve of an equalized PAM4 channel can have a second
+stable point roughly a third of a UI from the true one, where the eye is
+closed. The word sum there is small, so a limit on ``|D|`` alone passes it.
+The lock detector therefore also counts, per word, the symbols that lie
+within 16 of the threshold of the slicer that the previous tentative
+decision selects. At the true point almost none do, and at the false point a
+large share of the word does, at every word width. A preset whose first try
+fails gets a second try that starts with a slew of about half a UI against
+the preset, because the search otherwise tends to settle into the same
+false point at the same preset on every pass. The slew replaces the
+proportional term by a full clamped step, so it never exceeds the step
+clamp.
+
+At 128 symbols per word one preset step is one PI code per cycle. An offset
+midway between two presets (for example -150 ppm on the 20 dB channel)
+leaves half a code per cycle for the proportional path to hold in the
+settling half, which the weak side of the detector curve cannot do, so
+those acquisitions miss the 4,000-cycle budget in gbk_tb_cdr_acquire_s128_1
+and _2. At 16 symbols per word a preset step is an eighth of a code per
+cycle and every acquisition of gbk_tb_cdr_acquire_s16 locks in time.
+
+9.4 Proof and assertions
+------------------------
+
+``formal/cdr_step`` proves by k-induction at 8 symbols per word that the
+PI code moves by at most one code between two cycles in which the loop is
+enabled, taking the wrap into account (``make formal``). The same property
+runs as a concurrent assertion inside ``gbk_cdr`` at every width with that
+width's clamp. ``gbk_cdr_loop`` also asserts that the preset index stays in
+range, that SETTLED implies LOCKED and that the lock detector's counts stay
+within the window.
+
+10. Link monitor
+================
+
+The monitor has two parts that share nothing but the register interface.
+``gbk_mon_stats`` takes the DFE decisions, the FFE outputs and the slicer
+set of each word in cycle 10, where the DFE registers them, and
+``gbk_mon_prbs`` takes the output word in the cycle in which it leaves the
+block. Both parts are pipelines that accept a word in every cycle, and every
+word costs the same number of stages whatever its contents.
+
+The stages of the error statistics are listed below, counted from the cycle
+in which the word is on ``i_adc_data``.
+
+=========  ===================================================================
+Cycle      Work
+=========  ===================================================================
+10         Error of every symbol against the DFE target, with the word carry
+11         Clamped square, and level and bin as one 6-bit code per symbol
+12         Sums of squares and code counts over groups of 16 symbols
+13         Word totals
+14         Histogram bins, window sum, window close and loss of lock
+=========  ===================================================================
+
+The PRBS checker keeps the last 31 bits of its sequence and extends them by
+a whole word in one cycle. Each expected bit is an exclusive OR of state
+bits, at most about nine gates deep for 256 bits, and the state update is
+the last 31 of those bits, so the loop closes within one cycle. The error
+bits of a word are registered in the cycle in which it leaves the block, and
+two further stages count them in groups of 32 bits and 16 symbols before
+the 48-bit counters add them. The counters therefore take a word three
+cycles after it leaves the block, and a snapshot copies the registered
+counters, which is where the four-cycle offset of the snapshot comes from.
+
+The checker never drops synchronization on errors. A rule that did would
+need the error count of a word, which is known two cycles later, while the
+checker may already have synchronized again from newer words. Software
+clears PRBS_EN for a cycle to force a new synchronization instead.
+
+Every counter and sum adds in one bit more than its width and clamps on the
+carry, and the clamp raises the saturation event. ``gbk_mon_stats`` asserts
+that the code counts of a word add up to the word width and that the window
+count stays below its largest length. ``gbk_mon_prbs`` asserts that a word
+that was not checked adds no errors, and that the symbol errors of a word lie
+between half its bit errors and its bit errors.
+
+11. Sequencer
+=============
+
+``gbk_seq`` is a small state machine that holds the phase in force, a
+24-bit cycle timer and a 9-bit count of adaptation updates. It decides the
+end of a phase in one cycle from registered state and the live status of the
+loops, so every phase, skipped ones included, costs a fixed number of cycles
+beyond the wait for its loop. It works one phase at a time because the
+phases are meant to follow one another, and no throughput is asked of it.
+
+The enables are a function of the phase in force and the skip bits, and the
+register file stores them in the plain registers while BUSY is set. Storing
+them, rather than overriding the outputs, leaves the loops running with the
+values of the last busy cycle when the sequence ends, which is what software
+expects after a completed bring-up.
+
+Adaptation reports no settled flag, only a saturating count of updates. The
+sequencer counts the cycles in which that count changes, which works because
+an update comes at most once per processing time of the engine, and it
+counts 256 of them before an adaptation phase is taken as settled.
+
+The sequencer leaves MODE.MLSE_EN to software, because it is a committed
+coefficient field that must change at a word boundary through a commit. It
+asserts that the phase stays in range, that BUSY and DONE are never set
+together, and that the MLSE phase of a build without the MLSE ends at once
+without status.

@@ -290,7 +290,8 @@ Cycle      Unit        Work
 7          dfe         Twelve comparisons per symbol
 8 to 9     dfe         Parallel prefix of decision maps
 10         dfe         Resolve with the previous word's last decision
-11 to 17   MLSE slot   Detector, or a matching delay of the DFE decisions
+7 to 17    mlse        Windowed detector beside the DFE (section 13.5)
+11 to 17   MLSE slot   DFE decisions delayed to the detector's output
 11 or 18   symout      Precoder inverse, Gray decode, output register
 =========  ==========  ====================================================
 
@@ -345,7 +346,8 @@ State                                       Soft reset
 ==========================================  ===========================
 Words in flight, decision and precoder      Discarded and reset
 carries, ``o_sym_valid``
-Estimator windows and accumulators          Reset
+Estimator windows, sums and stages          Reset
+Estimator trim accumulators (section 9.8)   Kept
 CDR frequency accumulator                   Cleared
 CDR phase register and ``o_pi_code``        Kept
 Adaptation engine state                     Reset
@@ -395,10 +397,14 @@ Groups not named keep their active values, so a partial commit never reverts
 an adapted coefficient. Every word uses exactly one set in every unit, and the
 derived thresholds of a word always come from that word's own set.
 
-The active set carries a 4-bit identifier, SET_ID, which advances by one,
-modulo 16, at every commit with a non-zero group mask, whether or not the
-committed values differ from the active ones. It is an identifier and not a
-count, so it wraps.
+The active set carries a 5-bit identifier, SET_ID, which advances by one,
+modulo 32, in every cycle in which the active set is written. A commit with a
+non-zero group mask writes it, whether or not the committed values differ from
+the active ones, and so does an adaptation update that names a group (section
+12.3). A commit and an update in the same cycle advance SET_ID once. It is an
+identifier and not a count, so it wraps. Its 32 values outnumber the 17
+cycles of the longest coefficient delay line, so an identifier never repeats
+within one word's flight, even at one write per cycle.
 
 7.2 Requests that meet
 ----------------------
@@ -411,9 +417,11 @@ Requests                                            Outcome
 ==================================================  ===========================================================
 Two commits in cycles t1 < t2                       Words from t1+2 to t2+1 use the first, words from t2+2 the second
 Commit and adaptation update of one group,          The commit wins and the update is dropped. Adaptation
-same cycle                                          continues from the committed values
+same cycle                                          continues from the committed values (section 12.3)
 Commit and adaptation update of different groups,   Both apply in that cycle
 same cycle
+Commit of a group between an adaptation capture     The update of that group is dropped (section 12.3)
+and its update
 Commit during soft reset                            Applied as usual (section 6.2)
 Shadow write after a commit                         Reaches the shadow only, until the next commit
 TRIM or RES write while the owning estimator        Ignored. The field reads the live value
@@ -451,7 +459,7 @@ Addr     Register     Bits    Access      Reset        Field
 0x004    CAP          31:16   RO          build        SYMBOLS
 0x008    CTRL         0       RW          0            SOFT_RESET
 0x00C    COMMIT       4:0     W1P         0            Group mask (section 7.1)
-0x010    SET_ID       3:0     RO          0            Identifier of the active set
+0x010    SET_ID       4:0     RO          0            Identifier of the active set
 0x014    STATUS       0       RO          0            Soft reset in force
 0x014    STATUS       1       RO          0            Sequencer busy
 0x014    STATUS       2       RO          0            Sequencer done
@@ -497,8 +505,9 @@ Addr     Register        Bits    Access  Reset        Field
 Note 1: tap 2 resets to 0x40 (1.0) and every other tap to 0, so the reset set
 passes samples straight through with the main cursor at position 2.
 
-Note 2: MLSE_EN is read-only zero in a build without the MLSE, and in a
-build whose MLSE slot holds no detector.
+Note 2: MLSE_EN is read-only zero in a build without the MLSE. In the MLSE
+build it is read and written like the other MODE bits, in the shadow and in
+ACT_MODE.
 
 8.4 Calibration
 ---------------
@@ -514,15 +523,15 @@ Addr     Register      Bits    Access  Reset    Field
 0x200    CAL_CTRL      0       RW      0        OFS_EN, offset estimator
 0x200    CAL_CTRL      1       RW      0        GAIN_EN, gain estimator
 0x200    CAL_CTRL      2       RW      0        SKEW_EN, skew estimator
-0x200    CAL_CTRL      3       RW      0        SKEW_DD, decision-directed skew
+0x200    CAL_CTRL      3       RW      0        SKEW_DD, decision-directed skew only (section 10)
 0x200    CAL_CTRL      4       RW      1        GEAR_EN, gear shifting
-0x204    CAL_WINDOW    3:0     RW      12       WIN_LOG2, window of 2^K cycles, range 8..15
-0x204    CAL_WINDOW    7:4     RW      8        SUB_LOG2, sub-window of 2^K cycles, range 4..WIN_LOG2
+0x204    CAL_WINDOW    3:0     RW      12       WIN_LOG2, window of 2^K words, range 8..15
+0x204    CAL_WINDOW    7:4     RW      8        SUB_LOG2, sub-window of 2^K words, range 4..WIN_LOG2
 0x208    CAL_GAIN      3:0     RW      3        OFS_SHIFT, offset loop gain 2^-n
 0x208    CAL_GAIN      7:4     RW      3        GAIN_SHIFT, gain loop gain 2^-n
-0x208    CAL_GAIN      11:8    RW      3        SKEW_SHIFT, skew loop gain 2^-n
-0x20C    CAL_FLOOR     15:0    RW      0x0400   Window transition floor
-0x20C    CAL_FLOOR     31:16   RW      0x0010   Sub-window transition floor
+0x208    CAL_GAIN      11:8    RW      3        SKEW_SHIFT, skew loop gain 2^-n (section 10.5)
+0x20C    CAL_FLOOR     15:0    RW      0x6000   Window transition density floor, 2^-16
+0x20C    CAL_FLOOR     31:16   RW      0x5000   Sub-window transition density floor, 2^-16
 0x210    CAL_STATUS    2:0     RO      0        Offset, gain and skew loops settled
 0x210    CAL_STATUS    3       RO      0        Last window discarded by the floor
 0x210    CAL_STATUS    10:8    W1C     0        Offset, gain and skew saturation, sticky
@@ -552,13 +561,14 @@ Addr     Register      Bits    Access  Reset    Field
 0x300    CDR_CTRL      11:8    RW      4        KP_SHIFT, proportional gain 2^-n
 0x300    CDR_CTRL      15:12   RW      10       KI_SHIFT, integral gain 2^-n
 0x304    PI_CODE       6:0     RW      0        Manual PI code, reads the live code
-0x308    CDR_PHASE     15:0    RO      0        Phase register, code in bits 15:9
-0x30C    CDR_FREQ      23:0    RO      0        Frequency accumulator, signed
+0x308    CDR_PHASE     15:0    RO      0        Phase register bits 23:8, code in bits 15:9
+0x30C    CDR_FREQ      23:0    RO      0        Frequency accumulator, 2^-24 UI per cycle
 0x310    CDR_STATUS    0       RO      0        Locked
 0x310    CDR_STATUS    1       RO      0        Frequency search running
 0x310    CDR_STATUS    8       W1C     0        Frequency accumulator saturated, sticky
-0x314    CDR_LOCK      15:0    RW      0x0100   Lock detector dwell in cycles
-0x314    CDR_LOCK      31:16   RW      0x0040   Lock detector error limit
+0x314    CDR_LOCK      15:0    RW      0x0080   DWELL, lock detector window in cycles
+0x314    CDR_LOCK      23:16   RW      0xFF     LIMIT, lock detector limit on the word sum
+0x314    CDR_LOCK      31:24   RW      0x07     AMBIG, lock detector limit on ambiguous symbols
 =======  ============  ======  ======  =======  =================================================
 
 8.6 Adaptation
@@ -570,21 +580,25 @@ The adaptation registers are listed below. A freeze bit stops its loop.
 Addr     Register      Bits    Access  Reset    Field
 =======  ============  ======  ======  =======  =================================================
 0x380    ADAPT_CTRL    0       RW      0        EN
-0x380    ADAPT_CTRL    7:4     RW      4        N_LOG2, one word in 2^N adapts, range 3..15
+0x380    ADAPT_CTRL    7:4     RW      4        N_LOG2, capture spacing 2^n cycles, range 3..15
 0x380    ADAPT_CTRL    8       RW      0        FRZ_FFE, all FFE taps
 0x380    ADAPT_CTRL    9       RW      1        FRZ_MAIN, main-cursor tap
 0x380    ADAPT_CTRL    10      RW      1        FRZ_PRE1, tap P-1 while the CDR is enabled
 0x380    ADAPT_CTRL    11      RW      0        FRZ_DFE
 0x380    ADAPT_CTRL    12      RW      0        FRZ_ALPHA
 0x380    ADAPT_CTRL    13      RW      0        FRZ_LEVELS
-0x384    ADAPT_STEP    3:0     RW      0        FFE step, 2^n LSB of the coefficient
+0x384    ADAPT_STEP    3:0     RW      0        FFE step shift, 2^n fraction LSB per unit of sum
 0x384    ADAPT_STEP    7:4     RW      0        DFE step
 0x384    ADAPT_STEP    11:8    RW      0        Alpha step
 0x384    ADAPT_STEP    15:12   RW      0        Level step
-0x388    ADAPT_FLOOR   7:0     RW      0x10     Per-word transition floor
-0x38C    ADAPT_STATUS  15:0    RO      0        Updates applied, saturating
-0x38C    ADAPT_STATUS  16      W1C     0        A coefficient reached a limit, sticky
+0x388    ADAPT_FLOOR   7:0     RW      0x10     Transition floor of a captured word
+0x38C    ADAPT_STATUS  15:0    RO      0        UPDATES, captures past the floor, saturating
+0x38C    ADAPT_STATUS  16      W1C     0        LIMIT, a coefficient reached a limit, sticky
 =======  ============  ======  ======  =======  =================================================
+
+The step and the fraction are defined in section 12.3. A word of ``S``
+symbols has at most ``S-1`` transitions, so at ``S = 16`` the reset floor of
+16 holds every update back until ADAPT_FLOOR is lowered.
 
 8.7 Link monitor
 ----------------
@@ -601,6 +615,7 @@ Addr     Register      Bits    Access  Reset       Field
 0x400    MON_CTRL      2       W1P     0           SNAPSHOT of the counters
 0x400    MON_CTRL      3       W1P     0           CLEAR of the counters and histograms
 0x400    MON_CTRL      11:8    RW      10          MSE_LOG2, MSE window of 2^n words
+0x400    MON_CTRL      15:12   RW      0           HIST_SHIFT, histogram bin width of 2^n
 0x404    MON_MSE       31:0    RO      0           Sum of squared errors of the last window
 0x408    MON_STATUS    0       RO      0           PRBS checker synchronized
 0x408    MON_STATUS    1       RO      0           Loss of lock
@@ -656,99 +671,1259 @@ Bit    Cause         Set when
 9. Calibration
 ==============
 
-The estimators run in the background on valid words while enabled, and
-accumulate over a window of ``2^WIN_LOG2`` cycles. The offset error of an
-interleave is its window mean. The gain error is its mean absolute value
-against the average of all interleaves, normalized by a power of two, because
-the block has no divider. Each estimator integrates its error into an
-accumulator per interleave whose upper bits drive the trim code and whose
-lower bits drive the fine residue. The residue change that matches a trim
-change is delayed by TRIM_LATENCY, and words in flight during that gap are
-left out of the next window.
+The offset and gain estimators run in the background on the corrected samples
+``z`` (section 4.2) of valid words. For every interleave they accumulate the
+sum and the sum of absolute values of its samples over a window. When the
+window closes, one update pass visits the interleaves in turn. The offset
+error of an interleave is its window mean, and its gain error is its mean
+absolute value against the average of all interleaves, normalized by a power
+of two taken from that average, because the block has no divider. Each
+estimator integrates its error into an accumulator per interleave whose upper
+bits are the trim code and whose lower bits give the fine residue. A residue
+follows its trim code by TRIM_LATENCY cycles, so the sum of analog and digital
+correction never jumps by a trim step, and the words in flight during the
+pass are left out of the next window. The skew estimator (section 10) uses the
+same windows.
 
-A transition is an adjacent symbol pair whose coarse slices differ. A window
-is discarded by all three estimators when its transition count is below the
-window floor, or when any of its sub-windows of ``2^SUB_LOG2`` cycles is
-below the sub-window floor. The second check catches a long run of one level
-that covers only part of a window.
+9.1 Window
+----------
+
+The estimators take a word in cycle ``t+3`` when it was offered in cycle
+``t``, which is the cycle in which its corrected samples leave the correction
+stage. A word reaches that cycle if it was offered with ``i_adc_valid`` high
+and no reset was in force in cycles ``t`` to ``t+2``.
+
+The calibration is active in a cycle when at least one of CAL_CTRL.OFS_EN,
+GAIN_EN and SKEW_EN is set, CTRL.SOFT_RESET is clear and ``i_rst_n`` is high.
+A cycle ``r`` in which the calibration is active, following a cycle in which
+it was not, is a restart. Every window begins at a restart, and the window
+then counts the words that reach the estimators in cycles ``r+7`` and later,
+while the calibration stays active, until it holds ``2^L`` counted words,
+where ``L`` is the window length of section 9.3. Bubbles and words lost to a
+reset are not counted and do not advance the count. The wait of seven cycles
+lets a trim code that is on its output in cycle ``r`` reach every counted
+word.
+
+Let ``c`` be the cycle in which the window's last word reaches the
+estimators. The window closes in cycle ``e = c+2``, the update pass of
+section 9.5 runs in cycles ``e+2`` to ``e+I+2``, and the next window begins
+with a restart in cycle ``e+I+3``. A restart also happens whenever the
+calibration becomes active again, and a cycle in which it is not active
+abandons the open window and any update pass that has not finished. The
+timing of windows depends on the valid words and the resets only, never on
+sample values or on whether a window is kept.
+
+The window signals that the offset and gain unit gives the skew estimator are
+listed below. They are internal to the block and are stated here because the
+skew estimator is specified by them.
+
+==============  =====  ==================================================
+Signal          Width  Meaning
+==============  =====  ==================================================
+o_win_word      1      The word at the estimators this cycle is counted
+o_win_close     1      High for one cycle, in cycle ``e``
+o_win_keep      1      With o_win_close: the window is kept (section 9.2)
+o_win_log2      4      ``L`` of the window that is open or closing
+==============  =====  ==================================================
+
+9.2 Transitions and floors
+--------------------------
+
+The coarse slice of a corrected sample is its two most significant bits,
+``z[7:6]``. A transition is a pair of symbols ``n-1`` and ``n`` of one word,
+for ``n`` from 1 to ``S-1``, whose coarse slices differ. Pairs across a word
+boundary are not counted, so a word contributes at most ``S-1`` transitions
+and a bubble none.
+
+The counted words of a window form sub-windows of ``2^B`` consecutive counted
+words, with ``B = min(SUB_LOG2, L)``. The window count and each sub-window
+count are the numbers of transitions in their counted words. They are exact,
+because their registers are wide enough for the longest window. CAL_FLOOR
+holds both floors as transition densities, in units of ``2^-16`` of the
+``S-1`` pairs of each counted word, so that one setting serves every word
+width and window length:
+
+.. code-block:: text
+
+   window floor      = (CAL_FLOOR[15:0]  * (S-1) * 2^L) >> 16
+   sub-window floor  = (CAL_FLOOR[31:16] * (S-1) * 2^B) >> 16
+
+Uniform random PAM4 symbols differ from their neighbour with a probability
+of 3/4, and the channel and the coarse slice bring the density below that.
+The reset floors, 0.375 for the window and 0.3125 for each sub-window, leave
+room for that loss and still discard a window whose last sub-window is
+mostly a run of one level.
+
+A window is kept when its count is at least the window floor and every one
+of its sub-window counts is at least the sub-window floor. Otherwise it is
+discarded. A discarded window changes no trim, residue, accumulator, gear
+stage or settled bit, in any of the three estimators, so a long run of one
+level freezes them even when it covers only part of a window.
+
+9.3 Gear schedule
+-----------------
+
+With CAL_CTRL.GEAR_EN set, each of the offset and gain loops passes through
+four gear stages, 0 to 3, from short windows and high loop gain to the
+tracking stage 3. A loop's stage is 0 in every cycle in which its enable is
+clear and after either reset. A loop that is live (section 9.6) in cycle
+``e`` of a kept window counts that window, and after four counted windows in
+a stage it moves to the next stage from cycle ``e+1``. Stage 3 is kept until
+the loop is disabled or reset. With GEAR_EN clear, both loops act
+as if they were in stage 3.
+
+The window length ``L`` is fixed at the restart that begins the window. It
+comes from the lowest stage ``g`` among the offset and gain loops whose
+enables are set in that cycle, or ``g = 3`` when neither is set:
+
+.. code-block:: text
+
+   L = max(WIN_LOG2 - 3 + g, 8)
+
+A loop's gain shift in the update pass of a window comes from the loop's own
+stage ``s`` in cycle ``e``, with ``SHIFT`` its field in CAL_GAIN:
+
+.. code-block:: text
+
+   shift = max(SHIFT - 3 + s, 0)
+
+With the reset values (WIN_LOG2 = 12, both shifts 3) the windows are 512,
+1024, 2048 and 4096 words long and the shifts 0, 1, 2 and 3.
+
+9.4 Window sums and clipping
+----------------------------
+
+Over the counted words of a window, the estimators form for every interleave
+``k`` the sum ``SUM[k]`` of its samples ``z[k] + z[k+I]`` and the sum
+``ABS[k]`` of their absolute values ``|z[k]| + |z[k+I]|``, where ``|-128|``
+is 128. Both are exact, because their registers are wide enough for the
+longest window. They also count, for every interleave, the counted words in
+which one of its two codes was 0 or 63, the condition that sets its CLIP bit
+(section 5.2).
+
+An interleave whose clip count reaches ``2^(L-1)``, half the words of the
+window, is heavily clipped in that window. Its offset and gain accumulators
+are not updated, and it is left out of the gain reference, so a sub-ADC that
+sits at full scale does not move the trims of the others. Occasional clipping
+below that count is treated as ordinary data, because a large start error
+clips a few per cent of the samples of a healthy interleave and its loop must
+still converge.
+
+9.5 Update pass
+---------------
+
+The pass of a kept window visits the interleaves in order. Interleave ``k``
+is computed in cycle ``e+2+k``, and its accumulators take their new values at
+the end of cycle ``e+3+k``. The pass of a discarded window takes the same
+cycles and changes nothing.
+
+The gain reference is formed over the ``n`` interleaves that are not heavily
+clipped, with ``T`` the sum of their ``ABS[k]`` and ``lead(T)`` the position
+of the most significant one of ``T``. With ``so`` and ``sg`` the shifts of
+section 9.3 and ``>>>`` a floor, the updates of interleave ``k`` are:
+
+.. code-block:: text
+
+   do      = -((SUM[k] * 2^11) >>> (L + so))
+   dg      = -(((n * ABS[k] - T) * 2^20) >>> (lead(T) + 1 + sg))
+   ACC_O'  = clamp(ACC_O + do, -2^17, 2^17 - 1)
+   ACC_G'  = clamp(ACC_G + dg, -2^17, 2^17 - 1)
+
+The offset update removes ``2^-so`` of the measured mean. The gain update
+removes between 0.64 and 1.28 times ``2^-sg`` of the measured gain error,
+because ``T`` is normalized by ``2^(lead(T)+1)`` and not by itself. When
+``T`` is 0 no gain update is made.
+
+An accumulator is updated only when its loop is live (section 9.6) in cycle
+``e+3+k``, the window is kept and interleave ``k`` is not heavily clipped.
+When the unclamped sum lies outside the range, the clamped value is written
+and the loop's saturation bit in CAL_STATUS and IRQ_STATUS.CAL_SAT are set,
+so that a read whose access phase is in cycle ``e+5+k`` or later returns them
+set.
+
+9.6 Trim codes and residues
+---------------------------
+
+Each accumulator is 18 bits, two's complement. Its upper six bits are the
+trim code, and its lower twelve bits give the fine residue, which is 0 to 15
+for offset and 0 to 20 for gain:
+
+.. code-block:: text
+
+   trim        = ACC >>> 12
+   offset res  = ACC[11:8]
+   gain res    = (ACC[11:0] * 41) >> 13
+
+One trim step is 16 offset residue steps, exactly, and 20.48 gain residue
+steps, which the factor 41/8192 approximates to within 0.1 %.
+
+A loop is live in a cycle when its enable (CAL_CTRL.OFS_EN or GAIN_EN) is set
+in that cycle and in the one before. While its enable is set, the loop drives
+its trim codes and residues and the register file stores them (section 7.2).
+In every cycle in which the loop is not live, its outputs equal the stored
+values, and at the end of that cycle its output registers and accumulators
+are loaded from them:
+
+.. code-block:: text
+
+   ACC_O = clamp(trim * 4096 + res * 256, -2^17, 2^17 - 1)
+   ACC_G = clamp(trim * 4096 + res * 200, -2^17, 2^17 - 1)
+
+The outputs therefore keep the stored values until the interleave's first
+update. An update written at the end of cycle ``e+3+k`` puts the new trim
+code on ``o_trim_offset`` or ``o_trim_gain`` from cycle ``e+4+k``. The new
+residue is applied at the end of cycle ``e+7+k``, if the loop is live in that
+cycle, so it reaches the words offered from cycle ``e+8+k`` on, the same
+words that the new trim code reaches. A residue always moves with this delay,
+whether or not its trim code changed.
+
+9.7 Status
+----------
+
+The offset and gain bits of CAL_STATUS are listed below. Bits 2 and 10 belong
+to the skew estimator (section 10).
+
+=====  ============  ==================================================
+Bit    Name          Value
+=====  ============  ==================================================
+0      OFS_SETTLED   Offset loop settled, see below
+1      GAIN_SETTLED  Gain loop settled, see below
+3      DISCARDED     The last window that closed was discarded
+8      OFS_SAT       An offset accumulator was clamped, sticky
+9      GAIN_SAT      A gain accumulator was clamped, sticky
+=====  ============  ==================================================
+
+A settled bit is written at the end of cycle ``e+I+2`` of every kept window
+whose pass ran to its end, for a loop whose enable is set in that cycle. It
+is set when the loop was in stage 3 in cycle ``e`` (or GEAR_EN was clear)
+and no trim code ``ACC >>> 12`` of the loop moved by more than one code in
+the pass, and cleared otherwise. It is also cleared in every cycle in which
+the loop's enable is clear, and by either reset. DISCARDED takes its new
+value in cycle ``e`` of every window, together with ``o_win_close``, and is
+clear in every cycle in which the calibration is not active.
+
+9.8 Settings, enables and resets
+--------------------------------
+
+WIN_LOG2, SUB_LOG2, both floors and GEAR_EN are taken in the restart cycle
+of a window and hold for the whole window. The shifts of CAL_GAIN and
+GEAR_EN are taken in cycle ``e`` for the window's pass.
+
+Hard reset clears every accumulator, output register, count, stage and status
+bit, so the trims and residues start from zero. Soft reset makes the
+calibration inactive, which abandons the open window and the unfinished part
+of a pass, and clears the stages, the settled bits and DISCARDED. It keeps the
+accumulators, the trim codes, the residues and any residue change that is
+waiting for its cycle. Clearing a loop's enable clears its stage and settled
+bit. The register file keeps the values that were on the loop's outputs in
+its last enabled cycle, and the loop starts again from those when it is
+enabled again.
 
 10. Skew estimator
 ==================
 
-The skew estimator correlates each interleave with its neighbours and solves
-for every delay error against interleave 0 once per window. The pair of
-interleave ``I-1`` and interleave 0 is taken only inside a word. In the
-decision-directed form, interleave ``k``'s timing estimate has the drift of
-the CDR within a word removed before it steers the delay code. That drift is
-``k/S`` times the CDR's average phase step per word, with the sign of the
-step, and without this correction a frequency offset reads as a skew ramp
-across the interleaves.
+The skew estimator measures the sampling instant of every interleave against
+interleave 0 once per calibration window and moves each delay code toward
+its estimate. Interleave 0 is the reference, and its delay code never
+changes while the estimator runs. The estimator uses the windows of section
+9, so its windows are kept or discarded together with those of the offset
+and gain loops. Every number in this section is an exact integer, and
+``>>>`` is an arithmetic shift right (a floor).
+
+It has two forms. The blind form correlates the signs of neighbouring
+corrected samples, and the spacing errors it measures are summed from
+interleave 0 around the ring. The decision-directed form correlates each
+interleave's equalized error with its neighbours' decisions, which measures
+its own timing directly and with far less data noise. With CAL_CTRL.SKEW_DD
+clear every window uses the blind form. With SKEW_DD set a window uses the
+decision-directed form, and a window that does not qualify for it is
+dropped (section 10.4). The measured floors of both forms are given in the
+Grosbeak-RXDSP Microarchitecture, section 8.1.
+
+10.1 Blind sums
+---------------
+
+The blind form takes every word that is counted by the window (section 9.1).
+With ``z`` the corrected samples of the word and ``sgn(z)`` its sign bit
+``z[7]``, the word contributes an agreement count ``a[j]`` to each
+interleave pair ``j`` (interleaves ``j`` and ``j+1``, and pair ``I-1`` for
+interleaves ``I-1`` and 0):
+
+.. code-block:: text
+
+   g[n]    = 1 if sgn(z[n]) = sgn(z[n+1]), else 0        n = 0 .. S-2
+   a[j]    = g[j] + g[j+I]                                j = 0 .. I-2
+   a[I-1]  = 2 * g[I-1]
+
+Pair ``I-1`` is taken only between symbols ``I-1`` and ``I`` of one word,
+because across a word boundary the PI code step of the CDR would shorten
+that spacing. Its single agreement counts twice so that every pair carries
+the same weight.
+
+Each pair has a 17-bit unsigned sum ``A[j]``, which saturates at 131071.
+A word counted at the estimators in cycle ``t`` is added at the end of cycle
+``t+1``.
+
+10.2 Decision-directed sums
+---------------------------
+
+The decision-directed form takes the same counted words seven cycles later,
+when their DFE decisions ``d[n]`` and FFE outputs ``y[n]`` are formed
+(cycle 10). With ``Lv[0..3]`` the levels and ``b`` the DFE tap of the
+word's own coefficient set, and ``d[-1]`` the last decision of the previous
+valid word, as in section 4.4, every interleave ``k`` takes the term
+``h[k]``:
+
+.. code-block:: text
+
+   e[n]    = y[n] - Lv[d[n]] - b * (2 d[n-1] - 3)        n = 0 .. S-2
+   q[n]    = e[n] * (d[n+1] - d[n-1])
+   h[k]    = q[k] + q[k+I]                                k = 0 .. I-2
+   h[I-1]  = 2 * q[I-1]
+
+Symbol ``S-1`` is left out because its right neighbour is in the next word,
+and the single term of interleave ``I-1`` counts twice. A sample taken late
+raises the correlation of its error with the next decision and lowers it
+with the previous one, so ``h[k]`` grows with the delay of interleave ``k``.
+
+Each interleave has a 28-bit signed sum ``D[k]``, which saturates at
+-2^27 and 2^27-1. A counted word whose decisions are formed in cycle ``t``
+is added at the end of cycle ``t+2``. Because of the seven-cycle offset, the
+last words of a window are added after its close and belong to the next
+window's sums.
+
+10.3 Window close and sums
+--------------------------
+
+In every cycle in which SKEW_EN is clear or either reset is in force, ``A``,
+``D`` and the clip counts of section 10.4 are cleared and nothing is added.
+In the close cycle ``e`` of a window (``o_win_close`` of section 9.1), the
+sums are read as they stand in cycle ``e``, and at the end of cycle ``e``
+they restart from the terms that are added in that cycle alone. ``A``
+therefore holds the words counted at the estimators up to cycle ``e-2``, and
+``D`` the words whose decisions were formed up to cycle ``e-3``.
+
+10.4 Solution
+-------------
+
+A close in cycle ``e`` is solved when every condition below holds in cycle
+``e``:
+
+* ``o_win_keep`` is high, so the window is kept (section 9.2).
+* SKEW_EN is set and soft reset is not in force.
+* The offset loop was settled (CAL_STATUS.OFS_SETTLED), or OFS_EN was
+  clear, in some cycle before ``e`` and after the last cycle in which SKEW_EN
+  was clear or either reset was in force. Offset residues bias the sign
+  correlation, so the windows before the offset loop first settles are
+  discarded.
+* No interleave was heavily clipped in the window. The estimator keeps its
+  own count per interleave of the counted words that set its CLIP condition
+  (section 9.4), summed and restarted like ``A``, and an interleave with a
+  count of at least ``2^(L-1)`` in cycle ``e`` is heavily clipped. A clipped
+  interleave spoils both of its pairs and, through the running sum, every
+  estimate after it.
+* Since the previous close or reset, no counted word was left out of ``A``
+  because SKEW_EN was clear in the cycle of its addition. This happens when
+  SKEW_EN is set in the middle of a window, whose sums then miss its first
+  words.
+* With SKEW_DD set, the window qualifies for the decision-directed form.
+
+A window qualifies for the decision-directed form when SKEW_DD is set, the
+CDR is locked (CDR_STATUS.LOCKED) and adaptation runs with the FFE taps free
+(ADAPT_CTRL.EN set and FRZ_FFE clear) in every cycle from ``e'+1`` to ``e``.
+Here ``e'`` is the latest cycle before ``e`` that was a close, a cycle in
+which SKEW_EN was clear or soft reset was in force, or a cycle of hard reset.
+
+The solution uses the window length ``L`` (``o_win_log2``), the frequency
+accumulator ``F`` (CDR_FREQ, signed) and SKEW_SHIFT ``s``, all taken in
+cycle ``e``. ``F`` is the CDR's mean phase step per word in units of 2^-24
+UI, or 2^-17 of a PI code step (section 11.4), and ``log2(I)`` and
+``log2(S)`` are the exact logarithms of the build's widths. The estimate
+``v[k]`` of interleave ``k`` is positive when it samples late, and it is in
+units of 1/16 of a delay code on the 20 dB channel.
+
+.. code-block:: text
+
+   blind form
+   SA      = A[0] + A[1] + ... + A[I-1]
+   u[j]    = I * A[j] - SA
+   R[k]    = u[0] + u[1] + ... + u[k-1]                   R[0] = 0
+   v[k]    = (-R[k]) >>> (L + log2(I) - 11)
+
+   decision-directed form
+   m       = log2(S) + 17
+   drift   = (13 * k * F + 2^(m-1)) >>> m
+   v[k]    = ((D[k] - D[0]) >>> (L - 3)) + drift
+
+Both forms give ``v[0] = 0``. ``u[j]`` is ``I`` times pair ``j``'s agreement
+count less the mean over all pairs, which is proportional to the error in the
+spacing of interleaves ``j`` and ``j+1``. The running sum ``R[k]`` is then
+interleave ``k``'s delay error against interleave 0, because the spacing
+errors around the ring add up to zero. The shifts scale both forms so that
+16 units of ``v`` are close to one delay code on the 20 dB channel (0.6 code
+for the blind form and 0.84 code for the decision-directed form). The blind
+shift needs ``S`` of 16 or more.
+
+The drift term removes ``k/S`` of the CDR's mean phase step per word from
+interleave ``k``. A frequency offset moves the sampling instants along the
+word while the PI code steps once per word, so without the term interleave
+``k`` would read ``k/S`` of the step as its own delay. One PI code step is
+0.147 ps and reads as about 13/16 of a delay code in the decision-directed
+estimate, hence the factor 13 on the scale of 1/16 code.
+
+10.5 Delay code update
+----------------------
+
+Each delay code is the upper six bits of a 14-bit signed accumulator
+``ACC[k]``, whose lower eight bits hold 1/256 of a code, so that a small
+loop gain integrates small estimates instead of rounding them away. Each
+estimate is clamped and scaled by the loop gain ``2^-s``:
+
+.. code-block:: text
+
+   est[k]   = clamp(v[k], -8191, 8191)
+   step[k]  = (16 * est[k]) >>> s
+   ACC'[k]  = clamp(ACC[k] - step[k], -8192, 8191)
+   code[k]  = ACC[k] >>> 8
+
+All accumulators take their new values together at the end of cycle
+``e+6``, so ``o_trim_delay`` carries the new codes from cycle ``e+7``, before
+the next window begins to count words. The update is dropped when SKEW_EN is
+clear or either reset is in force in any cycle from ``e`` to ``e+6``. When
+``ACC[k] - step[k]`` lies outside -8192..8191, the clamped value is written
+and CAL_STATUS.SKEW_SAT and IRQ_STATUS.CAL_SAT are set, so that a read whose
+access phase is in cycle ``e+8`` or later returns them set.
+
+10.6 Status, enables and resets
+-------------------------------
+
+The skew bits of CAL_STATUS are listed below.
+
+=====  =============  ====================================================
+Bit    Name           Value
+=====  =============  ====================================================
+2      SKEW_SETTLED   Skew loop settled, see below
+10     SKEW_SAT       A delay code was clamped, sticky
+=====  =============  ====================================================
+
+SKEW_SETTLED is written at the end of cycle ``e+6`` of every update. It is
+set when no delay code ``ACC >>> 8`` moved by more than one code in the
+update, and cleared otherwise. It is also cleared in every cycle in which
+SKEW_EN is clear or soft reset is in force, and by hard reset. A window that
+is not solved leaves it unchanged.
+
+While SKEW_EN is set the estimator drives the delay codes and the register
+file stores them (section 7.2). In every cycle in which SKEW_EN is clear,
+``o_trim_delay`` equals the stored TRIM values, and at the end of that cycle
+every ``ACC[k]`` is loaded with 256 times its stored code, so the estimator
+starts from the stored codes when it is enabled.
+
+Hard reset clears the accumulators, the sums and every status bit. Soft
+reset clears the sums, the solution in flight and SKEW_SETTLED, and keeps the
+accumulators.
 
 11. CDR
 =======
 
-The CDR takes the FFE output at cycle 6, forms tentative decisions with the
-speculative slicers (each symbol choosing its slicer by a plain slice of the
-previous symbol's ``y``), and computes a Mueller-Muller phase error. With
-CDR_CTRL.DFE_SUB set, the detector uses ``y`` less the DFE tap's contribution
-``b * (2d - 3)`` of the previous tentative decision ``d``, so that the
-post-cursor left by the DFE does not push the phase. The loop filter has a
-proportional path and an integral frequency accumulator. The PI code is the
-top seven bits of the phase register, and the sample-to-PI-code latency is 9
-cycles against the limit of 10.
+11.1 Loop
+---------
 
-The phase step per update is clamped to ``max(1, S/16)`` codes. For a bubble,
-the detector term is zero and the frequency accumulator holds, but its value
-is still added to the phase register, so the phase keeps tracking the
-frequency offset through gaps. With CDR_CTRL.FSEARCH set, acquisition steps
-the frequency accumulator through presets that cover +-300 ppm, spaced within
-the loop's lock-in range, and keeps the first at which the lock detector
-holds for CDR_LOCK dwell cycles. While the CDR is disabled its phase register
-follows PI_CODE, so enabling it starts from the current code. Soft reset
-clears the frequency accumulator and keeps the phase register.
+The CDR recovers the sampling phase from the FFE output of every word and
+drives ``o_pi_code``. A Mueller-Muller phase detector works on tentative
+decisions that the CDR forms itself, because the DFE decisions arrive too late
+for the loop. A proportional-integral loop filter with a frequency accumulator
+updates a phase register whose top seven bits are the PI code. A frequency
+search over presets and a lock detector bring the loop in from any phase and
+any frequency offset within +-300 ppm.
+
+The table below gives the cycle, counted from the cycle ``t`` in which a word
+is on ``i_adc_data``, at which each stage of the loop registers its result.
+The sample-to-PI-code latency is 9 cycles against the limit of 10. A PI code
+reaches the samples PI_LATENCY = 4 cycles later (section 3.3), so a word
+offered in cycle ``t`` first steers the samples of the word offered in cycle
+``t + 13``.
+
+=====  ==================================================================
+Cycle  Work
+=====  ==================================================================
+6      FFE output ``y`` and the word's own slicer set enter the detector
+7      Tentative decisions and Mueller-Muller terms registered
+8      Sum of the terms over the word registered
+9      Phase register and frequency accumulator updated, new ``o_pi_code``
+=====  ==================================================================
+
+In this section ``S`` is ``SYMBOLS``, ``C = max(1, S/16)`` is the step clamp
+in codes, and ``W`` is the largest integer with ``S * 2^W <= 128`` (0 for
+``S = 128``, 3 for ``S = 16``, 4 for ``S = 8``). All arithmetic is exact
+integer arithmetic, and ``>>>`` is the arithmetic shift right of section 3.1.
+
+11.2 Words seen by the loop
+---------------------------
+
+A word offered in cycle ``t`` is used by the loop filter in cycle ``t + 8`` if
+it was offered with ``i_adc_valid`` high and neither reset is in force in any
+cycle from ``t`` to ``t + 7``. Every other cycle is a bubble for the loop
+filter, including cycles whose word was discarded by a reset.
+
+The detector carries the FFE outputs ``y[-3]``, ``y[-2]`` and ``y[-1]`` from
+one word to the next. They are the last three outputs of the most recent word
+that was in cycle 6 as a valid FFE word (offered with ``i_adc_valid`` high and
+no reset in force in cycles ``t`` to ``t + 6``), or zero if no such word
+arrived since the last cycle in which either reset was in force.
+
+11.3 Phase detector
+-------------------
+
+For the word of cycle ``t``, let ``y[0..S-1]`` be its FFE outputs, ``t[j][i]``
+its speculative thresholds and ``b`` its DFE tap (section 4.4), all from the
+word's own set. The carried outputs ``y[-3..-1]`` are sliced with the same set.
+DFE_SUB is the value of CDR_CTRL.DFE_SUB in cycle ``t + 6``.
+
+.. code-block:: text
+
+   m[i] = (t[1][i] + t[2][i]) >>> 1                      level midpoints of section 4.4
+   p[n] = (y[n] >= m[0]) + (y[n] >= m[1]) + (y[n] >= m[2])           plain slice
+   d[n] = (y[n] >= t[p[n-1]][0]) + (y[n] >= t[p[n-1]][1]) + (y[n] >= t[p[n-1]][2])
+   a[n] = 2 * d[n] - 3                                   n = -2..S-1
+   u[n] = y[n] - b * a[n-1]    if DFE_SUB = 1
+   u[n] = y[n]                 otherwise                 n = -1..S-1
+   e[n] = u[n] * a[n-1] - u[n-1] * a[n]                  n = 0..S-1
+   E    = e[0] + e[1] + ... + e[S-1]
+
+The lock detector (section 11.5) also counts the ambiguous symbols of the
+word, those that lie within 16 of a threshold of the slicer that the previous
+tentative decision selects.
+
+.. code-block:: text
+
+   q[n] = 1  if t[d[n-1]][i] - 16 < y[n] < t[d[n-1]][i] + 16 for some i
+   q[n] = 0  otherwise                                   n = 0..S-1
+   A    = q[0] + q[1] + ... + q[S-1]
+
+Each tentative decision ``d[n]`` takes the speculative slicer chosen by the
+plain slice of the previous output, so no decision depends on another and
+nothing ripples across the word. ``u`` removes the DFE tap's contribution of
+the previous tentative decision, so that the post-cursor cancelled by the DFE
+does not push the phase. ``|e[n]|`` is at most 3072 and ``|E|`` at most
+``3072 S``.
+
+11.4 Loop filter
+----------------
+
+The loop holds a 24-bit unsigned phase register ``phi`` in units of 2^-24 UI
+and a 24-bit signed frequency accumulator ``f`` in units of 2^-24 UI per cycle.
+One PI code is 2^17 units of ``phi``. The update below is made in every cycle
+``c`` in which CDR_CTRL.EN is set and no soft reset is in force. ``E`` is the
+sum registered for the word of cycle ``c - 8``, and the settings are the
+register values in cycle ``c``.
+
+.. code-block:: text
+
+   D      = E * 2^W                 if the word is used (section 11.2), otherwise 0
+   P      = (D * 2^8) >>> kp
+   I      = (D * 2^8) >>> ki
+   s      = min(max(P + f, -C * 2^17), C * 2^17)
+   phi'   = (phi + s) mod 2^24
+   f'     = preset, f, or min(max(f + I, -2^23), 2^23 - 1)    (section 11.5)
+
+``kp`` and ``ki`` are set by the gear of section 11.5. In a slew cycle
+(section 11.5), ``P`` is replaced by ``-C * 2^17`` if ``f >= 0`` and by
+``C * 2^17`` otherwise, and ``s`` is formed as above. The step ``s`` is
+clamped to ``C`` codes, so the PI code moves by at most ``C`` codes (modulo
+128) from one cycle to the next, which gives 488 ppm of slew at every word
+width. The phase register wraps modulo 2^24, so the PI code wraps from 127 to
+0 and back. The frequency accumulator saturates and never wraps. A cycle in
+which ``f'`` is the integral update and ``f + I`` lies outside the range is a
+saturation event.
+
+While CDR_CTRL.EN is set, ``o_pi_code`` is ``phi[23:17]``, and at the end of
+every such cycle the PI_CODE register takes the code that was on
+``o_pi_code`` in that cycle. While CDR_CTRL.EN is clear, ``o_pi_code`` equals
+the PI_CODE register in the same cycle, and ``phi'`` is ``PI_CODE * 2^17``.
+Enabling the loop therefore starts from the current code, and disabling it
+leaves the code of the last enabled cycle on ``o_pi_code``, both without a
+jump. In a cycle with the soft reset in force and CDR_CTRL.EN set, ``phi``
+holds. ``f`` is the mean phase advance per cycle, so in lock
+``f = -ppm * 1e-6 * S * 2^24`` for a sampling clock whose phase drifts later
+by ``ppm`` (644,245 units at -300 ppm and ``S = 128``). Positive values move
+the sampling instant later.
+
+11.5 Acquisition and lock
+-------------------------
+
+The lock detector works in windows of ``L = max(DWELL, 16)`` cycles, where
+DWELL is CDR_LOCK[15:0]. A window starts with the loop's acquisition start,
+and the next one starts in the cycle after a window ends. A cycle ``c`` is the
+``w``-th of its window, counting from 0, where slew cycles (below) are not
+counted and ``w`` stays 0 through them. A used word (section 11.2) is judged
+in cycle ``c`` when the loop is locked, or when ``w >= L >>> 1``, so an
+unlocked window spends its first half settling. A judged word is bad when
+``|D| >= 8 * LIMIT`` or ``A * 2^W > AMBIG``, where LIMIT is CDR_LOCK[23:16],
+AMBIG is CDR_LOCK[31:24] and ``A`` is the word's count of ambiguous symbols
+(section 11.3). The second test catches a false lock point of the detector,
+where the word sums are small but the eye is closed. The window ends in the
+cycle with ``w >= L - 1``, and it passes if it judged at least one word and
+``8 * bad <= judged``, counting the words of that cycle.
+
+The loop keeps two state bits, LOCKED and SETTLED. The table below gives the
+gear that they select. A shift below zero is taken as zero. With
+CDR_CTRL.GEAR_EN clear, ``kp`` is KP_SHIFT and ``ki`` is KI_SHIFT in every
+state, and only the integration column applies.
+
+=========  =======  =======  ============  ============  ====================================
+LOCKED     SETTLED  FSEARCH  kp            ki            Integration (``f' = f + I``)
+=========  =======  =======  ============  ============  ====================================
+0          0        1        KP_SHIFT - 1  KI_SHIFT - 2  On while ``w >= L >>> 1``, else off
+0          0        0        KP_SHIFT - 1  KI_SHIFT - 2  On
+1          0        either   KP_SHIFT - 1  KI_SHIFT - 2  On
+1          1        either   KP_SHIFT      KI_SHIFT      On
+=========  =======  =======  ============  ============  ====================================
+
+At the end of a window the state changes as listed below.
+
+==========  ==========  ========================================================
+Window      LOCKED      Result
+==========  ==========  ========================================================
+Passes      0           LOCKED set, SETTLED stays clear
+Passes      1           SETTLED set
+Fails       0 or 1      LOCKED and SETTLED clear. With FSEARCH set, the search
+                        takes its next try (below) and loads ``f`` in place of
+                        the update
+==========  ==========  ========================================================
+
+The presets are taken in the order ``k = 0, 1, -1, 2, -2, 3, -3, 4, -4, 5,
+-5`` and then from the start again, and preset ``k`` is ``f = k * S * 2^10``,
+which is ``k`` times 61.04 ppm. Each preset has two tries of one window each.
+The search keeps a bit SECOND, clear at acquisition start. At a failing
+window end with FSEARCH set and SECOND clear, SECOND is set, ``f`` is loaded
+with the same preset again, and the next ``floor(64 / C)`` cycles are slew
+cycles (section 11.4), which move the phase by about half a UI. At a failing
+window end with FSEARCH set and SECOND set, SECOND is cleared and the next
+preset is loaded. Eleven presets span +-305 ppm, and with the reset DWELL of
+128 cycles a full pass takes at least 2,816 cycles. A failing window after
+lock is a loss of lock, and the search then goes on by the same rule. A
+preset is loaded only at the end of a failing window with FSEARCH set, so
+clearing FSEARCH lets the integral path carry on from wherever ``f`` stands.
+
+The acquisition start is the state after hard reset, and the state in the cycle
+after any cycle in which CDR_CTRL.EN is clear or the soft reset is in force:
+LOCKED, SETTLED and SECOND clear, no slew cycles left, the first preset
+(``f = 0``), and a new window with no judged words. A soft reset therefore
+clears the frequency accumulator and restarts the search, and keeps the
+phase register, so the PI code does not jump.
+
+11.6 Bubbles
+------------
+
+For a bubble ``D`` is 0, so the detector term and the integral update are
+zero and ``f`` holds, but ``s`` still adds ``f`` to the phase register. The
+phase therefore keeps tracking the frequency offset through a gap in valid
+words. A bubble is never judged by the lock detector, and the window counts
+cycles, not words.
+
+11.7 Registers and status
+-------------------------
+
+The CDR fields read as listed below. Values are those of the cycle of the
+access phase.
+
+================  ==============================================================
+Field             Value
+================  ==============================================================
+CDR_PHASE         ``phi[23:8]``, so the PI code is in bits 15:9
+CDR_FREQ          ``f``, 24-bit two's complement
+CDR_STATUS.0      LOCKED, also STATUS.3
+CDR_STATUS.1      CDR_CTRL.EN and CDR_CTRL.FSEARCH set and LOCKED clear
+CDR_STATUS.8      Sticky saturation of ``f``, write one to clear
+PI_CODE           The live code while CDR_CTRL.EN is set (section 7.2)
+================  ==============================================================
+
+The loop state follows section 11.5 in every cycle, so in the first cycle
+with CDR_CTRL.EN clear, CDR_PHASE, CDR_FREQ and LOCKED still show the values
+of the last enabled cycle's update. From the next cycle on, CDR_PHASE reads
+the previous cycle's PI_CODE in bits 15:9 and zeros below, CDR_FREQ reads zero
+and LOCKED is clear. CDR_STATUS.0 and STATUS.3 read LOCKED as it is, without
+regard to CDR_CTRL.EN. The FFE output of a valid word whose neighbour is a
+bubble is used as it is (section 3.2). A saturation event in cycle ``c`` sets
+CDR_STATUS.8 and IRQ_STATUS.CDR_SAT at the end of cycle ``c + 1``. Hard reset
+clears ``phi``, ``f`` and every state bit. The settings KP_SHIFT, KI_SHIFT,
+GEAR_EN, FSEARCH and CDR_LOCK take effect in the cycle after their write
+completes.
 
 12. Adaptation
 ==============
 
-Adaptation captures one word in ``2^N_LOG2`` and forms block sign-sign LMS
-updates for the FFE taps, the DFE tap, alpha and the four levels. Each loop
-has its own step and freeze bit, and every coefficient saturates at its
-limits. The main-cursor tap is frozen by default, because adapting it with the
-levels leaves the gain undetermined. While the CDR is enabled the tap at
+Adaptation runs sign-sign LMS on one captured word at a time. It captures
+the FFE input window, the FFE output and the selected decisions of one word,
+correlates the signs of that word's errors with the signs of its data, and
+adds the block sums, scaled by each loop's step, to the coefficients of the
+active set. The loops are the 12 FFE taps, the DFE tap ``b``, alpha and the
+four levels ``L[0..3]``. Each loop has its own step and freeze bit, and every
+coefficient saturates at its limits. An update enters the active set in one
+cycle, group by group, and reaches every unit with the words that follow it
+(section 7.1).
+
+The main-cursor tap is frozen by default, because adapting it together with
+the levels leaves the gain undetermined. While the CDR is enabled the tap at
 ``P-1`` is frozen by default, because LMS would otherwise retune it to cancel
 the pre-cursor that the phase detector steers by, and the phase would drift.
-An update is dropped when the captured word's transition count is below
-ADAPT_FLOOR.
+A captured word with too few transitions gives no update, so a long run of
+one level cannot drive the coefficients into saturation.
+
+12.1 Capture
+------------
+
+A word offered in cycle ``t`` is captured in cycle ``u = t+3``, which is the
+cycle in which its corrected samples leave the correction stage, and its
+update cycle is ``U = t + LATENCY + 3 + S/16``. The capture is in flight in
+cycles ``u+1`` to ``U``. The engine's processing time ``D = U - u + 1 =
+LATENCY + S/16 + 1`` is listed below.
+
+=========  ===========  ==========
+SYMBOLS    No MLSE      MLSE
+=========  ===========  ==========
+16         13 cycles    20 cycles
+128        20 cycles    27 cycles
+=========  ===========  ==========
+
+A capture takes place in cycle ``v`` when all of the following hold in that
+cycle:
+
+* ADAPT_CTRL.EN is set and soft reset is not in force.
+* No capture is in flight.
+* At least ``2^N_LOG2`` cycles have passed since the last capture
+  (``v - u_last >= 2^N_LOG2``, with N_LOG2 read in cycle ``v``), or there has
+  been no capture since the last hard or soft reset.
+* The word offered in cycle ``v-3`` was offered with ``i_adc_valid`` high,
+  and no reset was in force in cycles ``v-3`` to ``v``.
+
+Captures are therefore ``2^N_LOG2`` cycles apart when that is at least
+``D`` and valid words are offered. With a smaller N_LOG2 a capture waits
+until the previous one is no longer in flight. A bubble is never captured,
+and the capture goes to the next valid word.
+
+A capture in flight is abandoned, with no update and no change of status,
+if ADAPT_CTRL.EN is clear or soft reset is in force in any cycle from
+``u+1`` to ``U``. The abandoned capture still counts as the last capture
+for the spacing rule, and the next capture may take place in the cycle after
+the abandon.
+
+12.2 Errors and correlations
+----------------------------
+
+The captured word is processed with its own coefficient set, the one it was
+equalized and decided with (section 7.1). From that set come the cursor
+``P``, the DFE tap ``b``, alpha ``A``, the levels ``L[0..3]`` and
+MODE.MLSE_EN. The data are the word's FFE output ``y[n]`` (section 4.3), its
+corrected samples laid end to end with its neighbours ``s[m]`` (section 4.3,
+a neighbour that is not valid gives zeros), and its selected decisions
+``r[n]`` (section 4.5), which are the MLSE decisions when the word's
+MODE.MLSE_EN is set and the DFE decisions otherwise.
+
+Only the symbols ``n = 1`` to ``S-1`` are used, so every term below
+depends on the captured word alone. The two errors of a symbol are its
+distance from the DFE target and from the MLSE target, each exact and
+unsaturated.
+
+.. code-block:: text
+
+   a[n]  = 2 r[n] - 3                                  (-3, -1, 1 or 3)
+   ed[n] = y[n] - L[r[n]] - b * a[n-1]                 DFE error
+   em[n] = y[n] - L[r[n]] - ((A * L[r[n-1]] + 32) >>> 6)   MLSE error
+   e[n]  = em[n] if MODE.MLSE_EN = 1, else ed[n]        error of the word
+   q[n]  = +1 if r[n-1] >= 2, else -1                   sign of a[n-1]
+
+The sign function is ``sgn(v) = +1, 0 or -1`` for ``v > 0``, ``v = 0`` and
+``v < 0``. The block sums of the word are listed in the table below, with
+every sum taken over ``n = 1`` to ``S-1``.
+
+==========================  ==================================================
+Sum                         Definition
+==========================  ==================================================
+``G_ffe[k]``, k = 0..11     ``- sum sgn(e[n]) * sgn(s[n + P - k])``
+``G_dfe``                   ``sum sgn(ed[n]) * q[n]``
+``G_alpha``                 ``sum sgn(em[n]) * q[n]``
+``G_level[i]``, i = 0..3    ``sum of sgn(e[n]) over the n with r[n] = i``
+``X``                       ``number of n with r[n] != r[n-1]`` (transitions)
+==========================  ==================================================
+
+12.3 Update
+-----------
+
+Each adapted coefficient ``c`` has a hidden fraction ``f`` of 8 bits, and the
+loop integrates on ``V = 256 c + f``. A fraction is 128 after either reset,
+and every fraction of a group is set to 128 when a commit names that group.
+With the step shift ``STEP`` of the coefficient's loop (ADAPT_STEP) and its
+sum ``G``, the update in cycle ``U`` is
+
+.. code-block:: text
+
+   W  = V + G * 2^STEP
+   V' = min(max(W, -128 * 256), 127 * 256 + 255)
+   c' = V' >>> 8,  f' = V' mod 256
+
+where ``c`` is the coefficient's value in the active set in cycle ``U`` and
+``STEP`` is read in cycle ``U-2``. The limits are -128 and 127 for every
+adapted coefficient. The coefficient
+reaches a limit when ``W`` lies outside the range and is clamped. The
+update applies to a coefficient only if all of the following hold:
+
+* ``X >= ADAPT_FLOOR``.
+* The coefficient is not frozen (table below).
+* No commit naming its group applies first to a word offered in cycles
+  ``t+1`` to ``U+1``, that is, no such COMMIT write completes in cycles
+  ``t-1`` to ``U-1`` (section 5.2).
+
+A coefficient to which the update does not apply keeps its value and its
+fraction. When ``X`` is below the floor, nothing changes at all. The freeze
+rules are listed in the table below. ADAPT_FLOOR, the freeze bits and
+CDR_CTRL.EN are read in cycle ``U-2``, like the steps.
+
+=============  ===============================================================
+Coefficient    Frozen when
+=============  ===============================================================
+FFE tap k      FRZ_FFE, or ``k = P`` and FRZ_MAIN, or ``k = P-1`` and FRZ_PRE1
+               and CDR_CTRL.EN
+DFE tap        FRZ_DFE
+Alpha          FRZ_ALPHA, or the build has no MLSE
+Levels         FRZ_LEVELS (all four)
+=============  ===============================================================
+
+The new values enter the active set at the end of cycle ``U``, so they apply
+to words offered in cycle ``U+1`` and later, and the ACT registers read them
+from cycle ``U+1``. An update names a group (FFE, DFE, SLICER or MLSE of
+section 7.1) only when a coefficient of that group changes value, and only
+the named groups are written. The other fields of a named group (the cursor,
+the programmed thresholds) keep their active values. An update that names a
+group advances SET_ID once (section 7.1), and one that names none leaves it.
+
+12.4 Status, resets and o_active
+--------------------------------
+
+ADAPT_STATUS.UPDATES counts the captures that reached their update cycle
+with ``X >= ADAPT_FLOOR``, whether or not a value changed, and saturates at
+65535. ADAPT_STATUS.LIMIT and IRQ_STATUS.ADAPT_SAT are set at the end of
+cycle ``U`` when a coefficient to which the update applies reaches a limit.
+Both changes are read from cycle ``U+1``.
+
+Hard reset and soft reset return the engine to its reset state: no capture
+in flight, no capture since the reset, fractions at 128 and UPDATES at 0. The
+active coefficients are kept through soft reset (section 6.2), so
+adaptation resumes from them. ADAPT_STATUS.LIMIT and IRQ_STATUS.ADAPT_SAT
+belong to the register file, so soft reset keeps them, and only a hard reset
+or a write of one clears them.
+
+The internal signal ``o_active`` tells the skew estimator that the FFE is
+adapting. It is high in every cycle in which ADAPT_CTRL.EN is set,
+ADAPT_CTRL.FRZ_FFE is clear and soft reset is not in force.
 
 13. MLSE
 ========
 
-The MLSE is a windowed 4-state detector for ``y(n) = L(a(n)) + alpha L(a(n-1))``,
-with 16 symbols of warm-up and 16 of traceback per 16-symbol block. Its
-branch metrics are the squared error against the 16 references, because an
+The MLSE is a windowed 4-state detector for the partial-response target
+``y[n] = L[a[n]] + alpha L[a[n-1]]``, where ``a[n]`` is the level index of
+symbol ``n``. Each word is cut into blocks of 16 symbols, and every block is
+decided on its own window, which adds 16 symbols of warm-up before it and 16
+symbols of traceback after it. The decision of a symbol is the state with the
+least sum of forward and backward metric over the window. This is the state
+of that symbol on the best path through the window, so the detector equals a
+Viterbi detector with free start and end states, run once per block.
+
+The branch metrics are the squared error against 16 references, because an
 absolute-error metric loses about a factor of four in error rate against the
 squared metric at the intended operating point. The warm-up and traceback
-spans of a word are formed again with that word's own references.
+spans that fall on the neighbouring words are formed again with the word's
+own references, so every decision of a word depends on one coefficient set.
+
+13.1 References and branch metrics
+----------------------------------
+
+Each word's coefficient set (section 7.1) gives the levels ``L[0..3]`` and
+alpha ``A``. The reference of a transition from level index ``i`` at symbol
+``n-1`` to level index ``j`` at symbol ``n`` and the branch metric of symbol
+``n`` are:
+
+.. code-block:: text
+
+   ref[j][i]   = L[j] + ((A * L[i] + 32) >>> 6)          10 bits, exact
+   bm[n][i][j] = min(|u[n] - ref[j][i]|, 127)^2           14 bits, 0..16129
+
+Here ``u[n]`` is the FFE output of symbol ``n`` of the extended word (section
+13.2). The reference lies in -382..383, so it needs no saturation. The error
+magnitude is clamped to 127 before it is squared, which is the only
+saturation in the detector.
+
+13.2 Blocks and windows
+-----------------------
+
+The extended word ``u[m]``, for ``m = -16 .. S+15``, lays the word's FFE
+outputs ``y[0..S-1]`` (section 4.3) between the last 16 FFE outputs of the
+previous word, at ``m = -16 .. -1``, and the first 16 FFE outputs of the next
+word, at ``m = S .. S+15``. The neighbours' FFE outputs are the values that
+the FFE delivered for those words, and their branch metrics use the
+references of the word being decided.
+
+Block ``k``, for ``k = 0 .. S/16-1``, decides the symbols ``16k .. 16k+15``.
+Its window runs from ``lo = 16k-16`` to ``hi = 16k+31``, so block 0 warms up
+on the previous word and the last block traces back on the next word. With
+``S = 16`` the single block warms up on the whole previous word and traces
+back on the whole next word. Inside a word, the window of a block overlaps
+its neighbouring blocks, and a symbol is decided only by the block that
+contains it.
+
+13.3 Metrics and decisions
+--------------------------
+
+For block ``k`` with window ``lo .. hi``, the forward metric ``F`` starts
+from equal metrics on the state before the window, and the backward metric
+``B`` starts from equal metrics on the state of the last symbol of the
+window:
+
+.. code-block:: text
+
+   F[lo-1][i] = 0                                             i = 0..3
+   F[m][j]    = min over i of ( F[m-1][i] + bm[m][i][j] )     m = lo .. 16k+15
+   B[hi][j]   = 0                                             j = 0..3
+   B[m][i]    = min over j of ( bm[m+1][i][j] + B[m+1][j] )   m = hi-1 down to 16k
+   d[n]       = the least j that minimizes F[n][j] + B[n][j]  n = 16k .. 16k+15
+
+Ties in the decision go to the lowest level index. The other minimums give
+only a value, so their ties need no rule. Every sum is exact and unsaturated.
+``F[n][j] + B[n][j]`` covers at most 48 branch metrics, so it never exceeds
+48 x 16129 = 774,192 and fits in 20 bits. A model can therefore use plain
+integers, and any order of evaluation gives the same decisions.
+
+13.4 Neighbours, bubbles and resets
+-----------------------------------
+
+A neighbour word counts by the rule of section 3.2: it must have been
+offered with ``i_adc_valid`` high while no reset was in force. When the
+previous word does not count, ``lo`` of block 0 becomes 0, so its forward
+metric starts from equal metrics on the state before symbol 0. When the next
+word does not count, ``hi`` of the last block becomes ``S-1``, so its
+backward metric starts from equal metrics on the state of symbol ``S-1``.
+The first word after either reset has no previous word that counts, and both
+resets clear the detector's copy of the previous word. A bubble's FFE
+outputs are never used by a neighbour.
+
+13.5 Selection and latency
+--------------------------
+
+The detector runs on every word, and its decisions replace the DFE's when the
+word's own MODE.MLSE_EN is set. The bit comes from the word's coefficient
+set, so a commit of the MODE group switches the detector at a word boundary,
+and the MODE.MLSE_EN of a neighbour word has no effect. The selected
+decision ``r[n]`` of section 4.5 is ``d[n]`` in such a word and the DFE
+decision otherwise. The carried ``r[-1]`` of section 4.5 is taken from
+whichever detector decided that word. The latency of the MLSE build is 18
+cycles with MLSE_EN set or clear.
+
+The detector takes the word's FFE outputs in cycle 6, beside the DFE, and the
+next word's first 16 FFE outputs in cycle 7, and it registers its decisions
+in cycle 17. The DFE decisions are delayed to cycle 17 to match.
+
+13.6 Coefficients with the MLSE on
+----------------------------------
+
+With MLSE_EN set, the FFE equalizes to the target ``1 + alpha D`` and leaves
+the first post-cursor in ``y``. Adaptation then drives the FFE taps, the
+levels and alpha with the MLSE error ``em[n]`` of section 12.2, whose
+reference is ``ref[r[n]][r[n-1]]`` of section 13.1. The DFE still slices the
+same ``y``, and its tap should cancel the same post-cursor, which for evenly
+spaced levels is ``b = A (L[3] - L[0]) / 384``, rounded. The DFE tap keeps adapting on
+the DFE error ``ed[n]``, so it follows alpha, and the DFE decisions stay
+valid for a switch back to MLSE_EN clear.
+
+ALPHA is in the MLSE group and MLSE_EN in the MODE group, so a commit that
+turns the detector on with a new alpha names both groups.
+
+13.7 Unit boundary
+------------------
+
+The detector ``gbk_mlse`` has the ports below, with ``S`` for ``SYMBOLS``.
+The coefficient bank derives the 16 references once per set, in the last two
+stages of the MLSE delay line, and they reach the detector in cycle 6 with
+the word's ``i_y``. The build with the MLSE needs ``S`` to be a multiple of 16.
+
+==============  =====  ===============  ================================================
+Port            Dir    Type             Description
+==============  =====  ===============  ================================================
+i_clk           in     logic            Clock
+i_rst_n         in     logic            Hard reset, active low
+i_soft_rst      in     logic            Soft reset in force
+i_valid         in     logic            The word on ``i_y`` counts (section 3.2)
+i_y             in     sample_t [S]     FFE outputs ``y[0..S-1]``, symbol n at index n
+i_set           in     mlse_set_t       The word's set: ``set_id``, ``target`` and
+                                        ``mlse_en``
+o_valid         out    logic            ``i_valid`` of the word, 11 cycles later
+o_dec           out    dec_t [S]        Decisions ``d[0..S-1]``, 11 cycles after ``i_y``
+==============  =====  ===============  ================================================
+
+The field ``target[j][i]`` of ``mlse_set_t`` is ``ref[j][i]`` of section
+13.1, as a 10-bit signed value. The next word's outputs are the values on
+``i_y`` and ``i_valid`` one cycle after the word's own.
 
 14. Link monitor
 ================
 
-The link monitor works on every valid word. It keeps per-level error
-histograms, a windowed sum of squared errors, a self-synchronizing PRBS31Q
-checker on the output bits, saturating counters with a snapshot, and loss of
-lock from the windowed MSE and the frequency accumulator. The checker expects
-PRBS31 with the polynomial x^31 + x^28 + 1, not inverted, taken two bits per
-symbol with the first bit as bit 1 of the Gray-coded symbol.
+The link monitor watches the traffic without touching it. Its error
+statistics (histograms, a windowed sum of squared errors and loss of lock)
+work on the DFE decisions and FFE outputs of every valid word, and its PRBS
+checker works on the output bits. MON_CTRL.EN enables the error statistics
+and MON_CTRL.PRBS_EN enables the checker. The two parts are otherwise
+independent. Every counter, bin and sum saturates at its maximum and never
+wraps.
+
+14.1 Symbol error
+-----------------
+
+The error of symbol ``n`` is its distance from the DFE target, formed with
+the word's own slicer set (section 7.1), which gives the levels ``L[0..3]``
+and the DFE tap ``b``. With the DFE decisions ``d[n]`` of section 4.4 and the
+FFE outputs ``y[n]`` of section 4.3:
+
+.. code-block:: text
+
+   e[n] = y[n] - L[d[n]] - b * (2 d[n-1] - 3)      exact, -639..639
+   q[n] = min(|e[n]|, 127)^2                        0..16129
+   h[n] = min(max((e[n] >>> HIST_SHIFT) + 8, 0), 15)
+
+``d[-1]`` is the last DFE decision of the most recent valid word since the
+last hard or soft reset, or 0 if there is none, which is the carry of section
+4.4. The decisions are the DFE's even when the MLSE is built and enabled, and
+every symbol ``n = 0 .. S-1`` of a valid word is used. Because ``>>>`` is an
+arithmetic shift, bin 8 holds the errors from 0 to ``2^HIST_SHIFT - 1``, bin
+7 the same width below zero, and bins 0 and 15 also collect everything beyond
+the ends.
+
+14.2 Histograms and MSE window
+------------------------------
+
+A valid word offered in cycle ``t`` reaches the error statistics at the end
+of cycle ``t+14`` if no reset is in force in cycles ``t`` to ``t+14`` and
+MON_CTRL.EN is set in cycle ``t+14``. Bubbles never reach them. HIST_SHIFT
+is read in cycle ``t+11`` and the other settings in cycle ``t+14``. For every
+level ``l`` and bin ``b``, the word adds the number of its symbols with
+``d[n] = l`` and ``h[n] = b`` to the 16-bit bin ``MON_HIST[16l + b]``, which
+saturates at 65535.
+
+The word also adds ``Q``, the sum of ``q[n]`` over its symbols, to a 32-bit
+window sum that saturates at 0xFFFFFFFF, and counts itself in the window.
+When the word count of the window, this word included, is ``2^MSE_LOG2`` or
+more, the window closes in that cycle. MON_MSE then takes the window sum
+including this word, and the sum and count restart from zero with the next
+word. MSE_LOG2 may be 0 to 15. At the end of every cycle in which
+MON_CTRL.EN is clear, the window sum and count are set to zero and MON_MSE
+keeps its value.
+
+14.3 PRBS checker
+-----------------
+
+The checker reads the output bits of every word on ``o_sym_data``. The bit
+stream of a word is ``x[0 .. 2S-1]`` with ``x[2n] = o_sym_data[2n+1]`` and
+``x[2n+1] = o_sym_data[2n]``, so symbol 0 comes first and bit 1 of each
+symbol comes before bit 0. The expected sequence obeys
+
+.. code-block:: text
+
+   p[k] = p[k-31] XOR p[k-28]
+
+which is PRBS31 with the polynomial x^31 + x^28 + 1, not inverted.
+
+The checker holds a synchronized flag and the last 31 bits of a sequence. In
+a cycle ``c`` with PRBS_EN set and the flag clear, the word on ``o_sym_data``
+synchronizes the checker when all of the following hold:
+
+* ``o_sym_valid`` is high in cycles ``c-1`` and ``c``.
+* Every bit of the word obeys the recurrence, taken over the bits of the
+  previous cycle's word followed by the bits of this word.
+* The last 31 bits of the word are not all zero.
+
+The flag is then set at the end of cycle ``c``. While the flag is clear, the
+stored bits load the last 31 bits of every valid word. While it is set, the
+checker runs free and never looks at the received bits: in every cycle,
+whether or not ``o_sym_valid`` is high, it extends its sequence by ``2S``
+bits by the recurrence, and these are the expected bits ``p[0 .. 2S-1]`` of
+the word in that cycle. A bubble advances the sequence like a word, because
+the transmitter kept sending through it. The flag is cleared at the end of
+every cycle with PRBS_EN clear and by either reset. Errors and CLEAR never
+clear it, so software that suspects a false lock clears PRBS_EN for a cycle.
+
+A word is checked when ``o_sym_valid`` is high and PRBS_EN and the flag are
+set in its cycle ``c``. The word that synchronizes the checker is not
+checked. A checked word adds ``2S`` to the bit counter, the number of bits
+with ``x[k] != p[k]`` to the bit error counter, and the number of symbols
+with at least one such bit to the symbol error counter. The three counters
+are 48 bits wide, saturate at ``2^48 - 1`` and take the word at the end of
+cycle ``c+3``.
+
+14.4 Snapshot and clear
+-----------------------
+
+MON_BITS, MON_BERR and MON_SERR read a snapshot of the three counters. A
+MON_CTRL write with SNAPSHOT set whose access phase completes in cycle ``t``
+copies the counters as they stand at the start of cycle ``t``. The snapshot
+therefore holds exactly the checked words of cycles up to ``t-4``, and reads
+return it from cycle ``t+1``. It changes only on such a write or a reset.
+
+A MON_CTRL write with CLEAR set completing in cycle ``t`` sets the three
+counters and all 64 histogram bins to zero at the end of cycle ``t``, except
+that an addition due at the end of cycle ``t`` is made to zero. The counters
+then hold the checked words of cycles ``t-3`` and later, and the bins the
+words that reach them in cycle ``t`` and later. CLEAR leaves the snapshot,
+the MSE window, MON_MSE and the checker's flag alone. A write with both bits
+set snapshots the values from before the clear, so no word is lost between
+two such writes. The histogram bins and MON_MSE are read live.
+
+14.5 Loss of lock
+-----------------
+
+Loss of lock has two sources, the MSE window and the CDR's LOCKED flag
+(section 11.7). In every cycle ``c`` with MON_CTRL.EN set:
+
+* The MSE flag is set at the end of a cycle in which a window closes with a
+  sum greater than MON_LOL, and cleared at the end of one in which a window
+  closes with a sum not greater than MON_LOL. MON_LOL is read in that cycle,
+  so its reset value, 0xFFFFFFFF, never sets the flag.
+* The seen-lock flag is set at the end of every cycle in which LOCKED is set.
+  The CDR loses lock in cycle ``c`` when the seen-lock flag is set at the
+  start of the cycle and LOCKED is clear in it.
+* MON_STATUS.LOL, also STATUS.4, is set at the end of cycle ``c`` when the
+  MSE flag is set at the end of that cycle or the CDR loses lock in it, and
+  is cleared otherwise.
+
+At the end of every cycle with MON_CTRL.EN clear, the MSE flag, the seen-lock
+flag and MON_STATUS.LOL are cleared. Note that the seen-lock flag is never
+cleared by a loss of lock, so MON_STATUS.LOL follows LOCKED once the CDR has
+locked, and a relock clears it unless the MSE flag holds it.
+
+14.6 Interrupt causes and resets
+--------------------------------
+
+The monitor raises three interrupt causes (section 8.9). Each is a
+single-cycle event, and an event in cycle ``c`` sets its IRQ_STATUS bit at
+the end of cycle ``c``, so reads return it from cycle ``c+1``. The events are
+listed in the table below.
+
+========  ====================================================================
+Cause     Event in cycle ``c``
+========  ====================================================================
+LOL       MON_STATUS.LOL was set at the end of cycle ``c-1`` and clear at the
+          end of cycle ``c-2``
+PRBS_ERR  The counters took a checked word with a bit error at the end of
+          cycle ``c-1``
+MON_SAT   An addition at the end of cycle ``c-1`` to one of the three
+          counters, a histogram bin or the window sum exceeded its maximum
+          and was clamped
+========  ====================================================================
+
+An event of cycle ``c`` is raised even when a reset is in force in cycle
+``c``, because it reports a change made at the end of cycle ``c-1``. Hard
+reset and soft reset clear every monitor register: the counters, the
+snapshot, the bins, the window, MON_MSE, the checker's flag and stored bits,
+the ``d[-1]`` carry, the loss-of-lock flags and the words in the monitor's
+pipeline. The first cycle without reset counts as having no valid word
+before it. In a build without the monitor its registers read zero and
+ignore writes (section 16).
 
 15. Sequencer
 =============
 
-The sequencer runs offset, gain, skew, CDR lock, FFE, DFE and MLSE in that
-order. Each phase has a timeout, a settle criterion, a skip bit and status. A
-timeout sets its status bit and the SEQ_TIMEOUT cause, and SEQ_CTRL chooses
-whether the sequence stops or goes on. While the sequencer is busy it drives
-the enables in CAL_CTRL, CDR_CTRL.EN, ADAPT_CTRL.EN and MODE.MLSE_EN, and
-APB writes to those bits are ignored.
+The sequencer brings the lane up after reset. A START runs the phases below
+in order, one at a time. Each phase enables its loop and waits until the
+loop reports that it has settled or until the phase's timeout expires, and a
+loop stays enabled for the rest of the sequence once its phase has begun.
+The phases are listed in the table below.
+
+=====  ========  ======================================  ==========================
+Phase  Name      Enabled from this phase on              Settled when
+=====  ========  ======================================  ==========================
+0      Offset    CAL_CTRL.OFS_EN                         CAL_STATUS.OFS_SETTLED
+1      Gain      CAL_CTRL.GAIN_EN                        CAL_STATUS.GAIN_SETTLED
+2      Skew      CAL_CTRL.SKEW_EN                        CAL_STATUS.SKEW_SETTLED
+3      CDR lock  CDR_CTRL.EN                             CDR_STATUS.LOCKED
+4      FFE       ADAPT_CTRL.EN                           256 adaptation updates
+5      DFE       ADAPT_CTRL.EN                           256 adaptation updates
+6      MLSE      ADAPT_CTRL.EN                           256 adaptation updates
+=====  ========  ======================================  ==========================
+
+Adaptation reports only its count of updates (section 12.4), so phases 4 to
+6 each run adaptation for 256 updates, counted as the cycles in which
+ADAPT_STATUS.UPDATES changes. The loops that adapt in each of them are the
+ones that ADAPT_CTRL leaves unfrozen, and software may change the freeze bits
+between phases. An UPDATES count that has saturated at 65535 no longer
+changes, so such a phase ends by its timeout.
+
+15.1 Phase timing
+-----------------
+
+A SEQ_CTRL write with START set whose access phase completes in cycle
+``t`` starts the sequence if the sequencer is not busy and soft reset is not
+in force in cycle ``t``. At the end of cycle ``t``
+BUSY is set, DONE, every COMPLETED bit and every TIMED_OUT bit are cleared,
+and phase 0 begins. A START while the sequencer is busy or soft reset is in
+force has no effect.
+
+Phase ``p`` that begins at the end of cycle ``s`` is in force from cycle
+``s+1``. In each cycle ``c`` of the phase, with ``n = c - s - 1`` the number
+of earlier cycles of the phase, exactly one of the following applies, in
+this order:
+
+* SKIP[p] is set, or ``p = 6`` and the build has no MLSE. The phase ends
+  with no status.
+* The phase is settled in cycle ``c`` (table above). COMPLETED[p] is set at
+  the end of cycle ``c`` and the phase ends.
+* ``n >= SEQ_TIMEOUT[p]``. TIMED_OUT[p] is set at the end of cycle ``c``, and
+  the phase ends. If STOP_ON_TIMEOUT is set, the sequence stops instead:
+  BUSY is cleared at the end of cycle ``c`` and DONE stays clear.
+* Otherwise the phase goes on.
+
+A phase that ends in cycle ``c`` begins the next phase at the end of cycle
+``c``, so a skipped phase takes one cycle. When phase 6 ends, BUSY is
+cleared and DONE is set at the end of that cycle. SKIP, STOP_ON_TIMEOUT and
+SEQ_TIMEOUT are read in every cycle. The settle inputs are read as the
+registers would return them in cycle ``c``. Phases 4 to 6 are settled in
+cycle ``c`` when ADAPT_STATUS.UPDATES differs from its value of the cycle
+before in at least 256 of the cycles ``s+1`` to ``c-1``. SEQ_STATUS.PHASE
+holds the phase in force, and after the sequence ends it keeps the last
+phase.
+
+15.2 Enables
+------------
+
+While BUSY is set, the sequencer drives CAL_CTRL.OFS_EN, GAIN_EN and SKEW_EN,
+CDR_CTRL.EN and ADAPT_CTRL.EN, and APB writes to these bits are ignored
+(section 7.2). In a cycle with phase ``p`` in force, the enable of phase
+``q`` is driven set when ``q <= p`` and SKIP[q] is clear, and clear
+otherwise. ADAPT_CTRL.EN is driven set when ``p >= 4`` and SKIP is clear for
+at least one of the phases 4 to 6 (phase 6 counts as skipped in a build
+without the MLSE). A value driven in cycle ``c`` is stored in the register at
+the end of cycle ``c`` and reaches the loop from cycle ``c+1``. When BUSY
+clears, the registers keep the values driven in the last busy cycle, so a
+completed sequence leaves every loop that it did not skip enabled, and
+software owns the bits again.
+
+The sequencer never writes MODE.MLSE_EN. MLSE_EN is a field of the
+committed coefficient set, and switching the detector has to be a commit of
+the MODE group at a word boundary (section 13.5). Software therefore commits
+MLSE_EN, with a suitable ALPHA, before START or between the DFE and MLSE
+phases, and the MLSE phase adapts with whatever MODE is active.
+
+15.3 Interrupt causes and resets
+--------------------------------
+
+A phase that times out in cycle ``c`` raises SEQ_TIMEOUT, and the end of the
+sequence with DONE set in cycle ``c`` raises SEQ_DONE. Either event sets its
+IRQ_STATUS bit at the end of cycle ``c+1``, so reads return it from cycle
+``c+2``. A stop on timeout raises SEQ_TIMEOUT alone.
+
+Soft reset returns the sequencer to its reset state at the end of every
+cycle in which it is in force. In the first such cycle the enables are still
+driven from the phase in force, and the register file stores them. At the
+end of the cycle BUSY, DONE, PHASE, COMPLETED, TIMED_OUT and the update
+count are cleared. The enables keep the values that were driven
+in the last busy cycle. Hard reset clears the sequencer and returns the
+enables, like every register, to their reset values.
 
 16. Build options
 =================

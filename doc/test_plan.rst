@@ -291,6 +291,671 @@ coef_swap                       Every stage of a word uses the active set of the
                                 was offered, for every commit sequence (k-induction)
 ==============================  ==============================================================
 
+3.8 Calibration
+---------------
+
+The calibration tests drive the channel model with the 20 dB pulse, the
+coefficient case of the channel test and a static error per sub-ADC, and let
+the block's own trim outputs act on the channel model four cycles later. The
+reference model carries the window, the offset and gain estimators and the
+skew estimator of the interface datasheet, sections 9 and 10, so the
+per-cycle trim check and the symbol check of section 1.3 compare every trim
+code and, through the corrected samples, every residue with the model. The
+scoreboard also compares every TRIM, RES and CAL_STATUS read.
+
+The residuals are computed in the test from the errors given to the channel
+model, the trim codes on the ports and the residues read over APB, and owe
+nothing to the reference model. They are listed below, each taken as the rms
+over the interleaves.
+
+=========  ================================================================
+Residual   Definition for interleave k
+=========  ================================================================
+Offset     (offset error + 0.25 LSB x offset trim + residue / 64 LSB) x
+           (1 + gain residue / 4096), in LSB
+Gain       Total gain of sub-ADC, trim and residue against the average of
+           the interleaves, in %
+Skew       Skew error + 0.15 ps x delay trim, against interleave 0, in ps
+=========  ================================================================
+
+The start errors are drawn uniformly within +-6 LSB, +-6 % and +-2 ps. Two
+patterns of review row 4 replace them in part: interleave 0 at +2 ps and
+another at -2 ps (skew_extreme), and one interleave at -6 % with every other
+at +6 % (gain_extreme). The calibration plusargs are listed below. Valid gaps
+start in 2 % of the cycles unless +GAP_PCT says otherwise.
+
+=================  ===========  ===================================================
+Plusarg            Default      Meaning
+=================  ===========  ===================================================
++PATTERN=<p>       random       random, skew_extreme, gain_extreme, saturate,
+                                no_skew or none
++LOOPS=<mask>      7            CAL_CTRL bits 3:0, OFS_EN in bit 0, SKEW_DD in 3
++CAL_CYCLES=<n>    32768        Cycles with the loops enabled
++WIN_LOG2, +SUB..  reset        CAL_WINDOW fields
++CAL_GAIN=<hex>    reset        CAL_GAIN word
++GEAR=<0|1>        1            CAL_CTRL.GEAR_EN
++NO_SKEW           off          Skew errors set to zero after the pattern
++TARGETS           off          Check the residual targets instead of convergence
+=================  ===========  ===================================================
+
+The calibration tests of ``make test`` are listed below. Without +TARGETS a
+convergence test requires each enabled loop to halve its offset and gain
+residual, to lower the skew residual, and to move every trim with a start
+error above 1 LSB, 2 % or 1.5 ps against that error.
+
+================================  ======================  ============================================  ======
+Test                              Build                   Content                                       Review
+================================  ======================  ============================================  ======
+gbk_tb_cal_converge_og_s16        S=16                    Offset and gain loops from random offset and  4
+                                                          gain errors without skew, 32,768 cycles
+gbk_tb_cal_converge_s16           S=16                    All three loops from random errors            4, 8
+gbk_tb_cal_skew_extreme_s16       S=16                    All three loops, skew_extreme pattern         4
+gbk_tb_cal_gain_extreme_s16       S=16                    All three loops, gain_extreme pattern         4
+gbk_tb_cal_converge_s128          S=128                   All three loops, 12,288 cycles, windows of    4, 8
+                                                          2^10
+gbk_tb_cal_saturate_s16           S=16                    Offset and gain loops, one offset of +-9.5
+                                                          LSB, beyond the trim's reach. The trim ends
+                                                          at the end of its range, OFS_SAT and
+                                                          IRQ_STATUS.CAL_SAT are set, and a W1C write
+                                                          clears CAL_STATUS
+gbk_tb_cal_gear_off_s16           S=16                    Offset and gain loops with GEAR_EN clear,
+                                                          shifts 0 and 2, windows of 2^9 and
+                                                          sub-windows of 2^4
+gbk_tb_cal_skew_dd_unlocked_s16   S=16                    All three loops with SKEW_DD set and the CDR  8
+                                                          off. No window qualifies for the
+                                                          decision-directed form, so no delay code
+                                                          moves
+gbk_tb_cal_long_run_s16           S=16                    Six runs of one level, each starting at 15    14
+                                                          to 95 % of a window (70 % among them) and
+                                                          covering three sub-windows to over two
+                                                          windows. From one sub-window and a guard
+                                                          after its start to its end no trim port
+                                                          moves and every residue reads the same
+gbk_tb_cal_clip_s16               S=16                    One interleave held at code 0 or 63 by an
+                                                          offset of +-100 LSB. Its trims and residues
+                                                          never move, no saturation bit is set, and
+                                                          the others converge in offset and gain
+gbk_tb_cal_reset_soft_s16         S=16                    Four soft resets in calibration, each
+                                                          between window ends. Trims and residues are
+                                                          the same before, during and after, and the
+                                                          loops go on to convergence
+gbk_tb_cal_reset_hard_s16         S=16                    Three hard resets of 1 to 5 cycles in mid
+                                                          calibration with trims away from zero, an
+                                                          APB setup phase in the first cycle after,
+                                                          and the reset values of CAL_CTRL,
+                                                          CAL_WINDOW, CAL_STATUS, every TRIM, RES and
+                                                          trim port
+gbk_tb_cal_ownership_s16          S=16                    TRIM and RES written with random strobes
+                                                          while the loops run, under four enable
+                                                          subsets. Owned fields keep their live value,
+                                                          others land, and TRIM reads equal the trim
+                                                          ports
+================================  ======================  ============================================  ======
+
+Every test that checks held values also requires that the loops were seen to
+run, with the offset residual below three quarters of its start, so that it
+cannot pass on loops that never moved.
+
+The residual runs of ``make cal-residual`` (``dv/tests/cal_residual.txt``)
+take 65,536 cycles at 128 symbols with the reset settings of CAL_WINDOW and
+CAL_GAIN and check the targets of 0.25 LSB, 0.5 % and 0.2 ps rms. They are
+outside ``make ci`` and are listed below.
+
+================================  ==================================================
+Run                               Start errors and loops
+================================  ==================================================
+gbk_tb_cal_residual_random_s128   Random, all three loops
+gbk_tb_cal_residual_skew_s128     skew_extreme, all three loops
+gbk_tb_cal_residual_gain_s128     gain_extreme, all three loops
+gbk_tb_cal_residual_og_s128       Random offset and gain, no skew, offset and gain
+                                  loops
+gbk_tb_cal_residual_gain_og_s128  gain_extreme without skew, offset and gain loops
+================================  ==================================================
+
+The residuals measured by ``make cal-residual`` are listed below, each after
+65,536 cycles with the start figure in parentheses. Every run was bit-exact
+against the model, with no trim, symbol or read mismatch.
+
+================================  ==============  ==============  ==============
+Run                               Offset, LSB     Gain, %         Skew, ps
+================================  ==============  ==============  ==============
+gbk_tb_cal_residual_random_s128   0.050 (3.45)    0.688 (3.17)    1.304 (1.29)
+gbk_tb_cal_residual_skew_s128     0.051 (3.26)    0.544 (3.25)    1.275 (2.23)
+gbk_tb_cal_residual_gain_s128     0.049 (3.48)    0.667 (1.41)    1.090 (1.31)
+gbk_tb_cal_residual_og_s128       0.053 (2.97)    0.205 (3.33)    no skew error
+gbk_tb_cal_residual_gain_og_s128  0.049 (3.12)    0.207 (1.41)    no skew error
+Target                            0.25            0.5             0.2
+================================  ==============  ==============  ==============
+
+The offset and gain loops meet their targets at 64 interleaves, the
+gain_extreme pattern included, when the sub-ADCs have no skew. The skew
+figures are those of the blind form, which does not converge at 64
+interleaves on the 20 dB channel, and the remaining skew shows in each
+interleave's mean absolute value, so the gain loop follows it and misses
+its target in the runs with skew. The decision-directed form needs the CDR
+locked and adaptation running. The reference model carries its sums and its
+solution, but no test has run them yet, because adaptation is not in the
+model. The skew figures with the CDR locked at 0 and +-300 ppm (review rows
+6 and 15) and with adaptation on are not measured.
+
+3.9 MLSE detector
+-----------------
+
+The MLSE tests are classes of ``gbk_test_mlse_pkg`` on the same testbench,
+and every output word is compared bit-exact with the reference model. The
+model decides a word whose own set has MODE.MLSE_EN with the windowed
+detector of the datasheet (Grosbeak-RXDSP Interface Datasheet, section 13),
+forming the neighbours' spans with that word's references, so a commit in
+traffic is checked against one set per word.
+
+Most tests drive a 1 + alpha D channel from the channel model. The pulse
+files ``pulse_pr1_a03.txt`` and ``pulse_pr1_a05.txt`` in ``dv/tests/cases/``
+are written by ``gen_pulse_pr1.py`` beside them. The channel has no jitter
+and PI code 0, the data are random, the FFE is a unit main tap, the levels
+are -72, -24, 24 and 72, and ALPHA is 19 or 32. The noise is given in LSB
+rms by ``+NOISE`` and the channel's seed by ``+SEED``, and each test prints
+its symbol error rate against the transmitted symbols. The tests are listed below with the rows
+of the design review (Grosbeak-RXDSP Design Review) that they cover.
+
+================================  ==================  ============================================  ======
+Test                              Build               Content                                       Review
+================================  ==================  ============================================  ======
+gbk_tb_mlse_chan_a03_s16          S=16                Alpha 0.3, noise 2.0 LSB                      16
+gbk_tb_mlse_chan_a05_s16          S=16                Alpha 0.5, noise 2.0 LSB                      16
+gbk_tb_mlse_clean_a05_s16         S=16                Alpha 0.5 without noise, where every
+                                                      decision must equal the transmitted symbol
+gbk_tb_mlse_window_a03_s128       S=128               Windowed against full length (below), alpha   16
+                                                      0.3, noise 2.0 LSB, 1.01 million symbols
+gbk_tb_mlse_window_a05_s128       S=128               As above, alpha 0.5, noise 1.8 LSB            16
+gbk_tb_mlse_window_a05_n2_s128    S=128               As above, alpha 0.5, noise 2.0 LSB            16
+gbk_tb_mlse_chan20db_s16          S=16                20 dB channel with the case file's taps,
+                                                      ALPHA twice the DFE tap, MLSE on
+gbk_tb_mlse_chan20db_s128         S=128               As above, at the product width
+gbk_tb_mlse_commit_s16            S=16                ALPHA and LEVELS commits in MLSE traffic,     7
+                                                      alone, together, two cycles apart and
+                                                      alternating, with random and extreme alpha
+gbk_tb_mlse_commit_s128           S=128               As above, at the product width                7
+gbk_tb_mlse_enable_s16            S=16                MODE.MLSE_EN switched by commits in traffic,
+                                                      on for four words, with and without the
+                                                      precoder, MODE and ACT_MODE readback
+gbk_tb_mlse_enable_s128           S=128               As above, at the product width
+gbk_tb_mlse_off_s16               S=16                MLSE build with MLSE_EN clear and alpha set,
+                                                      checked as slices of the input, then channel
+                                                      traffic with random sets
+gbk_tb_mlse_off_nomlse            S=16, HAS_MLSE=0    As above, MLSE_EN reads zero when written
+gbk_tb_mlse_bubble_s16            S=16                Single bubbles, gaps of up to 12 words and
+                                                      single valid words between bubbles next to
+                                                      MLSE words, channel, random and full-scale
+                                                      codes
+gbk_tb_mlse_bubble_s128           S=128               As above, at the product width
+gbk_tb_mlse_reset_hard_s16        S=16                Hard reset in MLSE traffic, an APB setup
+                                                      phase and a valid word in the first cycle
+                                                      after it, reset values of ACT_ALPHA and
+                                                      ACT_MODE
+gbk_tb_mlse_reset_soft_s16        S=16                Soft reset in MLSE traffic, a commit during
+                                                      it in every second round, an access and a
+                                                      valid word in the first cycle after it
+gbk_tb_mlse_reset_hard_s128       S=128               Hard reset, at the product width
+gbk_tb_mlse_reset_soft_s128       S=128               Soft reset, at the product width
+================================  ==================  ============================================  ======
+
+The window tests (``+WINDOW``) also take every output word's symbols, as
+level indices, and the model's FFE outputs of that word, run a full-length
+Viterbi with the same references and the same clamped squared-error metrics
+over the whole run, and compare. A window test fails when 1e-4 or more of
+the symbols differ, when fewer than 1e6 symbols were compared, when the
+output stream has a gap, or when the full-length Viterbi made no error, so
+that windowing was not exercised. It prints the count of differing symbols
+and the error rates of both detectors against the transmitted symbols.
+
+The MLSE unit bench ``gbk_mlse_tb`` in ``dv/unit/mlse/`` drives random FFE
+outputs, as channel samples, uniform or at the rails, with references from
+random levels and alpha, random in range or at the ends of the 10-bit range,
+valid gaps and both resets. Each decision is compared with the model's
+windowed detector through DPI-C, with the neighbours that count by the
+datasheet's rule. In one kind of phase only levels 1 and 2 have near
+references and a change of level costs more than a window can win back, so
+each block decides by the sign of the sum of its window's samples (-1, 0 or
++1), and a window one symbol too long or too short fails at once. The bench
+also runs a full-length Viterbi over every stretch of consecutive channel
+words with one set, leaving out the first and last 16 symbols of each
+stretch, and prints how often the windowed decisions differ from it. That figure is reported and is not a pass
+criterion. The runs are listed below.
+
+==============================  ======================  ============================================
+Test                            Build                   Content
+==============================  ======================  ============================================
+gbk_mlse_s16                    S=16                    20,000 cycles
+gbk_mlse_s128                   S=128                   6,000 cycles
+==============================  ======================  ============================================
+
+The error rate of the MLSE against a floating-point receiver is measured by
+``make mlse-ber``, outside ``make ci``. It runs the 20 dB channel with the
+MMSE taps of the floating-point twin at 1.6 LSB rms of noise, the 1 + alpha
+D channel at alpha 0.3 with 2.0 LSB, and at alpha 0.5 with 1.8 and 2.0 LSB,
+over 10^7 symbols each. The floating-point
+receiver has the same tap counts and a full-length Viterbi in double
+precision with squared-error metrics. The fixed-point receiver is the model's
+FFE and windowed detector. A run fails when the floating-point receiver makes
+fewer than 100 symbol errors, when the fixed-point bit error rate is more than
+twice the floating-point one, or when the windowed decisions differ from the
+fixed-point full-length Viterbi on 1e-4 or more of the symbols.
+
+3.10 Clock recovery
+-------------------
+
+The clock recovery tests run the channel model with the 20 dB pulse and the
+coefficients of the channel test, and the channel samples each word at the
+phase that ``o_pi_code`` set PI_LATENCY cycles earlier. The reference model
+carries the CDR of the interface datasheet, section 11, so the per-cycle
+check of ``o_pi_code`` and every read of PI_CODE, CDR_PHASE, CDR_FREQ,
+CDR_STATUS and STATUS are compared with it. Each test also measures the
+sampling phase in the channel, independently of the model and the design.
+
+The optimum sampling phase is computed by the test in floating point from the
+pulse file and the case's taps. With pulse ``p``, amplitude ``A`` in LSB, taps
+``c[k]``, cursor ``P`` and DFE tap ``b``, the equalized response ``j`` symbols
+after the main cursor, in ``y`` units per unit of ``2d - 3``, is given below.
+
+.. code-block:: text
+
+   h[j](phase) = (4 A / 3) * sum over k of c[k] / 64 * p(j + P - k + phase)
+
+The optimum is the zero of ``h[1] - b - h[-1]`` that falls as the phase
+grows, nearest the pulse peak. It is the phase at which the Mueller-Muller
+detector with the DFE tap subtracted has zero mean. For the 20 dB case it is
+-0.1011 UI, close to the -0.094 UI (PI code 116) that the link program's
+MMSE search chose for the floating-point receiver.
+
+The phase error of a word is the channel's common sampling phase of its
+symbol 0 (PI code, frequency ramp and any common skew that the test applies,
+without per-interleave skew and random jitter), unwrapped from cycle to
+cycle, less the optimum. An acquisition is locked from the first of 256
+consecutive cycles whose word-centre error, folded into one UI, stays within
+4/64 UI, and it ends when that holds and CDR_STATUS.LOCKED has read 1.
+Leaving the window before then starts the count again. The locked symbol is
+the whole number of UI at lock, and a word whose centre lies more than half a
+UI from it is a slip. The rms error is taken over every symbol of every
+measured word, so it includes the drift of the frequency offset within a
+word. Every cycle with the loop enabled also checks that ``o_pi_code`` moves
+by at most ``max(1, S/16)`` codes, unwrapped by the shortest difference.
+
+The loop latency is measured with steps of 3/16 UI later, made by a common
+skew of every sub-ADC that the channel applies to the next word, each taken
+back by a slow ramp before the next. The code moves after each step word are
+signed against the step and averaged over the steps, and the latency is the
+first cycle whose mean move exceeds 0.25 codes and five standard errors of the
+moves of the locked loop before the steps. During the steps CDR_LOCK holds
+its highest limits and CDR_CTRL.FSEARCH is clear, so that a step neither
+drops the lock nor reloads the frequency accumulator. An early step of that size takes the loop out of the
+detector's range, so the steps are late ones.
+
+The tests are listed below. Each acquisition starts from a hard or a soft
+reset, with the start code written to PI_CODE while the loop is off, the
+channel restarted at the chosen frequency offset, and then CDR_CTRL.EN set.
+The tracking, event and latency tests need a locked loop rather than a lock
+time. They start 0.25 UI late and, if that start does not lock within 6,000
+cycles, try 0.375 and then 0.125 UI, and only the last failure is an error.
+
+==============================  ======================  ============================================
+Test                            Build                   Content
+==============================  ======================  ============================================
+gbk_tb_cdr_acquire_s16          S=16                    40 acquisitions: eight start phases (0.5,
+                                                        -0.49, +-0.375, -0.125, 0.25, 0 and -0.25 UI
+                                                        from the optimum) at each of -300, -150, 0,
+                                                        +150 and +300 ppm, lock within 4,000 cycles,
+                                                        LOCKED read 1, 400 locked cycles without a
+                                                        slip
+gbk_tb_cdr_acquire_s128_1       S=128                   The even-numbered 20 of those acquisitions
+gbk_tb_cdr_acquire_s128_2       S=128                   The odd-numbered 20
+gbk_tb_cdr_track_s16            S=16                    Locked at 0, +300 and -300 ppm for 20,000
+                                                        cycles each, rms phase error below 1/64 UI,
+                                                        no slip, at least 10 PI code wraps at
+                                                        +-300 ppm
+gbk_tb_cdr_track_s128           S=128                   As above at +300 and -300 ppm, at the product
+                                                        width
+gbk_tb_cdr_events_s16           S=16                    Locked at +300 and at -300 ppm, three runs
+                                                        of 20 words with ``i_adc_valid`` low and no
+                                                        slip. Soft reset while locked at +300 ppm
+                                                        with the code between 48 and 80, and at
+                                                        0 ppm: PI code held through it, CDR_FREQ
+                                                        zero, an access in the first cycle after
+                                                        it, relock within 4,000 cycles, at 0 ppm on
+                                                        the same symbol. Hard reset while locked,
+                                                        an access in the first cycle after it,
+                                                        reset values of CDR_CTRL, PI_CODE, CDR_FREQ
+                                                        and CDR_STATUS, then a new acquisition
+gbk_tb_cdr_events_s128          S=128                   As above, at the product width
+gbk_tb_cdr_latency_s16          S=16                    64 phase steps, sample-to-PI-code latency
+                                                        within 10 cycles
+gbk_tb_cdr_latency_s128         S=128                   32 phase steps, as above
+==============================  ======================  ============================================
+
+The plusargs of these tests are listed below.
+
+======================  ===========  ===================================================
+Plusarg                 Default      Meaning
+======================  ===========  ===================================================
++PART=<1|2>             all          Even or odd half of the 40 acquisitions
++ONLY=<n>               all          Acquisition n alone
++HOLD=<n>               20000        Locked cycles measured per frequency offset
++FIRST_POINT=<n>        0            Tracking from offset n of 0, +300 and -300 ppm
++STEPS=<n>              64           Phase steps of the latency test
++CHAN_SEED=<n>          seed         Seed of the first channel restart
++CDR_TRACE_FROM/TO      off          Prints the code and the phase error every cycle
+======================  ===========  ===================================================
+
+The design review rows that these tests cover are listed below. The timing
+of the detector and the loop filter (rows 1 and 11) is shown by synthesis.
+
+=====  ==================================  =================================================
+Row    Case                                Tests
+=====  ==================================  =================================================
+1      Sample-to-PI-code latency           gbk_tb_cdr_latency_s16, gbk_tb_cdr_latency_s128
+3      Soft reset while locked at a PI     gbk_tb_cdr_events_s16, gbk_tb_cdr_events_s128
+       code far from 0, PI code kept
+11     PI step clamp                       Every test of this section, every enabled cycle
+13     Pull-in from +-300 ppm and any      gbk_tb_cdr_acquire_s16, gbk_tb_cdr_acquire_s128_1,
+       phase within 4,000 cycles           gbk_tb_cdr_acquire_s128_2
+17     20 invalid words at 300 ppm, no     gbk_tb_cdr_events_s16, gbk_tb_cdr_events_s128
+       slip
+=====  ==================================  =================================================
+
+The figures measured by these tests through the runner of ``make test`` are
+listed below.
+
+=======================================  ====================  ====================================
+Result                                   Figure                Test
+=======================================  ====================  ====================================
+Sample-to-PI-code latency                9 cycles, limit 10    gbk_tb_cdr_latency_s16, _s128
+Rms phase error, locked, 0 ppm           1/301 UI (S=16)       gbk_tb_cdr_track_s16
+Rms phase error, locked, +300 ppm        1/281 UI (S=16),      gbk_tb_cdr_track_s16, _s128
+                                         1/88 UI (S=128)
+Rms phase error, locked, -300 ppm        1/284 UI (S=16),      gbk_tb_cdr_track_s16, _s128
+                                         1/88 UI (S=128)
+PI code wraps in 20,000 cycles at        96 (S=16),            gbk_tb_cdr_track_s16, _s128
++-300 ppm                                768 (S=128)
+Acquisitions locked within 4,000         40 of 40 (S=16),      gbk_tb_cdr_acquire_s16, _s128_1,
+cycles                                   30 of 40 (S=128)      _s128_2
+Longest lock among those in time         2,919 cycles (S=16),  gbk_tb_cdr_acquire_s16, _s128_1,
+                                         2,692 cycles (S=128)  _s128_2
+Slips after 20 invalid words at          0 in 6 runs at each   gbk_tb_cdr_events_s16, _s128
++-300 ppm                                width
+=======================================  ====================  ====================================
+
+At 128 symbols per word a word spans 0.038 UI of drift at 300 ppm, and that
+drift alone gives 0.011 UI rms over the symbols of a word, which is most of
+the 1/88 UI figure.
+
+The acquisitions that miss the budget are all at 128 symbols per word: every
+start at -150 ppm, one at -300 ppm and one at +150 ppm. They are listed as
+known issues. The figures were taken in the build without the link monitor,
+because the monitor's own assertion failed in every run of the default build
+when they were taken. The CDR is the same in both builds.
+
+3.11 Adaptation
+---------------
+
+The adaptation tests run the channel model with the 20 dB pulse and the PI
+code of the channel test, without calibration, except where the table below
+says otherwise. The reference model carries the adaptation engine of the
+interface datasheet, section 12: the capture rule, the block sums, the update
+with its hidden fractions, the commit window, SET_ID and ADAPT_STATUS. The
+symbol check of section 1.3 therefore compares the design's adapted
+coefficients with the model's on every word, and the scoreboard compares
+every read of the ACT registers, SET_ID, ADAPT_STATUS and IRQ_STATUS, and
+``o_irq`` in every cycle. Each test also checks its own property from
+register reads, without the model. The tests are listed below.
+
+===========================  ==================  ================================================  ======
+Test                         Build               Content                                           Review
+===========================  ==================  ================================================  ======
+gbk_tb_adapt_chan_s16        S=16                Adaptation from the reset coefficients with the
+                                                 default freeze bits over 20,000 words. UPDATES
+                                                 must advance, and the slicer SNR must gain at
+                                                 least 6 dB on the reset coefficients
+gbk_tb_adapt_chan_s128       S=128               As above, 4,000 words
+gbk_tb_adapt_mlse_s16        S=16                1 + 0.5 D channel at 1.0 LSB rms of noise with
+                                                 MODE.MLSE_EN set and alpha starting at 16, so
+                                                 that the word's error is the MLSE error and
+                                                 alpha adapts
+gbk_tb_adapt_commit_s16      S=16                Single and back-to-back commits of random          2
+                                                 partial masks placed from nine cycles before to
+                                                 one after the update cycle, commits of the
+                                                 adapted groups in the cycle before the update,
+                                                 shadow writes in traffic, ADAPT_CTRL.EN cleared
+                                                 around the update cycle, ADAPT_STEP, the freeze
+                                                 bits and ADAPT_FLOOR changed around cycle U-2,
+                                                 N_LOG2 from 3 to 6 and valid gaps. At least four
+                                                 commits must complete in cycle U-1 and four
+                                                 between a capture and its update
+gbk_tb_adapt_long_run_s16    S=16                Eight runs of one level of 400 words each (ADC     5
+                                                 codes 2, 26, 38 and 61, with one code of dither)
+                                                 during adaptation with ADAPT_FLOOR at 4. Every
+                                                 coefficient, SET_ID and UPDATES read the same
+                                                 before and after the run, at least ten captures
+                                                 fall inside it, and UPDATES advances again when
+                                                 the data return
+gbk_tb_adapt_freeze_s16      S=16                Each freeze bit alone (FRZ_FFE, FRZ_MAIN,          12
+                                                 FRZ_PRE1 with the CDR off and on, FRZ_DFE,
+                                                 FRZ_ALPHA, FRZ_LEVELS) and none. A frozen
+                                                 coefficient never changes over ten reads of the
+                                                 active set, and every loop with a free
+                                                 coefficient changes
+gbk_tb_adapt_freeze_nomlse   S=16, HAS_MLSE=0    As above without the CDR phase. Alpha never
+                                                 adapts in this build
+gbk_tb_adapt_saturate_s16    S=16                Channel of 3 LSB amplitude with FRZ_LEVELS, so
+                                                 the main tap is driven past its range. It
+                                                 reaches 127 and stays near it, LIMIT and
+                                                 IRQ_STATUS.ADAPT_SAT read 1, and both are set
+                                                 again after a clear. LIMIT is read through a
+                                                 soft reset. The same with the main tap inverted,
+                                                 to -128. Then 24 approaches from 127 with the
+                                                 fraction at 128 and a step of one fraction LSB,
+                                                 so that an update can land exactly on the end
+                                                 of the range
+gbk_tb_adapt_reset_soft_s16  S=16                Soft reset at a random point of a capture in
+                                                 flight, with a commit during it in every second
+                                                 round. TRIM, RES and PI_CODE read their written
+                                                 values, UPDATES reads 0, an access in the first
+                                                 cycle after the release, UPDATES advances again
+gbk_tb_adapt_reset_hard_s16  S=16                Hard reset of 1 to 5 cycles at a random point of
+                                                 a capture in flight, with a read or an
+                                                 ADAPT_CTRL write in the first cycle after it.
+                                                 ADAPT_CTRL, ADAPT_STEP, ADAPT_FLOOR,
+                                                 ADAPT_STATUS, SET_ID and the active set read
+                                                 their reset values
+gbk_tb_adapt_random_s16_1    S=16                Steps of 5 to 35 words mixing writes of the        2
+                                                 adaptation registers with random data and
+                                                 strobes, random freeze bits and N_LOG2, sets
+                                                 near the case with random masks and double
+                                                 commits, soft resets with a commit inside, hard
+                                                 resets, readback, valid gaps and uniform random
+                                                 codes in place of the channel
+gbk_tb_adapt_random_s16_2    S=16, HAS_MLSE=0    As above, seed 412
+===========================  ==================  ================================================  ======
+
+Two plusargs belong to these tests: +MLSE sets MODE.MLSE_EN in the channel
+test, and +NO_CDR leaves out the freeze phase with the CDR on. Review row 12
+is covered for its freeze rule only. The long locked run with adaptation on,
+and its phase error, remain the planned test of section 5.1.
+
+The slicer SNR of the channel tests is taken from the model's FFE outputs,
+the levels and DFE tap of each word's own set, and the transmitted levels.
+With ``a`` and ``a'`` the transmitted level indices of a symbol and of the
+symbol before it, it is the mean square of ``L[a]`` over the mean square of
+``y - b (2a' - 3) - L[a]``. Symbol 0 of each word is left out. The symbol
+check holds bit-exact, so the model's FFE outputs stand for the design's.
+Apart from the gain of 6 dB, the figures are reported and are not pass
+criteria. They are listed below, each from ``make test``.
+
+==========================================  ===========================  =========================
+Result                                      Figure                       Test
+==========================================  ===========================  =========================
+Slicer SNR, reset coefficients, S=16        8.84 dB                      gbk_tb_adapt_chan_s16
+Slicer SNR, adapted, S=16, second half of   25.03 dB, 0 symbol errors    gbk_tb_adapt_chan_s16
+20,000 words                                in 160,800
+Slicer SNR, adapted, S=128, second half of  21.27 dB, 0 symbol errors    gbk_tb_adapt_chan_s128
+4,000 words                                 in 263,424
+Slicer SNR, 1 + 0.5 D channel, MLSE on      5.66 dB at reset, 17.63 dB   gbk_tb_adapt_mlse_s16
+                                            adapted, SER 8.9e-4
+==========================================  ===========================  =========================
+
+The equalization targets are measured by ``make adapt-snr``, outside ``make
+ci``. The measurement program runs the model's cycle interface at 128
+symbols per word on the 20 dB channel, beside the floating-point twin with
+the MMSE taps, PI code and cursor of the same search as the link program. The model
+starts from a unit main tap at the twin's cursor and adapts for 200,000
+cycles with FRZ_LEVELS and FRZ_PRE1 set and N_LOG2 at 3, with steps of 8,
+then 2, then 1 fraction LSB per unit of sum. Both receivers are then scored
+on the same 10^7 symbols, once with adaptation running and once with it
+stopped. The slicer SNR is measured at the channel's noise of 0.5 LSB rms,
+and the BER at 1.5 LSB rms, where the twin makes 444 errors. The target fails
+if any run misses a limit. The figures are listed below.
+
+==========================  ====================  ====================  ===================
+Run                         Float twin            Adapted model         Result
+==========================  ====================  ====================  ===================
+Slicer SNR, adapting        26.49 dB              25.40 dB              Gap 1.09 dB, fails
+Slicer SNR, stopped         26.49 dB              26.10 dB              Gap 0.39 dB, passes
+BER at 1.5 LSB, adapting    2.22e-5 (444)         4.82e-5 (964)         Ratio 2.17, fails
+BER at 1.5 LSB, stopped     2.22e-5 (444)         3.34e-5 (668)         Ratio 1.50, passes
+==========================  ====================  ====================  ===================
+
+With adaptation running at the finest step, the coefficients keep moving by
+a code around their means. The stopped runs hold one snapshot of the adapted
+set, and the 0.7 dB between the two slicer SNR runs is the cost of that
+dither.
+
+3.12 Link monitor
+-----------------
+
+The reference model carries the link monitor of the interface datasheet,
+section 14: the error of every symbol from the DFE decisions, the histograms,
+the MSE window, loss of lock, the PRBS31Q checker with its three-cycle counter
+pipeline, the snapshot, CLEAR and the three interrupt causes. The scoreboard
+therefore compares every read of MON_CTRL, MON_MSE, MON_STATUS, the counter
+snapshot and the 64 bins, STATUS.4 and IRQ_STATUS, and ``o_irq`` in every
+cycle. Each test also checks its own property without the model.
+
+The PRBS tests count bits, bit errors and symbol errors of every output word
+against the transmitted bits of the channel model, in the testbench. A
+SNAPSHOT and CLEAR write completing in cycle ``t1`` and a SNAPSHOT write
+completing in cycle ``t`` must give exactly the independent count of the
+output words of cycles ``t1-3`` to ``t-4``. The channel runs at 2.0 LSB rms
+of noise, which gives a bit error ratio near 1e-3, and a run without a bit
+error fails. The tests are listed below.
+
+============================  ====================  ================================================
+Test                          Build                 Content
+============================  ====================  ================================================
+gbk_tb_mon_prbs_s16           S=16                  The checker synchronizes on the channel's
+                                                    PRBS31Q data, then six snapshots over 20,000
+                                                    words against the independent count. Each
+                                                    snapshot is read again 50 words later and must
+                                                    not have moved. Bit errors lie between the
+                                                    symbol errors and twice them, PRBS_ERR is set
+                                                    if a bit error was counted, and every bin,
+                                                    MON_MSE and MON_STATUS are read at the end
+gbk_tb_mon_prbs_gaps_s16      S=16                  As above with 30 % bubbles, through which the
+                                                    checker runs free, and 150 snapshots over
+                                                    10,000 words
+gbk_tb_mon_prbs_nomlse_s16    S=16, HAS_MLSE=0      As above without bubbles, where the statistics
+                                                    stage lies past the output, 10,000 words
+gbk_tb_mon_prbs_clear_s16     S=16                  100 writes with SNAPSHOT and CLEAR both set and
+                                                    30 % bubbles. Each snapshot must hold exactly
+                                                    the words since the one before, so that no
+                                                    word is lost or counted twice between them
+gbk_tb_mon_sat_s16            S=16                  Code 63 on every field with the top level at
+                                                    -128, so that every symbol adds 16129 to the
+                                                    window and 16 to bin 15 of level 3. The bin
+                                                    reads 65535 after 4,146 words, MON_SAT is set,
+                                                    and set again after a clear while the bin stays
+                                                    clamped. After CLEAR the window sum, which CLEAR
+                                                    leaves alone, saturates near word 16,644 of a
+                                                    window of 2^15. One word after MSE_LOG2 is set
+                                                    to 0, MON_MSE reads 0xFFFFFFFF, then 258064
+gbk_tb_mon_lol_s16            S=16                  MON_LOL at four times the quiet window sum plus
+                                                    a margin, then a burst of 6 LSB rms of noise
+                                                    for 300 words sets MON_STATUS.LOL, STATUS.4 and
+                                                    IRQ_STATUS.LOL. Quiet again, LOL clears at the
+                                                    next window. The same with a step of the
+                                                    channel's frequency offset to 300 ppm and
+                                                    back. A second burst, then EN cleared, which
+                                                    clears LOL
+gbk_tb_mon_reset_s16          S=16                  Three rounds of a hard reset with a MON_STATUS
+                                                    read held through it, a hard reset with a setup
+                                                    phase in the first cycle after it, and a soft
+                                                    reset with a read in the first cycle after its
+                                                    release, each while the checker counts.
+                                                    Counters, snapshot, MON_MSE and bins read zero
+                                                    afterwards, and MON_CTRL its reset value after
+                                                    a hard reset and its own value after a soft one
+gbk_tb_mon_absent_s16         S=16, HAS_MONITOR=0   Every monitor register and bin reads zero
+                                                    after writes of all ones and 2,000 words of
+                                                    traffic, and the three causes stay clear
+gbk_tb_mon_random_s16_1       S=16                  Steps of 5 to 45 words with random MON_CTRL
+                                                    values and strobes (EN, PRBS_EN, MSE_LOG2,
+                                                    HIST_SHIFT, SNAPSHOT, CLEAR), MON_LOL, random
+                                                    coefficient sets with MLSE_EN, uniform data,
+                                                    bubbles, soft and hard resets, and random
+                                                    reads of the monitor registers, all against
+                                                    the model
+gbk_tb_mon_random_s16_2       S=16, HAS_MLSE=0      As above, seed 312
+gbk_tb_mon_random_s128        S=128                 As above, 3,000 words
+============================  ====================  ================================================
+
+The 48-bit counters cannot be driven to saturation in simulation. At 16
+symbols per word the bit counter grows by 32 a cycle, so it reaches 2^48 - 1
+after about 8.8e12 cycles, and the error counters grow more slowly. Their
+clamp is checked only by the model's code and the RTL's own assertions.
+
+Loss of lock from the CDR's LOCKED flag is not tested yet, because the CDR
+tests of section 3.10 do not yet agree with the model on ``o_pi_code``.
+
+Two mutants of the model's monitor were run once by hand against these
+tests: reading HIST_SHIFT one cycle late was caught by the random test, and
+a counter pipeline of two cycles instead of three by the PRBS test with 30 %
+bubbles, whose 150 snapshots put word boundaries next to bubbles.
+
+3.13 Sequencer
+--------------
+
+The reference model carries the sequencer of the interface datasheet,
+section 15: START, the phase rules in their order, the update count of
+phases 4 to 6, the enables it drives, SEQ_STATUS, STATUS bits 1 and 2, the
+two interrupt causes and both resets. The scoreboard compares every read of
+SEQ_STATUS, CAL_CTRL, ADAPT_CTRL and IRQ_STATUS, and ``o_irq`` in every cycle
+with both sequencer causes enabled. The test also checks the datasheet's
+values at the end of each sequence without the model. The CDR phase is
+skipped in every sequence, because the CDR's ``o_pi_code`` does not yet
+agree with the model (section 3.10). The tests are listed below.
+
+============================  ====================  ================================================
+Test                          Build                 Content
+============================  ====================  ================================================
+gbk_tb_seq_s16                S=16                  Only the FFE phase runs, with the reset
+                                                    ADAPT_FLOOR of 16 that holds back every update,
+                                                    so it cannot settle. With STOP_ON_TIMEOUT it
+                                                    stops in phase 4 with TIMED_OUT[4], DONE clear,
+                                                    SEQ_TIMEOUT set and ADAPT_CTRL.EN left set. A
+                                                    START and an ADAPT_CTRL write while busy have
+                                                    no effect on the sequence or the enable. Going
+                                                    on, it ends in phase 6 with DONE, SEQ_TIMEOUT
+                                                    and SEQ_DONE. Then the three calibration phases
+                                                    with timeouts of 200 cycles, every phase
+                                                    skipped, and the FFE phase completing with
+                                                    ADAPT_FLOOR at 2. Three soft resets in
+                                                    mid-sequence with a START during the reset and
+                                                    a read in the first cycle after it, and two
+                                                    hard resets with a read held through them
+gbk_tb_seq_nomlse_s16         S=16, HAS_MLSE=0      As above, where the MLSE phase counts as
+                                                    skipped
+============================  ====================  ================================================
+
+A mutant of the model that settles phases 4 to 6 after 255 updates instead
+of 256 was run once by hand against gbk_tb_seq_s16.
+
 4. Coverage
 ===========
 
@@ -316,56 +981,33 @@ cg_event          cp_saturated         An FFE output at -128 or 127
 5. Planned tests
 ================
 
-5.1 Units not built in this release
------------------------------------
+5.1 Cases not yet run at the top level
+--------------------------------------
 
-The CDR, calibration, adaptation, MLSE detector, link monitor and sequencer
-are not built in this release. The table below gives the cases that their
-tests must show, and the test that will show each one.
+Every unit is built and has tests in section 3. The cases below need the CDR
+locked with adaptation running, or the whole startup sequence, and have no
+test yet. The table below gives each case and the test that will show it.
 
 ==================================  ==============================================================
 Test                                Case
 ==================================  ==============================================================
 gbk_tb_cdr_adapt_phase_hold         With the CDR locked and FFE and DFE adaptation running, the
-                                    sampling phase stays within 1/64 UI rms over a long run. Tap
-                                    P-1 is frozen while the CDR is enabled and the detector
-                                    subtracts the DFE tap's contribution, so adaptation must not
-                                    retune the taps to cancel what the phase detector steers by.
-gbk_tb_cdr_pullin_300ppm            From +300 ppm and from -300 ppm with the frequency
-                                    accumulator at zero, the frequency search locks within
-                                    4,000 cycles.
-gbk_tb_cal_partial_run_floor        A long run of one level that covers only part of a
-                                    calibration window (for example from 70 % of the window on)
-                                    leaves the offsets unchanged through the sub-window floor.
-                                    Runs are not aligned to windows.
+                                    sampling phase stays within 1/64 UI rms over a long run
+                                    (design review row 12). Tap P-1 is frozen while the CDR is
+                                    enabled and the detector subtracts the DFE tap's
+                                    contribution, so adaptation must not retune the taps to
+                                    cancel what the phase detector steers by. It will measure
+                                    the phase error as the tests of section 3.10 do, over at
+                                    least 200,000 cycles at 16 symbols per word from a locked
+                                    start at 0 and +-300 ppm, with the rms taken over every
+                                    window of 20,000 cycles.
 gbk_tb_cal_skew_dd_ppm              Decision-directed skew calibration at +300 ppm and -300 ppm
                                     with zero true skew creates no skew ramp across the
-                                    interleaves, because the CDR drift within a word is removed.
-gbk_tb_mlse_viterbi                 The windowed MLSE matches a full-length Viterbi with
-                                    squared-error branch metrics, and the floating-point MLSE
-                                    reference also uses squared error, at alpha 0.3 and 0.5.
-gbk_tb_cdr_bubble_hold              With the CDR locked at 300 ppm, 20 cycles of
-                                    ``i_adc_valid`` low slip no symbol, because the frequency
-                                    accumulator keeps advancing the phase through bubbles.
+                                    interleaves, because the CDR drift within a word is removed
+                                    (design review rows 6 and 15).
+gbk_tb_bringup                      Bring-up from reset at 16 and 128 symbols: start errors up to
+                                    the calibration limits, a random phase, up to +-300 ppm and
+                                    the 20 dB channel, with software only configuring and
+                                    starting the sequencer. Afterwards the PRBS checker is
+                                    synchronized and its error count matches the scoreboard's.
 ==================================  ==============================================================
-
-5.2 Corner cases to cover later
--------------------------------
-
-The corner cases below will be covered once those units are built. Each will
-get a cover point and a test.
-
-=====================================================  =================================
-Corner case                                            Test
-=====================================================  =================================
-PI code wrap from 127 to 0 and back under sustained    gbk_tb_cdr_wrap_300ppm
-+300 ppm and -300 ppm
-Long runs of one level freezing the estimators         gbk_tb_cal_long_run
-without drift
-Coefficient writes and commits during traffic while    gbk_tb_adapt_commit_traffic
-adaptation updates the same and other groups
-ADC full-scale clipping on one interleave while the    gbk_tb_cal_clip_one
-estimators run
-Soft reset during adaptation, with trims and           gbk_tb_soft_reset_adapt
-residues retained
-=====================================================  =================================

@@ -63,26 +63,6 @@ module gbk_coef
   typedef logic signed [COEF_BITS:0] level_sum_t;
 
   // ---------------------------------------------------------------------------
-  // Reset set
-  // ---------------------------------------------------------------------------
-  function automatic coef_set_t reset_coef_set();
-    coef_set_t set;
-    set                       = '0;
-    set.ffe_tap[RESET_CURSOR] = RESET_MAIN_TAP;
-    set.ffe_cursor            = RESET_CURSOR;
-    set.level[0]              = RESET_LEVEL_0;
-    set.level[1]              = RESET_LEVEL_1;
-    set.level[2]              = RESET_LEVEL_2;
-    set.level[3]              = RESET_LEVEL_3;
-    set.thresh[0]             = RESET_THRESH_0;
-    set.thresh[1]             = RESET_THRESH_1;
-    set.thresh[2]             = RESET_THRESH_2;
-    return set;
-  endfunction
-
-  localparam coef_set_t RESET_SET = reset_coef_set();
-
-  // ---------------------------------------------------------------------------
   // Group merge
   // ---------------------------------------------------------------------------
   function automatic coef_set_t merge_groups(coef_set_t base, coef_set_t source, group_mask_t mask);
@@ -139,7 +119,7 @@ module gbk_coef
     end
   end
 
-  // SET_ID is an identifier and wraps modulo 16 by definition
+  // SET_ID is an identifier and wraps by definition
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r <= RESET_SET;
@@ -156,66 +136,63 @@ module gbk_coef
   // ---------------------------------------------------------------------------
   // FFE delay line
   // ---------------------------------------------------------------------------
-  ffe_set_t                 ffe_head;
-  ffe_set_t [FFE_DELAY-1:0] ffe_line_r;
+  localparam ffe_set_t FFE_RESET = '{
+      set_id: '0,
+      tap: RESET_SET.ffe_tap,
+      cursor: RESET_SET.ffe_cursor
+  };
+
+  ffe_set_t ffe_head;
 
   assign ffe_head.set_id = set_id_r;
   assign ffe_head.tap    = active_r.ffe_tap;
   assign ffe_head.cursor = active_r.ffe_cursor;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int stage = 0; stage < FFE_DELAY; stage++) begin
-        ffe_line_r[stage].set_id <= '0;
-        ffe_line_r[stage].tap    <= RESET_SET.ffe_tap;
-        ffe_line_r[stage].cursor <= RESET_SET.ffe_cursor;
-      end
-    end else begin
-      ffe_line_r[0] <= ffe_head;
-      for (int stage = 1; stage < FFE_DELAY; stage++) begin
-        ffe_line_r[stage] <= ffe_line_r[stage-1];
-      end
-    end
-  end
-
-  assign o_ffe_set = ffe_line_r[FFE_DELAY-1];
+  gbk_coef_line #(
+      .WIDTH($bits(ffe_set_t)),
+      .DEPTH(FFE_DELAY),
+      .RESET(FFE_RESET)
+  ) u_ffe_line (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_data (ffe_head),
+      .o_data (o_ffe_set)
+  );
 
   // ---------------------------------------------------------------------------
   // DFE delay line, raw stages
   // ---------------------------------------------------------------------------
-  slicer_raw_t                      slicer_head;
-  slicer_raw_t                      slicer_reset;
-  slicer_raw_t [DFE_RAW_STAGES-1:0] slicer_line_r;
+  localparam slicer_raw_t SLICER_RESET = '{
+      set_id: '0,
+      level: RESET_SET.level,
+      thresh: RESET_SET.thresh,
+      dfe_tap: RESET_SET.dfe_tap,
+      thresh_prog: RESET_SET.thresh_prog
+  };
 
-  assign slicer_head.set_id       = set_id_r;
-  assign slicer_head.level        = active_r.level;
-  assign slicer_head.thresh       = active_r.thresh;
-  assign slicer_head.dfe_tap      = active_r.dfe_tap;
-  assign slicer_head.thresh_prog  = active_r.thresh_prog;
+  slicer_raw_t slicer_head;
+  slicer_raw_t slicer_raw;
 
-  assign slicer_reset.set_id      = '0;
-  assign slicer_reset.level       = RESET_SET.level;
-  assign slicer_reset.thresh      = RESET_SET.thresh;
-  assign slicer_reset.dfe_tap     = RESET_SET.dfe_tap;
-  assign slicer_reset.thresh_prog = RESET_SET.thresh_prog;
+  assign slicer_head.set_id      = set_id_r;
+  assign slicer_head.level       = active_r.level;
+  assign slicer_head.thresh      = active_r.thresh;
+  assign slicer_head.dfe_tap     = active_r.dfe_tap;
+  assign slicer_head.thresh_prog = active_r.thresh_prog;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int stage = 0; stage < DFE_RAW_STAGES; stage++) begin
-        slicer_line_r[stage] <= slicer_reset;
-      end
-    end else begin
-      slicer_line_r[0] <= slicer_head;
-      for (int stage = 1; stage < DFE_RAW_STAGES; stage++) begin
-        slicer_line_r[stage] <= slicer_line_r[stage-1];
-      end
-    end
-  end
+  gbk_coef_line #(
+      .WIDTH($bits(slicer_raw_t)),
+      .DEPTH(DFE_RAW_STAGES),
+      .RESET(SLICER_RESET)
+  ) u_slicer_line (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_data (slicer_head),
+      .o_data (slicer_raw)
+  );
 
   // ---------------------------------------------------------------------------
   // DFE delay line, midpoints and tap multiples
   // ---------------------------------------------------------------------------
-  slicer_raw_t slicer_raw;
   slicer_mid_t slicer_mid_nxt;
   slicer_mid_t slicer_mid_reset;
   slicer_mid_t slicer_mid_r;
@@ -235,9 +212,8 @@ module gbk_coef
     return mid;
   endfunction
 
-  assign slicer_raw       = slicer_line_r[DFE_RAW_STAGES-1];
   assign slicer_mid_nxt   = derive_mid(slicer_raw);
-  assign slicer_mid_reset = derive_mid(slicer_reset);
+  assign slicer_mid_reset = derive_mid(SLICER_RESET);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -286,61 +262,118 @@ module gbk_coef
   // ---------------------------------------------------------------------------
   // MLSE delay line
   // ---------------------------------------------------------------------------
-  mlse_set_t                  mlse_head;
-  mlse_set_t                  mlse_reset;
-  mlse_set_t [MLSE_DELAY-1:0] mlse_line_r;
+  // The last two stages derive the 16 references of the set
+  localparam int MLSE_RAW_STAGES = MLSE_DELAY - 2;
 
-  assign mlse_head.set_id = set_id_r;
-  assign mlse_head.level = active_r.level;
-  assign mlse_head.alpha = active_r.alpha;
+  typedef struct packed {
+    set_id_t            set_id;
+    coef_t [LEVELS-1:0] level;
+    coef_t              alpha;
+    logic               mlse_en;
+  } mlse_raw_t;
+
+  typedef struct packed {
+    set_id_t                set_id;
+    coef_t [LEVELS-1:0]     level;
+    mlse_ref_t [LEVELS-1:0] post;
+    logic                   mlse_en;
+  } mlse_post_t;
+
+  typedef logic signed [2*COEF_BITS-1:0] alpha_product_t;
+
+  localparam mlse_raw_t MLSE_RESET = '{
+      set_id: '0,
+      level: RESET_SET.level,
+      alpha: RESET_SET.alpha,
+      mlse_en: RESET_SET.mlse_en
+  };
+
+  mlse_raw_t mlse_head;
+  mlse_raw_t mlse_raw;
+
+  assign mlse_head.set_id  = set_id_r;
+  assign mlse_head.level   = active_r.level;
+  assign mlse_head.alpha   = active_r.alpha;
   assign mlse_head.mlse_en = active_r.mlse_en;
 
-  assign mlse_reset.set_id = '0;
-  assign mlse_reset.level = RESET_SET.level;
-  assign mlse_reset.alpha = RESET_SET.alpha;
-  assign mlse_reset.mlse_en = RESET_SET.mlse_en;
+  gbk_coef_line #(
+      .WIDTH($bits(mlse_raw_t)),
+      .DEPTH(MLSE_RAW_STAGES),
+      .RESET(MLSE_RESET)
+  ) u_mlse_line (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_data (mlse_head),
+      .o_data (mlse_raw)
+  );
+
+  // Post-cursor of each level, alpha * L rounded
+  function automatic mlse_post_t derive_post(mlse_raw_t raw);
+    mlse_post_t     post;
+    alpha_product_t product;
+    post.set_id  = raw.set_id;
+    post.level   = raw.level;
+    post.mlse_en = raw.mlse_en;
+    for (int i = 0; i < LEVELS; i++) begin
+      product = alpha_product_t'(raw.alpha) * alpha_product_t'(raw.level[i]);
+      post.post[i] = mlse_ref_t'((product + alpha_product_t'(32)) >>> COEF_FRAC);
+    end
+    return post;
+  endfunction
+
+  // References, [current level][previous level]
+  function automatic mlse_set_t derive_references(mlse_post_t post);
+    mlse_set_t set;
+    set.set_id  = post.set_id;
+    set.mlse_en = post.mlse_en;
+    for (int j = 0; j < LEVELS; j++) begin
+      for (int i = 0; i < LEVELS; i++) begin
+        set.target[j][i] = mlse_ref_t'(post.level[j]) + post.post[i];
+      end
+    end
+    return set;
+  endfunction
+
+  mlse_post_t mlse_post_r;
+  mlse_set_t  mlse_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int stage = 0; stage < MLSE_DELAY; stage++) begin
-        mlse_line_r[stage] <= mlse_reset;
-      end
+      mlse_post_r <= derive_post(MLSE_RESET);
+      mlse_r      <= derive_references(derive_post(MLSE_RESET));
     end else begin
-      mlse_line_r[0] <= mlse_head;
-      for (int stage = 1; stage < MLSE_DELAY; stage++) begin
-        mlse_line_r[stage] <= mlse_line_r[stage-1];
-      end
+      mlse_post_r <= derive_post(mlse_raw);
+      mlse_r      <= derive_references(mlse_post_r);
     end
   end
 
-  assign o_mlse_set = mlse_line_r[MLSE_DELAY-1];
+  assign o_mlse_set = mlse_r;
 
   // ---------------------------------------------------------------------------
   // Symbol output delay line
   // ---------------------------------------------------------------------------
-  sym_set_t                 sym_head;
-  sym_set_t [SYM_DELAY-1:0] sym_line_r;
+  localparam sym_set_t SYM_RESET = '{
+      set_id: '0,
+      precode_en: RESET_SET.precode_en,
+      mlse_en: RESET_SET.mlse_en
+  };
+
+  sym_set_t sym_head;
 
   assign sym_head.set_id     = set_id_r;
   assign sym_head.precode_en = active_r.precode_en;
   assign sym_head.mlse_en    = active_r.mlse_en;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int stage = 0; stage < SYM_DELAY; stage++) begin
-        sym_line_r[stage].set_id     <= '0;
-        sym_line_r[stage].precode_en <= RESET_SET.precode_en;
-        sym_line_r[stage].mlse_en    <= RESET_SET.mlse_en;
-      end
-    end else begin
-      sym_line_r[0] <= sym_head;
-      for (int stage = 1; stage < SYM_DELAY; stage++) begin
-        sym_line_r[stage] <= sym_line_r[stage-1];
-      end
-    end
-  end
-
-  assign o_sym_set = sym_line_r[SYM_DELAY-1];
+  gbk_coef_line #(
+      .WIDTH($bits(sym_set_t)),
+      .DEPTH(SYM_DELAY),
+      .RESET(SYM_RESET)
+  ) u_sym_line (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_data (sym_head),
+      .o_data (o_sym_set)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -472,7 +505,7 @@ module gbk_coef
   assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
     history_r < DFE_DELAY |-> thresholds_match(
-      slicer_reset, o_dfe_set
+      SLICER_RESET, o_dfe_set
   ));
 
   a_sym_reset_set :

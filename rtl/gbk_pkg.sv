@@ -24,7 +24,7 @@ package gbk_pkg;
   localparam int RES_OFFSET_FRAC = 4;
   localparam int RES_GAIN_FRAC = 12;
   localparam int PI_BITS = 7;
-  localparam int SET_ID_BITS = 4;
+  localparam int SET_ID_BITS = 5;
   localparam int CDR_FREQ_BITS = 24;
 
   // ---------------------------------------------------------------------------
@@ -98,12 +98,18 @@ package gbk_pkg;
     coef_t                                dfe_tap;
   } dfe_set_t;
 
-  // Set as seen by the MLSE
+  // MLSE references and branch metric limits
+  localparam int MLSE_BLOCK = 16;
+  localparam int MLSE_REF_BITS = 10;
+  localparam int MLSE_ERR_MAX = 127;
+  localparam int MLSE_BM_BITS = 14;
+  typedef logic signed [MLSE_REF_BITS-1:0] mlse_ref_t;
+
+  // Set as seen by the MLSE, reference[current level][previous level]
   typedef struct packed {
-    set_id_t            set_id;
-    coef_t [LEVELS-1:0] level;
-    coef_t              alpha;
-    logic               mlse_en;
+    set_id_t                               set_id;
+    mlse_ref_t [LEVELS-1:0][LEVELS-1:0]    target;
+    logic                                  mlse_en;
   } mlse_set_t;
 
   // Set as seen by symbol output
@@ -141,6 +147,23 @@ package gbk_pkg;
   localparam coef_t RESET_THRESH_0 = -8'sd64;
   localparam coef_t RESET_THRESH_1 = 8'sd0;
   localparam coef_t RESET_THRESH_2 = 8'sd64;
+
+  function automatic coef_set_t reset_coef_set();
+    coef_set_t set;
+    set                       = '0;
+    set.ffe_tap[RESET_CURSOR] = RESET_MAIN_TAP;
+    set.ffe_cursor            = RESET_CURSOR;
+    set.level[0]              = RESET_LEVEL_0;
+    set.level[1]              = RESET_LEVEL_1;
+    set.level[2]              = RESET_LEVEL_2;
+    set.level[3]              = RESET_LEVEL_3;
+    set.thresh[0]             = RESET_THRESH_0;
+    set.thresh[1]             = RESET_THRESH_1;
+    set.thresh[2]             = RESET_THRESH_2;
+    return set;
+  endfunction
+
+  localparam coef_set_t RESET_SET = reset_coef_set();
 
   // ---------------------------------------------------------------------------
   // APB register map, byte addresses

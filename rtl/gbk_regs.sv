@@ -253,7 +253,7 @@ module gbk_regs
   // Bits above the fields read zero and drive nothing
   logic unused_cfg_bits;
   assign unused_cfg_bits = ^{
-    cal_window[31:8], cal_gain[31:12], adapt_step[31:16], mon_ctrl[31:12], mon_ctrl[7:2],
+    cal_window[31:8], cal_gain[31:12], adapt_step[31:16], mon_ctrl[31:16], mon_ctrl[7:2],
     seq_ctrl[31:15], seq_ctrl[7:2], seq_ctrl[0]
   };
 
@@ -303,6 +303,7 @@ module gbk_regs
     o_mon_cfg.clear     = write_id == REG_CFG && sel.index == REG_INDEX_BITS'(CFG_MON_CTRL)
                        && clear[3] && HAS_MONITOR;
     o_mon_cfg.mse_log2 = mon_ctrl[11:8];
+    o_mon_cfg.hist_shift = mon_ctrl[15:12];
     o_mon_cfg.lol_limit = cfg_r[CFG_MON_LOL];
 
     // START is a single-cycle action of a SEQ_CTRL write
@@ -317,23 +318,6 @@ module gbk_regs
   // ---------------------------------------------------------------------------
   // Shadow coefficient set
   // ---------------------------------------------------------------------------
-  function automatic coef_set_t shadow_reset();
-    coef_set_t set;
-    set                       = '0;
-    set.ffe_tap[RESET_CURSOR] = RESET_MAIN_TAP;
-    set.ffe_cursor            = RESET_CURSOR;
-    set.level[0]              = RESET_LEVEL_0;
-    set.level[1]              = RESET_LEVEL_1;
-    set.level[2]              = RESET_LEVEL_2;
-    set.level[3]              = RESET_LEVEL_3;
-    set.thresh[0]             = RESET_THRESH_0;
-    set.thresh[1]             = RESET_THRESH_1;
-    set.thresh[2]             = RESET_THRESH_2;
-    return set;
-  endfunction
-
-  localparam coef_set_t SHADOW_RESET = shadow_reset();
-
   coef_set_t shadow_r;
   coef_set_t shadow_nxt;
   cursor_t   cursor_written;
@@ -356,10 +340,9 @@ module gbk_regs
       REG_LEVELS:  shadow_nxt.level = merged[LEVELS*COEF_BITS-1:0];
       REG_THRESH:  shadow_nxt.thresh = merged[THRESHOLDS*COEF_BITS-1:0];
       REG_ALPHA:   shadow_nxt.alpha = merged[COEF_BITS-1:0];
-      // MLSE_EN keeps its reset value of zero, because the MLSE slot holds
-      // no detector in this release.
       REG_MODE: begin
         shadow_nxt.precode_en  = merged[MODE_PRECODE_BIT];
+        shadow_nxt.mlse_en     = HAS_MLSE && merged[MODE_MLSE_EN_BIT];
         shadow_nxt.thresh_prog = merged[MODE_THRESH_BIT];
       end
       default:     ;
@@ -368,7 +351,7 @@ module gbk_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      shadow_r <= SHADOW_RESET;
+      shadow_r <= RESET_SET;
     end else begin
       shadow_r <= shadow_nxt;
     end
@@ -544,6 +527,54 @@ module gbk_regs
   assign o_irq = irq_r;
 
   // ---------------------------------------------------------------------------
+  // Coefficient set fields
+  // ---------------------------------------------------------------------------
+  function automatic set_field_e set_field_of(reg_e id);
+    case (id)
+      REG_FFE_CURSOR, REG_ACT_FFE_CURSOR: return FIELD_FFE_CURSOR;
+      REG_DFE_TAP, REG_ACT_DFE_TAP:       return FIELD_DFE_TAP;
+      REG_LEVELS, REG_ACT_LEVELS:         return FIELD_LEVELS;
+      REG_THRESH, REG_ACT_THRESH:         return FIELD_THRESH;
+      REG_ALPHA, REG_ACT_ALPHA:           return FIELD_ALPHA;
+      REG_MODE, REG_ACT_MODE:             return FIELD_MODE;
+      default:                            return FIELD_FFE_TAP;
+    endcase
+  endfunction
+
+  function automatic word_t read_set(coef_set_t set, set_field_e field,
+                                     logic [TAP_INDEX_BITS-1:0] tap_select);
+    word_t value;
+    value = '0;
+    case (field)
+      FIELD_FFE_TAP: begin
+        for (int tap = 0; tap < FFE_TAPS; tap++) begin
+          if (tap_select == TAP_INDEX_BITS'(tap)) value[COEF_BITS-1:0] = set.ffe_tap[tap];
+        end
+      end
+      FIELD_FFE_CURSOR: value[CURSOR_BITS-1:0] = set.ffe_cursor;
+      FIELD_DFE_TAP:    value[COEF_BITS-1:0] = set.dfe_tap;
+      FIELD_LEVELS:     value[LEVELS*COEF_BITS-1:0] = set.level;
+      FIELD_THRESH:     value[THRESHOLDS*COEF_BITS-1:0] = set.thresh;
+      FIELD_ALPHA:      value[COEF_BITS-1:0] = set.alpha;
+      FIELD_MODE: begin
+        value[MODE_PRECODE_BIT] = set.precode_en;
+        value[MODE_MLSE_EN_BIT] = set.mlse_en;
+        value[MODE_THRESH_BIT]  = set.thresh_prog;
+      end
+      default:          ;
+    endcase
+    return value;
+  endfunction
+
+  set_field_e set_field;
+  word_t      shadow_rdata;
+  word_t      active_rdata;
+
+  assign set_field    = set_field_of(sel.id);
+  assign shadow_rdata = read_set(shadow_r, set_field, tap_index);
+  assign active_rdata = read_set(i_active_set, set_field, tap_index);
+
+  // ---------------------------------------------------------------------------
   // Read mux
   // ---------------------------------------------------------------------------
   always_comb begin
@@ -571,38 +602,12 @@ module gbk_regs
       end
       REG_IRQ_STATUS: rdata[IRQ_CAUSES-1:0] = irq_status_r;
 
-      // Shadow set
-      REG_FFE_TAP: begin
-        for (int tap = 0; tap < FFE_TAPS; tap++) begin
-          if (tap_index == TAP_INDEX_BITS'(tap)) rdata[COEF_BITS-1:0] = shadow_r.ffe_tap[tap];
-        end
-      end
-      REG_FFE_CURSOR: rdata[CURSOR_BITS-1:0] = shadow_r.ffe_cursor;
-      REG_DFE_TAP:    rdata[COEF_BITS-1:0] = shadow_r.dfe_tap;
-      REG_LEVELS:     rdata[LEVELS*COEF_BITS-1:0] = shadow_r.level;
-      REG_THRESH:     rdata[THRESHOLDS*COEF_BITS-1:0] = shadow_r.thresh;
-      REG_ALPHA:      rdata[COEF_BITS-1:0] = shadow_r.alpha;
-      REG_MODE: begin
-        rdata[MODE_PRECODE_BIT] = shadow_r.precode_en;
-        rdata[MODE_MLSE_EN_BIT] = shadow_r.mlse_en;
-        rdata[MODE_THRESH_BIT]  = shadow_r.thresh_prog;
-      end
-
-      // Active set
-      REG_ACT_FFE_TAP: begin
-        for (int tap = 0; tap < FFE_TAPS; tap++) begin
-          if (tap_index == TAP_INDEX_BITS'(tap)) rdata[COEF_BITS-1:0] = i_active_set.ffe_tap[tap];
-        end
-      end
-      REG_ACT_FFE_CURSOR: rdata[CURSOR_BITS-1:0] = i_active_set.ffe_cursor;
-      REG_ACT_DFE_TAP:    rdata[COEF_BITS-1:0] = i_active_set.dfe_tap;
-      REG_ACT_LEVELS:     rdata[LEVELS*COEF_BITS-1:0] = i_active_set.level;
-      REG_ACT_THRESH:     rdata[THRESHOLDS*COEF_BITS-1:0] = i_active_set.thresh;
-      REG_ACT_ALPHA:      rdata[COEF_BITS-1:0] = i_active_set.alpha;
-      REG_ACT_MODE: begin
-        rdata[MODE_PRECODE_BIT] = i_active_set.precode_en;
-        rdata[MODE_THRESH_BIT]  = i_active_set.thresh_prog;
-      end
+      // Shadow and active sets
+      REG_FFE_TAP, REG_FFE_CURSOR, REG_DFE_TAP, REG_LEVELS, REG_THRESH, REG_ALPHA, REG_MODE:
+      rdata = shadow_rdata;
+      REG_ACT_FFE_TAP, REG_ACT_FFE_CURSOR, REG_ACT_DFE_TAP, REG_ACT_LEVELS, REG_ACT_THRESH,
+          REG_ACT_ALPHA, REG_ACT_MODE:
+      rdata = active_rdata;
 
       // Calibration, CDR and adaptation status
       REG_CAL_STATUS: begin
@@ -666,10 +671,6 @@ module gbk_regs
     endcase
   end
 
-  // ACT_MODE.MLSE_EN reads zero while no detector is built
-  logic unused_active;
-  assign unused_active = i_active_set.mlse_en;
-
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
@@ -696,7 +697,7 @@ module gbk_regs
   );
 
   a_no_mlse_enable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !shadow_r.mlse_en);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) HAS_MLSE || !shadow_r.mlse_en);
 
   // No unknown value leaves the block after reset
   logic apb_known;

@@ -61,6 +61,17 @@ package gbk_regs_pkg;
     logic [REG_INDEX_BITS-1:0] index;
   } reg_sel_t;
 
+  // Fields of a coefficient set, laid out alike in the shadow and active views
+  typedef enum logic [2:0] {
+    FIELD_FFE_TAP,
+    FIELD_FFE_CURSOR,
+    FIELD_DFE_TAP,
+    FIELD_LEVELS,
+    FIELD_THRESH,
+    FIELD_ALPHA,
+    FIELD_MODE
+  } set_field_e;
+
   // ---------------------------------------------------------------------------
   // Field positions used by the register file
   // ---------------------------------------------------------------------------
@@ -138,13 +149,13 @@ package gbk_regs_pkg;
       CFG_CAL_CTRL:    return '{bits: 32'h0000_001F, reset: 32'h0000_0010};
       CFG_CAL_WINDOW:  return '{bits: 32'h0000_00FF, reset: 32'h0000_008C};
       CFG_CAL_GAIN:    return '{bits: 32'h0000_0FFF, reset: 32'h0000_0333};
-      CFG_CAL_FLOOR:   return '{bits: 32'hFFFF_FFFF, reset: 32'h0010_0400};
+      CFG_CAL_FLOOR:   return '{bits: 32'hFFFF_FFFF, reset: 32'h5000_6000};
       CFG_CDR_CTRL:    return '{bits: 32'h0000_FF0F, reset: 32'h0000_A40E};
-      CFG_CDR_LOCK:    return '{bits: 32'hFFFF_FFFF, reset: 32'h0040_0100};
+      CFG_CDR_LOCK:    return '{bits: 32'hFFFF_FFFF, reset: 32'h07FF_0080};
       CFG_ADAPT_CTRL:  return '{bits: 32'h0000_3FF1, reset: 32'h0000_0640};
       CFG_ADAPT_STEP:  return '{bits: 32'h0000_FFFF, reset: 32'h0000_0000};
       CFG_ADAPT_FLOOR: return '{bits: 32'h0000_00FF, reset: 32'h0000_0010};
-      CFG_MON_CTRL:    return '{bits: 32'h0000_0F03, reset: 32'h0000_0A00};
+      CFG_MON_CTRL:    return '{bits: 32'h0000_FF03, reset: 32'h0000_0A00};
       CFG_MON_LOL:     return '{bits: 32'hFFFF_FFFF, reset: 32'hFFFF_FFFF};
       CFG_SEQ_CTRL:    return '{bits: 32'h0000_7F02, reset: 32'h0000_0000};
       // SEQ_TIMEOUT[p]
@@ -234,6 +245,7 @@ package gbk_regs_pkg;
     logic        snapshot;
     logic        clear;
     shift_t      mse_log2;
+    shift_t      hist_shift;
     logic [31:0] lol_limit;
   } mon_cfg_t;
 

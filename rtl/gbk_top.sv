@@ -346,11 +346,13 @@ module gbk_top
   // ---------------------------------------------------------------------------
   // Offset and gain estimators
   // ---------------------------------------------------------------------------
-  logic       win_close;
-  logic       win_keep;
-  logic [1:0] og_settled;
-  logic [1:0] og_saturated;
-  logic       og_discarded;
+  logic                         win_word;
+  logic                         win_close;
+  logic                         win_keep;
+  gbk_cal_pkg::win_log2_t       win_log2;
+  logic                   [1:0] og_settled;
+  logic                   [1:0] og_saturated;
+  logic                         og_discarded;
 
   gbk_cal_og #(
       .SYMBOLS(SYMBOLS)
@@ -370,8 +372,10 @@ module gbk_top
       .o_trim_gain  (cal_trim_gain),
       .o_res_offset (cal_res_offset),
       .o_res_gain   (cal_res_gain),
+      .o_win_word   (win_word),
       .o_win_close  (win_close),
       .o_win_keep   (win_keep),
+      .o_win_log2   (win_log2),
       .o_settled    (og_settled),
       .o_saturated  (og_saturated),
       .o_discarded  (og_discarded)
@@ -393,12 +397,15 @@ module gbk_top
       .i_cfg         (cal_cfg),
       .i_valid       (corr_valid),
       .i_sample      (corr_sample),
+      .i_clip        (clip),
       .i_dec_valid   (dfe_valid),
       .i_dec         (dfe_dec),
       .i_dec_y       (dec_y),
       .i_dec_set     (dec_set),
+      .i_win_word    (win_word),
       .i_win_close   (win_close),
       .i_win_keep    (win_keep),
+      .i_win_log2    (win_log2),
       .i_ofs_settled (og_settled[0]),
       .i_cdr_locked  (cdr_status.locked),
       .i_cdr_freq    (cdr_status.freq),

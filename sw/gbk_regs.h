@@ -43,7 +43,7 @@
 #define GBK_SET_ID                      0x0010u
 #define GBK_SET_ID_RESET                0x00000000u
 #define GBK_SET_ID_ID_SHIFT             0
-#define GBK_SET_ID_ID_MASK              0x0000000Fu
+#define GBK_SET_ID_ID_MASK              0x0000001Fu
 
 #define GBK_STATUS                      0x0014u
 #define GBK_STATUS_RESET                0x00000000u
@@ -185,7 +185,7 @@
 #define GBK_CAL_GAIN_SKEW_SHIFT_MASK    0x00000F00u
 
 #define GBK_CAL_FLOOR                   0x020Cu
-#define GBK_CAL_FLOOR_RESET             0x00100400u
+#define GBK_CAL_FLOOR_RESET             0x50006000u
 #define GBK_CAL_FLOOR_WINDOW_SHIFT      0
 #define GBK_CAL_FLOOR_WINDOW_MASK       0x0000FFFFu
 #define GBK_CAL_FLOOR_SUB_SHIFT         16
@@ -267,7 +267,7 @@
 #define GBK_CDR_STATUS_FREQ_SAT_MASK    0x00000100u
 
 #define GBK_CDR_LOCK                    0x0314u
-#define GBK_CDR_LOCK_RESET              0x00400100u
+#define GBK_CDR_LOCK_RESET              0x07FF0080u
 #define GBK_CDR_LOCK_DWELL_SHIFT        0
 #define GBK_CDR_LOCK_DWELL_MASK         0x0000FFFFu
 #define GBK_CDR_LOCK_LIMIT_SHIFT        16
@@ -297,6 +297,7 @@
 #define GBK_ADAPT_CTRL_FRZ_LEVELS_SHIFT 13
 #define GBK_ADAPT_CTRL_FRZ_LEVELS_MASK  0x00002000u
 
+/* Each step n adds 2^n / 256 of a coefficient LSB per unit of block sum */
 #define GBK_ADAPT_STEP                  0x0384u
 #define GBK_ADAPT_STEP_RESET            0x00000000u
 #define GBK_ADAPT_STEP_FFE_SHIFT        0

@@ -4,6 +4,10 @@
 
 #include "gbk_ref.h"
 #include "gbk_ref_int.h"
+#include "gbk_ref_cal.h"
+#include "gbk_ref_cdr.h"
+#include "gbk_ref_adapt.h"
+#include "gbk_ref_mon.h"
 
 #include <stdint.h>
 #include <stdlib.h>
@@ -125,9 +129,9 @@ static void reset_regs(void) {
   r->cal_ctrl    = 0x10;
   r->cal_window  = 0x8C;
   r->cal_gain    = 0x333;
-  r->cal_floor   = 0x00100400;
+  r->cal_floor   = 0x50006000;
   r->cdr_ctrl    = 0xA40E;
-  r->cdr_lock    = 0x00400100;
+  r->cdr_lock    = 0x07FF0080;
   r->adapt_ctrl  = 0x640;
   r->adapt_floor = 0x10;
   r->mon_ctrl    = 0xA00;
@@ -152,6 +156,10 @@ void gbk_ref_init(int symbols, int has_mlse, int has_monitor) {
   gbk_m.latency     = gbk_m.has_mlse ? LATENCY_MLSE : LATENCY_BASE;
   reset_regs();
   kill_words();
+  gbk_cal_reset();
+  gbk_cdr_reset();
+  gbk_adapt_reset();
+  gbk_mon_reset();
 }
 
 // -----------------------------------------------------------------------------
@@ -229,12 +237,12 @@ static int reg_read(unsigned a, uint32_t *v) {
   if (a == 0x1204 && gbk_m.interleaves > 32) { *v = (uint32_t)(r->clip >> 32); return 1; }
 
   if (is_monitor(a)) {
-    if (a >= 0x500) return 1;
+    if (a >= 0x500) { *v = gbk_mon_read(a); return 1; }
     switch (a) {
-      case 0x400: if (gbk_m.has_monitor) *v = r->mon_ctrl & 0xF03; return 1;
+      case 0x400: if (gbk_m.has_monitor) *v = r->mon_ctrl & 0xFF03; return 1;
       case 0x40C: if (gbk_m.has_monitor) *v = r->mon_lol; return 1;
       case 0x404: case 0x408: case 0x410: case 0x414:
-      case 0x418: case 0x41C: case 0x420: case 0x424: return 1;
+      case 0x418: case 0x41C: case 0x420: case 0x424: *v = gbk_mon_read(a); return 1;
       default: return 0;
     }
   }
@@ -251,24 +259,25 @@ static int reg_read(unsigned a, uint32_t *v) {
     case 0x008: *v = (uint32_t)r->soft_reset; return 1;
     case 0x00C: return 1;
     case 0x010: *v = (uint32_t)r->set_id; return 1;
-    case 0x014: *v = (uint32_t)r->soft_reset; return 1;
+    case 0x014: *v = (uint32_t)r->soft_reset | (uint32_t)gbk_cdr_locked() << 3 |
+                     (uint32_t)gbk_seq_busy() << 1 | (uint32_t)gbk_seq_done() << 2 |
+                     (uint32_t)gbk_mon_lol() << 4; return 1;
     case 0x018: *v = r->irq_status; return 1;
     case 0x01C: *v = r->irq_enable; return 1;
     case 0x200: *v = r->cal_ctrl; return 1;
     case 0x204: *v = r->cal_window; return 1;
     case 0x208: *v = r->cal_gain; return 1;
     case 0x20C: *v = r->cal_floor; return 1;
-    case 0x210: return 1;
+    case 0x210: *v = gbk_cal_status(); return 1;
     case 0x300: *v = r->cdr_ctrl; return 1;
-    case 0x304: *v = (uint32_t)r->pi_code; return 1;
-    case 0x308: case 0x30C: case 0x310: return 1;
+    case 0x304: case 0x308: case 0x30C: case 0x310: *v = gbk_cdr_read(a); return 1;
     case 0x314: *v = r->cdr_lock; return 1;
     case 0x380: *v = r->adapt_ctrl; return 1;
     case 0x384: *v = r->adapt_step; return 1;
     case 0x388: *v = r->adapt_floor; return 1;
-    case 0x38C: return 1;
+    case 0x38C: *v = gbk_adapt_status(); return 1;
     case 0x600: *v = r->seq_ctrl & 0x7F02; return 1;
-    case 0x604: return 1;
+    case 0x604: *v = gbk_seq_status(); return 1;
     default: return 0;
   }
 }
@@ -291,9 +300,10 @@ static void write_set(coef_set_t *s, unsigned off, uint32_t wd, uint32_t mask) {
       break;
     case 0x40: if (mask & 0xFF) s->alpha = sext(wd, 8); break;
     case 0x44:
-      // MLSE_EN stays zero, because no detector is in the MLSE slot
+      // MLSE_EN is read-only zero in a build without the MLSE
       if (mask & 0xFF) {
         s->precode     = (int)(wd & 1);
+        s->mlse_en     = gbk_m.has_mlse ? (int)((wd >> 1) & 1) : 0;
         s->thresh_prog = (int)((wd >> 2) & 1);
       }
       break;
@@ -349,7 +359,7 @@ static int reg_write(unsigned a, uint32_t wd, int strb, uint32_t *clip_clear,
 
   if (is_monitor(a)) {
     if (!gbk_m.has_monitor) return 0;
-    if (a == 0x400) r->mon_ctrl = merge(r->mon_ctrl, wd, mask & 0xF03);
+    if (a == 0x400) r->mon_ctrl = merge(r->mon_ctrl, wd, mask & 0xFF03);
     if (a == 0x40C) r->mon_lol = merge(r->mon_lol, wd, mask);
     return 0;
   }
@@ -375,6 +385,8 @@ static int reg_write(unsigned a, uint32_t wd, int strb, uint32_t *clip_clear,
       break;
     case 0x208: r->cal_gain = merge(r->cal_gain, wd, mask & 0xFFF); break;
     case 0x20C: r->cal_floor = merge(r->cal_floor, wd, mask); break;
+    case 0x310: gbk_cdr_status_clear(wd & mask); break;
+    case 0x210: gbk_cal_status_clear(wd & mask); break;
     case 0x300: r->cdr_ctrl = merge(r->cdr_ctrl, wd, mask & 0xFF0F); break;
     case 0x304:
       if ((mask & 0xFF) && !(r->cdr_ctrl & 1)) r->pi_code = (int)(wd & 0x7F);
@@ -388,6 +400,7 @@ static int reg_write(unsigned a, uint32_t wd, int strb, uint32_t *clip_clear,
     }
     case 0x384: r->adapt_step = merge(r->adapt_step, wd, mask & 0xFFFF); break;
     case 0x388: r->adapt_floor = merge(r->adapt_floor, wd, mask & 0xFF); break;
+    case 0x38C: gbk_adapt_status_clear(wd & mask); break;
     case 0x600: r->seq_ctrl = merge(r->seq_ctrl, wd, mask & 0x7F02); break;
     default: break;
   }
@@ -453,12 +466,22 @@ static void deliver(word_t *w) {
   const coef_set_t *s = &w->set;
   int thresh[LEVELS * THRESHOLDS];
   output_t *o = &gbk_m.out;
+  int mlse_dec[MAX_SYMBOLS];
+  const int *selected = o->dec;
 
   gbk_ref_ffe(gbk_m.symbols, (prev && prev->alive) ? prev->z : NULL, w->z,
               (next && next->alive) ? next->z : NULL, s->tap, s->cursor, o->y);
   gbk_ref_dfe_thresholds(s->level, s->thresh, s->dfe_tap, s->thresh_prog, thresh);
   gbk_m.dfe_carry = gbk_ref_dfe(gbk_m.symbols, o->y, thresh, gbk_m.dfe_carry, o->dec);
-  gbk_m.sym_carry = gbk_ref_decode(gbk_m.symbols, o->dec, s->precode, gbk_m.sym_carry, o->sym);
+
+  // MLSE decisions replace the DFE's in a word whose own set enables it
+  if (gbk_m.has_mlse && s->mlse_en) {
+    gbk_ref_mlse_decide(w, o->y, mlse_dec);
+    selected = mlse_dec;
+  }
+  gbk_m.sym_carry = gbk_ref_decode(gbk_m.symbols, selected, s->precode, gbk_m.sym_carry, o->sym);
+  gbk_adapt_deliver(w, (prev && prev->alive) ? prev : NULL, (next && next->alive) ? next : NULL,
+                    o->y, selected);
   o->valid      = 1;
   o->set_id     = w->set_id;
   o->word_cycle = w->cycle;
@@ -473,6 +496,7 @@ void gbk_ref_clock(int rst_n, int adc_valid) {
   uint32_t irq_clear = 0;
   uint64_t clip_set;
   int commit = 0;
+  int adapted;
   int irq_next = (r->irq_status & r->irq_enable) != 0;
 
   // Word offered this cycle
@@ -497,27 +521,37 @@ void gbk_ref_clock(int rst_n, int adc_valid) {
     clip_set = 0;
   }
 
+  // Calibration, with this cycle's enables and soft reset
+  gbk_mon_clock(hard, r->soft_reset);
+  gbk_cal_clock(r->soft_reset);
+  gbk_cdr_clock(hard, r->soft_reset);
+  gbk_adapt_clock(hard, r->soft_reset);
+
   // APB write
   if (access && gbk_m.apb_write && !gbk_m.pslverr)
     commit = reg_write(gbk_m.apb_addr, gbk_m.apb_wdata, gbk_m.apb_strb, clip_clear, &irq_clear);
   gbk_m.apb_valid = 0;
+  gbk_seq_drive();
 
   // Sticky bits, a new event wins over a clear
   r->clip = (r->clip & ~((uint64_t)clip_clear[0] | (uint64_t)clip_clear[1] << 32)) | clip_set;
-  r->irq_status = (r->irq_status & ~irq_clear) | (clip_set ? IRQ_CLIP : 0);
+  r->irq_status = (r->irq_status & ~irq_clear) | (clip_set ? IRQ_CLIP : 0) | gbk_cal_irq_events() |
+                  gbk_cdr_irq_events() | gbk_adapt_irq_events() | gbk_mon_irq_events();
   r->irq = irq_next;
 
-  // Commit pipeline, a set reaches the active set one cycle after its write
-  if (r->commit_mask) {
-    merge_set(&r->active, &r->commit_set, r->commit_mask);
-    r->set_id = (r->set_id + 1) & 15;
-  }
+  // Commit pipeline, a set reaches the active set one cycle after its write,
+  // and an adaptation update in the same cycle advances SET_ID with it
+  adapted = gbk_adapt_commit(commit, r->commit_mask);
+  if (r->commit_mask) merge_set(&r->active, &r->commit_set, r->commit_mask);
+  if (r->commit_mask || adapted) r->set_id = (r->set_id + 1) & 31;
   r->commit_mask = commit;
   if (commit) r->commit_set = r->shadow;
 
   if (hard) {
     reset_regs();
     kill_words();
+    gbk_cal_reset();
+    gbk_cdr_reset();
   }
   gbk_m.cycle++;
 }
@@ -531,7 +565,7 @@ int gbk_ref_sym(int symbol) {
   return (symbol >= 0 && symbol < gbk_m.symbols) ? gbk_m.out.sym[symbol] : 0;
 }
 
-int gbk_ref_pi_code(void) { return gbk_m.r.pi_code; }
+int gbk_ref_pi_code(void) { return gbk_cdr_pi_code(); }
 
 int gbk_ref_trim(int kind, int interleave) {
   if (kind < 0 || kind > 2 || interleave < 0 || interleave >= gbk_m.interleaves) return 0;
@@ -553,3 +587,9 @@ int gbk_ref_out_set_id(void) { return gbk_m.out.set_id; }
 unsigned long long gbk_ref_out_word_cycle(void) { return gbk_m.out.word_cycle; }
 
 unsigned long long gbk_ref_cycle(void) { return gbk_m.cycle; }
+
+uint32_t gbk_ref_reg_value(unsigned addr) {
+  uint32_t v;
+  reg_read(addr & 0xFFFCu, &v);
+  return v;
+}

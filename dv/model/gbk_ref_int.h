@@ -124,4 +124,10 @@ typedef struct {
 // The one model instance, shared by the unit files of the model
 extern model_t gbk_m;
 
+// MLSE decisions of a word being delivered, from its FFE outputs y
+void gbk_ref_mlse_decide(const word_t *w, const int *y, int *dec);
+
+// Read value of a register in the current cycle, 0 for an unmapped address
+uint32_t gbk_ref_reg_value(unsigned addr);
+
 #endif

@@ -262,6 +262,10 @@ package gbk_tb_pkg;
     bit                 chan_ready;
     longint             words_offered;
 
+    // Word offered in place of the source's while hold is set
+    bit                            hold;
+    bit [MAX_SYMBOLS*ADC_BITS-1:0] hold_data;
+
     function new(virtual gbk_lane_if vif, gbk_cfg cfg);
       this.vif               = vif;
       this.cfg               = cfg;
@@ -320,6 +324,7 @@ package gbk_tb_pkg;
         for (int n = 0; n < cfg.symbols; n++)
         vif.adc_data[6*field_of(n, cfg.interleaves)+:6] = 6'(pick_code(n));
       end
+      if (hold) vif.adc_data = hold_data;
       vif.adc_valid = valid;
       if (valid) words_offered++;
     endfunction

@@ -577,9 +577,9 @@ package gbk_test_pkg;
         ADDR_CAL_CTRL: value = 32'h10;
         ADDR_CAL_WINDOW: value = 32'h8C;
         ADDR_CAL_GAIN: value = 32'h333;
-        ADDR_CAL_FLOOR: value = 32'h0010_0400;
+        ADDR_CAL_FLOOR: value = 32'h5000_6000;
         ADDR_CDR_CTRL: value = 32'hA40E;
-        ADDR_CDR_LOCK: value = 32'h0040_0100;
+        ADDR_CDR_LOCK: value = 32'h07FF_0080;
         ADDR_ADAPT_CTRL: value = 32'h640;
         ADDR_ADAPT_FLOOR: value = 32'h10;
         ADDR_MON_CTRL: value = mon ? 32'hA00 : 0;
@@ -1092,7 +1092,7 @@ package gbk_test_pkg;
       write(ADDR_COMMIT, data, strb);
       if (groups != 0) begin
         take_groups(active, shadow, groups);
-        set_id_expected = (set_id_expected + 1) % 16;
+        set_id_expected = (set_id_expected + 1) % (1 << SET_ID_BITS);
       end
     endtask
 
@@ -1216,6 +1216,15 @@ package gbk_test_pkg;
   // ===========================================================================
   class gbk_ownership_test extends gbk_test;
     localparam int CDR_BIT = 3;
+
+    // The loops must hold still while they own their fields, so that the
+    // values written before an enable stay the expected ones. Valid words of
+    // one level give the estimators no transitions, an FFE with every tap at
+    // zero gives the phase detector no error whatever residues are written,
+    // and the CDR runs without the frequency search.
+    localparam bit [2:0] CDR_HOLD_BITS = 3'b110;
+    localparam bit [31:0] CDR_CTRL_HELD = 32'hA40C;
+    localparam bit [5:0] HELD_CODE = 6'd40;
 
     // Expected fields, offset first
     int       trim_expected[3][MAX_INTERLEAVES];
@@ -1368,21 +1377,21 @@ package gbk_test_pkg;
     // -------------------------------------------------------------------------
     // Enables
     // -------------------------------------------------------------------------
-    // Other control fields are written with their reset values, so no loop
+    // Other control fields keep the values set at the start, so no loop
     // setting changes along with the enable.
     task write_enable(int index, bit value, bit [3:0] strb);
       bit [3:0] next = enables;
       next[index] = value;
       if (index == CDR_BIT) begin
-        write(ADDR_CDR_CTRL, {16'($urandom), 8'hA4, 4'($urandom), 3'b111, next[CDR_BIT]}, strb,
-              $urandom_range(2));
+        write(ADDR_CDR_CTRL, {16'($urandom), 8'hA4, 4'($urandom), CDR_HOLD_BITS, next[CDR_BIT]},
+              strb, $urandom_range(2));
       end else begin
         write(ADDR_CAL_CTRL, {24'($urandom), 3'($urandom), 2'b10, next[2:0]}, strb, $urandom_range(2
               ));
       end
       if (strb[0]) enables = next;
       check_read(ADDR_CAL_CTRL, {27'd0, 2'b10, enables[2:0]}, "CAL_CTRL");
-      check_read(ADDR_CDR_CTRL, 32'hA40E | 32'(enables[CDR_BIT]), "CDR_CTRL");
+      check_read(ADDR_CDR_CTRL, CDR_CTRL_HELD | 32'(enables[CDR_BIT]), "CDR_CTRL");
     endtask
 
     // One enable at a time in random order, each retried until its lane lands
@@ -1421,6 +1430,15 @@ package gbk_test_pkg;
         states[j] = held;
       end
 
+      env.adc.hold_data = '0;
+      for (int n = 0; n < cfg.symbols; n++) env.adc.hold_data[6*n+:6] = HELD_CODE;
+      env.adc.hold = 1'b1;
+      env.adc.force_valid = 1;
+      write(ADDR_CDR_CTRL, CDR_CTRL_HELD, 4'hF, 0);
+      write(ADDR_FFE_TAP + 16'(4 * RESET_CURSOR), 0, 4'hF, 0);
+      write(ADDR_COMMIT, 32'(1 << GROUP_FFE), 4'hF, 0);
+      check_read(ADDR_CDR_CTRL, CDR_CTRL_HELD, "CDR_CTRL");
+
       // Reset values
       foreach (ends[i]) begin
         check_read(ADDR_TRIM + 16'(4 * ends[i]), 0, "TRIM after reset");
@@ -1447,7 +1465,7 @@ package gbk_test_pkg;
       move_to(4'h0, 1'b0);
       write_all_fields();
       check_read(ADDR_CAL_CTRL, 32'h10, "CAL_CTRL at the end");
-      check_read(ADDR_CDR_CTRL, 32'hA40E, "CDR_CTRL at the end");
+      check_read(ADDR_CDR_CTRL, CDR_CTRL_HELD, "CDR_CTRL at the end");
 
       $display("ownership: %0d field writes landed, %0d ignored", landed, ignored);
       env.log.checks++;

@@ -14,4 +14,10 @@ dv/tb/gbk_test_adapt_pkg.sv
 dv/tb/gbk_test_mon_pkg.sv
 dv/tb/gbk_tb_top.sv
 dv/model/gbk_ref.c
+dv/model/gbk_ref_mlse.c
+dv/model/gbk_ref_mlse_word.c
+dv/model/gbk_ref_cal.c
+dv/model/gbk_ref_cdr.c
+dv/model/gbk_ref_adapt.c
+dv/model/gbk_ref_mon.c
 dv/model/gbk_chan.c

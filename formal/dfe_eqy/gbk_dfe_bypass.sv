@@ -6,7 +6,8 @@ module gbk_dfe_bypass #(
     parameter int SYMBOLS = 8
 ) (
     input  wire [SYMBOLS*8-1:0]   i_y,
-    input  wire [4+4*3*10-1:0]    i_set,
+    // dfe_set_t: set identifier, 12 thresholds, 4 levels and the tap
+    input  wire [5+4*3*10+4*8+8-1:0] i_set,
     input  wire [1:0]             i_carry,
     output wire [SYMBOLS*2-1:0]   o_dec,
     output wire [1:0]             o_carry
