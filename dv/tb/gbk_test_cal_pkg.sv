@@ -554,7 +554,10 @@ package gbk_test_cal_pkg;
       residual_t        r;
       bit        [31:0] status;
 
+      real              own_offset;
+
       start_channel();
+      own_offset = offset_lsb[clipped];
       offset_lsb[clipped] = high ? 100.0 : -100.0;
       gbk_chan_set_error(clipped, offset_lsb[clipped], gain_frac[clipped], skew_ps[clipped]);
       $display("cal: interleave %0d held at code %0d", clipped, high ? 63 : 0);
@@ -583,7 +586,6 @@ package gbk_test_cal_pkg;
           held[kind] = port_trim(kind, clipped);
         end
       end
-      stop_loops();
       take_snapshot("end");
 
       env.log.checks++;
@@ -607,6 +609,15 @@ package gbk_test_cal_pkg;
       if (loops & 1 << CAL_GAIN)
         check_below("gain residual of the other interleaves against its start", r.gain_pct,
                     start_residual.gain_pct);
+
+      // The clipping ends while the loops keep running. Every window after
+      // the release must be judged afresh, which the scoreboard checks
+      // against the model in every cycle.
+      offset_lsb[clipped] = own_offset;
+      gbk_chan_set_error(clipped, offset_lsb[clipped], gain_frac[clipped], skew_ps[clipped]);
+      $display("cal: interleave %0d released", clipped);
+      run_cycles(cal_cycles / 2);
+      stop_loops();
     endtask
   endclass
 
