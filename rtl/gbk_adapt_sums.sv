@@ -135,27 +135,68 @@ module gbk_adapt_sums
     return a * b;
   endfunction
 
+  // Count of set bits as a balanced tree, so that no chain runs through the
+  // block's sixteen terms
+  localparam int ONES_BITS = $clog2(BLOCK) + 1;
+  typedef logic [BLOCK-1:0] mask_t;
+  typedef logic [ONES_BITS-1:0] ones_t;
+
+  function automatic ones_t ones(mask_t mask);
+    ones_t level[BLOCK];
+    for (int i = 0; i < BLOCK; i++) begin
+      level[i] = ones_t'(mask[i]);
+    end
+    for (int width = BLOCK; width > 1; width = width / 2) begin
+      for (int i = 0; i < width / 2; i++) begin
+        level[i] = level[2*i] + level[2*i+1];
+      end
+    end
+    return level[0];
+  endfunction
+
+  // Every term is -1, 0 or +1, so a block sum is the count of its positive
+  // terms less the count of its negative ones
+  function automatic block_sum_t signed_count(mask_t up, mask_t down);
+    return block_sum_t'(ones(up)) - block_sum_t'(ones(down));
+  endfunction
+
+  mask_t      [COEFS-1:0] positive;
+  mask_t      [COEFS-1:0] negative;
+  mask_t                  changed;
   block_sum_t [COEFS-1:0] block_sum;
   block_sum_t             block_transitions;
   sign_t                  post_sign;
+  sign_t                  term;
 
   always_comb begin
-    block_sum         = '0;
-    block_transitions = '0;
-    post_sign         = '0;
+    positive  = '0;
+    negative  = '0;
+    changed   = '0;
+    post_sign = '0;
+    term      = '0;
     for (int i = 0; i < BLOCK; i++) begin
       if (used_r[i]) begin
         post_sign = prev_r[i][DEC_BITS-1] ? 2'sd1 : -2'sd1;
         for (int k = 0; k < FFE_TAPS; k++) begin
-          block_sum[FFE_FIRST+k] -=
-              block_sum_t'(sign_product(error_sign_r[i], slice_r[i+FFE_TAPS-1-k]));
+          term = sign_product(error_sign_r[i], slice_r[i+FFE_TAPS-1-k]);
+          positive[FFE_FIRST+k][i] = term < 0;
+          negative[FFE_FIRST+k][i] = term > 0;
         end
-        block_sum[DFE_INDEX] += block_sum_t'(sign_product(dfe_sign_r[i], post_sign));
-        block_sum[ALPHA_INDEX] += block_sum_t'(sign_product(mlse_sign_r[i], post_sign));
-        block_sum[LEVEL_FIRST+int'(dec_r[i])] += block_sum_t'(error_sign_r[i]);
-        block_transitions += block_sum_t'(dec_r[i] != prev_r[i]);
+        term = sign_product(dfe_sign_r[i], post_sign);
+        positive[DFE_INDEX][i] = term > 0;
+        negative[DFE_INDEX][i] = term < 0;
+        term = sign_product(mlse_sign_r[i], post_sign);
+        positive[ALPHA_INDEX][i] = term > 0;
+        negative[ALPHA_INDEX][i] = term < 0;
+        positive[LEVEL_FIRST+int'(dec_r[i])][i] = error_sign_r[i] > 0;
+        negative[LEVEL_FIRST+int'(dec_r[i])][i] = error_sign_r[i] < 0;
+        changed[i] = dec_r[i] != prev_r[i];
       end
     end
+    for (int c = 0; c < COEFS; c++) begin
+      block_sum[c] = signed_count(positive[c], negative[c]);
+    end
+    block_transitions = block_sum_t'(ones(changed));
   end
 
   // Every sum stays within SYMBOLS - 1, so the accumulators never overflow
