@@ -10,9 +10,7 @@ Grosbeak-RXDSP Microarchitecture
 ========
 
 The block is split into the units below. Each unit is one or more ``gbk_``
-modules, and the shared parameters and types live in ``gbk_pkg``. The units
-marked as planned are specified in the interface datasheet but are not in
-this release.
+modules, and the shared parameters and types live in ``gbk_pkg``.
 
 ==========================  ==============  ===========================================================
 Unit                        Module          Job
@@ -24,10 +22,10 @@ DFE                         gbk_dfe         Speculative slicers, log-depth look-
 Symbol output               gbk_symout      Precoder inverse, Gray decode, output register
 Coefficient bank            gbk_coef        Active set, derived thresholds, per-unit delay lines
 Register file               gbk_regs        APB4 slave, shadows, trims, residues, status, interrupt
-Delay line                  gbk_delay       Valid-qualified pipeline delay (MLSE slot)
+Delay line                  gbk_delay       Valid-qualified pipeline delay of words
 Coefficient delay line      gbk_coef_line   Delay of a set field group, reset to its reset value
 Offset and gain estimators  gbk_cal_og      Window, sums, update pass, trims and residues (section 5)
-Skew estimator              gbk_cal_skew    Neighbour correlations, direct solution, delay codes
+Skew estimator              gbk_cal_skew    Neighbour correlations, direct solution, delay codes (section 8)
 MLSE                        gbk_mlse        Windowed min-plus detector (section 6)
 CDR                         gbk_cdr         Phase detector, loop filter, search and lock (section 9)
 Adaptation                  gbk_adapt       Capture, sign correlation and integrators (section 7)

@@ -271,7 +271,9 @@
 #define GBK_CDR_LOCK_DWELL_SHIFT        0
 #define GBK_CDR_LOCK_DWELL_MASK         0x0000FFFFu
 #define GBK_CDR_LOCK_LIMIT_SHIFT        16
-#define GBK_CDR_LOCK_LIMIT_MASK         0xFFFF0000u
+#define GBK_CDR_LOCK_LIMIT_MASK         0x00FF0000u
+#define GBK_CDR_LOCK_AMBIG_SHIFT        24
+#define GBK_CDR_LOCK_AMBIG_MASK         0xFF000000u
 
 /* -----------------------------------------------------------------------------
  * Adaptation
@@ -338,6 +340,8 @@
 #define GBK_MON_CTRL_CLEAR_MASK         0x00000008u
 #define GBK_MON_CTRL_MSE_LOG2_SHIFT     8
 #define GBK_MON_CTRL_MSE_LOG2_MASK      0x00000F00u
+#define GBK_MON_CTRL_HIST_SHIFT_SHIFT   12
+#define GBK_MON_CTRL_HIST_SHIFT_MASK    0x0000F000u
 
 #define GBK_MON_MSE                     0x0404u
 #define GBK_MON_MSE_RESET               0x00000000u
