@@ -107,9 +107,9 @@ package gbk_pkg;
 
   // Set as seen by the MLSE, reference[current level][previous level]
   typedef struct packed {
-    set_id_t                               set_id;
-    mlse_ref_t [LEVELS-1:0][LEVELS-1:0]    target;
-    logic                                  mlse_en;
+    set_id_t                            set_id;
+    mlse_ref_t [LEVELS-1:0][LEVELS-1:0] target;
+    logic                               mlse_en;
   } mlse_set_t;
 
   // Set as seen by symbol output
