@@ -23,7 +23,7 @@ module gbk_symout
 
   assign clear = !i_rst_n || i_soft_rst;
 
-  // No detector in this release, so the decision is always the DFE's
+  // The MLSE or DFE decision is chosen before this unit, by the same bit
   logic unused_mlse_en;
 
   assign unused_mlse_en = i_set.mlse_en;
