@@ -17,8 +17,8 @@ at 415.0390625 MHz (period 2409 ps), which is the symbol rate divided by 128.
 The APB4 port runs on the same clock, so the block has a single clock domain.
 
 The main path is a fixed-latency pipeline: sample alignment, per-interleave
-correction, a 12-tap FFE, a one-tap look-ahead DFE, an optional MLSE slot and
-symbol output. Calibration estimators, the CDR, adaptation, the link monitor
+correction, a 12-tap FFE, a one-tap look-ahead DFE, an optional windowed MLSE
+and symbol output. Calibration estimators, the CDR, adaptation, the link monitor
 and the startup sequencer work beside it and never stall it. Nothing in the
 block applies backpressure.
 
@@ -34,8 +34,8 @@ registers its result, counted from the cycle in which the word is on
 
 .. code-block:: text
 
-   i_adc_data -> align -> corr -> FFE -----> DFE ---------> [MLSE slot] -> symout -> o_sym_data
-                  1       2..3    4..6       7..10           11..17         11 / 18
+   i_adc_data -> align -> corr -> FFE -----> DFE ---------> MLSE --------> symout -> o_sym_data
+                  1       2..3    4..6       7..10           7..17          11 / 18
                            ^       ^          ^                              ^
                   APB -> regs -> coef (active set, one delay line per unit) -+
                            |
@@ -291,7 +291,7 @@ Cycle      Unit        Work
 8 to 9     dfe         Parallel prefix of decision maps
 10         dfe         Resolve with the previous word's last decision
 7 to 17    mlse        Windowed detector beside the DFE (section 13.5)
-11 to 17   MLSE slot   DFE decisions delayed to the detector's output
+11 to 17   mlse        DFE decisions delayed to the detector's output
 11 or 18   symout      Precoder inverse, Gray decode, output register
 =========  ==========  ====================================================
 
@@ -454,7 +454,7 @@ The block control registers are listed below.
 Addr     Register     Bits    Access      Reset        Field
 =======  ===========  ======  ==========  ===========  ========================================
 0x000    ID           31:0    RO          0x47424B01   Block identifier and version
-0x004    CAP          0       RO          build        MLSE slot built (HAS_MLSE)
+0x004    CAP          0       RO          build        MLSE built (HAS_MLSE)
 0x004    CAP          1       RO          build        Link monitor built (HAS_MONITOR)
 0x004    CAP          31:16   RO          build        SYMBOLS
 0x008    CTRL         0       RW          0            SOFT_RESET
