@@ -365,6 +365,15 @@ gbk_tb_cal_skew_dd_unlocked_s16   S=16                    All three loops with S
                                                           off. No window qualifies for the
                                                           decision-directed form, so no delay code
                                                           moves
+gbk_tb_cal_skew_dd_ppm_p300_s16   S=16                    Sub-ADCs without skew. Offset and gain loops  6, 15
+                                                          first, then the CDR locked at +300 ppm,
+                                                          adaptation with the FFE taps free and all
+                                                          three loops with SKEW_DD set for 2.2
+                                                          million cycles. The rms skew of the delay
+                                                          codes against interleave 0 stays below
+                                                          0.2 ps after every update and at the end,
+                                                          and at least one window must be solved
+gbk_tb_cal_skew_dd_ppm_m300_s16   S=16                    As above at -300 ppm                          6, 15
 gbk_tb_cal_long_run_s16           S=16                    Six runs of one level, each starting at 15    14
                                                           to 95 % of a window (70 % among them) and
                                                           covering three sub-windows to over two
@@ -433,10 +442,23 @@ figures are those of the blind form, which does not converge at 64
 interleaves on the 20 dB channel, and the remaining skew shows in each
 interleave's mean absolute value, so the gain loop follows it and misses
 its target in the runs with skew. The decision-directed form needs the CDR
-locked and adaptation running. The reference model carries its sums and its
-solution, but no test has run them yet, because adaptation is not in the
-model. The skew figures with the CDR locked at 0 and +-300 ppm (review rows
-6 and 15) and with adaptation on are not measured.
+locked and adaptation running, and the two tests at +-300 ppm run it on
+sub-ADCs without skew. A window is counted as solved there when its update
+moves a delay code on the trim port, so the count is a lower bound. Their
+figures after 2.2 million cycles are listed below.
+
+================================  ===============  ==============  ==============
+Test                              Solved windows   Worst skew, ps  End skew, ps
+================================  ===============  ==============  ==============
+gbk_tb_cal_skew_dd_ppm_p300_s16   1071             0.130           0.000
+gbk_tb_cal_skew_dd_ppm_m300_s16   1025             0.130           0.000
+Target                                             0.2             0.2
+================================  ===============  ==============  ==============
+
+In the same runs the gain residual ends at 0.56 % and 0.66 % rms, above
+its target, although the gain loop is not checked there. The
+decision-directed form from random start skews, at 0 ppm and at 128 symbols
+is not measured.
 
 3.9 MLSE detector
 -----------------
@@ -590,6 +612,14 @@ its highest limits and CDR_CTRL.FSEARCH is clear, so that a step neither
 drops the lock nor reloads the frequency accumulator. An early step of that size takes the loop out of the
 detector's range, so the steps are late ones.
 
+With adaptation running, the taps in force move and the optimum moves with
+them. The long locked run therefore reads the twelve ACT_FFE_TAP registers and
+ACT_DFE_TAP every 1,000 cycles and, whenever a value has changed, finds the
+optimum again from the formula above with the read taps in place of the
+case's. The new optimum applies from the cycle of the last read, so the
+error of each word is taken against the taps read most recently. Those reads
+are also checked against the reference model.
+
 The tests are listed below. Each acquisition starts from a hard or a soft
 reset, with the start code written to PI_CODE while the loop is off, the
 channel restarted at the chosen frequency offset, and then CDR_CTRL.EN set.
@@ -629,6 +659,16 @@ gbk_tb_cdr_events_s128          S=128                   As above, at the product
 gbk_tb_cdr_latency_s16          S=16                    64 phase steps, sample-to-PI-code latency
                                                         within 10 cycles
 gbk_tb_cdr_latency_s128         S=128                   32 phase steps, as above
+gbk_tb_cdr_adapt_phase_hold     S=16                    Locked at 0, +300 and -300 ppm from a hard
+                                                        reset, then FFE and DFE adaptation with the
+                                                        reset freeze bits (FRZ_MAIN, FRZ_PRE1),
+                                                        CDR_CTRL.DFE_SUB set, ADAPT_STEP 0x2222 and
+                                                        ADAPT_FLOOR (S-1)/2 for four windows of
+                                                        20,000 cycles at each offset (240,000 in
+                                                        all). The rms phase error of every window
+                                                        must stay below 1/64 UI against the optimum
+                                                        of the taps in force, with no slip, and
+                                                        ADAPT_STATUS.UPDATES nonzero
 ==============================  ======================  ============================================
 
 The plusargs of these tests are listed below.
@@ -641,6 +681,8 @@ Plusarg                 Default      Meaning
 +HOLD=<n>               20000        Locked cycles measured per frequency offset
 +FIRST_POINT=<n>        0            Tracking from offset n of 0, +300 and -300 ppm
 +STEPS=<n>              64           Phase steps of the latency test
++WINDOWS=<n>            4            Windows of 20,000 cycles per offset of the long
+                                     run with adaptation
 +CHAN_SEED=<n>          seed         Seed of the first channel restart
 +CDR_TRACE_FROM/TO      off          Prints the code and the phase error every cycle
 ======================  ===========  ===================================================
@@ -655,6 +697,8 @@ Row    Case                                Tests
 3      Soft reset while locked at a PI     gbk_tb_cdr_events_s16, gbk_tb_cdr_events_s128
        code far from 0, PI code kept
 11     PI step clamp                       Every test of this section, every enabled cycle
+12     Phase held within 1/64 UI rms with  gbk_tb_cdr_adapt_phase_hold
+       FFE and DFE adaptation running
 13     Pull-in from +-300 ppm and any      gbk_tb_cdr_acquire_s16, gbk_tb_cdr_acquire_s128_1,
        phase within 4,000 cycles           gbk_tb_cdr_acquire_s128_2
 17     20 invalid words at 300 ppm, no     gbk_tb_cdr_events_s16, gbk_tb_cdr_events_s128
@@ -681,7 +725,16 @@ Longest lock among those in time         2,919 cycles (S=16),  gbk_tb_cdr_acquir
                                          2,692 cycles (S=128)  _s128_2
 Slips after 20 invalid words at          0 in 6 runs at each   gbk_tb_cdr_events_s16, _s128
 +-300 ppm                                width
+Rms phase error with adaptation, worst   1/55 UI (S=16),       gbk_tb_cdr_adapt_phase_hold
+window of 20,000 cycles                  6 of 12 windows
+                                         above 1/64 UI
 =======================================  ====================  ====================================
+
+With adaptation running, the window figures range from 1/91 to 1/55 UI, with
+no slip and no symbol error. The adapted taps dither by one or two LSB around
+the case's values, and the optimum found from them ranged from -0.111 to
+-0.067 UI over the run, against -0.101 UI for the case's taps. The test is
+listed as a known issue.
 
 At 128 symbols per word a word spans 0.038 UI of drift at 300 ppm, and that
 drift alone gives 0.011 UI rms over the symbols of a word, which is most of
@@ -984,27 +1037,13 @@ cg_event          cp_saturated         An FFE output at -128 or 127
 5.1 Cases not yet run at the top level
 --------------------------------------
 
-Every unit is built and has tests in section 3. The cases below need the CDR
-locked with adaptation running, or the whole startup sequence, and have no
-test yet. The table below gives each case and the test that will show it.
+Every unit is built and has tests in section 3. The case below needs the
+whole startup sequence and has no test yet. The table below gives the case
+and the test that will show it.
 
 ==================================  ==============================================================
 Test                                Case
 ==================================  ==============================================================
-gbk_tb_cdr_adapt_phase_hold         With the CDR locked and FFE and DFE adaptation running, the
-                                    sampling phase stays within 1/64 UI rms over a long run
-                                    (design review row 12). Tap P-1 is frozen while the CDR is
-                                    enabled and the detector subtracts the DFE tap's
-                                    contribution, so adaptation must not retune the taps to
-                                    cancel what the phase detector steers by. It will measure
-                                    the phase error as the tests of section 3.10 do, over at
-                                    least 200,000 cycles at 16 symbols per word from a locked
-                                    start at 0 and +-300 ppm, with the rms taken over every
-                                    window of 20,000 cycles.
-gbk_tb_cal_skew_dd_ppm              Decision-directed skew calibration at +300 ppm and -300 ppm
-                                    with zero true skew creates no skew ramp across the
-                                    interleaves, because the CDR drift within a word is removed
-                                    (design review rows 6 and 15).
 gbk_tb_bringup                      Bring-up from reset at 16 and 128 symbols: start errors up to
                                     the calibration limits, a random phase, up to +-300 ppm and
                                     the 20 dB channel, with software only configuring and

@@ -859,15 +859,148 @@ package gbk_test_cal_pkg;
   endclass
 
   // ===========================================================================
+  // Decision-directed skew with the CDR locked at a frequency offset
+  // ===========================================================================
+  // The sub-ADCs have no skew. The CDR locks at +PPM, adaptation runs with
+  // the FFE taps free and all loops run with SKEW_DD set. The delay codes on
+  // the trim port must not build a ramp across the interleaves, which they
+  // would if the CDR's drift within a word were read as skew.
+  class gbk_cal_skew_dd_ppm_test extends gbk_cal_test;
+    localparam int LOCK_LIMIT = 20000;
+    localparam int STATUS_POLL = 64;
+    localparam int OFFSET_GAIN_CYCLES = 32768;
+    localparam int SKEW_SETTLED_BIT = 2;
+    localparam int CDR_LOCKED_BIT = 0;
+    localparam bit [31:0] CDR_ENABLE = 32'h0000_A40F;
+    localparam bit [31:0] ADAPT_ENABLE = 32'h0000_0641;
+    localparam bit [31:0] ADAPT_STEPS = 32'h0000_2222;
+
+    real ppm;
+
+    function new(gbk_env env);
+      super.new(env);
+      pattern  = "no_skew";
+      loops    = 15;
+      win_log2 = 10;
+      sub_log2 = 6;
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      if (!$value$plusargs("PPM=%f", ppm)) ppm = 300.0;
+    endfunction
+
+    // Rms of the delay codes on the trim port against interleave 0, in ps
+    function real port_skew();
+      real sum;
+      for (int k = 1; k < cfg.interleaves; k++) begin
+        real error = DELAY_STEP_PS * (port_trim(2, k) - port_trim(2, 0));
+        sum += error * error;
+      end
+      return $sqrt(sum / cfg.interleaves);
+    endfunction
+
+    task lock_cdr(output bit locked);
+      bit [31:0] status;
+      longint    start = env.cycle;
+      locked = 1'b0;
+      write(ADDR_CDR_CTRL, CDR_ENABLE);
+      while (env.cycle - start < LOCK_LIMIT) begin
+        read(ADDR_CDR_STATUS, status);
+        if (status[CDR_LOCKED_BIT]) begin
+          locked = 1'b1;
+          $display("cal: CDR locked at %.0f ppm after %0d cycles", ppm, env.cycle - start);
+          return;
+        end
+        run_cycles(STATUS_POLL);
+      end
+      env.log.error($sformatf(
+                    "CDR_STATUS.LOCKED not set within %0d cycles at %.0f ppm", LOCK_LIMIT, ppm));
+    endtask
+
+    task body();
+      gbk_channel_test reader = new(env);
+      bit              locked;
+      bit              settled_seen;
+      int              moves;
+      int              previous          [MAX_INTERLEAVES];
+      real             worst;
+      residual_t       r;
+
+      start_channel();
+      if (!reader.load_case("dv/tests/cases/chan_20db_coef.txt")) return;
+      gbk_chan_config(reader.amplitude, reader.noise, reader.jitter, ppm, 0, 0);
+      $display("cal: channel at %.0f ppm, no skew on any interleave", ppm);
+      write_loop_settings();
+      run_words(64);
+      take_snapshot("start");
+      start_residual = residual();
+      report("at start", start_residual);
+
+      // Offset and gain first, because the CDR does not lock on the raw
+      // sub-ADC errors. Then lock, and adaptation with the FFE taps free.
+      enable_loops(1 << CAL_OFS | 1 << CAL_GAIN);
+      run_cycles(OFFSET_GAIN_CYCLES);
+      lock_cdr(locked);
+      if (!locked) return;
+      write(ADDR_ADAPT_STEP, ADAPT_STEPS);
+      write(ADDR_ADAPT_FLOOR, 32'((cfg.symbols - 1) / 2));
+      write(ADDR_ADAPT_CTRL, ADAPT_ENABLE);
+      run_words(2000);
+
+      // Delay codes move only in the update of a solved window, all in one
+      // cycle, so each cycle with a move counts one solved window. Windows
+      // whose update moved no code are not counted, but SKEW_SETTLED reads
+      // 1 only after at least one solved window.
+      enable_loops(loops);
+      for (int k = 0; k < cfg.interleaves; k++) previous[k] = port_trim(2, k);
+      for (longint c = 0; c < cal_cycles; c++) begin
+        bit moved;
+        @(posedge env.lane.clk);
+        #1;
+        for (int k = 0; k < cfg.interleaves; k++) begin
+          if (port_trim(2, k) != previous[k]) moved = 1'b1;
+          previous[k] = port_trim(2, k);
+        end
+        if (moved) begin
+          real skew = port_skew();
+          moves++;
+          if (skew > worst) worst = skew;
+        end
+        if (c % 4096 == 4095) begin
+          bit [31:0] status;
+          read(ADDR_CAL_STATUS, status);
+          if (status[SKEW_SETTLED_BIT]) settled_seen = 1'b1;
+        end
+      end
+      stop_loops();
+      take_snapshot("end");
+      r = residual();
+      report($sformatf("after %0d cycles at %.0f ppm", cal_cycles, ppm), r);
+      $display("cal: %0d solved windows moved a delay code, SKEW_SETTLED %s", moves,
+               settled_seen ? "seen set" : "never seen set");
+      $display("cal: skew %.4f ps rms at the end, %.4f ps at worst after an update, target %.2f",
+               r.skew_ps, worst, TARGET_SKEW_PS);
+
+      env.log.checks++;
+      if (moves == 0 && !settled_seen)
+        env.log.error("no window was solved in the decision-directed form");
+      check_below("skew residual at the end, ps rms", r.skew_ps, TARGET_SKEW_PS);
+      check_below("worst skew after an update, ps rms", worst, TARGET_SKEW_PS);
+    endtask
+  endclass
+
+  // ===========================================================================
   // Test by name
   // ===========================================================================
   function automatic gbk_test create_test(string name, gbk_env env);
-    gbk_cal_converge_test   converge;
-    gbk_cal_long_run_test   long_run;
-    gbk_cal_clip_test       clip;
-    gbk_cal_reset_soft_test reset_soft;
-    gbk_cal_reset_hard_test reset_hard;
-    gbk_cal_ownership_test  ownership;
+    gbk_cal_converge_test    converge;
+    gbk_cal_long_run_test    long_run;
+    gbk_cal_clip_test        clip;
+    gbk_cal_reset_soft_test  reset_soft;
+    gbk_cal_reset_hard_test  reset_hard;
+    gbk_cal_ownership_test   ownership;
+    gbk_cal_skew_dd_ppm_test skew_dd_ppm;
     case (name)
       "cal_converge": begin
         converge = new(env);
@@ -892,6 +1025,10 @@ package gbk_test_cal_pkg;
       "cal_ownership": begin
         ownership = new(env);
         return ownership;
+      end
+      "cal_skew_dd_ppm": begin
+        skew_dd_ppm = new(env);
+        return skew_dd_ppm;
       end
       default: return null;
     endcase

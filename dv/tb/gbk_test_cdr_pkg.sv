@@ -888,13 +888,112 @@ package gbk_test_cdr_pkg;
   endclass
 
   // ===========================================================================
+  // Long locked run with FFE and DFE adaptation
+  // ===========================================================================
+  class gbk_cdr_adapt_phase_test extends gbk_cdr_test;
+    localparam int WINDOW = 20000;
+    localparam int TAP_PERIOD = 1000;
+    localparam int LONG_RUN = 200000;
+    localparam bit [31:0] ADAPT_ON = 32'h0000_0641;
+    localparam bit [31:0] ADAPT_OFF = 32'h0000_0640;
+    localparam bit [31:0] ADAPT_STEP_SET = 32'h0000_2222;
+    localparam bit [31:0] UPDATES_MASK = 32'h0000_FFFF;
+
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    // The optimum moves with the adapted taps, so it is found again from the
+    // active set as read back over APB whenever a tap has changed
+    task follow_taps();
+      bit [31:0] data;
+      bit        changed;
+      for (int k = 0; k < FFE_TAPS; k++) begin
+        read(ADDR_ACT_FFE_TAP + 16'(4 * k), data);
+        if (taps[k] != int'($signed(data[7:0]))) changed = 1'b1;
+        taps[k] = int'($signed(data[7:0]));
+      end
+      read(ADDR_ACT_DFE_TAP, data);
+      if (dfe_tap != int'($signed(data[7:0]))) changed = 1'b1;
+      dfe_tap = int'($signed(data[7:0]));
+      if (changed) find_optimum();
+    endtask
+
+    task body();
+      real    points  [3] = '{0.0, 300.0, -300.0};
+      real    results [$];
+      string  names   [$];
+      int     windows;
+      longint cycles;
+      if (!$value$plusargs("WINDOWS=%d", windows)) windows = 4;
+      setup_channel();
+
+      foreach (points[i]) begin
+        bit           locked;
+        bit    [31:0] status;
+        string        what = $sformatf("%.0f ppm", points[i]);
+
+        // Case taps again for each acquisition
+        if (!load_case(cfg.case_file)) return;
+        find_optimum();
+        lock_for_test(points[i], 1'b1, what, locked);
+        if (!locked) continue;
+        wait_ticks(SETTLE);
+
+        // Adaptation on with the reset freeze bits
+        write(ADDR_ADAPT_STEP, ADAPT_STEP_SET);
+        write(ADDR_ADAPT_FLOOR, 32'((cfg.symbols - 1) / 2));
+        write(ADDR_ADAPT_CTRL, ADAPT_ON);
+
+        for (int w = 0; w < windows; w++) begin
+          longint slips_before = slips;
+          longint window_end = tick + WINDOW;
+          string  name = $sformatf("window %0d at %s", w, what);
+          start_measure();
+          while (tick + TAP_PERIOD <= window_end) begin
+            wait_ticks(TAP_PERIOD);
+            follow_taps();
+          end
+          if (tick < window_end) wait_ticks(int'(window_end - tick));
+          cycles += measured;
+          results.push_back(stop_measure(name, RMS_LIMIT));
+          names.push_back(name);
+          env.log.checks++;
+          if (slips != slips_before)
+            env.log.error($sformatf("%s: %0d slips", name, slips - slips_before));
+        end
+
+        read(ADDR_ADAPT_STATUS, status);
+        env.log.checks++;
+        if ((status & UPDATES_MASK) == 0)
+          env.log.error($sformatf("%s: ADAPT_STATUS.UPDATES reads 0 after the run", what));
+        $display("cdr: %s: ADAPT_STATUS %h, taps %p, DFE tap %0d", what, status, taps, dfe_tap);
+        write(ADDR_ADAPT_CTRL, ADAPT_OFF);
+      end
+
+      // Window summary
+      foreach (results[i])
+        $display(
+            "cdr: %s: rms phase error %.5f UI (1/%.1f UI)", names[i], results[i], 1.0 / results[i]
+        );
+      $display("cdr: %0d locked cycles measured with adaptation on", cycles);
+      env.log.checks++;
+      if (cycles < LONG_RUN)
+        env.log.error($sformatf(
+                      "only %0d locked cycles with adaptation on, %0d required", cycles, LONG_RUN));
+      report_symbols();
+    endtask
+  endclass
+
+  // ===========================================================================
   // Test by name
   // ===========================================================================
   function automatic gbk_test create_test(string name, gbk_env env);
     gbk_cdr_acquire_test acquire;
-    gbk_cdr_track_test   track;
-    gbk_cdr_events_test  events;
+    gbk_cdr_track_test track;
+    gbk_cdr_events_test events;
     gbk_cdr_latency_test latency;
+    gbk_cdr_adapt_phase_test adapt_phase;
     case (name)
       "cdr_acquire": begin
         acquire = new(env);
@@ -911,6 +1010,10 @@ package gbk_test_cdr_pkg;
       "cdr_latency": begin
         latency = new(env);
         return latency;
+      end
+      "cdr_adapt_phase": begin
+        adapt_phase = new(env);
+        return adapt_phase;
       end
       default: return null;
     endcase
