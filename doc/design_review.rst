@@ -51,18 +51,20 @@ No.   Failing case                                    Severity  Fix             
       window let adaptation apply about 256                     captured word against a per-word floor.            during adaptation, every coefficient holds.
       updates before the window's count was known,
       so taps drifted into saturation.
-6     At +300 ppm the PI steps about 0.7 ps at each   Serious   The pair of the last interleave and interleave 0   Not yet covered: the skew loop with the CDR locked
-      word boundary. The pair of the last                       is taken only inside a word.                       at +-300 ppm has not run at the top level.
-      interleave and interleave 0 taken across it
-      read short, giving a 0.2 ps rms skew ramp.
+6     At +300 ppm the PI steps about 0.7 ps at each   Serious   The pair of the last interleave and interleave 0   gbk_tb_cal_skew_dd_ppm_p300_s16 and _m300_s16:
+      word boundary. The pair of the last                       is taken only inside a word.                       decision-directed skew with the CDR locked at +300
+      interleave and interleave 0 taken across it                                                                  and -300 ppm and adaptation running, worst 0.130 ps
+      read short, giving a 0.2 ps rms skew ramp.                                                                   rms against interleave 0. Not run at 128 symbols.
 7     An MLSE swap at word W made W-1's traceback     Moderate  The warm-up and traceback spans are formed again   gbk_tb_mlse_commit_s16 and _s128: alpha and level
       use W's branch metrics and W's warm-up use                with the word's own references.                    commits during MLSE traffic, bit-exact against a
       W-1's, mixing sets within a word.                                                                            model that applies one set per word.
 8     Blind sign correlation of random PAM4 leaves    Serious   Skew accumulates from calibration start and        make skew-floor: decision-directed form 0.117 ps
       a skew floor of 0.22 to 0.32 ps rms even                  switches to a decision-directed form once the      rms, blind form 0.99 ps. make cal-residual: blind
-      after 65,536 cycles.                                      CDR locks and the FFE adapts.                      form 1.30 ps at 128 symbols, missed and listed. The
-                                                                                                                   decision-directed form has not run at the top
-                                                                                                                   level.
+      after 65,536 cycles.                                      CDR locks and the FFE adapts.                      form 1.30 ps at 128 symbols, missed and listed.
+                                                                                                                   gbk_tb_cal_skew_dd_ppm_*: decision-directed form
+                                                                                                                   0.130 ps at 16 symbols from zero skew; its
+                                                                                                                   convergence from +-2 ps at 128 symbols is not yet
+                                                                                                                   measured.
 9     An MLSE min-plus level was estimated at 1.8     Moderate  Four-way minimum by six parallel comparisons, and  Synthesis timing of the MLSE at full width (make
       to 2.5 ns, and the start-vector cycle                     start vectors built up the tree one level per      synth): every stage meets 2409 ps, worst +168 ps.
       chained two levels.                                       cycle.
@@ -89,9 +91,10 @@ is a rule of the specification.
 No.   Failing case                                    Severity  Fix                                                Covering test or run
 ====  ==============================================  ========  =================================================  ===================================================
 12    With the CDR locked and adaptation running,     Serious   Tap P-1 is frozen by default while the CDR is      gbk_tb_adapt_freeze_s16 checks the FRZ_PRE1 rule.
-      LMS retunes the taps to cancel the ISI that               enabled (ADAPT_CTRL.FRZ_PRE1), and the detector    The long locked run with adaptation on is planned
-      the Mueller-Muller detector steers by, so a               subtracts the DFE tap's contribution               and not yet in the suite.
-      noise-driven phase shift is never restored.               (CDR_CTRL.DFE_SUB).
+      LMS retunes the taps to cancel the ISI that               enabled (ADAPT_CTRL.FRZ_PRE1), and the detector    gbk_tb_cdr_adapt_phase_hold runs 240,000 locked
+      the Mueller-Muller detector steers by, so a               subtracts the DFE tap's contribution               cycles with adaptation on; 6 of its 12 windows
+      noise-driven phase shift is never restored.               (CDR_CTRL.DFE_SUB).                                exceed 1/64 UI rms (worst 1/55 UI), and it is
+                                                                                                                   listed.
 13    From 300 ppm with the frequency accumulator     Serious   A frequency search steps the accumulator through   gbk_tb_cdr_acquire_s16 (40 of 40 lock within 4,000
       at zero, the 13-cycle loop delay and the                  presets covering +-300 ppm, with a lock detector   cycles); gbk_tb_cdr_acquire_s128_1 and _2 miss at
       1 UI detector range make a proportional loop              and a dwell (CDR_CTRL.FSEARCH, CDR_LOCK).          -150 ppm and are listed.
@@ -99,9 +102,11 @@ No.   Failing case                                    Severity  Fix             
 14    A long run beginning 70 % into a window         Serious   A window is also discarded when any sub-window     gbk_tb_cal_long_run_s16: runs of one level that
       passes a half-count floor, and its 6 LSB mean             falls below the sub-window floor (CAL_WINDOW,      start at several points inside a window leave every
       moves every offset by 0.75 LSB.                           CAL_FLOOR).                                        trim and residue unchanged.
-15    Decision-directed skew at 300 ppm reads the     Serious   The estimate of interleave k has k/S of the CDR's  make skew-floor: drift removal needed at +-300 ppm
-      CDR's phase drift inside a word as a skew                 average phase step per word removed before it      (0.26 ps without it, 0.11 ps with it). Not yet run
-      ramp of 0.206 ps rms.                                     steers the delay code.                             at the top level.
+15    Decision-directed skew at 300 ppm reads the     Serious   The estimate of interleave k has k/S of the CDR's  gbk_tb_cal_skew_dd_ppm_p300_s16 and _m300_s16 (zero
+      CDR's phase drift inside a word as a skew                 average phase step per word removed before it      true skew, no ramp, worst 0.130 ps rms at 16
+      ramp of 0.206 ps rms.                                     steers the delay code.                             symbols); make skew-floor shows the drift removal
+                                                                                                                   is needed at +-300 ppm (0.26 ps without it, 0.11 ps
+                                                                                                                   with it).
 16    Absolute-error branch metrics raise the MLSE    Serious   Squared-error branch metrics, sized before the     gbk_tb_mlse_window_a03_s128, _a05_s128 and
       error rate about fourfold over squared error,             tree is synthesized, and squared error in the      _a05_n2_s128 against the full-length Viterbi (the
       and the full-length check with the same                   floating-point MLSE reference.                     last misses 1e-4 and is listed); make mlse-ber
