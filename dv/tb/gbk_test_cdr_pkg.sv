@@ -138,36 +138,15 @@ package gbk_test_cdr_pkg;
     // Channel case and optimum phase
     // -------------------------------------------------------------------------
     function bit load_case(string path);
-      int    fd;
-      string line;
-      int    seen;
-      fd = $fopen(path, "r");
-      if (fd == 0) begin
-        env.log.error($sformatf("case file %s cannot be read", path));
-        return 0;
-      end
-      while ($fgets(
-          line, fd
-      ) > 0) begin
-        int  value;
-        int  index;
-        real real_value;
-        if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
-        if ($sscanf(line, "tap %d %d", index, value) == 2) begin
-          if (index >= 0 && index < FFE_TAPS) taps[index] = value;
-          seen++;
-        end else if ($sscanf(line, "cursor %d", value) == 1) cursor = value;
-        else if ($sscanf(line, "dfe %d", value) == 1) dfe_tap = value;
-        else if ($sscanf(line, "pi_code %d", value) == 1) case_pi = value;
-        else if ($sscanf(line, "amplitude %f", real_value) == 1) amplitude = real_value;
-        else if ($sscanf(line, "noise %f", real_value) == 1) noise = real_value;
-        else if ($sscanf(line, "jitter %f", real_value) == 1) jitter = real_value;
-      end
-      $fclose(fd);
-      if (seen != FFE_TAPS || cursor < 0) begin
-        env.log.error($sformatf("case file %s: %0d taps and cursor %0d", path, seen, cursor));
-        return 0;
-      end
+      gbk_channel_test reader = new(env);
+      if (!reader.load_case(path)) return 0;
+      foreach (taps[k]) taps[k] = reader.taps[k];
+      cursor    = reader.cursor;
+      dfe_tap   = reader.dfe_tap;
+      case_pi   = reader.pi_code;
+      amplitude = reader.amplitude;
+      noise     = reader.noise;
+      jitter    = reader.jitter;
       return 1;
     endfunction
 
