@@ -24,7 +24,8 @@ LINK_SYMBOLS ?= 1e7
 link:
 	@mkdir -p $(LINK_DIR)
 	gcc -std=c99 -O2 -Wall -Idv/model -o $(LINK_DIR)/gbk_link \
-	  dv/model/gbk_link.c dv/model/gbk_chan.c dv/model/gbk_float.c $(REF_SOURCES) -lm
+	  dv/model/gbk_link.c dv/model/gbk_meas.c dv/model/gbk_chan.c dv/model/gbk_float.c \
+	  $(REF_SOURCES) -lm
 	$(LINK_DIR)/gbk_link -n $(LINK_SYMBOLS) | tee $(LINK_DIR)/link.txt
 
 clean:

@@ -6,7 +6,8 @@
 
 ADAPT_DIR     := build/adapt
 ADAPT_SYMBOLS ?= 1e7
-ADAPT_MODEL   := $(wildcard dv/model/gbk_ref*.c) dv/model/gbk_chan.c dv/model/gbk_float.c
+ADAPT_MODEL   := $(wildcard dv/model/gbk_ref*.c) dv/model/gbk_chan.c dv/model/gbk_float.c \
+                 dv/model/gbk_meas.c
 
 # Runs: name, then the options of the measurement program, comma separated.
 # The slicer SNR is taken at the channel's own noise, the BER at a noise at

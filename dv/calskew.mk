@@ -14,7 +14,7 @@ SKEW_FLOOR_SHIFT ?= 3
 skew-floor:
 	@mkdir -p $(SKEW_FLOOR_DIR)
 	gcc -std=c99 -O2 -Wall -Wextra -Idv/model -o $(SKEW_FLOOR_DIR)/gbk_skew_floor \
-	  dv/model/gbk_skew_floor.c dv/model/gbk_chan.c dv/model/gbk_float.c -lm
+	  dv/model/gbk_skew_floor.c dv/model/gbk_meas.c dv/model/gbk_chan.c dv/model/gbk_float.c -lm
 	$(SKEW_FLOOR_DIR)/gbk_skew_floor -r $(SKEW_FLOOR_SEEDS) -k $(SKEW_FLOOR_SHIFT) \
 	  > $(SKEW_FLOOR_DIR)/skew_floor.txt
 	cat $(SKEW_FLOOR_DIR)/skew_floor.txt

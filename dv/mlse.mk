@@ -7,7 +7,8 @@
 MLSE_DIR     := build/mlse
 MLSE_SYMBOLS ?= 1e7
 MLSE_MODEL   := $(filter-out dv/model/gbk_link.c,$(wildcard dv/model/gbk_ref*.c)) \
-                dv/model/gbk_chan.c dv/model/gbk_float.c dv/model/gbk_float_mlse.c
+                dv/model/gbk_chan.c dv/model/gbk_float.c dv/model/gbk_float_mlse.c \
+                dv/model/gbk_meas.c
 MLSE_PR1     := -a,18,-j,0,-f,dv/tests/cases
 
 # Runs: name, then the options of the measurement program, comma separated. The 20 dB channel

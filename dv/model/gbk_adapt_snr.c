@@ -9,13 +9,13 @@
 
 #include "gbk_chan.h"
 #include "gbk_float.h"
+#include "gbk_meas.h"
 #include "gbk_ref.h"
 #include "gbk_ref_adapt.h"
 
 #define MAX_WORD     GBK_CHAN_MAX_SYMBOLS
 #define WORD_RING    64
 #define FLOAT_RING   1024
-#define CHANNEL_MAX  4096
 #define COEF_ONE     64
 
 // Register map
@@ -38,24 +38,13 @@
 #define MIN_ERRORS       100
 
 typedef struct {
-  const char *pulse;
-  double      symbols;
-  unsigned    seed;
-  double      amplitude;
-  double      noise;
-  double      jitter;
+  gbk_meas_link_t link;
   int         word;
   long        adapt_cycles;
   int         ber;
   unsigned    freeze;
   int         stop;
 } options_t;
-
-typedef struct {
-  double cursor[CHANNEL_MAX];
-  double slope[CHANNEL_MAX];
-  gbk_float_channel_t view;
-} channel_t;
 
 static void usage(void) {
   fprintf(stderr,
@@ -68,12 +57,7 @@ static void usage(void) {
 }
 
 static void parse(int argc, char **argv, options_t *opt) {
-  opt->pulse        = "dv/tests/cases/pulse_20db.txt";
-  opt->symbols      = MIN_SYMBOLS;
-  opt->seed         = 1;
-  opt->amplitude    = GBK_CHAN_DEFAULT_AMPLITUDE;
-  opt->noise        = GBK_CHAN_DEFAULT_NOISE;
-  opt->jitter       = GBK_CHAN_DEFAULT_JITTER;
+  gbk_meas_defaults(&opt->link, MIN_SYMBOLS);
   opt->word         = 128;
   opt->adapt_cycles = 200000;
   opt->ber          = 0;
@@ -91,13 +75,11 @@ static void parse(int argc, char **argv, options_t *opt) {
       continue;
     }
     if (arg[0] != '-' || arg[1] == '\0' || arg[2] != '\0' || i + 1 >= argc) usage();
+    if (gbk_meas_option(&opt->link, arg[1], argv[i + 1])) {
+      i++;
+      continue;
+    }
     switch (arg[1]) {
-      case 'f': opt->pulse = argv[++i]; break;
-      case 'n': opt->symbols = atof(argv[++i]); break;
-      case 's': opt->seed = (unsigned)strtoul(argv[++i], NULL, 0); break;
-      case 'a': opt->amplitude = atof(argv[++i]); break;
-      case 'w': opt->noise = atof(argv[++i]); break;
-      case 'j': opt->jitter = atof(argv[++i]); break;
       case 'S': opt->word = atoi(argv[++i]); break;
       case 'u': opt->adapt_cycles = atol(argv[++i]); break;
       case 'z': opt->freeze = (unsigned)strtoul(argv[++i], NULL, 0); break;
@@ -105,52 +87,6 @@ static void parse(int argc, char **argv, options_t *opt) {
     }
   }
   if (opt->word < 16 || opt->word > MAX_WORD || opt->word % 16) usage();
-}
-
-// -----------------------------------------------------------------------------
-// Float twin, MMSE taps at the best PI code and cursor
-// -----------------------------------------------------------------------------
-static void build_channel(channel_t *ch, const options_t *opt, double phase_ui) {
-  int    pre  = (int)floor(gbk_chan_pulse_pre());
-  int    post = (int)floor(gbk_chan_pulse_post());
-  double step = 1.0 / 64;
-
-  if (pre + post + 1 > CHANNEL_MAX) {
-    fprintf(stderr, "gbk_adapt_snr: pulse too long\n");
-    exit(1);
-  }
-  for (int l = -pre; l <= post; l++) {
-    double tau = l + phase_ui;
-    ch->cursor[l + pre] = gbk_chan_pulse(tau);
-    ch->slope[l + pre]  = (gbk_chan_pulse(tau + step) - gbk_chan_pulse(tau - step)) / (2 * step);
-  }
-  ch->view.cursor    = ch->cursor;
-  ch->view.slope     = ch->slope;
-  ch->view.length    = pre + post + 1;
-  ch->view.main      = pre;
-  ch->view.gain      = 4.0 * opt->amplitude;
-  ch->view.noise_var = 16.0 * (opt->noise * opt->noise + 1.0 / 12.0);
-  ch->view.jitter_ui = opt->jitter;
-}
-
-static double choose(const options_t *opt, int *offset_out, gbk_float_eq_t *eq_out) {
-  static channel_t ch;
-  double           best = -1.0;
-
-  for (int offset = -64; offset < 64; offset++) {
-    build_channel(&ch, opt, offset / 128.0);
-    for (int cursor = 0; cursor < GBK_FLOAT_TAPS; cursor++) {
-      gbk_float_eq_t eq;
-      double         mse = gbk_float_mmse(&ch.view, cursor, &eq);
-      if (mse <= 0.0) continue;
-      if (best < 0.0 || mse < best) {
-        best        = mse;
-        *offset_out = offset;
-        *eq_out     = eq;
-      }
-    }
-  }
-  return best;
 }
 
 // -----------------------------------------------------------------------------
@@ -188,6 +124,7 @@ static void report(const char *name, const stats_t *st) {
 
 int main(int argc, char **argv) {
   options_t      opt;
+  gbk_meas_search_t search = {GBK_MEAS_ANY, -1, 0.0};
   gbk_float_eq_t eq;
   gbk_float_rx_t rx;
   apb_queue_t    queue = {0};
@@ -200,9 +137,9 @@ int main(int argc, char **argv) {
 
   parse(argc, argv, &opt);
   word = opt.word;
-  gbk_chan_init(word, opt.pulse, opt.seed);
-  gbk_chan_config(opt.amplitude, opt.noise, opt.jitter, 0.0, GBK_CHAN_DATA_PRBS31Q, 0);
-  mse = choose(&opt, &offset, &eq);
+  gbk_chan_init(word, opt.link.pulse, opt.link.seed);
+  gbk_chan_config(opt.link.amplitude, opt.link.noise, opt.link.jitter, 0.0, GBK_CHAN_DATA_PRBS31Q, 0);
+  mse = gbk_meas_choose(&opt.link, &search, &offset, &eq);
   if (mse <= 0.0) {
     fprintf(stderr, "gbk_adapt_snr: no MMSE solution\n");
     return 1;
@@ -222,7 +159,7 @@ int main(int argc, char **argv) {
   post(&queue, ADDR_ADAPT_FLOOR, (unsigned)(word - 1) / 4);
   post(&queue, ADDR_ADAPT_CTRL, ADAPT_EN | 3u << 4 | opt.freeze);
 
-  while (fx.symbols < (long)opt.symbols || fl.symbols < (long)opt.symbols) {
+  while (fx.symbols < (long)opt.link.symbols || fl.symbols < (long)opt.link.symbols) {
     int scoring = cycle >= opt.adapt_cycles;
 
     // Step gears: coarse, fine, then finest for the measurement
@@ -240,7 +177,7 @@ int main(int argc, char **argv) {
       pushed++;
       if (gbk_float_push(&rx, 4.0 * code - 126.0)) {
         long n = pushed - 1 - eq.cursor;
-        if (scoring && fl.symbols < (long)opt.symbols && n >= 0) {
+        if (scoring && fl.symbols < (long)opt.link.symbols && n >= 0) {
           double target = rx.eq.level[float_level[n % FLOAT_RING]];
           double error  = rx.slicer - target;
           int    diff   = (rx.bits ^ float_bits[n % FLOAT_RING]) & 3;
@@ -265,7 +202,7 @@ int main(int argc, char **argv) {
     cycle++;
 
     // Word now on the output, with its own levels and DFE tap
-    if (scoring && gbk_ref_sym_valid() && fx.symbols < (long)opt.symbols) {
+    if (scoring && gbk_ref_sym_valid() && fx.symbols < (long)opt.link.symbols) {
       long source = (long)gbk_ref_out_word_cycle() - 1;
       int  level[4];
       int  dfe = gbk_ref_adapt_out_coef(4);
@@ -285,9 +222,9 @@ int main(int argc, char **argv) {
     if (queue.writes > 16 && head == queue.writes) queue.writes = head = 0;
   }
 
-  printf("pulse                          %s\n", opt.pulse);
-  printf("amplitude, noise, jitter       %.2f LSB, %.3f LSB rms, %.4f UI rms\n", opt.amplitude,
-         opt.noise, opt.jitter);
+  printf("pulse                          %s\n", opt.link.pulse);
+  printf("amplitude, noise, jitter       %.2f LSB, %.3f LSB rms, %.4f UI rms\n", opt.link.amplitude,
+         opt.link.noise, opt.link.jitter);
   printf("word, PI code, cursor          %d symbols, %d, %d\n", word, pi_code, eq.cursor);
   printf("adaptation cycles              %ld, %llu updates%s\n", opt.adapt_cycles,
          gbk_ref_adapt_count(0), opt.stop ? ", stopped for the measurement" : "");

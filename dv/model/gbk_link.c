@@ -9,31 +9,19 @@
 
 #include "gbk_chan.h"
 #include "gbk_float.h"
+#include "gbk_meas.h"
 #include "gbk_ref.h"
 
 #define SYMBOLS      128
 #define WARMUP       1024
 #define RING         256
-#define CHANNEL_MAX  4096
-#define COEF_ONE     64
 
 typedef struct {
-  const char *pulse;
-  double      symbols;
-  unsigned    seed;
-  double      amplitude;
-  double      noise;
-  double      jitter;
+  gbk_meas_link_t link;
   int         pi_code;
   int         cursor;
   int         precode;
 } options_t;
-
-typedef struct {
-  double cursor[CHANNEL_MAX];
-  double slope[CHANNEL_MAX];
-  gbk_float_channel_t view;
-} channel_t;
 
 static void usage(void) {
   fprintf(stderr,
@@ -46,13 +34,8 @@ static void usage(void) {
 
 static void parse(int argc, char **argv, options_t *opt) {
   int i;
-  opt->pulse = "dv/tests/cases/pulse_20db.txt";
-  opt->symbols = 1e7;
-  opt->seed = 1;
-  opt->amplitude = GBK_CHAN_DEFAULT_AMPLITUDE;
-  opt->noise = GBK_CHAN_DEFAULT_NOISE;
-  opt->jitter = GBK_CHAN_DEFAULT_JITTER;
-  opt->pi_code = -1000;
+  gbk_meas_defaults(&opt->link, 1e7);
+  opt->pi_code = GBK_MEAS_ANY;
   opt->cursor = -1;
   opt->precode = 0;
 
@@ -63,13 +46,11 @@ static void parse(int argc, char **argv, options_t *opt) {
       continue;
     }
     if (arg[0] != '-' || arg[1] == '\0' || arg[2] != '\0' || i + 1 >= argc) usage();
+    if (gbk_meas_option(&opt->link, arg[1], argv[i + 1])) {
+      i++;
+      continue;
+    }
     switch (arg[1]) {
-      case 'f': opt->pulse = argv[++i]; break;
-      case 'n': opt->symbols = atof(argv[++i]); break;
-      case 's': opt->seed = (unsigned)strtoul(argv[++i], NULL, 0); break;
-      case 'a': opt->amplitude = atof(argv[++i]); break;
-      case 'w': opt->noise = atof(argv[++i]); break;
-      case 'j': opt->jitter = atof(argv[++i]); break;
       case 'c': opt->pi_code = atoi(argv[++i]); break;
       case 'P': opt->cursor = atoi(argv[++i]); break;
       default: usage();
@@ -80,78 +61,12 @@ static void parse(int argc, char **argv, options_t *opt) {
 // -----------------------------------------------------------------------------
 // Coefficient formats
 // -----------------------------------------------------------------------------
-static int sat8(long v) { return v < -128 ? -128 : v > 127 ? 127 : (int)v; }
-
-static int quantize_tap(double tap) { return sat8(lround(tap * COEF_ONE)); }
-
-static int quantize_dfe(double dfe) { return sat8(lround(dfe)); }
-
-static int fits(const gbk_float_eq_t *eq) {
-  int k;
-  for (k = 0; k < GBK_FLOAT_TAPS; k++) {
-    long q = lround(eq->tap[k] * COEF_ONE);
-    if (q < -128 || q > 127) return 0;
-  }
-  return fabs(eq->dfe) < 127.5;
-}
-
 static void quantized_eq(const gbk_float_eq_t *eq, gbk_float_eq_t *out) {
   int k;
   *out = *eq;
-  for (k = 0; k < GBK_FLOAT_TAPS; k++) out->tap[k] = quantize_tap(eq->tap[k]) / (double)COEF_ONE;
-  out->dfe = quantize_dfe(eq->dfe);
-}
-
-// -----------------------------------------------------------------------------
-// Equalizer choice
-// -----------------------------------------------------------------------------
-static void build_channel(channel_t *ch, const options_t *opt, double phase_ui) {
-  int pre = (int)floor(gbk_chan_pulse_pre());
-  int post = (int)floor(gbk_chan_pulse_post());
-  double step = 1.0 / 64;
-  int l;
-
-  if (pre + post + 1 > CHANNEL_MAX) {
-    fprintf(stderr, "gbk_link: pulse too long\n");
-    exit(1);
-  }
-  for (l = -pre; l <= post; l++) {
-    double tau = l + phase_ui;
-    ch->cursor[l + pre] = gbk_chan_pulse(tau);
-    ch->slope[l + pre] = (gbk_chan_pulse(tau + step) - gbk_chan_pulse(tau - step)) / (2 * step);
-  }
-  ch->view.cursor = ch->cursor;
-  ch->view.slope = ch->slope;
-  ch->view.length = pre + post + 1;
-  ch->view.main = pre;
-  ch->view.gain = 4.0 * opt->amplitude;
-  ch->view.noise_var = 16.0 * (opt->noise * opt->noise + 1.0 / 12.0);
-  ch->view.jitter_ui = opt->jitter;
-}
-
-// Offsets -64..63 cover one UI around the peak; code = offset mod 128
-static double choose(const options_t *opt, int *offset_out, gbk_float_eq_t *eq_out) {
-  static channel_t ch;
-  double best = -1.0;
-  int offset, cursor;
-
-  for (offset = -64; offset < 64; offset++) {
-    if (opt->pi_code != -1000 && ((offset - opt->pi_code) & 127)) continue;
-    build_channel(&ch, opt, offset / 128.0);
-    for (cursor = 0; cursor < GBK_FLOAT_TAPS; cursor++) {
-      gbk_float_eq_t eq;
-      double mse;
-      if (opt->cursor >= 0 && cursor != opt->cursor) continue;
-      mse = gbk_float_mmse(&ch.view, cursor, &eq);
-      if (mse <= 0.0 || !fits(&eq)) continue;
-      if (best < 0.0 || mse < best) {
-        best = mse;
-        *offset_out = offset;
-        *eq_out = eq;
-      }
-    }
-  }
-  return best;
+  for (k = 0; k < GBK_FLOAT_TAPS; k++)
+    out->tap[k] = gbk_meas_tap_code(eq->tap[k]) / (double)GBK_MEAS_COEF_ONE;
+  out->dfe = gbk_meas_code8(eq->dfe);
 }
 
 // -----------------------------------------------------------------------------
@@ -176,10 +91,10 @@ static void fixed_reset(fixed_t *fx, const gbk_float_eq_t *eq, int precode) {
   static const int prog_unused[3] = {0, 0, 0};
   int k;
   memset(fx, 0, sizeof *fx);
-  for (k = 0; k < GBK_FLOAT_TAPS; k++) fx->taps[k] = quantize_tap(eq->tap[k]);
+  for (k = 0; k < GBK_FLOAT_TAPS; k++) fx->taps[k] = gbk_meas_tap_code(eq->tap[k]);
   for (k = 0; k < GBK_FLOAT_LEVELS; k++) fx->levels[k] = (int)lround(eq->level[k]);
   fx->cursor = eq->cursor;
-  fx->dfe = quantize_dfe(eq->dfe);
+  fx->dfe = gbk_meas_code8(eq->dfe);
   fx->precode = precode;
   gbk_ref_dfe_thresholds(fx->levels, prog_unused, fx->dfe, 0, fx->thresh);
 }
@@ -239,6 +154,7 @@ static void report_rx(const char *name, const gbk_float_stats_t *st) {
 
 int main(int argc, char **argv) {
   options_t opt;
+  gbk_meas_search_t search;
   gbk_float_eq_t eq, eq_q;
   gbk_float_rx_t rx, rx_q;
   gbk_float_stats_t st, st_q, st_fx;
@@ -250,11 +166,14 @@ int main(int argc, char **argv) {
   double mse;
 
   parse(argc, argv, &opt);
-  gbk_chan_init(SYMBOLS, opt.pulse, opt.seed);
-  gbk_chan_config(opt.amplitude, opt.noise, opt.jitter, 0.0, GBK_CHAN_DATA_PRBS31Q,
+  gbk_chan_init(SYMBOLS, opt.link.pulse, opt.link.seed);
+  gbk_chan_config(opt.link.amplitude, opt.link.noise, opt.link.jitter, 0.0, GBK_CHAN_DATA_PRBS31Q,
                   opt.precode);
 
-  mse = choose(&opt, &offset, &eq);
+  search.pi_code = opt.pi_code;
+  search.cursor = opt.cursor;
+  search.dfe_limit = 127.5;
+  mse = gbk_meas_choose(&opt.link, &search, &offset, &eq);
   if (mse <= 0.0) {
     fprintf(stderr, "gbk_link: no MMSE solution fits the coefficient format\n");
     return 1;
@@ -269,7 +188,7 @@ int main(int argc, char **argv) {
   memset(&st_q, 0, sizeof st_q);
   memset(&st_fx, 0, sizeof st_fx);
   fixed_reset(&fixed, &eq, opt.precode);
-  cycles = (long)ceil((opt.symbols + WARMUP + SYMBOLS) / SYMBOLS);
+  cycles = (long)ceil((opt.link.symbols + WARMUP + SYMBOLS) / SYMBOLS);
 
   for (cycle = 0; cycle < cycles; cycle++) {
     int i;
@@ -288,7 +207,7 @@ int main(int argc, char **argv) {
 
       if (got) {
         long n = samples - 1 - eq.cursor;
-        if (n >= WARMUP && decided < (long)opt.symbols) {
+        if (n >= WARMUP && decided < (long)opt.link.symbols) {
           gbk_float_score(&st, &rx, ring_level[n % RING], ring_bits[n % RING]);
           gbk_float_score(&st_q, &rx_q, ring_level[n % RING], ring_bits[n % RING]);
           decided++;
@@ -298,12 +217,12 @@ int main(int argc, char **argv) {
 
     // Word cycle - 1 is scored once its neighbours are in
     fixed_word(&fixed, word_code, word_level, word_bits,
-               (cycle - 1) * SYMBOLS >= WARMUP && st_fx.symbols < (long)opt.symbols, &st_fx);
+               (cycle - 1) * SYMBOLS >= WARMUP && st_fx.symbols < (long)opt.link.symbols, &st_fx);
   }
 
-  printf("pulse                        %s\n", opt.pulse);
-  printf("amplitude, noise, jitter     %.2f LSB, %.3f LSB rms, %.4f UI rms\n", opt.amplitude,
-         opt.noise, opt.jitter);
+  printf("pulse                        %s\n", opt.link.pulse);
+  printf("amplitude, noise, jitter     %.2f LSB, %.3f LSB rms, %.4f UI rms\n", opt.link.amplitude,
+         opt.link.noise, opt.link.jitter);
   printf("PI code                      %d (%+.4f UI from the pulse peak)\n", pi_code,
          offset / 128.0);
   printf("precoder                     %s\n", opt.precode ? "on" : "off");
@@ -318,12 +237,12 @@ int main(int argc, char **argv) {
   printf("\nFFE cursor P                 %d\n", eq.cursor);
   printf("%-6s %10s %6s %6s\n", "tap", "float", "code", "hex");
   for (k = 0; k < GBK_FLOAT_TAPS; k++) {
-    int q = quantize_tap(eq.tap[k]);
+    int q = gbk_meas_tap_code(eq.tap[k]);
     printf("%-6d %10.5f %6d   0x%02X%s\n", k, eq.tap[k], q, q & 0xFF,
            k == eq.cursor ? "  main" : "");
   }
-  printf("%-6s %10.5f %6d   0x%02X\n", "dfe", eq.dfe, quantize_dfe(eq.dfe),
-         quantize_dfe(eq.dfe) & 0xFF);
+  printf("%-6s %10.5f %6d   0x%02X\n", "dfe", eq.dfe, gbk_meas_code8(eq.dfe),
+         gbk_meas_code8(eq.dfe) & 0xFF);
   printf("levels -96 -32 32 96, thresholds -64 0 64 (y units)\n");
   return 0;
 }

@@ -9,23 +9,17 @@
 
 #include "gbk_chan.h"
 #include "gbk_float.h"
+#include "gbk_meas.h"
 #include "gbk_float_mlse.h"
 #include "gbk_ref.h"
 #include "gbk_ref_mlse.h"
 
 #define SYMBOLS      128
 #define WARMUP       1024
-#define CHANNEL_MAX  4096
-#define COEF_ONE     64
 #define LEVEL_COUNT  4
 
 typedef struct {
-  const char *pulse;
-  double      symbols;
-  unsigned    seed;
-  double      amplitude;
-  double      noise;
-  double      jitter;
+  gbk_meas_link_t link;
   double      alpha;
   double      ratio_limit;
   long        min_errors;
@@ -47,12 +41,7 @@ static void usage(void) {
 
 static void parse(int argc, char **argv, options_t *opt) {
   int i;
-  opt->pulse = "dv/tests/cases/pulse_20db.txt";
-  opt->symbols = 1e7;
-  opt->seed = 1;
-  opt->amplitude = GBK_CHAN_DEFAULT_AMPLITUDE;
-  opt->noise = GBK_CHAN_DEFAULT_NOISE;
-  opt->jitter = GBK_CHAN_DEFAULT_JITTER;
+  gbk_meas_defaults(&opt->link, 1e7);
   opt->alpha = -1.0;
   opt->ratio_limit = 2.0;
   opt->min_errors = 100;
@@ -61,13 +50,11 @@ static void parse(int argc, char **argv, options_t *opt) {
   for (i = 1; i < argc; i++) {
     const char *arg = argv[i];
     if (arg[0] != '-' || arg[1] == '\0' || arg[2] != '\0' || i + 1 >= argc) usage();
+    if (gbk_meas_option(&opt->link, arg[1], argv[i + 1])) {
+      i++;
+      continue;
+    }
     switch (arg[1]) {
-      case 'f': opt->pulse = argv[++i]; break;
-      case 'n': opt->symbols = atof(argv[++i]); break;
-      case 's': opt->seed = (unsigned)strtoul(argv[++i], NULL, 0); break;
-      case 'a': opt->amplitude = atof(argv[++i]); break;
-      case 'w': opt->noise = atof(argv[++i]); break;
-      case 'j': opt->jitter = atof(argv[++i]); break;
       case 'A': opt->alpha = atof(argv[++i]); break;
       case 'r': opt->ratio_limit = atof(argv[++i]); break;
       case 'e': opt->min_errors = atol(argv[++i]); break;
@@ -75,53 +62,6 @@ static void parse(int argc, char **argv, options_t *opt) {
       default: usage();
     }
   }
-}
-
-static int sat8(long v) { return v < -128 ? -128 : v > 127 ? 127 : (int)v; }
-
-// -----------------------------------------------------------------------------
-// Equalizer choice, least predicted MSE over PI code and cursor
-// -----------------------------------------------------------------------------
-static double choose(const options_t *opt, int *offset_out, gbk_float_eq_t *eq_out) {
-  static double cursor_value[CHANNEL_MAX], slope[CHANNEL_MAX];
-  int pre = (int)floor(gbk_chan_pulse_pre());
-  int post = (int)floor(gbk_chan_pulse_post());
-  double best = -1.0;
-  int offset, cursor, l;
-
-  if (pre + post + 1 > CHANNEL_MAX) {
-    fprintf(stderr, "gbk_mlse_ber: pulse too long\n");
-    exit(1);
-  }
-  for (offset = -64; offset < 64; offset++) {
-    gbk_float_channel_t view;
-    for (l = -pre; l <= post; l++) {
-      double tau = l + offset / 128.0;
-      cursor_value[l + pre] = gbk_chan_pulse(tau);
-      slope[l + pre] = (gbk_chan_pulse(tau + 1.0 / 64) - gbk_chan_pulse(tau - 1.0 / 64)) * 32.0;
-    }
-    view.cursor = cursor_value;
-    view.slope = slope;
-    view.length = pre + post + 1;
-    view.main = pre;
-    view.gain = 4.0 * opt->amplitude;
-    view.noise_var = 16.0 * (opt->noise * opt->noise + 1.0 / 12.0);
-    view.jitter_ui = opt->jitter;
-    for (cursor = 0; cursor < GBK_FLOAT_TAPS; cursor++) {
-      gbk_float_eq_t eq;
-      double mse = gbk_float_mmse(&view, cursor, &eq);
-      int k, fits = fabs(eq.dfe) < 63.5;
-      for (k = 0; k < GBK_FLOAT_TAPS; k++)
-        if (lround(eq.tap[k] * COEF_ONE) < -128 || lround(eq.tap[k] * COEF_ONE) > 127) fits = 0;
-      if (mse <= 0.0 || !fits) continue;
-      if (best < 0.0 || mse < best) {
-        best = mse;
-        *offset_out = offset;
-        *eq_out = eq;
-      }
-    }
-  }
-  return best;
 }
 
 // -----------------------------------------------------------------------------
@@ -158,6 +98,7 @@ static void report(const score_t *sc) {
 // -----------------------------------------------------------------------------
 int main(int argc, char **argv) {
   options_t opt;
+  gbk_meas_search_t search = {GBK_MEAS_ANY, -1, 63.5};
   gbk_float_eq_t eq;
   gbk_float_rx_t rx;
   gbk_float_mlse_t fmlse;
@@ -178,35 +119,35 @@ int main(int argc, char **argv) {
   int fail = 0;
 
   parse(argc, argv, &opt);
-  gbk_chan_init(SYMBOLS, opt.pulse, opt.seed);
-  gbk_chan_config(opt.amplitude, opt.noise, opt.jitter, 0.0, GBK_CHAN_DATA_PRBS31Q, 0);
+  gbk_chan_init(SYMBOLS, opt.link.pulse, opt.link.seed);
+  gbk_chan_config(opt.link.amplitude, opt.link.noise, opt.link.jitter, 0.0, GBK_CHAN_DATA_PRBS31Q, 0);
 
   // Equalizer, references and their codes
   if (opt.alpha >= 0.0) {
     gbk_float_eq_default(&eq);
     for (k = 0; k < LEVEL_COUNT; k++) {
-      eq.level[k] = 4.0 * opt.amplitude * (2 * k - 3) / 3.0;
+      eq.level[k] = 4.0 * opt.link.amplitude * (2 * k - 3) / 3.0;
       if (k) eq.thresh[k - 1] = 0.5 * (eq.level[k - 1] + eq.level[k]);
     }
     eq.dfe = opt.alpha * eq.level[3] / 3.0;
     offset = 0;
-  } else if (choose(&opt, &offset, &eq) <= 0.0) {
+  } else if (gbk_meas_choose(&opt.link, &search, &offset, &eq) <= 0.0) {
     fprintf(stderr, "gbk_mlse_ber: no MMSE solution fits the coefficient format\n");
     return 1;
   }
   pi_code = offset & 127;
-  for (k = 0; k < GBK_FLOAT_TAPS; k++) taps[k] = sat8(lround(eq.tap[k] * COEF_ONE));
-  for (k = 0; k < LEVEL_COUNT; k++) levels[k] = sat8(lround(eq.level[k]));
-  dfe_code = sat8(lround(eq.dfe));
+  for (k = 0; k < GBK_FLOAT_TAPS; k++) taps[k] = gbk_meas_tap_code(eq.tap[k]);
+  for (k = 0; k < LEVEL_COUNT; k++) levels[k] = gbk_meas_code8(eq.level[k]);
+  dfe_code = gbk_meas_code8(eq.dfe);
 
   // The DFE feedback b (2j - 3) equals alpha L(j) for evenly spaced levels
   // with L(j) = (L3 / 3) (2j - 3), so the MLSE takes alpha = b / (L3 / 3)
   alpha_float = eq.dfe / (eq.level[3] / 3.0);
-  alpha_code = sat8(lround(alpha_float * COEF_ONE));
+  alpha_code = gbk_meas_tap_code(alpha_float);
   gbk_mlse_refs(levels, alpha_code, ref);
   gbk_ref_dfe_thresholds(levels, prog, dfe_code, 0, thresh);
 
-  words = (long)ceil((opt.symbols + 2.0 * WARMUP) / SYMBOLS) + 2;
+  words = (long)ceil((opt.link.symbols + 2.0 * WARMUP) / SYMBOLS) + 2;
   total = words * SYMBOLS;
   yq = malloc((size_t)total);
   tx = malloc((size_t)total);
@@ -280,12 +221,12 @@ int main(int argc, char **argv) {
       carry = gbk_ref_dfe(SYMBOLS, y, thresh, carry, dec);
       for (i = 0; i < SYMBOLS; i++) {
         long s = w * SYMBOLS + i;
-        if (s >= WARMUP && s < WARMUP + (long)opt.symbols) score(&s_dfe_fixed, dec[i], tx[s]);
+        if (s >= WARMUP && s < WARMUP + (long)opt.link.symbols) score(&s_dfe_fixed, dec[i], tx[s]);
       }
     }
   }
 
-  for (n = WARMUP; n < WARMUP + (long)opt.symbols; n++) {
+  for (n = WARMUP; n < WARMUP + (long)opt.link.symbols; n++) {
     int full = gbk_mlse_full_dec((int)n);
     score(&s_dfe_float, dfe_float[n], tx[n]);
     score(&s_mlse_float, gbk_float_mlse_dec(&fmlse, n), tx[n]);
@@ -295,9 +236,9 @@ int main(int argc, char **argv) {
     differ += dec_window[n] != full;
   }
 
-  printf("pulse                              %s\n", opt.pulse);
+  printf("pulse                              %s\n", opt.link.pulse);
   printf("amplitude, noise, jitter           %.2f LSB, %.3f LSB rms, %.4f UI rms\n",
-         opt.amplitude, opt.noise, opt.jitter);
+         opt.link.amplitude, opt.link.noise, opt.link.jitter);
   printf("PI code, FFE cursor                %d, %d\n", pi_code, eq.cursor);
   printf("FFE taps                          ");
   for (k = 0; k < GBK_FLOAT_TAPS; k++) printf(" %d", taps[k]);
@@ -316,7 +257,7 @@ int main(int argc, char **argv) {
     printf("fixed windowed BER / float MLSE BER %.3f, limit %.2f\n",
            ber(&s_mlse_fixed) / ber(&s_mlse_float), opt.ratio_limit);
 
-  if (compared < (long)opt.symbols) {
+  if (compared < (long)opt.link.symbols) {
     printf("FAIL: fewer symbols scored than asked\n");
     fail = 1;
   }

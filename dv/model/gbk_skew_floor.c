@@ -9,20 +9,17 @@
 
 #include "gbk_chan.h"
 #include "gbk_float.h"
+#include "gbk_meas.h"
 
 #define SYMBOLS      128
 #define INTERLEAVES  (SYMBOLS / 2)
-#define CHANNEL_MAX  4096
 #define SKEW_START   2.0
 
 typedef struct {
-  const char *pulse;
-  long        cycles;
-  int         seeds;
-  int         shift;
-  double      amplitude;
-  double      noise;
-  double      jitter;
+  gbk_meas_link_t link;
+  long            cycles;
+  int             seeds;
+  int             shift;
 } options_t;
 
 static void usage(void) {
@@ -34,68 +31,25 @@ static void usage(void) {
 
 static void parse(int argc, char **argv, options_t *opt) {
   int i;
-  opt->pulse = "dv/tests/cases/pulse_20db.txt";
+  gbk_meas_defaults(&opt->link, 0.0);
   opt->cycles = 131072;
   opt->seeds = 4;
   opt->shift = 3;
-  opt->amplitude = GBK_CHAN_DEFAULT_AMPLITUDE;
-  opt->noise = GBK_CHAN_DEFAULT_NOISE;
-  opt->jitter = GBK_CHAN_DEFAULT_JITTER;
   for (i = 1; i < argc; i++) {
     const char *arg = argv[i];
     if (arg[0] != '-' || arg[1] == '\0' || arg[2] != '\0' || i + 1 >= argc) usage();
     switch (arg[1]) {
-      case 'f': opt->pulse = argv[++i]; break;
       case 'n': opt->cycles = atol(argv[++i]); break;
       case 'r': opt->seeds = atoi(argv[++i]); break;
       case 'k': opt->shift = atoi(argv[++i]); break;
-      case 'a': opt->amplitude = atof(argv[++i]); break;
-      case 'w': opt->noise = atof(argv[++i]); break;
-      case 'j': opt->jitter = atof(argv[++i]); break;
-      default: usage();
+      case 's': usage(); break;
+      default:
+        if (!gbk_meas_option(&opt->link, arg[1], argv[i + 1])) usage();
+        i++;
     }
   }
   if (opt->cycles < 65537 || opt->seeds < 1 || opt->shift < 0 || opt->shift > 15) usage();
 }
-
-// -----------------------------------------------------------------------------
-// Equalizer at the best PI code
-// -----------------------------------------------------------------------------
-static double choose_eq(const options_t *opt, int *offset_out, gbk_float_eq_t *eq_out) {
-  static double cursor[CHANNEL_MAX], slope[CHANNEL_MAX];
-  int pre = (int)floor(gbk_chan_pulse_pre());
-  int post = (int)floor(gbk_chan_pulse_post());
-  double best = -1.0;
-  int offset, position, l;
-
-  for (offset = -64; offset < 64; offset++) {
-    gbk_float_channel_t view;
-    for (l = -pre; l <= post; l++) {
-      double tau = l + offset / 128.0;
-      cursor[l + pre] = gbk_chan_pulse(tau);
-      slope[l + pre] = (gbk_chan_pulse(tau + 1.0 / 64) - gbk_chan_pulse(tau - 1.0 / 64)) * 32.0;
-    }
-    view.cursor = cursor;
-    view.slope = slope;
-    view.length = pre + post + 1;
-    view.main = pre;
-    view.gain = 4.0 * opt->amplitude;
-    view.noise_var = 16.0 * (opt->noise * opt->noise + 1.0 / 12.0);
-    view.jitter_ui = opt->jitter;
-    for (position = 0; position < GBK_FLOAT_TAPS; position++) {
-      gbk_float_eq_t eq;
-      double mse = gbk_float_mmse(&view, position, &eq);
-      if (mse <= 0.0) continue;
-      if (best < 0.0 || mse < best) {
-        best = mse;
-        *offset_out = offset;
-        *eq_out = eq;
-      }
-    }
-  }
-  return best;
-}
-
 
 // -----------------------------------------------------------------------------
 // Closed loop
@@ -164,8 +118,8 @@ static void run_loop(const options_t *opt, const gbk_float_eq_t *eq, int offset,
   memset(code, 0, sizeof code);
   memset(acc, 0, sizeof acc);
   memset(res, 0, sizeof *res);
-  gbk_chan_init(SYMBOLS, opt->pulse, seed);
-  gbk_chan_config(opt->amplitude, opt->noise, opt->jitter, ppm, GBK_CHAN_DATA_RANDOM, 0);
+  gbk_chan_init(SYMBOLS, opt->link.pulse, seed);
+  gbk_chan_config(opt->link.amplitude, opt->link.noise, opt->link.jitter, ppm, GBK_CHAN_DATA_RANDOM, 0);
   for (k = 0; k < INTERLEAVES; k++) gbk_chan_set_error(k, 0.0, 0.0, skew[k]);
 
   for (cycle = 0; cycle < cycles; cycle++) {
@@ -271,6 +225,7 @@ int main(int argc, char **argv) {
       {"directed, no drift removal", FORM_DIRECTED, 0, 300.0},
   };
   options_t opt;
+  gbk_meas_search_t search = {GBK_MEAS_ANY, -1, 0.0};
   gbk_float_eq_t eq;
   double skew[INTERLEAVES];
   int offset = 0;
@@ -278,15 +233,15 @@ int main(int argc, char **argv) {
 
   parse(argc, argv, &opt);
   gbk_float_eq_default(&eq);
-  gbk_chan_init(SYMBOLS, opt.pulse, 1);
-  if (choose_eq(&opt, &offset, &eq) <= 0.0) {
+  gbk_chan_init(SYMBOLS, opt.link.pulse, 1);
+  if (gbk_meas_choose(&opt.link, &search, &offset, &eq) <= 0.0) {
     fprintf(stderr, "gbk_skew_floor: no MMSE equalizer\n");
     return 1;
   }
 
-  printf("pulse                        %s\n", opt.pulse);
-  printf("amplitude, noise, jitter     %.2f LSB, %.3f LSB rms, %.4f UI rms\n", opt.amplitude,
-         opt.noise, opt.jitter);
+  printf("pulse                        %s\n", opt.link.pulse);
+  printf("amplitude, noise, jitter     %.2f LSB, %.3f LSB rms, %.4f UI rms\n", opt.link.amplitude,
+         opt.link.noise, opt.link.jitter);
   printf("PI code offset, FFE cursor   %d, %d\n", offset, eq.cursor);
   printf("cycles, seeds, SKEW_SHIFT    %ld, %d, %d\n", opt.cycles, opt.seeds, opt.shift);
   printf("start skew                   uniform +-%.1f ps on every interleave\n", SKEW_START);
