@@ -3,38 +3,91 @@
 # =============================================================================
 # Included by tools/tools.mk, after SYNTH_LIBS, SYNTH_DONT_USE, TOP and SDC.
 
-PNR          := build/pnr
-PNR_ABS      := $(abspath $(PNR))
-PNR_CONFIG   := $(abspath pnr/config.mk)
-PNR_NAME     := $(shell sed -n 's/^export DESIGN_NICKNAME *= *//p' pnr/config.mk)
-PNR_WORK     := $(PNR_ABS)/orfs
-PNR_RESULTS  := $(PNR_WORK)/results/asap7/$(PNR_NAME)/base
-PNR_REPORTS  := $(PNR_WORK)/reports/asap7/$(PNR_NAME)/base
-PNR_LOGS     := $(PNR_WORK)/logs/asap7/$(PNR_NAME)/base
-PNR_NETLIST  := $(PNR)/synth/$(TOP).v
-PNR_STAGES   := $(PNR)/synth/stages
-PNR_TIMEOUT  ?= 3600
+# -----------------------------------------------------------------------------
+# Whole block or unit by unit
+# -----------------------------------------------------------------------------
+# At 16 symbols the block synthesizes to some 507,000 cells, far past the
+# 40,000 up to which a block is laid out whole, and laid out whole it keeps
+# the router far longer than the step can wait. It is laid out unit by unit
+# instead (PNR_LAYOUT=units): each unit of PNR_UNITS is its own top, with
+# pnr/config.mk and syn/gbk_top.sdc as they are, and goes through the steps
+# below in build/pnr/units/<unit>/. The whole block is still synthesized, and
+# its netlist runs the gate-level benches. PNR_LAYOUT=whole lays out gbk_top
+# in one piece.
+PNR_LAYOUT ?= units
+PNR_UNIT   ?=
 
-# The cell models of dv/gl/gl_cells.f are found through $FLOW_HOME
-export FLOW_HOME
+# Main path and the units beside it. The MLSE is taken as its trees and its
+# block, which hold most of its cells and take longest; one tree leads, so
+# that with PNR_JOBS=2 it runs beside the small units. gbk_mlse around them
+# (branch metrics), the delay lines and the wiring of gbk_top are laid out in
+# no unit. PNR_JOBS units run at once, each on NPROC threads.
+PNR_UNITS := mlse_tree align corr ffe dfe symout cal_og cal_skew cdr adapt mon regs coef seq \
+             mlse_tree_end mlse_block
+PNR_JOBS  ?= 1
+
+# Module and parameters of each unit; PARAMS_ names the build parameters it takes.
+PNR_MODULE_mlse_tree_end := gbk_mlse_tree
+PNR_MODULE_mlse_tree     := gbk_mlse_tree
+PNR_FIXED_mlse_tree      := END_GIVEN=0
+PNR_FIXED_mlse_tree_end  := END_GIVEN=1
+PNR_PARAMS_align    := SYMBOLS
+PNR_PARAMS_corr     := SYMBOLS
+PNR_PARAMS_ffe      := SYMBOLS
+PNR_PARAMS_dfe      := SYMBOLS
+PNR_PARAMS_symout   := SYMBOLS
+PNR_PARAMS_cal_og   := SYMBOLS
+PNR_PARAMS_cal_skew := SYMBOLS
+PNR_PARAMS_cdr      := SYMBOLS
+PNR_PARAMS_adapt    := SYMBOLS HAS_MLSE
+PNR_PARAMS_mon      := SYMBOLS
+PNR_PARAMS_regs     := SYMBOLS HAS_MLSE HAS_MONITOR
+PNR_PARAMS_coef     := SYMBOLS HAS_MLSE
+PNR_PARAMS_seq      := HAS_MLSE
+# No unit: gbk_top itself
+PNR_PARAMS_         := SYMBOLS HAS_MLSE HAS_MONITOR
 
 # Build parameters, for synthesis, the reference and the netlist shell
 PNR_SYMBOLS     := 16
 PNR_HAS_MLSE    := 1
 PNR_HAS_MONITOR := 1
-PNR_GENERICS    := -G SYMBOLS=$(PNR_SYMBOLS) -G HAS_MLSE=$(PNR_HAS_MLSE) \
-                   -G HAS_MONITOR=$(PNR_HAS_MONITOR)
+PNR_GENERICS    := $(foreach p,$(PNR_PARAMS_$(PNR_UNIT)),-G $(p)=$(PNR_$(p))) \
+                   $(addprefix -G ,$(PNR_FIXED_$(PNR_UNIT)))
+
+PNR_TOP      := $(if $(PNR_UNIT),$(or $(PNR_MODULE_$(PNR_UNIT)),gbk_$(PNR_UNIT)),$(TOP))
+PNR          := build/pnr$(if $(PNR_UNIT),/units/$(PNR_UNIT))
+PNR_ABS      := $(abspath $(PNR))
+PNR_CONFIG   := $(abspath pnr/config.mk)
+PNR_NAME     := $(if $(PNR_UNIT),gbk_$(PNR_UNIT)_s$(PNR_SYMBOLS),$(shell sed -n 's/^export DESIGN_NICKNAME *= *//p' pnr/config.mk))
+PNR_WORK     := $(PNR_ABS)/orfs
+PNR_RESULTS  := $(PNR_WORK)/results/asap7/$(PNR_NAME)/base
+PNR_REPORTS  := $(PNR_WORK)/reports/asap7/$(PNR_NAME)/base
+PNR_LOGS     := $(PNR_WORK)/logs/asap7/$(PNR_NAME)/base
+PNR_NETLIST  := $(PNR)/synth/$(PNR_TOP).v
+PNR_STAGES   := $(PNR)/synth/stages
+PNR_TIMEOUT  ?= 3600
+
+# pnr copies rtl/ at its start and passes the copy on, so that every netlist
+# and reference of one run comes from the same sources while the tree is
+# being edited. A step run by hand reads rtl/.
+PNR_SOURCES  := build/pnr/rtl
+PNR_FILELIST ?= $(FILELIST)
+
+# The cell models of dv/gl/gl_cells.f are found through $FLOW_HOME
+export FLOW_HOME
+
+# Build parameters of the netlist shell
 PNR_GL_DEFINES  := -D GBK_GL_SYMBOLS=$(PNR_SYMBOLS) -D GBK_GL_HAS_MLSE=$(PNR_HAS_MLSE) \
                    -D GBK_GL_HAS_MONITOR=$(PNR_HAS_MONITOR)
 
 # -----------------------------------------------------------------------------
 # Synthesis: gatesyn, as `make synth`, with the stages that guide eqcheck
 # -----------------------------------------------------------------------------
-PNR_GATESYN := gatesyn --top $(TOP) $(PNR_GENERICS) $(addprefix --lib ,$(SYNTH_LIBS)) \
+PNR_GATESYN := gatesyn --top $(PNR_TOP) $(PNR_GENERICS) $(addprefix --lib ,$(SYNTH_LIBS)) \
                $(foreach p,$(SYNTH_DONT_USE),--dont-use '$(p)') --sdc $(SDC) \
                --same-polarity --reset i_rst_n --threads $(NPROC) \
                --stages $(PNR_STAGES) --removed $(PNR)/synth/removed.txt \
-               --stat $(PNR)/synth/cells.txt -o $(PNR_NETLIST) -f $(FILELIST)
+               --stat $(PNR)/synth/cells.txt -o $(PNR_NETLIST) -f $(PNR_FILELIST)
 
 # -----------------------------------------------------------------------------
 # Layout: laypnr under OpenROAD-flow-scripts
@@ -43,6 +96,7 @@ PNR_GATESYN := gatesyn --top $(TOP) $(PNR_GENERICS) $(addprefix --lib ,$(SYNTH_L
 # (-o), so the flow starts from gatesyn's netlist and never runs Yosys.
 LAYPNR_EXE := $(shell command -v laypnr)
 PNR_ORFS := make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
+            DESIGN_NAME=$(PNR_TOP) DESIGN_NICKNAME=$(PNR_NAME) \
             WORK_HOME=$(PNR_WORK) FLOW_HOME=$(FLOW_HOME) \
             OPENROAD_EXE=$(LAYPNR_EXE) NUM_CORES=$(NPROC) \
             SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) \
@@ -53,16 +107,16 @@ PNR_ORFS := make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
 # -----------------------------------------------------------------------------
 # eqcheck refuses inputs in its own folder, so they go one folder below.
 PNR_EQ     := $(PNR)/eq
-PNR_EQ_REF := gatesyn ref --top $(TOP) $(PNR_GENERICS) $(addprefix --lib ,$(SYNTH_LIBS)) \
-              --findings $(PNR_EQ)/in/findings.txt -o $(PNR_EQ)/in/ref.v -f $(FILELIST)
+PNR_EQ_REF := gatesyn ref --top $(PNR_TOP) $(PNR_GENERICS) $(addprefix --lib ,$(SYNTH_LIBS)) \
+              --findings $(PNR_EQ)/in/findings.txt -o $(PNR_EQ)/in/ref.v -f $(PNR_FILELIST)
 PNR_EQ_LIBS := $(shell printf "'%s', " $(SYNTH_LIBS) | sed 's/, $$//')
 
 define PNR_EQ_JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/routed.v', 'in/ref.v.boxes']
-verilog_design1_top: '$(TOP)'
-verilog_design2_top: '$(TOP)'
+verilog_design1_top: '$(PNR_TOP)'
+verilog_design2_top: '$(PNR_TOP)'
 liberty_files: [$(PNR_EQ_LIBS)]
 mode: replace
 golden_x: free
@@ -91,14 +145,18 @@ PNR_GL_RESET := $(PNR_GL_SIM) -f dv/gl/gl_reset.f $(PNR_GL)/$(TOP)_netlist.v --t
 # Targets
 # -----------------------------------------------------------------------------
 # Each step runs if its inputs exist and logs its exit code and time to
-# $(PNR)/steps.txt; pnr-check then reads the results, and any step that did
-# not run leaves a result missing, which fails.
-.PHONY: pnr pnr-synth pnr-layout pnr-eqcheck pnr-gl pnr-check
+# $(PNR)/steps.txt, in place of the line of an earlier run; pnr-check then
+# reads the results, and any step that did not run leaves a result missing,
+# which fails.
+.PHONY: pnr pnr-units pnr-unit pnr-synth pnr-layout pnr-eqcheck pnr-gl pnr-check
+
+PNR_MAKE := $(MAKE) --no-print-directory PNR_FILELIST=$(PNR_SOURCES)/gbk.f
 
 # Runs a step: $(1) name, $(2) log, $(3) command.
 define pnr_step
 	@start=$$(date +%s); set -o pipefail; \
 	( $(3) ) > $(2) 2>&1; rc=$$?; \
+	touch $(PNR)/steps.txt; sed -i '/^$(1) /d' $(PNR)/steps.txt; \
 	echo "$(1) $$rc $$(( $$(date +%s) - start ))" >> $(PNR)/steps.txt; \
 	echo "pnr: $(1) exit $$rc, $$(( $$(date +%s) - start )) s ($(2))"; exit $$rc
 endef
@@ -106,10 +164,33 @@ endef
 pnr:
 	@[ -n "$(FLOW_HOME)" ] || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@[ -n "$(LAYPNR_EXE)" ] || { echo "pnr: laypnr is not on PATH"; exit 1; }
+	@[ -z "$(PNR_UNIT)" ] || { echo "pnr: for one unit, make pnr-unit PNR_UNIT=$(PNR_UNIT)"; exit 1; }
 	@rm -rf $(PNR) && mkdir -p $(PNR)/synth && : > $(PNR)/steps.txt
-	@$(MAKE) --no-print-directory pnr-synth && \
-	{ $(MAKE) --no-print-directory pnr-layout && $(MAKE) --no-print-directory pnr-eqcheck; \
-	  $(MAKE) --no-print-directory pnr-gl; } ; \
+	@mkdir -p $(PNR_SOURCES) && cp rtl/*.sv $(PNR_SOURCES)/ && \
+	sed 's|^rtl/|$(PNR_SOURCES)/|' $(FILELIST) > $(PNR_SOURCES)/gbk.f && \
+	{ date -u '+%F %T UTC'; git log -1 --format='%H'; git status --short rtl; } > $(PNR_SOURCES)/state.txt
+	@echo "pnr: $(TOP) at $(PNR_SYMBOLS) symbols, laid out $(if $(filter whole,$(PNR_LAYOUT)),whole,unit by unit: $(PNR_UNITS))"
+	@$(PNR_MAKE) pnr-synth; synth=$$?; \
+	if [ "$(PNR_LAYOUT)" = whole ]; then \
+	  [ $$synth = 0 ] && $(PNR_MAKE) pnr-layout && $(PNR_MAKE) pnr-eqcheck; \
+	else \
+	  $(PNR_MAKE) -j$(PNR_JOBS) pnr-units; \
+	fi; \
+	[ $$synth = 0 ] && $(PNR_MAKE) pnr-gl; \
+	$(PNR_MAKE) pnr-check
+
+# Every unit; one that fails leaves the others to run.
+pnr-units: $(addprefix pnr-unit-,$(PNR_UNITS))
+pnr-unit-%:
+	-@$(MAKE) --no-print-directory pnr-unit PNR_UNIT=$*
+
+# One unit, from synthesis to its own check: make pnr-unit PNR_UNIT=<unit>
+pnr-unit:
+	@[ -n "$(filter $(PNR_UNIT),$(PNR_UNITS))" ] || { echo "pnr-unit: PNR_UNIT is one of $(PNR_UNITS)"; exit 1; }
+	@rm -rf $(PNR) && mkdir -p $(PNR)/synth && : > $(PNR)/steps.txt
+	@echo "pnr: unit $(PNR_UNIT), $(PNR_TOP) $(PNR_GENERICS)"
+	@$(MAKE) --no-print-directory pnr-synth && $(MAKE) --no-print-directory pnr-layout && \
+	$(MAKE) --no-print-directory pnr-eqcheck; \
 	$(MAKE) --no-print-directory pnr-check
 
 pnr-synth:
@@ -143,6 +224,12 @@ pnr-gl:
 # -----------------------------------------------------------------------------
 PNR_SUMMARY := $(PNR)/summary.txt
 
+# What the summary holds: a unit its layout, the top its gate-level benches,
+# and its layout when laid out whole, else each unit's summary.
+PNR_CHECK_LAYOUT := $(if $(or $(PNR_UNIT),$(filter whole,$(PNR_LAYOUT))),1)
+PNR_CHECK_GL     := $(if $(PNR_UNIT),,1)
+PNR_CHECK_UNITS  := $(if $(PNR_UNIT),,$(filter units,$(PNR_LAYOUT)))
+
 # Value of a metric of the flow's JSON logs, or nothing.
 pnr_metric = sed -n 's/^[[:space:]]*"$(1)": *\([-0-9.e+]*\),*$$/\1/p' $(2) | tail -n 1
 
@@ -158,7 +245,12 @@ pnr-check:
 	bad() { fail=1; note "$$1" "FAIL: $$2"; }; \
 	num() { [[ "$$1" =~ ^-?[0-9]+(\.[0-9]+)?([eE][-+]?[0-9]+)?$$ ]]; }; \
 	\
-	note design "$(TOP) SYMBOLS=$(PNR_SYMBOLS) HAS_MLSE=$(PNR_HAS_MLSE) HAS_MONITOR=$(PNR_HAS_MONITOR)"; \
+	note design "$(PNR_TOP) $(strip $(PNR_GENERICS))"; \
+	note layout "$(if $(PNR_UNIT),unit $(PNR_UNIT),$(if $(filter whole,$(PNR_LAYOUT)),whole,unit by unit: $(PNR_UNITS)))"; \
+	state=$(PNR_SOURCES)/state.txt; \
+	[ -z "$(PNR_UNIT)" ] && [ -f $$state ] && note sources "rtl/ as at $$(head -n 1 $$state), commit $$(sed -n 2p $$state | cut -c1-12) and $$(tail -n +3 $$state | wc -l) files changed"; \
+	\
+	if [ -n "$(PNR_CHECK_LAYOUT)" ]; then \
 	report=$(PNR_LOGS)/6_report.json; \
 	cells=$$($(call pnr_metric,finish__design__instance__count__stdcell,$$report)); \
 	area=$$($(call pnr_metric,finish__design__instance__area__stdcell,$$report)); \
@@ -204,12 +296,27 @@ pnr-check:
 	eq=$$(grep -E '^eqcheck ' $(PNR)/steps.txt | awk '{print $$2}'); \
 	if [ "$$eq" = 0 ]; then note eqcheck "equivalent (exit 0), routed netlist against RTL"; \
 	else bad eqcheck "exit $${eq:-none}, see $(PNR_EQ)/run.log"; fi; \
+	fi; \
 	\
+	if [ -n "$(PNR_CHECK_UNITS)" ]; then \
+	  cells=$$(awk '$$3 == "cells" {print $$1; exit}' $(PNR)/synth/cells.txt 2>/dev/null); \
+	  if num "$${cells:-x}"; then note synth_cells "$$cells cells, the whole block as synthesized"; \
+	  else bad synth_cells "no cell count in $(PNR)/synth/cells.txt"; fi; \
+	  for unit in $(PNR_UNITS); do \
+	    unit_summary=$(PNR)/units/$$unit/summary.txt; \
+	    if [ ! -s $$unit_summary ]; then bad "$$unit" "no summary ($$unit_summary)"; continue; fi; \
+	    grep -q 'FAIL' $$unit_summary && fail=1; \
+	    while IFS= read -r line; do printf '%-14s %s\n' "$$unit" "$$line" >> $$s; done < $$unit_summary; \
+	  done; \
+	fi; \
+	\
+	if [ -n "$(PNR_CHECK_GL)" ]; then \
 	smoke=$(call pnr_sim_ok,smoke); reset=$(call pnr_sim_ok,reset); \
 	if [ "$$smoke" = pass ]; then note gl_smoke "$$(grep -m1 '^TEST PASSED' $(PNR_GL)/smoke.log)"; \
 	else bad gl_smoke "see $(PNR_GL)/smoke.log"; fi; \
 	if [ "$$reset" = pass ]; then note gl_reset_from_x "$$(grep -m1 '^TEST PASSED' $(PNR_GL)/reset.log)"; \
 	else bad gl_reset_from_x "see $(PNR_GL)/reset.log"; fi; \
+	fi; \
 	\
 	while read step rc secs; do note "runtime $$step" "$$secs s (exit $$rc)"; done < <(cat $(PNR)/steps.txt 2>/dev/null); \
 	echo "---- pnr summary ($$s) ----"; cat $$s; \
