@@ -1,5 +1,5 @@
 # =============================================================================
-# config.mk : layout settings of gbk_top at 16 symbols
+# config.mk : layout settings of gbk_top and its units, 16 symbols
 # =============================================================================
 
 export DESIGN_NAME     = gbk_top
@@ -20,6 +20,11 @@ export CORE_UTILIZATION  = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
+
+# Pins on every track of the die edge. A unit laid out as its own top can
+# have more ports than every second track holds (a tree of the MLSE has
+# 8,856 at 16 symbols).
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Hooks
 export PRE_CTS_TCL           = $(abspath $(dir $(DESIGN_CONFIG))reset_timing.tcl)

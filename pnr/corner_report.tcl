@@ -1,5 +1,5 @@
 # =============================================================================
-# corner_report.tcl : slack by corner and routing status
+# corner_report.tcl : slack, worst paths and routing by corner
 # =============================================================================
 
 set report [open [file join $::env(REPORTS_DIR) 6_corners.rpt] w]
@@ -33,3 +33,15 @@ foreach net [[ord::get_db_block] getNets] {
 puts $report "nets $nets unrouted $unrouted"
 
 close $report
+
+# Worst paths by corner
+set paths [file join $::env(REPORTS_DIR) 6_corner_paths.rpt]
+file delete $paths
+foreach corner $::env(CORNERS) {
+  foreach min_max {max min} {
+    report_checks -corner $corner -path_delay $min_max -group_path_count 3 \
+      -endpoint_path_count 1 -digits 1 >> $paths
+    report_checks -corner $corner -path_delay $min_max -group_path_count 20 \
+      -format end -digits 1 >> $paths
+  }
+}

@@ -28,13 +28,17 @@ create_clock -name i_clk -period $PERIOD [get_ports i_clk]
 # clock-tree skew and jitter that the estimate before placement leaves out.
 set_clock_uncertainty -setup [expr {0.05 * $PERIOD}] [get_clocks i_clk]
 
-# Data inputs: the ADC word and the APB request.
-set DATA_IN [get_ports {i_adc_valid i_adc_data* i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_pprot*}]
+# Data inputs: every input but the clock and the reset (at the top level the
+# ADC word and the APB request). The ports are taken by direction, not by
+# name, so that a unit laid out as its own top gets a -min and a -max delay
+# on each of its ports from this same file.
+set DATA_IN [delete_from_list [all_inputs -no_clocks] [get_ports i_rst_n]]
 set_input_delay -clock i_clk -max [expr {$IN_MAX_SHARE * $PERIOD}] $DATA_IN
 set_input_delay -clock i_clk -min $IN_MIN $DATA_IN
 
-# Data outputs: trims, PI code, PCS symbols, APB response and interrupt.
-set DATA_OUT [get_ports {o_trim_offset* o_trim_gain* o_trim_delay* o_pi_code* o_sym_valid o_sym_data* o_prdata* o_pready o_pslverr o_irq}]
+# Data outputs: every output (at the top level the trims, PI code, PCS
+# symbols, APB response and interrupt).
+set DATA_OUT [all_outputs]
 set_output_delay -clock i_clk -max [expr {$OUT_MAX_SHARE * $PERIOD}] $DATA_OUT
 set_output_delay -clock i_clk -min $OUT_MIN $DATA_OUT
 
