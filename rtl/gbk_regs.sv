@@ -46,7 +46,6 @@ module gbk_regs
     // Stored trims and residues, the start values of the estimators
     output trim_t       [INTERLEAVES-1:0] o_held_trim_offset,
     output trim_t       [INTERLEAVES-1:0] o_held_trim_gain,
-    output trim_t       [INTERLEAVES-1:0] o_held_trim_delay,
     output res_offset_t [INTERLEAVES-1:0] o_held_res_offset,
     output res_gain_t   [INTERLEAVES-1:0] o_held_res_gain,
 
@@ -100,39 +99,44 @@ module gbk_regs
   // ---------------------------------------------------------------------------
   // APB front end
   // ---------------------------------------------------------------------------
-  reg_sel_t sel;
-  logic     write;
-  word_t    wdata;
-  word_t    wmask;
-  word_t    rdata;
+  reg_sel_t                        sel;
+  logic                            write;
+  word_t                           wdata;
+  word_t                           wmask;
+  read_hits_t                      read_hits;
+  logic       [REG_INDEX_BITS-1:0] read_index;
+  word_t                           rdata;
+  word_t                           reset_rdata;
 
   gbk_regs_apb #(
       .SYMBOLS(SYMBOLS)
   ) u_apb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_psel   (i_psel),
-      .i_penable(i_penable),
-      .i_pwrite (i_pwrite),
-      .i_paddr  (i_paddr),
-      .i_pwdata (i_pwdata),
-      .i_pstrb  (i_pstrb),
-      .i_pprot  (i_pprot),
-      .o_prdata (o_prdata),
-      .o_pready (o_pready),
-      .o_pslverr(o_pslverr),
-      .o_sel    (sel),
-      .o_write  (write),
-      .o_wdata  (wdata),
-      .o_wmask  (wmask),
-      .i_rdata  (rdata)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_psel       (i_psel),
+      .i_penable    (i_penable),
+      .i_pwrite     (i_pwrite),
+      .i_paddr      (i_paddr),
+      .i_pwdata     (i_pwdata),
+      .i_pstrb      (i_pstrb),
+      .i_pprot      (i_pprot),
+      .o_prdata     (o_prdata),
+      .o_pready     (o_pready),
+      .o_pslverr    (o_pslverr),
+      .o_sel        (sel),
+      .o_write      (write),
+      .o_wdata      (wdata),
+      .o_wmask      (wmask),
+      .o_read_hits  (read_hits),
+      .o_read_index (read_index),
+      .i_rdata      (rdata),
+      .i_reset_rdata(reset_rdata)
   );
 
   // ---------------------------------------------------------------------------
   // Write decode
   // ---------------------------------------------------------------------------
   reg_e                       write_id;
-  word_t                      merged;
   word_t                      clear;
   logic  [ILV_INDEX_BITS-1:0] ilv_index;
   logic  [TAP_INDEX_BITS-1:0] tap_index;
@@ -141,9 +145,6 @@ module gbk_regs
   assign ilv_index = sel.index[ILV_INDEX_BITS-1:0];
   assign tap_index = sel.index[TAP_INDEX_BITS-1:0];
 
-  // The read mux holds the selected register's current value, so merging
-  // it under the strobes gives the value to store, lane by lane.
-  assign merged    = (rdata & ~wmask) | (wdata & wmask);
   assign clear     = wdata & wmask;
 
   // ---------------------------------------------------------------------------
@@ -191,7 +192,7 @@ module gbk_regs
   end
 
   for (genvar index = 0; index < CFG_REGS; index++) begin : g_cfg
-    localparam cfg_spec_t SPEC = cfg_spec(index);
+    localparam cfg_spec_t SPEC = cfg_spec(index, SYMBOLS);
 
     if (HAS_MONITOR || !cfg_is_monitor(index)) begin : g_built
       word_t value_r;
@@ -310,18 +311,64 @@ module gbk_regs
     o_seq_cfg.start = write_id == REG_CFG && sel.index == REG_INDEX_BITS'(CFG_SEQ_CTRL) && clear[0];
     o_seq_cfg.stop_on_timeout = seq_ctrl[1];
     o_seq_cfg.skip = seq_ctrl[SEQ_DONE_LSB+:SEQ_PHASES];
+    o_seq_cfg.timeout = '0;
     for (int phase = 0; phase < SEQ_PHASES; phase++) begin
       o_seq_cfg.timeout[phase] = cfg_r[CFG_SEQ_TIMEOUT+phase][SEQ_TIMEOUT_BITS-1:0];
     end
   end
 
   // ---------------------------------------------------------------------------
+  // Coefficient set fields
+  // ---------------------------------------------------------------------------
+  function automatic set_field_e set_field_of(reg_e id);
+    case (id)
+      REG_FFE_CURSOR, REG_ACT_FFE_CURSOR: return FIELD_FFE_CURSOR;
+      REG_DFE_TAP, REG_ACT_DFE_TAP:       return FIELD_DFE_TAP;
+      REG_LEVELS, REG_ACT_LEVELS:         return FIELD_LEVELS;
+      REG_THRESH, REG_ACT_THRESH:         return FIELD_THRESH;
+      REG_ALPHA, REG_ACT_ALPHA:           return FIELD_ALPHA;
+      REG_MODE, REG_ACT_MODE:             return FIELD_MODE;
+      default:                            return FIELD_FFE_TAP;
+    endcase
+  endfunction
+
+  function automatic word_t read_set(coef_set_t set, set_field_e field,
+                                     logic [TAP_INDEX_BITS-1:0] tap_select);
+    word_t value;
+    value = '0;
+    case (field)
+      FIELD_FFE_TAP: begin
+        for (int tap = 0; tap < FFE_TAPS; tap++) begin
+          if (tap_select == TAP_INDEX_BITS'(tap)) value[COEF_BITS-1:0] = set.ffe_tap[tap];
+        end
+      end
+      FIELD_FFE_CURSOR: value[CURSOR_BITS-1:0] = set.ffe_cursor;
+      FIELD_DFE_TAP:    value[COEF_BITS-1:0] = set.dfe_tap;
+      FIELD_LEVELS:     value[LEVELS*COEF_BITS-1:0] = set.level;
+      FIELD_THRESH:     value[THRESHOLDS*COEF_BITS-1:0] = set.thresh;
+      FIELD_ALPHA:      value[COEF_BITS-1:0] = set.alpha;
+      FIELD_MODE: begin
+        value[MODE_PRECODE_BIT] = set.precode_en;
+        value[MODE_MLSE_EN_BIT] = set.mlse_en;
+        value[MODE_THRESH_BIT]  = set.thresh_prog;
+      end
+      default:          ;
+    endcase
+    return value;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Shadow coefficient set
   // ---------------------------------------------------------------------------
   coef_set_t shadow_r;
   coef_set_t shadow_nxt;
+  word_t     shadow_old;
+  word_t     merged;
   cursor_t   cursor_written;
 
+  // Fields are merged under the strobes with their own contents
+  assign shadow_old     = read_set(shadow_r, set_field_of(sel.id), tap_index);
+  assign merged         = (shadow_old & ~wmask) | (wdata & wmask);
   assign cursor_written = merged[CURSOR_BITS-1:0];
 
   always_comb begin
@@ -384,11 +431,36 @@ module gbk_regs
   // ---------------------------------------------------------------------------
   // Trims and residues
   // ---------------------------------------------------------------------------
+  // Each field sits in one byte lane, so its lane strobe decides the write
   trim_t       [INTERLEAVES-1:0] trim_offset_r;
   trim_t       [INTERLEAVES-1:0] trim_gain_r;
   trim_t       [INTERLEAVES-1:0] trim_delay_r;
   res_offset_t [INTERLEAVES-1:0] res_offset_r;
   res_gain_t   [INTERLEAVES-1:0] res_gain_r;
+  logic                          owned_offset_r;
+  logic                          owned_gain_r;
+  logic                          owned_delay_r;
+  logic                          takes_offset;
+  logic                          takes_gain;
+  logic                          takes_delay;
+
+  // The fields still follow a loop in the cycle after its enable clears,
+  // because an update of its last live cycle is on its outputs only then
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owned_offset_r <= 1'b0;
+      owned_gain_r   <= 1'b0;
+      owned_delay_r  <= 1'b0;
+    end else begin
+      owned_offset_r <= owns_offset;
+      owned_gain_r   <= owns_gain;
+      owned_delay_r  <= owns_delay;
+    end
+  end
+
+  assign takes_offset = owns_offset || owned_offset_r;
+  assign takes_gain   = owns_gain || owned_gain_r;
+  assign takes_delay  = owns_delay || owned_delay_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -398,34 +470,35 @@ module gbk_regs
       res_offset_r  <= '0;
       res_gain_r    <= '0;
     end else begin
-      if (owns_offset) begin
+      if (takes_offset) begin
         trim_offset_r <= i_cal_trim_offset;
         res_offset_r  <= i_cal_res_offset;
       end
-      if (owns_gain) begin
+      if (takes_gain) begin
         trim_gain_r <= i_cal_trim_gain;
         res_gain_r  <= i_cal_res_gain;
       end
-      if (owns_delay) begin
+      if (takes_delay) begin
         trim_delay_r <= i_cal_trim_delay;
       end
       if (write_id == REG_TRIM) begin
         if (!owns_offset) begin
-          trim_offset_r[ilv_index] <= merged[TRIM_OFFSET_LSB+:TRIM_BITS];
+          if (wmask[TRIM_OFFSET_LSB]) trim_offset_r[ilv_index] <= wdata[TRIM_OFFSET_LSB+:TRIM_BITS];
         end
         if (!owns_gain) begin
-          trim_gain_r[ilv_index] <= merged[TRIM_GAIN_LSB+:TRIM_BITS];
+          if (wmask[TRIM_GAIN_LSB]) trim_gain_r[ilv_index] <= wdata[TRIM_GAIN_LSB+:TRIM_BITS];
         end
         if (!owns_delay) begin
-          trim_delay_r[ilv_index] <= merged[TRIM_DELAY_LSB+:TRIM_BITS];
+          if (wmask[TRIM_DELAY_LSB]) trim_delay_r[ilv_index] <= wdata[TRIM_DELAY_LSB+:TRIM_BITS];
         end
       end
       if (write_id == REG_RES) begin
         if (!owns_offset) begin
-          res_offset_r[ilv_index] <= merged[RES_OFFSET_LSB+:RES_OFFSET_BITS];
+          if (wmask[RES_OFFSET_LSB])
+            res_offset_r[ilv_index] <= wdata[RES_OFFSET_LSB+:RES_OFFSET_BITS];
         end
         if (!owns_gain) begin
-          res_gain_r[ilv_index] <= merged[RES_GAIN_LSB+:RES_GAIN_BITS];
+          if (wmask[RES_GAIN_LSB]) res_gain_r[ilv_index] <= wdata[RES_GAIN_LSB+:RES_GAIN_BITS];
         end
       end
     end
@@ -438,11 +511,11 @@ module gbk_regs
   res_offset_t [INTERLEAVES-1:0] res_offset_live;
   res_gain_t   [INTERLEAVES-1:0] res_gain_live;
 
-  assign trim_offset_live   = owns_offset ? i_cal_trim_offset : trim_offset_r;
-  assign trim_gain_live     = owns_gain ? i_cal_trim_gain : trim_gain_r;
-  assign trim_delay_live    = owns_delay ? i_cal_trim_delay : trim_delay_r;
-  assign res_offset_live    = owns_offset ? i_cal_res_offset : res_offset_r;
-  assign res_gain_live      = owns_gain ? i_cal_res_gain : res_gain_r;
+  assign trim_offset_live   = takes_offset ? i_cal_trim_offset : trim_offset_r;
+  assign trim_gain_live     = takes_gain ? i_cal_trim_gain : trim_gain_r;
+  assign trim_delay_live    = takes_delay ? i_cal_trim_delay : trim_delay_r;
+  assign res_offset_live    = takes_offset ? i_cal_res_offset : res_offset_r;
+  assign res_gain_live      = takes_gain ? i_cal_res_gain : res_gain_r;
 
   assign o_trim_offset      = trim_offset_live;
   assign o_trim_gain        = trim_gain_live;
@@ -451,7 +524,6 @@ module gbk_regs
   assign o_res_gain         = res_gain_live;
   assign o_held_trim_offset = trim_offset_r;
   assign o_held_trim_gain   = trim_gain_r;
-  assign o_held_trim_delay  = trim_delay_r;
   assign o_held_res_offset  = res_offset_r;
   assign o_held_res_gain    = res_gain_r;
 
@@ -527,148 +599,166 @@ module gbk_regs
   assign o_irq = irq_r;
 
   // ---------------------------------------------------------------------------
-  // Coefficient set fields
+  // Read contents
   // ---------------------------------------------------------------------------
-  function automatic set_field_e set_field_of(reg_e id);
-    case (id)
-      REG_FFE_CURSOR, REG_ACT_FFE_CURSOR: return FIELD_FFE_CURSOR;
-      REG_DFE_TAP, REG_ACT_DFE_TAP:       return FIELD_DFE_TAP;
-      REG_LEVELS, REG_ACT_LEVELS:         return FIELD_LEVELS;
-      REG_THRESH, REG_ACT_THRESH:         return FIELD_THRESH;
-      REG_ALPHA, REG_ACT_ALPHA:           return FIELD_ALPHA;
-      REG_MODE, REG_ACT_MODE:             return FIELD_MODE;
-      default:                            return FIELD_FFE_TAP;
-    endcase
-  endfunction
+  // What a read of each register returns, array entries at the read index
+  // taken from the setup-phase address. Plain registers are read through
+  // their own hits below.
+  localparam word_t CAP_VALUE = {16'(SYMBOLS), 14'd0, HAS_MONITOR, HAS_MLSE};
 
-  function automatic word_t read_set(coef_set_t set, set_field_e field,
-                                     logic [TAP_INDEX_BITS-1:0] tap_select);
-    word_t value;
-    value = '0;
-    case (field)
-      FIELD_FFE_TAP: begin
-        for (int tap = 0; tap < FFE_TAPS; tap++) begin
-          if (tap_select == TAP_INDEX_BITS'(tap)) value[COEF_BITS-1:0] = set.ffe_tap[tap];
-        end
+  logic  [ILV_INDEX_BITS-1:0] read_ilv;
+  logic  [TAP_INDEX_BITS-1:0] read_tap;
+  word_t                      contents    [ REG_IDS];
+  word_t                      cfg_contents[CFG_REGS];
+
+  assign read_ilv = read_index[ILV_INDEX_BITS-1:0];
+  assign read_tap = read_index[TAP_INDEX_BITS-1:0];
+
+  always_comb begin
+    for (int index = 0; index < CFG_REGS; index++) begin
+      cfg_contents[index] = cfg_r[index];
+    end
+    cfg_contents[CFG_PI_CODE] = word_t'(i_pi_code_live);
+  end
+
+  always_comb begin
+    for (int id = 0; id < REG_IDS; id++) begin
+      contents[id] = '0;
+    end
+
+    contents[REG_ID] = ID_VALUE;
+    contents[REG_CAP] = CAP_VALUE;
+    contents[REG_SET_ID][SET_ID_BITS-1:0] = i_active_set_id;
+    contents[REG_STATUS][0] = o_soft_rst;
+    contents[REG_STATUS][1] = seq_status.busy;
+    contents[REG_STATUS][2] = seq_status.done;
+    contents[REG_STATUS][3] = cdr_status.locked;
+    contents[REG_STATUS][4] = mon_view.loss_of_lock;
+    contents[REG_IRQ_STATUS][IRQ_CAUSES-1:0] = irq_status_r;
+
+    // Shadow and active sets
+    contents[REG_FFE_TAP] = read_set(shadow_r, FIELD_FFE_TAP, read_tap);
+    contents[REG_FFE_CURSOR] = read_set(shadow_r, FIELD_FFE_CURSOR, read_tap);
+    contents[REG_DFE_TAP] = read_set(shadow_r, FIELD_DFE_TAP, read_tap);
+    contents[REG_LEVELS] = read_set(shadow_r, FIELD_LEVELS, read_tap);
+    contents[REG_THRESH] = read_set(shadow_r, FIELD_THRESH, read_tap);
+    contents[REG_ALPHA] = read_set(shadow_r, FIELD_ALPHA, read_tap);
+    contents[REG_MODE] = read_set(shadow_r, FIELD_MODE, read_tap);
+    contents[REG_ACT_FFE_TAP] = read_set(i_active_set, FIELD_FFE_TAP, read_tap);
+    contents[REG_ACT_FFE_CURSOR] = read_set(i_active_set, FIELD_FFE_CURSOR, read_tap);
+    contents[REG_ACT_DFE_TAP] = read_set(i_active_set, FIELD_DFE_TAP, read_tap);
+    contents[REG_ACT_LEVELS] = read_set(i_active_set, FIELD_LEVELS, read_tap);
+    contents[REG_ACT_THRESH] = read_set(i_active_set, FIELD_THRESH, read_tap);
+    contents[REG_ACT_ALPHA] = read_set(i_active_set, FIELD_ALPHA, read_tap);
+    contents[REG_ACT_MODE] = read_set(i_active_set, FIELD_MODE, read_tap);
+
+    // Calibration, CDR and adaptation status
+    contents[REG_CAL_STATUS][CAL_LOOPS-1:0] = cal_status.settled;
+    contents[REG_CAL_STATUS][CAL_LOOPS] = cal_status.discarded;
+    contents[REG_CAL_STATUS][CAL_SAT_LSB+:CAL_LOOPS] = cal_sat_r;
+    contents[REG_CDR_PHASE][15:0] = cdr_status.phase;
+    contents[REG_CDR_FREQ][23:0] = cdr_status.freq;
+    contents[REG_CDR_STATUS][0] = cdr_status.locked;
+    contents[REG_CDR_STATUS][1] = cdr_status.searching;
+    contents[REG_CDR_STATUS][CDR_SAT_BIT] = cdr_sat_r;
+    contents[REG_ADAPT_STATUS][15:0] = adapt_status.updates;
+    contents[REG_ADAPT_STATUS][ADAPT_LIMIT_BIT] = adapt_limit_r;
+
+    // Link monitor
+    contents[REG_MON_MSE] = mon_view.mse;
+    contents[REG_MON_STATUS][0] = mon_view.prbs_sync;
+    contents[REG_MON_STATUS][1] = mon_view.loss_of_lock;
+    contents[REG_MON_BITS_LO] = mon_view.bits_checked[31:0];
+    contents[REG_MON_BITS_HI][15:0] = mon_view.bits_checked[COUNTER_BITS-1:32];
+    contents[REG_MON_BERR_LO] = mon_view.bit_errors[31:0];
+    contents[REG_MON_BERR_HI][15:0] = mon_view.bit_errors[COUNTER_BITS-1:32];
+    contents[REG_MON_SERR_LO] = mon_view.symbol_errors[31:0];
+    contents[REG_MON_SERR_HI][15:0] = mon_view.symbol_errors[COUNTER_BITS-1:32];
+    contents[REG_MON_HIST][HIST_BITS-1:0] = mon_view.hist[read_index];
+
+    // Sequencer
+    contents[REG_SEQ_STATUS][2:0] = seq_status.phase;
+    contents[REG_SEQ_STATUS][3] = seq_status.busy;
+    contents[REG_SEQ_STATUS][4] = seq_status.done;
+    contents[REG_SEQ_STATUS][SEQ_DONE_LSB+:SEQ_PHASES] = seq_status.completed;
+    contents[REG_SEQ_STATUS][SEQ_TIMEOUT_LSB+:SEQ_PHASES] = seq_status.timed_out;
+
+    // Per-interleave arrays
+    contents[REG_TRIM][TRIM_OFFSET_LSB+:TRIM_BITS] = trim_offset_live[read_ilv];
+    contents[REG_TRIM][TRIM_GAIN_LSB+:TRIM_BITS] = trim_gain_live[read_ilv];
+    contents[REG_TRIM][TRIM_DELAY_LSB+:TRIM_BITS] = trim_delay_live[read_ilv];
+    contents[REG_RES][RES_OFFSET_LSB+:RES_OFFSET_BITS] = res_offset_live[read_ilv];
+    contents[REG_RES][RES_GAIN_LSB+:RES_GAIN_BITS] = res_gain_live[read_ilv];
+    for (int k = 0; k < INTERLEAVES; k++) begin
+      if (read_index == REG_INDEX_BITS'(k / CLIP_WORD_BITS)) begin
+        contents[REG_CLIP][k%CLIP_WORD_BITS] = clip_r[k];
       end
-      FIELD_FFE_CURSOR: value[CURSOR_BITS-1:0] = set.ffe_cursor;
-      FIELD_DFE_TAP:    value[COEF_BITS-1:0] = set.dfe_tap;
-      FIELD_LEVELS:     value[LEVELS*COEF_BITS-1:0] = set.level;
-      FIELD_THRESH:     value[THRESHOLDS*COEF_BITS-1:0] = set.thresh;
-      FIELD_ALPHA:      value[COEF_BITS-1:0] = set.alpha;
-      FIELD_MODE: begin
-        value[MODE_PRECODE_BIT] = set.precode_en;
-        value[MODE_MLSE_EN_BIT] = set.mlse_en;
-        value[MODE_THRESH_BIT]  = set.thresh_prog;
-      end
-      default:          ;
-    endcase
-    return value;
-  endfunction
-
-  set_field_e set_field;
-  word_t      shadow_rdata;
-  word_t      active_rdata;
-
-  assign set_field    = set_field_of(sel.id);
-  assign shadow_rdata = read_set(shadow_r, set_field, tap_index);
-  assign active_rdata = read_set(i_active_set, set_field, tap_index);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Read mux
   // ---------------------------------------------------------------------------
+  // Each register's contents are gated by its hit and the results ORed, so
+  // the mux adds an OR tree to the address compare. An unmapped address
+  // reads zero.
+  function automatic word_t gate(logic hit, word_t value);
+    return {APB_DATA_BITS{hit}} & value;
+  endfunction
+
   always_comb begin
     rdata = '0;
-    case (sel.id)
-      REG_ID:         rdata = ID_VALUE;
-      REG_CAP: begin
-        rdata[0]     = HAS_MLSE;
-        rdata[1]     = HAS_MONITOR;
-        rdata[31:16] = 16'(SYMBOLS);
-      end
-      REG_CFG: begin
-        for (int index = 0; index < CFG_REGS; index++) begin
-          if (sel.index == REG_INDEX_BITS'(index)) rdata = cfg_r[index];
-        end
-        if (sel.index == REG_INDEX_BITS'(CFG_PI_CODE)) rdata = word_t'(i_pi_code_live);
-      end
-      REG_SET_ID:     rdata[SET_ID_BITS-1:0] = i_active_set_id;
-      REG_STATUS: begin
-        rdata[0] = o_soft_rst;
-        rdata[1] = seq_status.busy;
-        rdata[2] = seq_status.done;
-        rdata[3] = cdr_status.locked;
-        rdata[4] = mon_view.loss_of_lock;
-      end
-      REG_IRQ_STATUS: rdata[IRQ_CAUSES-1:0] = irq_status_r;
+    for (int id = 0; id < REG_IDS; id++) begin
+      rdata |= gate(read_hits.id[id], contents[id]);
+    end
+    for (int index = 0; index < CFG_REGS; index++) begin
+      rdata |= gate(read_hits.cfg[index], cfg_contents[index]);
+    end
+  end
 
-      // Shadow and active sets
-      REG_FFE_TAP, REG_FFE_CURSOR, REG_DFE_TAP, REG_LEVELS, REG_THRESH, REG_ALPHA, REG_MODE:
-      rdata = shadow_rdata;
-      REG_ACT_FFE_TAP, REG_ACT_FFE_CURSOR, REG_ACT_DFE_TAP, REG_ACT_LEVELS, REG_ACT_THRESH,
-          REG_ACT_ALPHA, REG_ACT_MODE:
-      rdata = active_rdata;
+  // ---------------------------------------------------------------------------
+  // Reset contents
+  // ---------------------------------------------------------------------------
+  // What a read returns when its access phase is held through a hard reset.
+  // Every other register and status field reads zero after a hard reset.
+  function automatic word_t cfg_reset_read(int index);
+    if (index == CFG_PI_CODE || (cfg_is_monitor(index) && !HAS_MONITOR)) return '0;
+    return cfg_spec(index, SYMBOLS).reset;
+  endfunction
 
-      // Calibration, CDR and adaptation status
-      REG_CAL_STATUS: begin
-        rdata[CAL_LOOPS-1:0]          = cal_status.settled;
-        rdata[CAL_LOOPS]              = cal_status.discarded;
-        rdata[CAL_SAT_LSB+:CAL_LOOPS] = cal_sat_r;
-      end
-      REG_CDR_PHASE: rdata[15:0] = cdr_status.phase;
-      REG_CDR_FREQ:  rdata[23:0] = cdr_status.freq;
-      REG_CDR_STATUS: begin
-        rdata[0]           = cdr_status.locked;
-        rdata[1]           = cdr_status.searching;
-        rdata[CDR_SAT_BIT] = cdr_sat_r;
-      end
-      REG_ADAPT_STATUS: begin
-        rdata[15:0]            = adapt_status.updates;
-        rdata[ADAPT_LIMIT_BIT] = adapt_limit_r;
-      end
+  word_t reset_contents[REG_IDS];
 
-      // Link monitor
-      REG_MON_MSE: rdata = mon_view.mse;
-      REG_MON_STATUS: begin
-        rdata[0] = mon_view.prbs_sync;
-        rdata[1] = mon_view.loss_of_lock;
-      end
-      REG_MON_BITS_LO: rdata = mon_view.bits_checked[31:0];
-      REG_MON_BITS_HI: rdata[15:0] = mon_view.bits_checked[COUNTER_BITS-1:32];
-      REG_MON_BERR_LO: rdata = mon_view.bit_errors[31:0];
-      REG_MON_BERR_HI: rdata[15:0] = mon_view.bit_errors[COUNTER_BITS-1:32];
-      REG_MON_SERR_LO: rdata = mon_view.symbol_errors[31:0];
-      REG_MON_SERR_HI: rdata[15:0] = mon_view.symbol_errors[COUNTER_BITS-1:32];
-      REG_MON_HIST:    rdata[HIST_BITS-1:0] = mon_view.hist[sel.index];
+  always_comb begin
+    for (int id = 0; id < REG_IDS; id++) begin
+      reset_contents[id] = '0;
+    end
 
-      // Sequencer
-      REG_SEQ_STATUS: begin
-        rdata[2:0]                         = seq_status.phase;
-        rdata[3]                           = seq_status.busy;
-        rdata[4]                           = seq_status.done;
-        rdata[SEQ_DONE_LSB+:SEQ_PHASES]    = seq_status.completed;
-        rdata[SEQ_TIMEOUT_LSB+:SEQ_PHASES] = seq_status.timed_out;
-      end
+    reset_contents[REG_ID]             = ID_VALUE;
+    reset_contents[REG_CAP]            = CAP_VALUE;
+    reset_contents[REG_FFE_TAP]        = read_set(RESET_SET, FIELD_FFE_TAP, read_tap);
+    reset_contents[REG_FFE_CURSOR]     = read_set(RESET_SET, FIELD_FFE_CURSOR, read_tap);
+    reset_contents[REG_DFE_TAP]        = read_set(RESET_SET, FIELD_DFE_TAP, read_tap);
+    reset_contents[REG_LEVELS]         = read_set(RESET_SET, FIELD_LEVELS, read_tap);
+    reset_contents[REG_THRESH]         = read_set(RESET_SET, FIELD_THRESH, read_tap);
+    reset_contents[REG_ALPHA]          = read_set(RESET_SET, FIELD_ALPHA, read_tap);
+    reset_contents[REG_MODE]           = read_set(RESET_SET, FIELD_MODE, read_tap);
+    reset_contents[REG_ACT_FFE_TAP]    = read_set(RESET_SET, FIELD_FFE_TAP, read_tap);
+    reset_contents[REG_ACT_FFE_CURSOR] = read_set(RESET_SET, FIELD_FFE_CURSOR, read_tap);
+    reset_contents[REG_ACT_DFE_TAP]    = read_set(RESET_SET, FIELD_DFE_TAP, read_tap);
+    reset_contents[REG_ACT_LEVELS]     = read_set(RESET_SET, FIELD_LEVELS, read_tap);
+    reset_contents[REG_ACT_THRESH]     = read_set(RESET_SET, FIELD_THRESH, read_tap);
+    reset_contents[REG_ACT_ALPHA]      = read_set(RESET_SET, FIELD_ALPHA, read_tap);
+    reset_contents[REG_ACT_MODE]       = read_set(RESET_SET, FIELD_MODE, read_tap);
+  end
 
-      // Per-interleave arrays
-      REG_TRIM: begin
-        rdata[TRIM_OFFSET_LSB+:TRIM_BITS] = trim_offset_live[ilv_index];
-        rdata[TRIM_GAIN_LSB+:TRIM_BITS]   = trim_gain_live[ilv_index];
-        rdata[TRIM_DELAY_LSB+:TRIM_BITS]  = trim_delay_live[ilv_index];
-      end
-      REG_RES: begin
-        rdata[RES_OFFSET_LSB+:RES_OFFSET_BITS] = res_offset_live[ilv_index];
-        rdata[RES_GAIN_LSB+:RES_GAIN_BITS]     = res_gain_live[ilv_index];
-      end
-      REG_CLIP: begin
-        for (int k = 0; k < INTERLEAVES; k++) begin
-          if (sel.index == REG_INDEX_BITS'(k / CLIP_WORD_BITS)) begin
-            rdata[k%CLIP_WORD_BITS] = clip_r[k];
-          end
-        end
-      end
-      default: ;
-    endcase
+  always_comb begin
+    reset_rdata = '0;
+    for (int id = 0; id < REG_IDS; id++) begin
+      reset_rdata |= gate(read_hits.id[id], reset_contents[id]);
+    end
+    for (int index = 0; index < CFG_REGS; index++) begin
+      reset_rdata |= gate(read_hits.cfg[index], cfg_reset_read(index));
+    end
   end
 
   // ---------------------------------------------------------------------------

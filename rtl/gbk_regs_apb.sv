@@ -26,17 +26,21 @@ module gbk_regs_apb
     output logic                       o_pslverr,
 
     // Register file side
-    output reg_sel_t o_sel,
-    output logic     o_write,
-    output word_t    o_wdata,
-    output word_t    o_wmask,
-    input  word_t    i_rdata
+    output reg_sel_t                        o_sel,
+    output logic                            o_write,
+    output word_t                           o_wdata,
+    output word_t                           o_wmask,
+    output read_hits_t                      o_read_hits,
+    output logic       [REG_INDEX_BITS-1:0] o_read_index,
+    input  word_t                           i_rdata,
+    input  word_t                           i_reset_rdata
 );
 
   // ---------------------------------------------------------------------------
   // Address decode
   // ---------------------------------------------------------------------------
   localparam int WORD_LSB = 2;
+  localparam int TAP_BITS = $clog2(FFE_TAPS);
   localparam int CLIP_WORDS_BUILT = (INTERLEAVES + CLIP_WORD_BITS - 1) / CLIP_WORD_BITS;
 
   typedef logic [APB_ADDR_BITS-1:WORD_LSB] word_addr_t;
@@ -132,32 +136,168 @@ module gbk_regs_apb
   // ---------------------------------------------------------------------------
   // Decode register
   // ---------------------------------------------------------------------------
-  // The address is decoded in the setup phase and held for the access phase,
-  // so the read mux, the response and the write enables start from registers
-  // and no APB input reaches an APB output within the cycle. The decode is
-  // also loaded in every selected cycle of hard reset, because a transfer held
-  // by PREADY through the reset completes in the first cycle after it and must
-  // see its own address.
+  // The write side takes the decode registered in the setup phase. It is
+  // also loaded in every selected cycle of hard reset, because a transfer
+  // held by PREADY through the reset completes in the first cycle after it
+  // and must see its own address.
   logic     setup;
   reg_sel_t decoded;
   reg_sel_t sel_r;
-  logic     read_r;
-  logic     error_r;
 
   assign setup   = i_psel && !i_penable;
   assign decoded = decode(i_paddr[APB_ADDR_BITS-1:WORD_LSB]);
 
   always_ff @(posedge i_clk) begin
     if (setup || (i_psel && !i_rst_n)) begin
-      sel_r   <= decoded;
-      read_r  <= !i_pwrite;
-      error_r <= decoded.id == REG_NONE;
+      sel_r <= decoded;
+    end else if (!i_rst_n) begin
+      sel_r <= '{REG_NONE, '0};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read decode
+  // ---------------------------------------------------------------------------
+  // Reads compare the address with every register and array in parallel,
+  // because the priority chain of the decode above is too deep to follow the
+  // input delay of the APB port. Every array starts on a boundary of its own
+  // size, so its hit comes from the high address bits and the read mux takes
+  // the entry from the low bits.
+  function automatic logic at(word_addr_t addr, logic [APB_ADDR_BITS-1:0] location);
+    return addr == word_addr_t'(location >> WORD_LSB);
+  endfunction
+
+  // Inside the array of count words at start
+  function automatic logic in_array(word_addr_t addr, logic [APB_ADDR_BITS-1:0] start, int count);
+    word_addr_t entry_bits;
+    entry_bits = word_addr_t'((1 << $clog2(count)) - 1);
+    return (addr & ~entry_bits) == (word_addr_t'(start >> WORD_LSB) & ~entry_bits)
+        && (addr & entry_bits) < word_addr_t'(count);
+  endfunction
+
+  function automatic read_hits_t read_decode(word_addr_t addr);
+    read_hits_t hits;
+    hits                      = '0;
+
+    // Plain registers
+    hits.cfg[CFG_CTRL]        = at(addr, ADDR_CTRL);
+    hits.cfg[CFG_IRQ_ENABLE]  = at(addr, ADDR_IRQ_ENABLE);
+    hits.cfg[CFG_PI_CODE]     = at(addr, ADDR_PI_CODE);
+    hits.cfg[CFG_CAL_CTRL]    = at(addr, ADDR_CAL_CTRL);
+    hits.cfg[CFG_CAL_WINDOW]  = at(addr, ADDR_CAL_WINDOW);
+    hits.cfg[CFG_CAL_GAIN]    = at(addr, ADDR_CAL_GAIN);
+    hits.cfg[CFG_CAL_FLOOR]   = at(addr, ADDR_CAL_FLOOR);
+    hits.cfg[CFG_CDR_CTRL]    = at(addr, ADDR_CDR_CTRL);
+    hits.cfg[CFG_CDR_LOCK]    = at(addr, ADDR_CDR_LOCK);
+    hits.cfg[CFG_ADAPT_CTRL]  = at(addr, ADDR_ADAPT_CTRL);
+    hits.cfg[CFG_ADAPT_STEP]  = at(addr, ADDR_ADAPT_STEP);
+    hits.cfg[CFG_ADAPT_FLOOR] = at(addr, ADDR_ADAPT_FLOOR);
+    hits.cfg[CFG_MON_CTRL]    = at(addr, ADDR_MON_CTRL);
+    hits.cfg[CFG_MON_LOL]     = at(addr, ADDR_MON_LOL);
+    hits.cfg[CFG_SEQ_CTRL]    = at(addr, ADDR_SEQ_CTRL);
+    for (int phase = 0; phase < SEQ_PHASES; phase++) begin
+      hits.cfg[CFG_SEQ_TIMEOUT+phase] =
+          at(addr, ADDR_SEQ_TIMEOUT + APB_ADDR_BITS'(phase << WORD_LSB));
+    end
+    hits.id[REG_CFG]            = |hits.cfg;
+
+    // Other single registers
+    hits.id[REG_ID]             = at(addr, ADDR_ID);
+    hits.id[REG_CAP]            = at(addr, ADDR_CAP);
+    hits.id[REG_COMMIT]         = at(addr, ADDR_COMMIT);
+    hits.id[REG_SET_ID]         = at(addr, ADDR_SET_ID);
+    hits.id[REG_STATUS]         = at(addr, ADDR_STATUS);
+    hits.id[REG_IRQ_STATUS]     = at(addr, ADDR_IRQ_STATUS);
+    hits.id[REG_FFE_CURSOR]     = at(addr, ADDR_FFE_CURSOR);
+    hits.id[REG_DFE_TAP]        = at(addr, ADDR_DFE_TAP);
+    hits.id[REG_LEVELS]         = at(addr, ADDR_LEVELS);
+    hits.id[REG_THRESH]         = at(addr, ADDR_THRESH);
+    hits.id[REG_ALPHA]          = at(addr, ADDR_ALPHA);
+    hits.id[REG_MODE]           = at(addr, ADDR_MODE);
+    hits.id[REG_ACT_FFE_CURSOR] = at(addr, ADDR_ACT_FFE_CURSOR);
+    hits.id[REG_ACT_DFE_TAP]    = at(addr, ADDR_ACT_DFE_TAP);
+    hits.id[REG_ACT_LEVELS]     = at(addr, ADDR_ACT_LEVELS);
+    hits.id[REG_ACT_THRESH]     = at(addr, ADDR_ACT_THRESH);
+    hits.id[REG_ACT_ALPHA]      = at(addr, ADDR_ACT_ALPHA);
+    hits.id[REG_ACT_MODE]       = at(addr, ADDR_ACT_MODE);
+    hits.id[REG_CAL_STATUS]     = at(addr, ADDR_CAL_STATUS);
+    hits.id[REG_CDR_PHASE]      = at(addr, ADDR_CDR_PHASE);
+    hits.id[REG_CDR_FREQ]       = at(addr, ADDR_CDR_FREQ);
+    hits.id[REG_CDR_STATUS]     = at(addr, ADDR_CDR_STATUS);
+    hits.id[REG_ADAPT_STATUS]   = at(addr, ADDR_ADAPT_STATUS);
+    hits.id[REG_MON_MSE]        = at(addr, ADDR_MON_MSE);
+    hits.id[REG_MON_STATUS]     = at(addr, ADDR_MON_STATUS);
+    hits.id[REG_MON_BITS_LO]    = at(addr, ADDR_MON_BITS_LO);
+    hits.id[REG_MON_BITS_HI]    = at(addr, ADDR_MON_BITS_HI);
+    hits.id[REG_MON_BERR_LO]    = at(addr, ADDR_MON_BERR_LO);
+    hits.id[REG_MON_BERR_HI]    = at(addr, ADDR_MON_BERR_HI);
+    hits.id[REG_MON_SERR_LO]    = at(addr, ADDR_MON_SERR_LO);
+    hits.id[REG_MON_SERR_HI]    = at(addr, ADDR_MON_SERR_HI);
+    hits.id[REG_SEQ_STATUS]     = at(addr, ADDR_SEQ_STATUS);
+
+    // Arrays
+    hits.id[REG_FFE_TAP]        = in_array(addr, ADDR_FFE_TAP, FFE_TAPS);
+    hits.id[REG_ACT_FFE_TAP]    = in_array(addr, ADDR_ACT_FFE_TAP, FFE_TAPS);
+    hits.id[REG_MON_HIST]       = in_array(addr, ADDR_MON_HIST, HIST_ENTRIES);
+    hits.id[REG_TRIM]           = in_array(addr, ADDR_TRIM, INTERLEAVES);
+    hits.id[REG_RES]            = in_array(addr, ADDR_RES, INTERLEAVES);
+    hits.id[REG_CLIP]           = in_array(addr, ADDR_CLIP, CLIP_WORDS_BUILT);
+    return hits;
+  endfunction
+
+  read_hits_t read_hits;
+  logic       mapped;
+
+  assign read_hits    = read_decode(i_paddr[APB_ADDR_BITS-1:WORD_LSB]);
+  assign mapped       = |read_hits.id;
+  assign o_read_hits  = read_hits;
+  assign o_read_index = i_paddr[WORD_LSB+:REG_INDEX_BITS];
+
+  // Array fits the index and starts on a boundary of its size
+  function automatic bit aligned(logic [APB_ADDR_BITS-1:0] start, int count);
+    int span;
+    span = 1 << $clog2(count);
+    return span <= (1 << REG_INDEX_BITS) && ((int'(start) >> WORD_LSB) % span) == 0;
+  endfunction
+
+  function automatic bit map_aligned();
+    bit result;
+    result = aligned(ADDR_FFE_TAP, FFE_TAPS);
+    result &= aligned(ADDR_ACT_FFE_TAP, FFE_TAPS);
+    result &= aligned(ADDR_MON_HIST, HIST_ENTRIES);
+    result &= aligned(ADDR_TRIM, INTERLEAVES);
+    result &= aligned(ADDR_RES, INTERLEAVES);
+    result &= aligned(ADDR_CLIP, CLIP_WORDS_BUILT);
+    return result;
+  endfunction
+
+  if (!map_aligned()) begin : g_misaligned
+    $error("an array of the register map is not aligned to its size");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read response
+  // ---------------------------------------------------------------------------
+  // The read mux runs on the setup-phase decode and its result is registered
+  // at the end of the setup cycle, so PRDATA and PSLVERR leave flip-flops in
+  // the access phase. In a selected reset cycle the response is the reset
+  // contents of the register, which a transfer held through the reset returns
+  // in the first cycle after it, whatever the length of the reset. Both read
+  // data inputs are zero for an unmapped address, so mapped gates only the
+  // error and stays off the data path.
+  word_t prdata_r;
+  logic  error_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prdata_r <= (i_psel && !i_pwrite) ? i_reset_rdata : '0;
+      error_r  <= i_psel && !mapped;
+    end else if (setup) begin
+      prdata_r <= !i_pwrite ? i_rdata : '0;
+      error_r  <= !mapped;
     end else begin
-      read_r  <= 1'b0;
-      error_r <= 1'b0;
-      if (!i_rst_n) begin
-        sel_r <= '{REG_NONE, '0};
-      end
+      prdata_r <= '0;
+      error_r  <= 1'b0;
     end
   end
 
@@ -179,8 +319,8 @@ module gbk_regs_apb
   assign o_wdata   = i_pwdata;
 
   assign o_pready  = i_rst_n;
-  assign o_pslverr = i_rst_n && error_r;
-  assign o_prdata  = (i_rst_n && read_r) ? i_rdata : '0;
+  assign o_pslverr = error_r;
+  assign o_prdata  = prdata_r;
 
   // i_pprot and the byte offset in i_paddr play no part in the decode
   logic unused;
@@ -192,17 +332,23 @@ module gbk_regs_apb
 `ifndef SYNTHESIS
   logic access_phase;
   logic write_phase;
+  logic held;
+  logic tap_read;
+  logic array_read;
 
   assign access_phase = i_psel && i_penable;
   assign write_phase  = access_phase && i_pwrite;
+  assign held         = access_phase && !o_pready;
+  assign tap_read     = decoded.id inside {REG_FFE_TAP, REG_ACT_FFE_TAP};
+  assign array_read   = decoded.id inside {REG_MON_HIST, REG_TRIM, REG_RES, REG_CLIP};
 
   // Every access phase follows a setup phase and lasts one cycle
   a_access_after_setup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   access_phase |-> $past(setup || (access_phase && !o_pready)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access_phase |-> $past(setup || held));
 
-  a_setup_to_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) setup |=> access_phase);
+  // A setup phase left without its access phase is tolerated (no write)
+  c_setup_alone :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) setup ##1 !i_psel);
 
   a_one_access_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) access_phase |=> !i_penable);
@@ -220,18 +366,82 @@ module gbk_regs_apb
   a_strobe_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write_phase |-> $stable(i_pstrb));
 
-  // Response
+  a_decode_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access_phase |-> sel_r == decoded);
+
+  // Array index from the address bits
+  a_read_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   array_read |-> o_read_index == decoded.index);
+
+  a_read_tap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   tap_read |-> o_read_index[TAP_BITS-1:0] == decoded.index[TAP_BITS-1:0]);
+
+  // Read decode against the write decode, over every word address
+  function automatic bit decodes_agree(word_addr_t addr);
+    reg_sel_t   sel;
+    read_hits_t expected;
+    sel      = decode(addr);
+    expected = '0;
+    if (sel.id != REG_NONE) expected.id[sel.id] = 1'b1;
+    for (int index = 0; index < CFG_REGS; index++) begin
+      expected.cfg[index] = sel.id == REG_CFG && sel.index == REG_INDEX_BITS'(index);
+    end
+    return read_decode(addr) == expected;
+  endfunction
+
+  initial begin : p_decodes_agree
+    for (int word = 0; word < 2 ** (APB_ADDR_BITS - WORD_LSB); word++) begin
+      a_decodes_agree :
+      assert (decodes_agree(word_addr_t'(word)))
+      else $error("read and write decode differ at address %h", word << WORD_LSB);
+    end
+  end
+
+  // The response relies on the mux reading zero for an unmapped address
+  a_unmapped_reads_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_psel && !mapped |-> i_rdata == '0 && i_reset_rdata == '0);
+
+  // Response of the cycle before
+  logic  responded;
+  logic  read_setup;
+  logic  read_held;
+  logic  was_unmapped;
+  word_t setup_rdata;
+  word_t held_rdata;
+
+  always_ff @(posedge i_clk) begin
+    responded    <= i_psel && !(i_penable && i_rst_n);
+    read_setup   <= setup && i_rst_n && !i_pwrite && mapped;
+    read_held    <= held && !i_pwrite && mapped;
+    was_unmapped <= !mapped;
+    setup_rdata  <= i_rdata;
+    held_rdata   <= i_reset_rdata;
+  end
+
   a_not_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_pready);
 
-  a_error_in_access_only :
-  assert property (@(posedge i_clk) o_pslverr |-> i_rst_n && access_phase);
+  a_write_no_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_phase |-> o_prdata == '0);
 
-  a_read_in_access_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_r |-> access_phase && !i_pwrite);
+  a_error_no_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_prdata == '0);
 
-  a_decode_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) access_phase |-> sel_r == decoded);
+  a_idle_response :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !responded |-> !o_pslverr && o_prdata == '0);
+
+  a_error_unmapped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) responded |-> o_pslverr == was_unmapped);
+
+  a_read_of_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_setup |-> o_prdata == setup_rdata);
+
+  a_read_held_in_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_held |-> o_prdata == held_rdata);
 `endif
 
 endmodule

@@ -140,8 +140,14 @@ package gbk_regs_pkg;
     word_t reset;
   } cfg_spec_t;
 
+  // ADAPT_FLOOR resets to one transition for every eight symbols, a floor
+  // that a word of any width can meet
+  function automatic word_t adapt_floor_reset(int symbols);
+    return word_t'(symbols / 8);
+  endfunction
+
   // Writable bits and reset value of each plain register
-  function automatic cfg_spec_t cfg_spec(int index);
+  function automatic cfg_spec_t cfg_spec(int index, int symbols);
     case (index)
       CFG_CTRL:        return '{bits: 32'h0000_0001, reset: 32'h0000_0000};
       CFG_IRQ_ENABLE:  return '{bits: 32'h0000_01FF, reset: 32'h0000_0000};
@@ -154,7 +160,7 @@ package gbk_regs_pkg;
       CFG_CDR_LOCK:    return '{bits: 32'hFFFF_FFFF, reset: 32'h07FF_0080};
       CFG_ADAPT_CTRL:  return '{bits: 32'h0000_3FF1, reset: 32'h0000_0640};
       CFG_ADAPT_STEP:  return '{bits: 32'h0000_FFFF, reset: 32'h0000_0000};
-      CFG_ADAPT_FLOOR: return '{bits: 32'h0000_00FF, reset: 32'h0000_0010};
+      CFG_ADAPT_FLOOR: return '{bits: 32'h0000_00FF, reset: adapt_floor_reset(symbols)};
       CFG_MON_CTRL:    return '{bits: 32'h0000_FF03, reset: 32'h0000_0A00};
       CFG_MON_LOL:     return '{bits: 32'hFFFF_FFFF, reset: 32'hFFFF_FFFF};
       CFG_SEQ_CTRL:    return '{bits: 32'h0000_7F02, reset: 32'h0000_0000};
@@ -190,6 +196,18 @@ package gbk_regs_pkg;
     end
     return result;
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Read hits
+  // ---------------------------------------------------------------------------
+  // Registers that a read address hits, one bit for each identifier. A plain
+  // register sets its bit in cfg and the REG_CFG bit.
+  localparam int REG_IDS = int'(REG_CLIP) + 1;
+
+  typedef struct packed {
+    logic [REG_IDS-1:0]  id;
+    logic [CFG_REGS-1:0] cfg;
+  } read_hits_t;
 
   // ---------------------------------------------------------------------------
   // Settings of the units beside the main path, as held in the register file
@@ -251,11 +269,15 @@ package gbk_regs_pkg;
 
   localparam int SEQ_TIMEOUT_BITS = 24;
 
+  // Timeouts padded to a power of two, so that a 3-bit phase index never
+  // reads past the array. Entries from SEQ_PHASES up are zero.
+  localparam int SEQ_TIMEOUT_SLOTS = 2 ** $clog2(SEQ_PHASES);
+
   typedef struct packed {
-    logic                                        start;
-    logic                                        stop_on_timeout;
-    logic [SEQ_PHASES-1:0]                       skip;
-    logic [SEQ_PHASES-1:0][SEQ_TIMEOUT_BITS-1:0] timeout;
+    logic                                               start;
+    logic                                               stop_on_timeout;
+    logic [SEQ_PHASES-1:0]                              skip;
+    logic [SEQ_TIMEOUT_SLOTS-1:0][SEQ_TIMEOUT_BITS-1:0] timeout;
   } seq_cfg_t;
 
   // Enables that the sequencer drives while it is busy

@@ -63,7 +63,6 @@ module gbk_top
   res_gain_t     [INTERLEAVES-1:0] res_gain;
   trim_t         [INTERLEAVES-1:0] held_trim_offset;
   trim_t         [INTERLEAVES-1:0] held_trim_gain;
-  trim_t         [INTERLEAVES-1:0] held_trim_delay;
   res_offset_t   [INTERLEAVES-1:0] held_res_offset;
   res_gain_t     [INTERLEAVES-1:0] held_res_gain;
   trim_t         [INTERLEAVES-1:0] cal_trim_offset;
@@ -116,7 +115,6 @@ module gbk_top
       .i_clip            (clip),
       .o_held_trim_offset(held_trim_offset),
       .o_held_trim_gain  (held_trim_gain),
-      .o_held_trim_delay (held_trim_delay),
       .o_held_res_offset (held_res_offset),
       .o_held_res_gain   (held_res_gain),
       .i_cal_trim_offset (cal_trim_offset),
@@ -410,7 +408,7 @@ module gbk_top
       .i_cdr_locked  (cdr_status.locked),
       .i_cdr_freq    (cdr_status.freq),
       .i_adapt_active(adapt_active),
-      .i_trim_delay  (held_trim_delay),
+      .i_trim_delay  (trim_delay),
       .o_trim_delay  (cal_trim_delay),
       .o_settled     (skew_settled),
       .o_saturated   (skew_saturated)

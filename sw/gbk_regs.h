@@ -311,8 +311,9 @@
 #define GBK_ADAPT_STEP_LEVEL_SHIFT      12
 #define GBK_ADAPT_STEP_LEVEL_MASK       0x0000F000u
 
+/* Resets to one transition for every eight symbols of the word */
 #define GBK_ADAPT_FLOOR                 0x0388u
-#define GBK_ADAPT_FLOOR_RESET           0x00000010u
+#define GBK_ADAPT_FLOOR_RESET(symbols)  ((unsigned)(symbols) / 8u)
 #define GBK_ADAPT_FLOOR_FLOOR_SHIFT     0
 #define GBK_ADAPT_FLOOR_FLOOR_MASK      0x000000FFu
 
