@@ -16,20 +16,20 @@ module gbk_cal_acc
     input logic i_clk,
     input logic i_rst_n,
     input logic i_soft_rst,
-
     input logic i_en,
     input logic i_live,
 
     // Stored values, the start values
     input trim_t [INTERLEAVES-1:0]               i_trim,
     input logic  [INTERLEAVES-1:0][RES_BITS-1:0] i_res,
-
-    // Write slot of the update pass
-    input logic                   i_slot,
-    input logic                   i_write,
-    input logic  [INDEX_BITS-1:0] i_index,
-    input step_t                  i_step,
-    input logic                   i_track,
+    // Write slot of the update pass, and the slot's interleave one cycle ahead
+    input logic                                  i_slot,
+    input logic                                  i_write,
+    input logic  [ INDEX_BITS-1:0]               i_index,
+    input logic  [ INDEX_BITS-1:0]               i_index_ahead,
+    input step_t                                 i_step,
+    input logic  [            1:0]               i_step_limit,
+    input logic                                  i_track,
 
     output trim_t [INTERLEAVES-1:0]               o_trim,
     output logic  [INTERLEAVES-1:0][RES_BITS-1:0] o_res,
@@ -73,22 +73,94 @@ module gbk_cal_acc
   // ---------------------------------------------------------------------------
   // Update of the slot's interleave
   // ---------------------------------------------------------------------------
-  acc_t        [INTERLEAVES-1:0] acc_r;
-  acc_t                          acc_old;
-  wide_t                         acc_sum;
-  acc_t                          acc_new;
-  logic                          update;
-  logic signed [    TRIM_BITS:0] trim_step;
-  logic                          moved;
-  res_t                          res_new;
+  localparam int WRITE_COPIES = 4;
 
-  assign acc_old = acc_r[i_index];
+  acc_t  [INTERLEAVES-1:0] acc_r;
+  acc_t                    acc_ahead_r;
+  acc_t                    acc_bypass_r;
+  acc_t  [INTERLEAVES-1:0] acc_view;
+  logic                    write_r;
+  logic  [ INDEX_BITS-1:0] write_index_r;
+  (* keep *)acc_t                    write_acc_r    [WRITE_COPIES];
+  acc_t                    acc_old;
+  trim_t                   trim_old;
+  wide_t                   acc_sum;
+  acc_t                    acc_new;
+  logic                    update;
+  wide_t                   fraction_moved;
+  logic                    jumped;
+  logic                    step_high;
+  logic                    step_low;
+  logic                    moved;
+  res_t                    res_new;
+
+  // A step beyond the step range always clamps the accumulator, so the limit
+  // flags pick the clamped value beside the subtraction instead of ahead of
+  // it, and i_step is only used inside the range.
+  assign step_high = i_step_limit[1];
+  assign step_low = i_step_limit[0];
+
+  assign acc_old = acc_ahead_r | acc_bypass_r;
+  assign trim_old = trim_of(acc_old);
   assign acc_sum = wide_t'(acc_old) - wide_t'(i_step);
-  assign acc_new = clamp_acc(acc_sum);
+  assign acc_new = step_high ? ACC_MIN : step_low ? ACC_MAX : clamp_acc(acc_sum);
   assign update = i_write && i_live;
-  assign trim_step = (TRIM_BITS + 1)'(trim_of(acc_new)) - (TRIM_BITS + 1)'(trim_of(acc_old));
   assign res_new = residue(acc_new[ACC_FRAC-1:0]);
-  assign moved = update && (trim_step > (TRIM_BITS + 1)'(1) || trim_step < -(TRIM_BITS + 1)'(1));
+
+  // A trim code that moves by more than one. Unclamped, the code moves by
+  // floor((fraction - step) / 2^ACC_FRAC), so the check takes that
+  // subtraction beside the accumulator's instead of after its clamp.
+  localparam wide_t FRACTION_LOW = -(wide_t'(1) <<< ACC_FRAC);
+  localparam wide_t FRACTION_HIGH = (wide_t'(2) <<< ACC_FRAC) - wide_t'(1);
+  localparam trim_t TRIM_HIGH = trim_t'(ACC_MAX >>> ACC_FRAC);
+  localparam trim_t TRIM_LOW = trim_t'(ACC_MIN >>> ACC_FRAC);
+
+  assign fraction_moved = wide_t'(acc_old[ACC_FRAC-1:0]) - wide_t'(i_step);
+
+  always_comb begin
+    if (step_high) begin
+      jumped = trim_old > TRIM_LOW + trim_t'(1);
+    end else if (step_low) begin
+      jumped = trim_old < TRIM_HIGH - trim_t'(1);
+    end else if (acc_sum < wide_t'(ACC_MIN)) begin
+      jumped = trim_old > TRIM_LOW + trim_t'(1);
+    end else if (acc_sum > wide_t'(ACC_MAX)) begin
+      jumped = trim_old < TRIM_HIGH - trim_t'(1);
+    end else begin
+      jumped = fraction_moved < FRACTION_LOW || fraction_moved > FRACTION_HIGH;
+    end
+  end
+
+  assign moved = update && jumped;
+
+  // ---------------------------------------------------------------------------
+  // Accumulator read ahead
+  // ---------------------------------------------------------------------------
+  // The slot's accumulator is read a cycle ahead, so that the 64-way select
+  // stays off the update. The register takes the value that the slot will
+  // see in the next cycle, with loads and the write in flight applied. An
+  // update of that same interleave in this cycle goes to acc_bypass_r
+  // instead, and the other register is zero, so the two are joined by an OR
+  // and no select loads the update's first gates.
+  logic ahead_same;
+
+  assign ahead_same = update && i_index == i_index_ahead;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_ahead_r  <= '0;
+      acc_bypass_r <= '0;
+    end else begin
+      acc_bypass_r <= ahead_same ? acc_new : '0;
+      if (!i_live) begin
+        acc_ahead_r <= load(o_trim[i_index_ahead], o_res[i_index_ahead]);
+      end else if (ahead_same) begin
+        acc_ahead_r <= '0;
+      end else begin
+        acc_ahead_r <= acc_view[i_index_ahead];
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Residue delay
@@ -118,7 +190,56 @@ module gbk_cal_acc
   // Accumulators and outputs
   // ---------------------------------------------------------------------------
   trim_t [INTERLEAVES-1:0] trim_r;
+  trim_t [INTERLEAVES-1:0] trim_view;
   res_t  [INTERLEAVES-1:0] res_r;
+  logic                    live_r;
+  logic                    driving;
+
+  // The outputs stay on the accumulator for the cycle after the last live
+  // one. An update or residue written at the end of that live cycle reaches
+  // the register file this way, which stores the outputs of that cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= 1'b0;
+    end else begin
+      live_r <= i_live;
+    end
+  end
+
+  assign driving = i_live || live_r;
+
+  // The update is written into acc_r and trim_r a cycle late, and the views
+  // show it in its own cycle, so that the update's result drives a few
+  // registers instead of every interleave's. The result is held in equal
+  // copies, each writing a slice of the interleaves, because one register
+  // would again load its bits with every interleave. keep stops synthesis
+  // from joining the copies back into one.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_r <= 1'b0;
+    end else begin
+      write_r <= update;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    write_index_r <= i_index;
+    for (int copy = 0; copy < WRITE_COPIES; copy++) begin
+      write_acc_r[copy] <= acc_new;
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < INTERLEAVES; k++) begin
+      if (write_r && write_index_r == INDEX_BITS'(k)) begin
+        acc_view[k]  = write_acc_r[k%WRITE_COPIES];
+        trim_view[k] = trim_of(write_acc_r[k%WRITE_COPIES]);
+      end else begin
+        acc_view[k]  = acc_r[k];
+        trim_view[k] = trim_r[k];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -127,23 +248,21 @@ module gbk_cal_acc
       res_r  <= '0;
     end else if (!i_live) begin
       for (int k = 0; k < INTERLEAVES; k++) begin
-        acc_r[k]  <= load(i_trim[k], i_res[k]);
-        trim_r[k] <= i_trim[k];
-        res_r[k]  <= i_res[k];
+        acc_r[k]  <= load(o_trim[k], o_res[k]);
+        trim_r[k] <= o_trim[k];
+        res_r[k]  <= o_res[k];
       end
     end else begin
-      if (update) begin
-        acc_r[i_index]  <= acc_new;
-        trim_r[i_index] <= trim_of(acc_new);
-      end
+      acc_r  <= acc_view;
+      trim_r <= trim_view;
       if (pending_valid_r[TRIM_LATENCY-1]) begin
         res_r[pending_index_r[TRIM_LATENCY-1]] <= residue(pending_fraction_r[TRIM_LATENCY-1]);
       end
     end
   end
 
-  assign o_trim = i_live ? trim_r : i_trim;
-  assign o_res  = i_live ? res_r : i_res;
+  assign o_trim = driving ? trim_view : i_trim;
+  assign o_res  = driving ? res_r : i_res;
 
   // ---------------------------------------------------------------------------
   // Status
@@ -158,7 +277,7 @@ module gbk_cal_acc
     if (!i_rst_n) begin
       saturated_r <= 1'b0;
     end else begin
-      saturated_r <= update && acc_outside(acc_sum);
+      saturated_r <= update && (step_high || step_low || acc_outside(acc_sum));
     end
   end
 
@@ -190,6 +309,13 @@ module gbk_cal_acc
   a_residue_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     update |-> res_new >= 0 && res_new <= res_t'(GAIN ? 20 : 15));
+
+  a_read_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
+      i_index_ahead
+  ) == i_index |-> acc_old == acc_view[i_index]);
 
   a_no_x_outputs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

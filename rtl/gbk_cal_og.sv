@@ -157,6 +157,7 @@ module gbk_cal_og
   logic                  restart;
   logic                  read;
   logic [INDEX_BITS-1:0] read_index;
+  logic [INDEX_BITS-1:0] fetch_index;
 
   gbk_cal_window #(
       .SYMBOLS(SYMBOLS)
@@ -178,6 +179,9 @@ module gbk_cal_og
       .o_read_index(read_index)
   );
 
+  // The sums are fetched two cycles ahead of the read slot
+  assign fetch_index = read_index + INDEX_BITS'(2);
+
   // ---------------------------------------------------------------------------
   // Window sums
   // ---------------------------------------------------------------------------
@@ -191,25 +195,25 @@ module gbk_cal_og
   gbk_cal_sums #(
       .SYMBOLS(SYMBOLS)
   ) u_sums (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_restart   (restart),
-      .i_word      (o_win_word),
-      .i_win_log2  (o_win_log2),
-      .i_close     (close),
-      .i_sample    (i_sample),
-      .i_clip      (i_clip),
-      .o_total     (total),
-      .o_lead      (lead),
-      .o_count     (count),
-      .i_read_index(read_index),
-      .o_sum       (sum),
-      .o_abs       (magnitude),
-      .o_heavy     (heavy)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_restart    (restart),
+      .i_word       (o_win_word),
+      .i_win_log2   (o_win_log2),
+      .i_close      (close),
+      .i_sample     (i_sample),
+      .i_clip       (i_clip),
+      .o_total      (total),
+      .o_lead       (lead),
+      .o_count      (count),
+      .i_fetch_index(fetch_index),
+      .o_sum        (sum),
+      .o_abs        (magnitude),
+      .o_heavy      (heavy)
   );
 
   // ---------------------------------------------------------------------------
-  // Update pass, read stage
+  // Update pass, product stage
   // ---------------------------------------------------------------------------
   localparam int OFS_WIDE_BITS = SUM_BITS + OFS_UPDATE_SHIFT;
   localparam int DIFF_BITS = TOTAL_BITS + 1;
@@ -236,13 +240,49 @@ module gbk_cal_og
     return step_t'(value);
   endfunction
 
+  // The gain difference count * magnitude - total is split over two stages,
+  // the product kept in carry-save form, because a ripple multiplier and
+  // subtractor in series do not fit one cycle at this clock.
+  logic     [COUNT_BITS-1:0][DIFF_BITS-1:0] product_row;
+  diff_t                                    product_sum;
+  diff_t                                    product_carry;
+  win_sum_t                                 ofs_sum_r;
+  logic                                     product_heavy_r;
+  diff_t                                    product_sum_r;
+  diff_t                                    product_carry_r;
+
+  always_comb begin
+    for (int bit_index = 0; bit_index < COUNT_BITS; bit_index++) begin
+      product_row[bit_index] = count[bit_index] ? DIFF_BITS'(magnitude) << bit_index : '0;
+    end
+  end
+
+  gbk_csa_tree #(
+      .ROWS (COUNT_BITS),
+      .WIDTH(DIFF_BITS)
+  ) u_product (
+      .i_row  (product_row),
+      .o_sum  (product_sum),
+      .o_carry(product_carry)
+  );
+
+  always_ff @(posedge i_clk) begin
+    ofs_sum_r       <= sum;
+    product_heavy_r <= heavy;
+    product_sum_r   <= product_sum;
+    product_carry_r <= product_carry;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Update pass, read stage
+  // ---------------------------------------------------------------------------
   ofs_wide_t                       ofs_scaled;
   logic      [OFS_AMOUNT_BITS-1:0] ofs_amount;
   diff_t                           diff_nxt;
 
-  assign ofs_scaled = ofs_wide_t'(sum) <<< OFS_UPDATE_SHIFT;
+  assign ofs_scaled = ofs_wide_t'(ofs_sum_r) <<< OFS_UPDATE_SHIFT;
   assign ofs_amount = OFS_AMOUNT_BITS'(o_win_log2) + OFS_AMOUNT_BITS'(shift_r[LOOP_OFFSET]);
-  assign diff_nxt   = diff_t'(count) * diff_t'(magnitude) - diff_t'(total);
+  assign diff_nxt   = product_sum_r + product_carry_r - diff_t'(total);
 
   logic                   read_r;
   logic  [INDEX_BITS-1:0] index_r;
@@ -260,25 +300,67 @@ module gbk_cal_og
 
   always_ff @(posedge i_clk) begin
     index_r    <= read_index;
-    heavy_r    <= heavy;
+    heavy_r    <= product_heavy_r;
     ofs_step_r <= clamp_step(GAIN_WIDE_BITS'(ofs_scaled >>> ofs_amount));
     diff_r     <= diff_nxt;
+  end
+
+  // The gain shift is registered a cycle ahead of the write, from the gain
+  // reference's leading one, which holds still through the pass. shift_r
+  // changes only at a close, three cycles before the first write.
+  localparam int AMOUNT_COPIES = 4;
+
+  typedef logic [GAIN_AMOUNT_BITS-1:0] gain_amount_t;
+
+  logic [GAIN_AMOUNT_BITS-1:0] gain_amount;
+
+  assign gain_amount = GAIN_AMOUNT_BITS'(lead) + GAIN_AMOUNT_BITS'(1)
+                     + GAIN_AMOUNT_BITS'(shift_r[LOOP_GAIN]);
+
+  // The shift amount is held in several equal registers, each of which
+  // selects for every fourth bit of the gain shifter, because one register
+  // loaded with all the shifter's selects sat at the start of the write.
+  // keep stops synthesis from joining the copies back into one.
+  (* keep *) gain_amount_t gain_amount_r[AMOUNT_COPIES];
+
+  always_ff @(posedge i_clk) begin
+    for (int copy = 0; copy < AMOUNT_COPIES; copy++) begin
+      if (!i_rst_n) begin
+        gain_amount_r[copy] <= '0;
+      end else begin
+        gain_amount_r[copy] <= gain_amount;
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
   // Update pass, write stage
   // ---------------------------------------------------------------------------
-  logic                              slot;
-  logic       [GAIN_AMOUNT_BITS-1:0] gain_amount;
-  gain_wide_t                        gain_scaled;
-  step_t                             gain_step;
-  logic       [           LOOPS-1:0] write;
+  logic                           slot;
+  gain_wide_t                     gain_scaled;
+  step_t                          gain_step;
+  logic       [              1:0] gain_limit;
+  logic       [        LOOPS-1:0] write;
+
+  gain_wide_t [AMOUNT_COPIES-1:0] gain_shifted_copy;
+  gain_wide_t                     gain_shifted;
 
   assign slot = read_r && active;
-  assign gain_amount = GAIN_AMOUNT_BITS'(lead) + GAIN_AMOUNT_BITS'(1)
-                     + GAIN_AMOUNT_BITS'(shift_r[LOOP_GAIN]);
   assign gain_scaled = gain_wide_t'(diff_r) <<< GAIN_UPDATE_SHIFT;
-  assign gain_step = clamp_step(gain_scaled >>> gain_amount);
+
+  always_comb begin
+    for (int copy = 0; copy < AMOUNT_COPIES; copy++) begin
+      gain_shifted_copy[copy] = gain_scaled >>> gain_amount_r[copy];
+    end
+    for (int bit_index = 0; bit_index < GAIN_WIDE_BITS; bit_index++) begin
+      gain_shifted[bit_index] = gain_shifted_copy[bit_index%AMOUNT_COPIES][bit_index];
+    end
+  end
+
+  // The accumulator clamps by the limit flags, so the gain step is not
+  // clamped here.
+  assign gain_step = step_t'(gain_shifted);
+  assign gain_limit = {gain_shifted > STEP_HIGH, gain_shifted < STEP_LOW};
   assign write[LOOP_OFFSET] = slot && !heavy_r;
   assign write[LOOP_GAIN] = slot && !heavy_r && total != '0;
 
@@ -289,44 +371,48 @@ module gbk_cal_og
       .SYMBOLS(SYMBOLS),
       .GAIN   (1'b0)
   ) u_offset (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_soft_rst (i_soft_rst),
-      .i_en       (enable[LOOP_OFFSET]),
-      .i_live     (live[LOOP_OFFSET]),
-      .i_trim     (i_trim_offset),
-      .i_res      (i_res_offset),
-      .i_slot     (slot),
-      .i_write    (write[LOOP_OFFSET]),
-      .i_index    (index_r),
-      .i_step     (ofs_step_r),
-      .i_track    (track_r[LOOP_OFFSET]),
-      .o_trim     (o_trim_offset),
-      .o_res      (o_res_offset),
-      .o_saturated(o_saturated[LOOP_OFFSET]),
-      .o_settled  (o_settled[LOOP_OFFSET])
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_soft_rst   (i_soft_rst),
+      .i_en         (enable[LOOP_OFFSET]),
+      .i_live       (live[LOOP_OFFSET]),
+      .i_trim       (i_trim_offset),
+      .i_res        (i_res_offset),
+      .i_slot       (slot),
+      .i_write      (write[LOOP_OFFSET]),
+      .i_index      (index_r),
+      .i_index_ahead(read_index),
+      .i_step       (ofs_step_r),
+      .i_step_limit (2'b00),
+      .i_track      (track_r[LOOP_OFFSET]),
+      .o_trim       (o_trim_offset),
+      .o_res        (o_res_offset),
+      .o_saturated  (o_saturated[LOOP_OFFSET]),
+      .o_settled    (o_settled[LOOP_OFFSET])
   );
 
   gbk_cal_acc #(
       .SYMBOLS(SYMBOLS),
       .GAIN   (1'b1)
   ) u_gain (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_soft_rst (i_soft_rst),
-      .i_en       (enable[LOOP_GAIN]),
-      .i_live     (live[LOOP_GAIN]),
-      .i_trim     (i_trim_gain),
-      .i_res      (i_res_gain),
-      .i_slot     (slot),
-      .i_write    (write[LOOP_GAIN]),
-      .i_index    (index_r),
-      .i_step     (gain_step),
-      .i_track    (track_r[LOOP_GAIN]),
-      .o_trim     (o_trim_gain),
-      .o_res      (o_res_gain),
-      .o_saturated(o_saturated[LOOP_GAIN]),
-      .o_settled  (o_settled[LOOP_GAIN])
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_soft_rst   (i_soft_rst),
+      .i_en         (enable[LOOP_GAIN]),
+      .i_live       (live[LOOP_GAIN]),
+      .i_trim       (i_trim_gain),
+      .i_res        (i_res_gain),
+      .i_slot       (slot),
+      .i_write      (write[LOOP_GAIN]),
+      .i_index      (index_r),
+      .i_index_ahead(read_index),
+      .i_step       (gain_step),
+      .i_step_limit (gain_limit),
+      .i_track      (track_r[LOOP_GAIN]),
+      .o_trim       (o_trim_gain),
+      .o_res        (o_res_gain),
+      .o_saturated  (o_saturated[LOOP_GAIN]),
+      .o_settled    (o_settled[LOOP_GAIN])
   );
 
   logic unused;

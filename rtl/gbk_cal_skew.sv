@@ -169,9 +169,8 @@ module gbk_cal_skew
   // ---------------------------------------------------------------------------
   // Direct solution
   // ---------------------------------------------------------------------------
-  logic                        est_valid;
-  skew_est_t [INTERLEAVES-1:0] est;
-  logic      [  LOG2_BITS-1:0] shift_r;
+  logic                         est_valid;
+  skew_step_t [INTERLEAVES-1:0] step;
 
   gbk_cal_skew_solve #(
       .SYMBOLS(SYMBOLS)
@@ -184,47 +183,57 @@ module gbk_cal_skew
       .i_cdr_freq(i_cdr_freq),
       .i_agree   (agree),
       .i_dd      (dd),
+      .i_shift   (i_cfg.skew_shift),
       .i_run     (run),
       .o_valid   (est_valid),
-      .o_est     (est)
+      .o_step    (step)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      shift_r <= '0;
-    end else if (start) begin
-      shift_r <= i_cfg.skew_shift;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Code update
   // ---------------------------------------------------------------------------
   skew_acc_t  [INTERLEAVES-1:0] acc_r;
   trim_t      [INTERLEAVES-1:0] code;
-  skew_step_t [INTERLEAVES-1:0] step;
   skew_step_t [INTERLEAVES-1:0] moved;
   skew_acc_t  [INTERLEAVES-1:0] acc_nxt;
+  logic       [INTERLEAVES-1:0] clamped_low;
+  logic       [INTERLEAVES-1:0] clamped_high;
   logic       [INTERLEAVES-1:0] clamped;
+  skew_step_t [INTERLEAVES-1:0] fraction_moved;
   logic       [INTERLEAVES-1:0] settle_step;
 
+  // Code move limits of the settle check, on the fraction less the step
+  localparam skew_step_t FRACTION_LOW = -(skew_step_t'(SETTLED_STEP) <<< SKEW_ACC_FRAC);
+  localparam skew_step_t FRACTION_HIGH = (skew_step_t'(SETTLED_STEP + 1) <<< SKEW_ACC_FRAC) - skew_step_t'(1);
+  localparam trim_t CODE_MAX = trim_t'(SKEW_ACC_MAX >>> SKEW_ACC_FRAC);
+  localparam trim_t CODE_MIN = trim_t'(SKEW_ACC_MIN >>> SKEW_ACC_FRAC);
+
+  // The code moves by floor((fraction - step) / 2^SKEW_ACC_FRAC) when the
+  // accumulator does not clamp, so the settle check takes that subtraction
+  // beside the one of the update instead of after it.
   always_comb begin
     for (int k = 0; k < INTERLEAVES; k++) begin
       code[k] = trim_t'(acc_r[k] >>> SKEW_ACC_FRAC);
-      step[k] = (skew_step_t'(est[k]) <<< (SKEW_ACC_FRAC - SKEW_EST_FRAC)) >>> shift_r;
       moved[k] = skew_step_t'(acc_r[k]) - step[k];
-      clamped[k] = moved[k] < skew_step_t'(SKEW_ACC_MIN) || moved[k] > skew_step_t'(SKEW_ACC_MAX);
-      if (moved[k] < skew_step_t'(SKEW_ACC_MIN)) begin
+      clamped_low[k] = moved[k] < skew_step_t'(SKEW_ACC_MIN);
+      clamped_high[k] = moved[k] > skew_step_t'(SKEW_ACC_MAX);
+      clamped[k] = clamped_low[k] || clamped_high[k];
+      if (clamped_low[k]) begin
         acc_nxt[k] = SKEW_ACC_MIN;
-      end else if (moved[k] > skew_step_t'(SKEW_ACC_MAX)) begin
+      end else if (clamped_high[k]) begin
         acc_nxt[k] = SKEW_ACC_MAX;
       end else begin
         acc_nxt[k] = skew_acc_t'(moved[k]);
       end
-      settle_step[k] = (acc_nxt[k] >>> SKEW_ACC_FRAC) - (acc_r[k] >>> SKEW_ACC_FRAC)
-                     <= skew_acc_t'(SETTLED_STEP)
-                     && (acc_nxt[k] >>> SKEW_ACC_FRAC) - (acc_r[k] >>> SKEW_ACC_FRAC)
-                     >= -skew_acc_t'(SETTLED_STEP);
+
+      fraction_moved[k] = skew_step_t'(acc_r[k][SKEW_ACC_FRAC-1:0]) - step[k];
+      if (clamped_low[k]) begin
+        settle_step[k] = code[k] <= CODE_MIN + trim_t'(SETTLED_STEP);
+      end else if (clamped_high[k]) begin
+        settle_step[k] = code[k] >= CODE_MAX - trim_t'(SETTLED_STEP);
+      end else begin
+        settle_step[k] = fraction_moved[k] >= FRACTION_LOW && fraction_moved[k] <= FRACTION_HIGH;
+      end
     end
   end
 
@@ -233,9 +242,10 @@ module gbk_cal_skew
   // ---------------------------------------------------------------------------
   // While disabled the accumulators follow the stored codes, so enabling
   // starts from them. Soft reset keeps them.
-  logic settled_r;
-  logic saturated_r;
-  logic update;
+  logic                   judged_r;
+  logic [INTERLEAVES-1:0] settle_step_r;
+  logic                   saturated_r;
+  logic                   update;
 
   assign update = est_valid && run;
 
@@ -251,11 +261,21 @@ module gbk_cal_skew
     end
   end
 
+  // The interleaves are combined after the registers to keep the 64-input
+  // AND off the update path. judged: an update since the estimator started.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !run) begin
-      settled_r <= 1'b0;
+      judged_r <= 1'b0;
     end else if (update) begin
-      settled_r <= &settle_step;
+      judged_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_step_r <= '0;
+    end else if (update) begin
+      settle_step_r <= settle_step;
     end
   end
 
@@ -268,7 +288,7 @@ module gbk_cal_skew
   end
 
   assign o_trim_delay = code;
-  assign o_settled    = settled_r;
+  assign o_settled    = judged_r && &settle_step_r;
   assign o_saturated  = saturated_r;
 
   // ---------------------------------------------------------------------------

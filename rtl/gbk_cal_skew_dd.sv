@@ -133,16 +133,32 @@ module gbk_cal_skew_dd
   skew_dd_t [INTERLEAVES-1:0] dd_sum_r;
   skew_dd_t [INTERLEAVES-1:0] dd_sum_nxt;
 
+  // The sum can only leave the range when its upper bits sit at a limit and
+  // the lower bits carry or borrow, so saturation is told from the lower
+  // bits and the register, beside the full addition instead of after it.
+  localparam int LOW_BITS = SKEW_TERM_BITS - 1;
+  localparam int HIGH_BITS = SKEW_DD_BITS - LOW_BITS;
+
+  typedef logic signed [LOW_BITS+1:0] low_sum_t;
+  typedef logic [HIGH_BITS-1:0] high_t;
+
+  localparam high_t HIGH_MAX = high_t'(SKEW_DD_MAX >>> LOW_BITS);
+  localparam high_t HIGH_MIN = high_t'(SKEW_DD_MIN >>> LOW_BITS);
+
   always_comb begin
     for (int k = 0; k < INTERLEAVES; k++) begin
-      logic signed [SKEW_DD_BITS:0] wide;
-      wide = (SKEW_DD_BITS + 1)'(dd_sum_r[k]) + (SKEW_DD_BITS + 1)'(term_r[k]);
-      if (wide > (SKEW_DD_BITS + 1)'(SKEW_DD_MAX)) begin
+      low_sum_t low_sum;
+      logic     carry;
+      logic     borrow;
+      low_sum = low_sum_t'({2'b00, dd_sum_r[k][LOW_BITS-1:0]}) + low_sum_t'(term_r[k]);
+      carry   = low_sum[LOW_BITS+1:LOW_BITS] == 2'b01;
+      borrow  = low_sum[LOW_BITS+1];
+      if (carry && dd_sum_r[k][SKEW_DD_BITS-1:LOW_BITS] == HIGH_MAX) begin
         dd_sum_nxt[k] = SKEW_DD_MAX;
-      end else if (wide < (SKEW_DD_BITS + 1)'(SKEW_DD_MIN)) begin
+      end else if (borrow && dd_sum_r[k][SKEW_DD_BITS-1:LOW_BITS] == HIGH_MIN) begin
         dd_sum_nxt[k] = SKEW_DD_MIN;
       end else begin
-        dd_sum_nxt[k] = skew_dd_t'(wide);
+        dd_sum_nxt[k] = dd_sum_r[k] + skew_dd_t'(term_r[k]);
       end
     end
   end

@@ -21,24 +21,38 @@ module gbk_cal_skew_solve
     input logic signed [CDR_FREQ_BITS-1:0] i_cdr_freq,
     input skew_agree_t [  INTERLEAVES-1:0] i_agree,
     input skew_dd_t    [  INTERLEAVES-1:0] i_dd,
+    input logic        [    LOG2_BITS-1:0] i_shift,
 
     // Low in any cycle drops the solution in flight
     input logic i_run,
 
-    output logic                        o_valid,
-    output skew_est_t [INTERLEAVES-1:0] o_est
+    // Code step of each interleave, the estimate scaled by 2^-i_shift
+    output logic                         o_valid,
+    output skew_step_t [INTERLEAVES-1:0] o_step
 );
 
   localparam int LOG2_I = $clog2(INTERLEAVES);
   localparam int LOG2_S = $clog2(SYMBOLS);
   localparam int GROUP = INTERLEAVES < 8 ? INTERLEAVES : 8;
   localparam int SUM_GROUPS = INTERLEAVES / GROUP;
-  localparam int PREFIX_EARLY = (LOG2_I + 1) / 2;
+  localparam int PREFIX_FIRST = 2;
+  localparam int PREFIX_AHEAD = LOG2_I < 4 ? LOG2_I : 4;
+  localparam int PREFIX_EARLY = PREFIX_AHEAD + (LOG2_I - PREFIX_AHEAD + 1) / 2;
+  localparam int WINDOW_BITS = SKEW_AGREE_BITS + PREFIX_AHEAD;
+  localparam int TOTAL_COPIES = INTERLEAVES / 4;
   localparam int DRIFT_SHIFT = LOG2_S + SKEW_FREQ_FRAC + SKEW_DRIFT_GAIN_BITS - SKEW_EST_FRAC;
+  localparam int DIGIT_BITS = 3;
+  localparam int DIGITS = 1 << DIGIT_BITS;
   localparam int STAGES = 6;
 
   typedef logic [LOG2_BITS-1:0] log2_t;
   typedef logic [LOG2_BITS:0] shift_wide_t;
+  typedef logic [WINDOW_BITS-1:0] window_t;
+
+  // Spacing terms in the window sum of entry j
+  function automatic int window_terms(int j);
+    return j < (1 << PREFIX_AHEAD) ? j + 1 : 1 << PREFIX_AHEAD;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Stage valid and settings
@@ -46,6 +60,7 @@ module gbk_cal_skew_solve
   logic  [  STAGES:1] valid_r;
   logic  [STAGES-1:1] directed_r;
   log2_t [       3:1] log2_r;
+  log2_t              shift_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -60,16 +75,39 @@ module gbk_cal_skew_solve
     log2_r     <= {log2_r[2:1], i_win_log2};
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shift_r <= '0;
+    end else if (i_start) begin
+      shift_r <= i_shift;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Stage 1: group totals, differences against interleave 0, drift gain
   // ---------------------------------------------------------------------------
-  skew_agree_t  [INTERLEAVES-1:0] agree1_r;
+  // The first levels of the running sum are taken on the agreements, over
+  // stages 1 and 2, ahead of the total that every spacing term needs. Entry
+  // k of window2_r sums the agreements k-15 to k (from 0 at the start).
+  window_t      [INTERLEAVES-1:0] window1_r;
   skew_total_t  [ SUM_GROUPS-1:0] group_r;
   skew_diff_t   [INTERLEAVES-1:0] diff1_r;
   skew_freq13_t                   freq13_r;
 
   always_ff @(posedge i_clk) begin
-    agree1_r <= i_agree;
+    window_t [INTERLEAVES-1:0] level;
+    for (int k = 0; k < INTERLEAVES; k++) begin
+      level[k] = window_t'(i_agree[k]);
+    end
+    for (int l = 0; l < PREFIX_FIRST; l++) begin
+      for (int k = INTERLEAVES - 1; k >= (1 << l); k--) begin
+        level[k] = level[k] + level[k-(1<<l)];
+      end
+    end
+    window1_r <= level;
+  end
+
+  always_ff @(posedge i_clk) begin
     for (int g = 0; g < SUM_GROUPS; g++) begin
       skew_total_t sum;
       sum = '0;
@@ -85,12 +123,17 @@ module gbk_cal_skew_solve
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: total and drift per interleave
+  // Stage 2: total, window sums of agreements, multiples 0 to 7 of drift gain
   // ---------------------------------------------------------------------------
-  skew_agree_t [INTERLEAVES-1:0] agree2_r;
-  skew_total_t                   total_r;
+  // keep on the multiples and the spacing sums: their equal bits (bits that
+  // two multiples share, the low bits of the spacing sums) would otherwise
+  // be joined by synthesis into single registers that load every
+  // interleave's adder. The total is held in equal copies, each read by a
+  // quarter of the spacing sums, for the same reason.
+  window_t     [INTERLEAVES-1:0] window2_r;
+  (* keep *)skew_total_t                   total_r    [TOTAL_COPIES];
   skew_diff_t  [INTERLEAVES-1:0] diff2_r;
-  skew_value_t [INTERLEAVES-1:0] drift2_r;
+  (* keep *)skew_drift_t [     DIGITS-1:0] multiple_r;
 
   always_ff @(posedge i_clk) begin
     skew_total_t sum;
@@ -98,39 +141,62 @@ module gbk_cal_skew_solve
     for (int g = 0; g < SUM_GROUPS; g++) begin
       sum = sum + group_r[g];
     end
-    total_r  <= sum;
-    agree2_r <= agree1_r;
-    diff2_r  <= diff1_r;
-    for (int k = 0; k < INTERLEAVES; k++) begin
-      skew_drift_t scaled;
-      scaled = skew_drift_t'(k) * skew_drift_t'(freq13_r) + (skew_drift_t'(1) <<< (DRIFT_SHIFT - 1));
-      drift2_r[k] <= skew_value_t'(scaled >>> DRIFT_SHIFT);
+    for (int copy = 0; copy < TOTAL_COPIES; copy++) begin
+      total_r[copy] <= sum;
+    end
+    diff2_r <= diff1_r;
+    for (int j = 0; j < DIGITS; j++) begin
+      multiple_r[j] <= skew_drift_t'(j) * skew_drift_t'(freq13_r);
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    window_t [INTERLEAVES-1:0] level;
+    level = window1_r;
+    for (int l = PREFIX_FIRST; l < PREFIX_AHEAD; l++) begin
+      for (int k = INTERLEAVES - 1; k >= (1 << l); k--) begin
+        level[k] = level[k] + level[k-(1<<l)];
+      end
+    end
+    window2_r <= level;
+  end
+
   // ---------------------------------------------------------------------------
-  // Stage 3: spacing terms and scaled decision-directed sums
+  // Stage 3: window sums of spacing terms, scaled decision-directed sums, drift
   // ---------------------------------------------------------------------------
-  skew_run_t   [INTERLEAVES-1:0] spacing_r;
+  // The spacing terms are negated here, where it costs nothing, so that the
+  // last stage takes the running sum as it is. The sums cannot overflow.
+  // Entry j holds the terms max(0, j-15) to j, that is min(j+1, 16) totals
+  // less the agreements of window2_r.
+  // Interleave k = 8a + b takes its drift from 8 times multiple a plus
+  // multiple b, so no stage adds more than two terms and the rounding.
+  (* keep *)skew_run_t   [INTERLEAVES-1:0] spacing_r;
   skew_value_t [INTERLEAVES-1:0] directed3_r;
   skew_value_t [INTERLEAVES-1:0] drift3_r;
 
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < INTERLEAVES; j++) begin
-      spacing_r[j] <= (skew_run_t'(agree2_r[j]) <<< LOG2_I) - skew_run_t'(total_r);
+      spacing_r[j] <= skew_run_t'(total_r[j%TOTAL_COPIES]) * skew_run_t'(window_terms(j)) -
+          (skew_run_t'(window2_r[j]) <<< LOG2_I);
     end
     for (int k = 0; k < INTERLEAVES; k++) begin
       directed3_r[k] <= skew_value_t'(diff2_r[k]) >>> (shift_wide_t'(log2_r[2]) + shift_wide_t'(SKEW_DD_SCALE) - shift_wide_t'(SKEW_EST_FRAC));
     end
-    drift3_r <= drift2_r;
+    for (int k = 0; k < INTERLEAVES; k++) begin
+      skew_drift_t scaled;
+      scaled = (multiple_r[k>>DIGIT_BITS] <<< DIGIT_BITS) + multiple_r[k&(DIGITS-1)]
+             + (skew_drift_t'(1) <<< (DRIFT_SHIFT - 1));
+      drift3_r[k] <= skew_value_t'(scaled >>> DRIFT_SHIFT);
+    end
   end
 
   // ---------------------------------------------------------------------------
   // Stages 4 and 5: running sum of the spacing terms
   // ---------------------------------------------------------------------------
+  // The decision-directed estimate is summed in stage 4 and clamped in 5.
   skew_run_t   [INTERLEAVES-1:0] prefix4_r;
   skew_run_t   [INTERLEAVES-1:0] prefix5_r;
-  skew_est_t   [INTERLEAVES-1:0] directed4_r;
+  skew_value_t [INTERLEAVES-1:0] directed4_r;
   skew_est_t   [INTERLEAVES-1:0] directed5_r;
   shift_wide_t                   blind_shift4_r;
   shift_wide_t                   blind_shift5_r;
@@ -138,14 +204,14 @@ module gbk_cal_skew_solve
   always_ff @(posedge i_clk) begin
     skew_run_t [INTERLEAVES-1:0] level;
     level = spacing_r;
-    for (int l = 0; l < PREFIX_EARLY; l++) begin
+    for (int l = PREFIX_AHEAD; l < PREFIX_EARLY; l++) begin
       for (int k = INTERLEAVES - 1; k >= (1 << l); k--) begin
         level[k] = level[k] + level[k-(1<<l)];
       end
     end
     prefix4_r <= level;
     for (int k = 0; k < INTERLEAVES; k++) begin
-      directed4_r[k] <= clamp_est(directed3_r[k] + drift3_r[k]);
+      directed4_r[k] <= directed3_r[k] + drift3_r[k];
     end
     blind_shift4_r <= shift_wide_t'(log2_r[3]) + shift_wide_t'(LOG2_I) - shift_wide_t'(SKEW_BLIND_SCALE)
                     - shift_wide_t'(SKEW_EST_FRAC);
@@ -160,29 +226,34 @@ module gbk_cal_skew_solve
       end
     end
     prefix5_r      <= level;
-    directed5_r    <= directed4_r;
     blind_shift5_r <= blind_shift4_r;
+    for (int k = 0; k < INTERLEAVES; k++) begin
+      directed5_r[k] <= clamp_est(directed4_r[k]);
+    end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 6: estimate of each interleave against interleave 0
+  // Stage 6: estimate of each interleave against interleave 0, and its step
   // ---------------------------------------------------------------------------
-  // prefix5_r[k] sums spacing terms 0..k, so interleave k takes entry k-1.
-  skew_est_t [INTERLEAVES-1:0] est_r;
+  // prefix5_r[k] sums the negated spacing terms 0..k, so interleave k takes
+  // entry k-1.
+  skew_step_t [INTERLEAVES-1:0] step_r;
 
   always_ff @(posedge i_clk) begin
-    est_r[0] <= '0;
+    step_r[0] <= '0;
     for (int k = 1; k < INTERLEAVES; k++) begin
+      skew_est_t est;
       if (directed_r[STAGES-1]) begin
-        est_r[k] <= directed5_r[k];
+        est = directed5_r[k];
       end else begin
-        est_r[k] <= clamp_est(skew_value_t'(-prefix5_r[k-1]) >>> blind_shift5_r);
+        est = clamp_est(skew_value_t'(prefix5_r[k-1]) >>> blind_shift5_r);
       end
+      step_r[k] <= (skew_step_t'(est) <<< (SKEW_ACC_FRAC - SKEW_EST_FRAC)) >>> shift_r;
     end
   end
 
   assign o_valid = valid_r[STAGES];
-  assign o_est   = est_r;
+  assign o_step  = step_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -194,11 +265,17 @@ module gbk_cal_skew_solve
     else $fatal(1, "gbk_cal_skew_solve needs SYMBOLS of 16 or more");
   end
 
+  // The drift takes k as two digits of three bits
+  initial begin
+    assert (INTERLEAVES <= DIGITS * DIGITS)
+    else $fatal(1, "gbk_cal_skew_solve needs 64 interleaves or fewer");
+  end
+
   a_window_floor :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> i_win_log2 >= log2_t'(8));
 
   a_no_x_est :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(o_est));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(o_step));
 `endif
 
 endmodule

@@ -25,13 +25,14 @@ module gbk_cal_sums
     input sample_t [    SYMBOLS-1:0] i_sample,
     input logic    [INTERLEAVES-1:0] i_clip,
 
-    // Gain reference, valid from two cycles after the close
+    // Gain reference and its leading one, valid from two cycles after the
+    // close
     output logic [TOTAL_BITS-1:0] o_total,
     output logic [ LEAD_BITS-1:0] o_lead,
     output logic [COUNT_BITS-1:0] o_count,
 
-    // Interleave read by the update pass
-    input  logic     [INDEX_BITS-1:0] i_read_index,
+    // Update pass: interleave i_fetch_index, out in the next cycle
+    input  logic     [INDEX_BITS-1:0] i_fetch_index,
     output win_sum_t                  o_sum,
     output win_abs_t                  o_abs,
     output logic                      o_heavy
@@ -81,6 +82,14 @@ module gbk_cal_sums
   logic        [INTERLEAVES-1:0] heavy_r;
   clip_count_t                   heavy_last;
 
+  // The flags are also held in equal copies that mask the gain reference,
+  // each for every third bit of the sums, because one flag register loaded
+  // with all the bits of its interleave's sum sat at the start of the close.
+  // keep stops synthesis from joining the copies back into one.
+  localparam int HEAVY_COPIES = 3;
+
+  (* keep *) logic [INTERLEAVES-1:0] heavy_copy_r[HEAVY_COPIES];
+
   // An interleave clipped in half the window's words or more sits out the
   // pass. Its count stops there, and the flag is a register so that the gain
   // reference starts from flops.
@@ -92,6 +101,7 @@ module gbk_cal_sums
       abs_r        <= '0;
       clip_count_r <= '0;
       heavy_r      <= '0;
+      heavy_copy_r <= '{default: '0};
     end else if (word_r) begin
       for (int k = 0; k < INTERLEAVES; k++) begin
         sum_r[k] <= sum_r[k] + win_sum_t'(pair_sum_r[k]);
@@ -99,6 +109,9 @@ module gbk_cal_sums
         if (pair_clip_r[k] && !heavy_r[k]) begin
           clip_count_r[k] <= clip_count_r[k] + clip_count_t'(1);
           heavy_r[k]      <= clip_count_r[k] == heavy_last;
+          for (int copy = 0; copy < HEAVY_COPIES; copy++) begin
+            heavy_copy_r[copy][k] <= clip_count_r[k] == heavy_last;
+          end
         end
       end
     end
@@ -113,19 +126,25 @@ module gbk_cal_sums
 
   typedef logic [TOTAL_BITS-1:0] total_t;
 
-  total_t [ADD_GROUPS-1:0] part_nxt;
-  total_t [ADD_GROUPS-1:0] part_r;
-  total_t                  total_nxt;
-  total_t                  total_r;
-  logic   [COUNT_BITS-1:0] count_r;
-  logic   [ LEAD_BITS-1:0] lead_r;
-  logic                    close_r;
+  total_t [INTERLEAVES-1:0] kept_abs;
+  total_t [ ADD_GROUPS-1:0] part_nxt;
+  total_t [ ADD_GROUPS-1:0] part_r;
+  total_t                   total_nxt;
+  total_t                   total_r;
+  logic   [ COUNT_BITS-1:0] count_r;
+  logic                     close_r;
 
   always_comb begin
+    for (int k = 0; k < INTERLEAVES; k++) begin
+      kept_abs[k] = total_t'(abs_r[k]);
+      for (int bit_index = 0; bit_index < ABS_BITS; bit_index++) begin
+        kept_abs[k][bit_index] = abs_r[k][bit_index] && !heavy_copy_r[bit_index%HEAVY_COPIES][k];
+      end
+    end
     for (int group = 0; group < ADD_GROUPS; group++) begin
       part_nxt[group] = '0;
       for (int k = group * ADD_GROUP; k < (group + 1) * ADD_GROUP && k < INTERLEAVES; k++) begin
-        part_nxt[group] += heavy_r[k] ? '0 : total_t'(abs_r[k]);
+        part_nxt[group] += kept_abs[k];
       end
     end
     total_nxt = '0;
@@ -163,24 +182,35 @@ module gbk_cal_sums
     return position;
   endfunction
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lead_r <= '0;
-    end else begin
-      lead_r <= leading_one(total_r);
-    end
-  end
-
   assign o_total = total_r;
-  assign o_lead  = lead_r;
+  assign o_lead  = leading_one(total_r);
   assign o_count = count_r;
 
   // ---------------------------------------------------------------------------
   // Read port of the update pass
   // ---------------------------------------------------------------------------
-  assign o_sum   = sum_r[i_read_index];
-  assign o_abs   = abs_r[i_read_index];
-  assign o_heavy = heavy_r[i_read_index];
+  // The interleave is selected ahead of its read slot to keep the 64-way
+  // select off the gain difference. The sums hold still from two cycles after
+  // the window's last word until the restart.
+  win_sum_t sum_read_r;
+  win_abs_t abs_read_r;
+  logic     heavy_read_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sum_read_r   <= '0;
+      abs_read_r   <= '0;
+      heavy_read_r <= 1'b0;
+    end else begin
+      sum_read_r   <= sum_r[i_fetch_index];
+      abs_read_r   <= abs_r[i_fetch_index];
+      heavy_read_r <= heavy_r[i_fetch_index];
+    end
+  end
+
+  assign o_sum   = sum_read_r;
+  assign o_abs   = abs_read_r;
+  assign o_heavy = heavy_read_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
