@@ -30,6 +30,26 @@ module gbk_mon
 );
 
   // ---------------------------------------------------------------------------
+  // Snapshot and clear
+  // ---------------------------------------------------------------------------
+  // The MON_CTRL strobes are registered before they reach the counters and
+  // bins, because they are decoded from the APB inputs late in the cycle and
+  // fan out to every counter bit. Both take the same delay, so a write with
+  // both set still loses no word between the snapshot and the clear.
+  logic snapshot_r;
+  logic clear_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_soft_rst) begin
+      snapshot_r <= 1'b0;
+      clear_r    <= 1'b0;
+    end else begin
+      snapshot_r <= i_cfg.snapshot;
+      clear_r    <= i_cfg.clear;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Error statistics
   // ---------------------------------------------------------------------------
   logic stats_saturated;
@@ -41,7 +61,7 @@ module gbk_mon
       .i_rst_n          (i_rst_n),
       .i_soft_rst       (i_soft_rst),
       .i_en             (i_cfg.en),
-      .i_clear          (i_cfg.clear),
+      .i_clear          (clear_r),
       .i_mse_log2       (i_cfg.mse_log2),
       .i_hist_shift     (i_cfg.hist_shift),
       .i_lol_limit      (i_cfg.lol_limit),
@@ -69,8 +89,8 @@ module gbk_mon
       .i_rst_n          (i_rst_n),
       .i_soft_rst       (i_soft_rst),
       .i_prbs_en        (i_cfg.prbs_en),
-      .i_snapshot       (i_cfg.snapshot),
-      .i_clear          (i_cfg.clear),
+      .i_snapshot       (snapshot_r),
+      .i_clear          (clear_r),
       .i_sym_valid      (i_sym_valid),
       .i_sym_data       (i_sym_data),
       .o_sync           (o_status.prbs_sync),

@@ -43,6 +43,12 @@ module gbk_mon_prbs
   localparam int SYM_COUNT_BITS = $clog2(SYMBOLS + 1);
   localparam logic [COUNTER_BITS-1:0] COUNTER_MAX = '1;
 
+  // Loss of synchronization: LOSS_WORDS checked words in a row, each with at
+  // least LOSS_SYMBOLS symbol errors
+  localparam int LOSS_SYMBOLS = SYMBOLS / 4;
+  localparam int LOSS_WORDS = 4;
+  localparam int RUN_BITS = $clog2(LOSS_WORDS);
+
   typedef logic [PRBS_ORDER-1:0] prbs_state_t;
   typedef logic [WORD_BITS-1:0] word_bits_t;
   typedef logic [COUNTER_BITS-1:0] counter_t;
@@ -105,9 +111,13 @@ module gbk_mon_prbs
   logic        sync_nxt;
   prbs_state_t state_nxt;
 
+  logic        acquire;
+  logic        loss;
+
+  assign acquire = i_sym_valid && previous_valid_r && consistent && received_tail != '0;
+
   always_comb begin
-    sync_nxt = i_prbs_en && (sync_r || (i_sym_valid && previous_valid_r && consistent
-                                        && received_tail != '0));
+    sync_nxt = i_prbs_en && (sync_r ? !loss : acquire);
     if (sync_r) begin
       state_nxt = expected_tail;
     end else if (i_sym_valid) begin
@@ -123,6 +133,7 @@ module gbk_mon_prbs
   word_bits_t               error_bits_r;
   logic       [SYMBOLS-1:0] error_symbols_r;
   logic                     checked1_r;
+  logic                     judged1_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_soft_rst) begin
@@ -133,12 +144,14 @@ module gbk_mon_prbs
       error_bits_r     <= '0;
       error_symbols_r  <= '0;
       checked1_r       <= 1'b0;
+      judged1_r        <= 1'b0;
     end else begin
       previous_r       <= received;
       previous_valid_r <= i_sym_valid;
       state_r          <= state_nxt;
       sync_r           <= sync_nxt;
       checked1_r       <= checked;
+      judged1_r        <= checked && sync_nxt;
       for (int n = 0; n < SYMBOLS; n++) begin
         error_bits_r[2*n]   <= checked && (received[2*n] != expected[2*n]);
         error_bits_r[2*n+1] <= checked && (received[2*n+1] != expected[2*n+1]);
@@ -155,6 +168,7 @@ module gbk_mon_prbs
   logic [BIT_GROUPS-1:0][BIT_GROUP_COUNT_BITS-1:0] bit_group_r;
   logic [SYM_GROUPS-1:0][SYM_GROUP_COUNT_BITS-1:0] sym_group_r;
   logic                                            checked2_r;
+  logic                                            judged2_r;
 
   for (genvar g = 0; g < BIT_GROUPS; g++) begin : g_bit_group
     logic [           BIT_GROUP-1:0][BIT_GROUP_COUNT_BITS-1:0] row;
@@ -203,10 +217,12 @@ module gbk_mon_prbs
       bit_group_r <= '0;
       sym_group_r <= '0;
       checked2_r  <= 1'b0;
+      judged2_r   <= 1'b0;
     end else begin
       bit_group_r <= bit_group_nxt;
       sym_group_r <= sym_group_nxt;
       checked2_r  <= checked1_r;
+      judged2_r   <= judged1_r && sync_nxt;
     end
   end
 
@@ -218,6 +234,7 @@ module gbk_mon_prbs
   logic [BIT_COUNT_BITS-1:0] bit_errors_r;
   logic [SYM_COUNT_BITS-1:0] symbol_errors_r;
   logic                      checked3_r;
+  logic                      judged3_r;
 
   // The addends are widened by assignment, because at some widths the group
   // and word counts have the same width and a cast would be an empty one.
@@ -244,10 +261,43 @@ module gbk_mon_prbs
       bit_errors_r    <= '0;
       symbol_errors_r <= '0;
       checked3_r      <= 1'b0;
+      judged3_r       <= 1'b0;
     end else begin
       bit_errors_r    <= bit_errors_nxt;
       symbol_errors_r <= symbol_errors_nxt;
       checked3_r      <= checked2_r;
+      judged3_r       <= judged2_r && sync_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: loss of synchronization
+  // ---------------------------------------------------------------------------
+  // Words checked before the flag last cleared still reach the counters, but
+  // their judged bits are dropped on the way so they never start a new run.
+  logic [RUN_BITS-1:0] run_r;
+  logic [RUN_BITS-1:0] run_nxt;
+  logic                bad_word;
+
+  assign bad_word = judged3_r && symbol_errors_r >= SYM_COUNT_BITS'(LOSS_SYMBOLS);
+  assign loss     = bad_word && run_r == RUN_BITS'(LOSS_WORDS - 1);
+
+  always_comb begin
+    run_nxt = run_r;
+    if (!sync_nxt) begin
+      run_nxt = '0;
+    end else if (bad_word) begin
+      run_nxt = run_r + 1'b1;
+    end else if (judged3_r) begin
+      run_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_soft_rst) begin
+      run_r <= '0;
+    end else begin
+      run_r <= run_nxt;
     end
   end
 
@@ -334,6 +384,12 @@ module gbk_mon_prbs
   a_errors_only_when_checked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)
       !checked3_r |-> bit_errors_r == '0 && symbol_errors_r == '0);
+
+  a_judged_only_when_checked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst) judged3_r |-> checked3_r);
+
+  a_loss_only_when_synchronized :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst) loss |-> sync_r);
 
   a_symbol_errors_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_soft_rst)

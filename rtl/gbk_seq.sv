@@ -35,6 +35,8 @@ module gbk_seq
     PHASE_MLSE   = 3'd6
   } phase_e;
 
+  // Phase-indexed vectors get an entry for every code of the phase register
+  localparam int PHASE_SLOTS = 2 ** $bits(phase_e);
   localparam int SETTLE_UPDATES = 256;
   localparam int UPDATE_COUNT_BITS = $clog2(SETTLE_UPDATES + 1);
 
@@ -44,29 +46,31 @@ module gbk_seq
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  logic                           busy_r;
-  logic                           done_r;
-  phase_e                         phase_r;
-  logic          [SEQ_PHASES-1:0] completed_r;
-  logic          [SEQ_PHASES-1:0] timed_out_r;
-  timer_t                         timer_r;
-  update_count_t                  updates_r;
-  logic          [          15:0] updates_seen_r;
-  logic                           timeout_event_r;
-  logic                           done_event_r;
+  logic                            busy_r;
+  logic                            done_r;
+  phase_e                          phase_r;
+  logic          [ SEQ_PHASES-1:0] completed_r;
+  logic          [ SEQ_PHASES-1:0] timed_out_r;
+  timer_t                          timer_r;
+  update_count_t                   updates_r;
+  logic          [           15:0] updates_seen_r;
+  logic                            timeout_event_r;
+  logic                            done_event_r;
 
   // ---------------------------------------------------------------------------
   // Phase outcome
   // ---------------------------------------------------------------------------
-  logic          [SEQ_PHASES-1:0] skipped;
-  logic                           update_seen;
-  logic                           settled;
-  logic                           timeout;
-  logic                           phase_end;
-  logic                           last_phase;
+  logic          [PHASE_SLOTS-1:0] skipped;
+  logic                            update_seen;
+  logic                            settled;
+  logic                            timeout;
+  logic                            phase_end;
+  logic                            last_phase;
 
+  // The code past the last phase is never reached, and counts as skipped
   always_comb begin
-    skipped = i_cfg.skip;
+    skipped                 = '1;
+    skipped[SEQ_PHASES-1:0] = i_cfg.skip;
     if (!HAS_MLSE) begin
       skipped[PHASE_MLSE] = 1'b1;
     end
