@@ -100,7 +100,7 @@ section 9, and this section covers only how it is built.
 ==================  ==============================================================
 Module              Contents
 ==================  ==============================================================
-gbk_cal_og          Enables, gear stages, the two stages of the update pass
+gbk_cal_og          Enables, gear stages, the stages of the update pass
 gbk_cal_window      Window sequence, transition counts, floors, pass slots
 gbk_cal_sums        Per-interleave sums and clip counts, gain reference
 gbk_cal_acc         One loop's accumulators, outputs and residue delay
@@ -130,20 +130,27 @@ the cycle after, so the close is registered two cycles after the last word.
 
 The pass handles one interleave per cycle, which is allowed because it runs
 once per window. The gain reference is formed in the two cycles after the
-close by two levels of adders over groups of eight interleaves, and its
-leading one is registered in the cycle after that. The pass then has two
-stages per interleave, listed below.
+close by two levels of adders over groups of eight interleaves, and the gain
+shift, from its leading one, is registered in the cycle after that. The pass
+then has four stages per interleave, listed below with the cycle of
+interleave ``k`` after a close in cycle ``e``.
 
-=======  ==================================================================
-Stage    Work
-=======  ==================================================================
-Read     Select the interleave's sums, shift the offset error, form
-         ``n * ABS - T``
-Write    Shift the gain error by the leading one, add both updates to the
-         accumulators, clamp, derive trim codes and residues
-=======  ==================================================================
+=======  =======  =========================================================
+Stage    Cycle    Work
+=======  =======  =========================================================
+Fetch    e+k      Select the interleave's sums
+Product  e+1+k    Form ``n * ABS`` in carry-save form
+Read     e+2+k    Shift the offset error, form ``n * ABS - T``
+Write    e+3+k    Shift the gain error by the leading one, add both updates
+                  to the accumulators, clamp, derive trim codes and residues
+=======  =======  =========================================================
 
-The read selects one of ``I`` sums through a multiplexer and the write
+The sums hold still from two cycles after the window's last word, so the
+fetch can run two cycles ahead of the read. The product and the subtraction
+of ``T`` are split because a multiplier and a subtractor in series do not fit
+one cycle at the word clock.
+
+The fetch selects one of ``I`` sums through a multiplexer and the write
 selects one accumulator per loop the same way, so the logic per interleave is
 only the registers and their write enables. Each barrel shift is a single
 instance shared by all interleaves. Both steps are clamped to 20 bits and
@@ -151,6 +158,10 @@ subtracted from the accumulator, which leaves every clamped result unchanged,
 keeps the adder narrow and avoids negating the wide shifted value. The delay
 line of a residue holds the accumulator's fraction, and the gain residue's
 constant product is formed on the way out of it, off the update path.
+
+The test for a trim code that moves by more than one, which keeps a loop
+from settling, takes the code move from the accumulator's fraction less the
+step, beside the accumulator's own subtraction instead of after its clamp.
 
 5.3 Trims, residues and ownership
 ---------------------------------
@@ -386,11 +397,13 @@ Cycle    Work
 =======  ==============================================================
 e+1      Copy of the sums, totals of groups of eight pairs, D[k] - D[0],
          13 F
-e+2      Total over all pairs, drift term of every interleave
-e+3      Spacing terms I A[j] - SA, scaled decision-directed sums
-e+4      First half of the running sum, decision-directed estimate
-e+5      Second half of the running sum
-e+6      Blind estimate and choice of form
+e+2      Total over all pairs, multiples 0 to 7 of 13 F
+e+3      Negated spacing terms SA - I A[j], scaled decision-directed sums,
+         drift term of every interleave
+e+4      First half of the running sum, decision-directed sum
+e+5      Second half of the running sum, decision-directed estimate
+         clamped
+e+6      Blind estimate, choice of form, step scaled by the loop gain
 e+7      Accumulators updated, new delay codes on ``o_trim_delay``
 =======  ==============================================================
 
@@ -401,6 +414,15 @@ the close, which the window restart does not leave. The decision-directed
 sums take the counted words seven cycles late, so the last words of a window
 fall into the next one. That costs less than 1 % of a window and keeps the
 solution ahead of the next window's first counted word.
+
+The spacing terms are negated where they are formed, so the blind estimate
+takes the running sum without a negation. With ``k`` written as ``8a+b``, the
+drift term of interleave ``k`` is 8 times multiple ``a`` plus multiple ``b``
+of ``13 F``, rounded, which keeps each of its two stages to one addition. The
+settle check of the update takes the code move from the accumulator's
+fraction less the step, beside the accumulator's own subtraction, and the
+per-interleave results are registered and combined after the registers to
+keep the 64-input AND off the update path.
 
 8.1 Floor study
 ---------------
@@ -459,8 +481,8 @@ section 11, and the stages are listed below.
 =====  ==================  ===================================================
 Cycle  Module              Work
 =====  ==================  ===================================================
-7      gbk_cdr_detect      Plain slices, tentative decisions, one term per
-                           symbol
+7      gbk_cdr_detect      Plain slices, tentative decisions, the terms of
+                           each pair of symbols in carry-save form
 8      gbk_cdr_detect      Sum of the terms over the word
 9      gbk_cdr_loop        Phase step, frequency accumulator, lock detector
 =====  ==================  ===================================================
@@ -469,17 +491,27 @@ Cycle  Module              Work
 ------------
 
 Each symbol's tentative decision is taken by the speculative slicer that
-the plain slice of the previous output selects, so the longest path of
-cycle 7 is three comparisons and two four-way selects (the ambiguity flag of
-section 9.3), whatever the word width.
-The level midpoints are recovered from the speculative thresholds of slicers
-1 and 2, whose sum is exactly twice the midpoint, so the CDR needs no copy
-of the slicer group beside the DFE set it already receives.
+the plain slice of the previous output selects. Every output is compared
+with all twelve speculative thresholds, and tested against their
+ambiguity bands (section 9.3), while the level midpoints are formed and the
+plain slices taken, so the plain slice only steers four-way selects of
+finished results. The level midpoints are recovered from the speculative
+thresholds of slicers 1 and 2, whose sum is exactly twice the midpoint, so
+the CDR needs no copy of the slicer group beside the DFE set it already
+receives.
 
 The term ``u[n] a[n-1] - u[n-1] a[n]`` is expanded into the sample products
-and a tap product, ``b (a[n-2] a[n] - a[n-1]^2)``. Every product is then a
-sample or the DFE tap times a constant from a small set, and no product
-waits for the subtraction of the DFE tap. The detector carries the last
+and a tap product, ``b (a[n-2] a[n] - a[n-1]^2)``. Every product is a
+sample or the DFE tap times a constant from a small set. The multiples
+``y``, ``3y`` and their negatives of every output, and ``b``, ``3b``,
+``9b`` and their negatives, are formed beside the slicing, so the tentative
+decisions only select them. The four addends of a term and those of its
+neighbour symbol are reduced to two carry-save rows at the 20-bit width of
+the word sum, and the register holds these rows, so cycle 7 has no
+carry-propagate add. Because the word sum fits 20 bits, cycle 8 adds the
+rows modulo 2^20 and gets the exact sum. The longest path of cycle 7 is a
+midpoint add, one comparison, two four-way selects and four levels of 3:2
+compressors, whatever the word width. The detector carries the last
 three outputs of the previous valid word and slices them again with the
 current word's set, so a word boundary needs no stored decisions.
 
@@ -577,19 +609,31 @@ bits of a word are registered in the cycle in which it leaves the block, and
 two further stages count them in groups of 32 bits and 16 symbols before
 the 48-bit counters add them. The counters therefore take a word three
 cycles after it leaves the block, and a snapshot copies the registered
-counters, which is where the four-cycle offset of the snapshot comes from.
+counters one cycle after the write, which is where the three-cycle offset
+of the snapshot comes from.
 
-The checker never drops synchronization on errors. A rule that did would
-need the error count of a word, which is known two cycles later, while the
-checker may already have synchronized again from newer words. Software
-clears PRBS_EN for a cycle to force a new synchronization instead.
+The checker drops synchronization after four checked words in a row with at
+least a quarter of their symbols in error. The count of a word is known
+where the counters take it, three cycles after the word was checked, so the
+loss is decided there and clears the flag at the end of that cycle. The
+words checked in the meantime are still counted, but the bits that mark a
+word as judged are dropped from the pipeline whenever the flag is clear at
+the end of a cycle. A word checked before a loss therefore never counts
+toward a run after the checker has synchronized again, and the run starts
+with the first word checked after the new synchronization.
+
+SNAPSHOT and CLEAR are registered in ``gbk_mon`` before they reach the
+counters and bins. They are decoded from the APB inputs, which arrive late
+in the cycle, and they fan out to more than a thousand counter and bin
+bits, so the register takes that fan-out off the path from the APB port.
 
 Every counter and sum adds in one bit more than its width and clamps on the
 carry, and the clamp raises the saturation event. ``gbk_mon_stats`` asserts
 that the code counts of a word add up to the word width and that the window
 count stays below its largest length. ``gbk_mon_prbs`` asserts that a word
-that was not checked adds no errors, and that the symbol errors of a word lie
-between half its bit errors and its bit errors.
+that was not checked adds no errors, that the symbol errors of a word lie
+between half its bit errors and its bit errors, that only checked words are
+judged and that a loss of synchronization comes only with the flag set.
 
 11. Sequencer
 =============
@@ -600,6 +644,10 @@ end of a phase in one cycle from registered state and the live status of the
 loops, so every phase, skipped ones included, costs a fixed number of cycles
 beyond the wait for its loop. It works one phase at a time because the
 phases are meant to follow one another, and no throughput is asked of it.
+The skip bits and the phase timeouts are read through vectors of eight
+entries, one for every code of the 3-bit phase register, so no read passes
+the end of a vector. The eighth code is never reached, and it would count as
+skipped with a timeout of zero.
 
 The enables are a function of the phase in force and the skip bits, and the
 register file stores them in the plain registers while BUSY is set. Storing

@@ -105,17 +105,58 @@ time order as the input word. Each symbol is the Gray-decoded PAM4 symbol
 --------
 
 The APB4 port is a zero-wait-state slave. Outside hard reset ``o_pready`` is
-high in every access phase, and read data and ``o_pslverr`` are valid in the
-access phase. ``i_paddr[1:0]`` are ignored. ``i_pprot`` is ignored. For writes,
-a byte lane whose strobe is low is left unchanged, including write-one-to-clear
-and command fields. Strobes are ignored for reads.
+high in every access phase. ``i_paddr[1:0]`` and ``i_pprot`` are ignored. For
+writes, a byte lane whose strobe is low is left unchanged, including
+write-one-to-clear and command fields. Strobes are ignored for reads.
+
+The address is decoded in the setup phase, and the read data and the error
+response are registered at the end of the setup cycle, so ``o_prdata`` and
+``o_pslverr`` come straight from flip-flops. A read therefore returns the
+contents of its register as they stand in its setup cycle, before the clock
+edge that ends it. These contents include every write whose access phase
+completed in an earlier cycle and every change that another section places at
+the end of an earlier cycle. Where this datasheet says that reads return a
+value from cycle ``c``, it means reads whose setup phase is in cycle ``c`` or
+later. Reads have no side effects. A write, with its write-one-to-clear and
+single-cycle actions, takes effect at the end of the cycle in which its access
+phase completes (section 5.2).
+
+In the cycle after every cycle in which ``i_psel`` is high and no access
+phase completes, ``o_prdata`` and ``o_pslverr`` carry the response for the
+address and direction of that cycle. In every other cycle both are zero. The
+master samples them only in the cycle in which the access phase completes.
+``o_prdata`` is zero for a write and for an access that ends with
+``o_pslverr`` high.
+
+The outcome of the cases that a testbench has to know is given in the table
+below. In it, the setup phase is in cycle ``s`` and the access phase in cycle
+``s+1`` unless stated otherwise.
+
+==================================================  ===========================================================
+Case                                                Outcome
+==================================================  ===========================================================
+Read                                                Returns the contents of cycle ``s``
+Write whose access phase completes in cycle ``t``,  The read returns the written value, merged under the
+then a read of the same register with ``s = t+1``   strobes with the old contents
+Event that changes a status bit at the end of       The read misses it, and the next read returns it
+cycle ``s``
+Hard reset in any cycle from ``s`` to the access    The access phase is held while ``i_rst_n`` is low and
+phase, or a setup phase in a reset cycle            completes in the first cycle after the reset (section 6.1).
+                                                    A read returns the reset value of its register
+                                                    (section 8), however long the reset. A write is applied
+                                                    to the reset contents
+Soft reset coming into force in cycle ``s``         The read returns the contents of cycle ``s``, before the
+(CTRL write completing in cycle ``s-1``)            soft reset clears any state at the end of that cycle
+                                                    (section 6.2). STATUS.0 already reads one
+Setup phase not followed by its access phase        No effect. Nothing is written, and the response of the
+                                                    setup phase is driven in cycle ``s+1`` and ignored
+==================================================  ===========================================================
 
 An access to an address that is not in the register map (section 8) completes
 with ``o_pslverr`` high, read data zero and no side effect. The per-interleave
 arrays are mapped only for ``k < I``. The registers of a unit left out of the
-build remain mapped and read zero, and writes to them are ignored.
-
-A write to a read-only register or field is ignored without an error.
+build remain mapped and read zero, and writes to them are ignored. A write to
+a read-only register or field is ignored without an error.
 
 3. Formats
 ==========
@@ -316,7 +357,7 @@ Shadow registers         No effect on traffic until committed
 
 A sub-ADC code of 0 or 63 in a valid word offered in cycle ``u`` sets that
 interleave's CLIP bit and IRQ_STATUS.CLIP at the end of cycle ``u+1``, so a
-read whose access phase is in cycle ``u+2`` or later returns them set, and a
+read whose setup phase is in cycle ``u+2`` or later returns them set, and a
 write-one-to-clear completing in cycle ``u+1`` leaves them set. ``o_irq`` is
 high in cycle ``w+1`` when some bit is set and enabled in cycle ``w``.
 
@@ -591,14 +632,13 @@ Addr     Register      Bits    Access  Reset    Field
 0x384    ADAPT_STEP    7:4     RW      0        DFE step
 0x384    ADAPT_STEP    11:8    RW      0        Alpha step
 0x384    ADAPT_STEP    15:12   RW      0        Level step
-0x388    ADAPT_FLOOR   7:0     RW      0x10     Transition floor of a captured word
+0x388    ADAPT_FLOOR   7:0     RW      S/8      Transition floor of a captured word
 0x38C    ADAPT_STATUS  15:0    RO      0        UPDATES, captures past the floor, saturating
 0x38C    ADAPT_STATUS  16      W1C     0        LIMIT, a coefficient reached a limit, sticky
 =======  ============  ======  ======  =======  =================================================
 
-The step and the fraction are defined in section 12.3. A word of ``S``
-symbols has at most ``S-1`` transitions, so at ``S = 16`` the reset floor of
-16 holds every update back until ADAPT_FLOOR is lowered.
+The step, the fraction and the reset value of ADAPT_FLOOR are defined in
+section 12.3.
 
 8.7 Link monitor
 ----------------
@@ -838,8 +878,7 @@ An accumulator is updated only when its loop is live (section 9.6) in cycle
 ``e+3+k``, the window is kept and interleave ``k`` is not heavily clipped.
 When the unclamped sum lies outside the range, the clamped value is written
 and the loop's saturation bit in CAL_STATUS and IRQ_STATUS.CAL_SAT are set,
-so that a read whose access phase is in cycle ``e+5+k`` or later returns them
-set.
+so that reads return them set from cycle ``e+5+k`` (section 2.4).
 
 9.6 Trim codes and residues
 ---------------------------
@@ -915,9 +954,10 @@ calibration inactive, which abandons the open window and the unfinished part
 of a pass, and clears the stages, the settled bits and DISCARDED. It keeps the
 accumulators, the trim codes, the residues and any residue change that is
 waiting for its cycle. Clearing a loop's enable clears its stage and settled
-bit. The register file keeps the values that were on the loop's outputs in
-its last enabled cycle, and the loop starts again from those when it is
-enabled again.
+bit. The register file keeps the values that the loop's outputs take at the
+end of its last enabled cycle, including a trim update or residue change
+made in that cycle, and the loop starts again from those when it is enabled
+again.
 
 10. Skew estimator
 ==================
@@ -1091,8 +1131,13 @@ All accumulators take their new values together at the end of cycle
 the next window begins to count words. The update is dropped when SKEW_EN is
 clear or either reset is in force in any cycle from ``e`` to ``e+6``. When
 ``ACC[k] - step[k]`` lies outside -8192..8191, the clamped value is written
-and CAL_STATUS.SKEW_SAT and IRQ_STATUS.CAL_SAT are set, so that a read whose
-access phase is in cycle ``e+8`` or later returns them set.
+and CAL_STATUS.SKEW_SAT and IRQ_STATUS.CAL_SAT are set, so that reads
+return them set from cycle ``e+8`` (section 2.4).
+
+The reset SKEW_SHIFT of 3 suits the blind form. The decision-directed form
+should run with SKEW_SHIFT at 2, because with windows of 4,096 words and a
+shift of 3 each update removes only about a tenth of the skew error, and
+too few updates fit in the 65,536 cycles that the calibration target allows.
 
 10.6 Status, enables and resets
 -------------------------------
@@ -1324,8 +1369,8 @@ cycles, not words.
 11.7 Registers and status
 -------------------------
 
-The CDR fields read as listed below. Values are those of the cycle of the
-access phase.
+The CDR fields read as listed below, with the values of the read's setup
+cycle (section 2.4).
 
 ================  ==============================================================
 Field             Value
@@ -1475,9 +1520,12 @@ update applies to a coefficient only if all of the following hold:
   ``t-1`` to ``U-1`` (section 5.2).
 
 A coefficient to which the update does not apply keeps its value and its
-fraction. When ``X`` is below the floor, nothing changes at all. The freeze
-rules are listed in the table below. ADAPT_FLOOR, the freeze bits and
-CDR_CTRL.EN are read in cycle ``U-2``, like the steps.
+fraction. When ``X`` is below the floor, nothing changes at all. ADAPT_FLOOR
+resets to ``S/8`` (16 at 128 symbols, 2 at 16 symbols), which is one
+transition for every eight symbols. A word has at most ``S-1`` transitions,
+so the reset floor can be met at every width. The freeze rules are listed in
+the table below. ADAPT_FLOOR, the freeze bits and CDR_CTRL.EN are read in
+cycle ``U-2``, like the steps.
 
 =============  ===============================================================
 Coefficient    Frozen when
@@ -1746,8 +1794,8 @@ whether or not ``o_sym_valid`` is high, it extends its sequence by ``2S``
 bits by the recurrence, and these are the expected bits ``p[0 .. 2S-1]`` of
 the word in that cycle. A bubble advances the sequence like a word, because
 the transmitter kept sending through it. The flag is cleared at the end of
-every cycle with PRBS_EN clear and by either reset. Errors and CLEAR never
-clear it, so software that suspects a false lock clears PRBS_EN for a cycle.
+every cycle with PRBS_EN clear, by either reset, and on a loss of
+synchronization (below). CLEAR never clears it.
 
 A word is checked when ``o_sym_valid`` is high and PRBS_EN and the flag are
 set in its cycle ``c``. The word that synchronizes the checker is not
@@ -1757,23 +1805,63 @@ with at least one such bit to the symbol error counter. The three counters
 are 48 bits wide, saturate at ``2^48 - 1`` and take the word at the end of
 cycle ``c+3``.
 
+The checker drops synchronization by itself when the received bits stop
+following its sequence, for example after a slip of the data path or when
+the transmitter stops sending PRBS31. A checked word is bad when at least
+``S/4`` of its symbols have an error (32 at ``S = 128``, 4 at ``S = 16``).
+A random stream gives about ``3S/4`` symbol errors a word, and a synchronized
+checker reaches ``S/4`` only at a symbol error ratio far beyond any usable
+link. The checker keeps a count of bad words in a row, the run, which is
+zero after either reset. A checked word of cycle ``c`` is judged in cycle
+``c+3`` if the flag is set in every cycle from ``c`` to ``c+3``, and the run
+changes at the end of each cycle as listed below, in order.
+
+* When the flag is clear at the end of the cycle, for any reason, the run is
+  set to zero.
+* When a bad word is judged, one is added to the run.
+* When a word that is not bad is judged, the run is set to zero.
+* Otherwise the run holds, so bubbles and words that are not checked neither
+  break a run nor add to it.
+
+A bad word judged in a cycle in which the run is already 3 is the fourth bad
+word in a row, and a loss of synchronization. With ``c`` the cycle in which
+that word was checked, the flag is cleared at the end of cycle ``c+3``. Words
+checked in cycles ``c+1`` to ``c+3`` reach the counters as usual, but they
+are not judged, so they never count toward a later run. From cycle ``c+4``
+the checker works as after PRBS_EN is set. It loads the stored bits from
+valid words and synchronizes again by the rule above, at the earliest with
+the word of cycle ``c+4``. Until then no word is checked, so the three
+counters hold still, and the word that synchronizes the checker is not
+checked.
+
+Software sees a loss of synchronization in three ways. The symbol error
+counter has grown by at least ``S`` over the four bad words, and PRBS_ERR
+(section 14.6) is raised for each of them. MON_STATUS.0 reads zero from cycle
+``c+4`` until the checker has synchronized again. When the received bits
+are PRBS31 again at once, that is a single cycle, which a poll can miss, so
+the counters are the dependable sign. When they are not PRBS31, MON_STATUS.0
+stays zero. Clearing PRBS_EN for a cycle still forces a new synchronization.
+
 14.4 Snapshot and clear
 -----------------------
 
-MON_BITS, MON_BERR and MON_SERR read a snapshot of the three counters. A
-MON_CTRL write with SNAPSHOT set whose access phase completes in cycle ``t``
-copies the counters as they stand at the start of cycle ``t``. The snapshot
-therefore holds exactly the checked words of cycles up to ``t-4``, and reads
-return it from cycle ``t+1``. It changes only on such a write or a reset.
+MON_BITS, MON_BERR and MON_SERR read a snapshot of the three counters.
+SNAPSHOT and CLEAR act one cycle after their write, because the monitor
+registers them before they reach its counters and bins. A MON_CTRL write
+with SNAPSHOT set whose access phase completes in cycle ``t`` copies the
+counters as they stand at the start of cycle ``t+1``. The snapshot therefore
+holds exactly the checked words of cycles up to ``t-3``, and reads return it
+from cycle ``t+2``. It changes only on such a write or a reset.
 
 A MON_CTRL write with CLEAR set completing in cycle ``t`` sets the three
-counters and all 64 histogram bins to zero at the end of cycle ``t``, except
-that an addition due at the end of cycle ``t`` is made to zero. The counters
-then hold the checked words of cycles ``t-3`` and later, and the bins the
-words that reach them in cycle ``t`` and later. CLEAR leaves the snapshot,
-the MSE window, MON_MSE and the checker's flag alone. A write with both bits
-set snapshots the values from before the clear, so no word is lost between
-two such writes. The histogram bins and MON_MSE are read live.
+counters and all 64 histogram bins to zero at the end of cycle ``t+1``,
+except that an addition due at the end of cycle ``t+1`` is made to zero. The
+counters then hold the checked words of cycles ``t-2`` and later, and the
+bins the words that reach them at the end of cycle ``t+1`` and later. CLEAR
+leaves the snapshot, the MSE window, MON_MSE, the checker's flag and its run
+of bad words alone. A write with both bits set snapshots the values from
+before the clear, so no word is lost between two such writes. The histogram
+bins and MON_MSE are read live.
 
 14.5 Loss of lock
 -----------------
@@ -1820,11 +1908,11 @@ MON_SAT   An addition at the end of cycle ``c-1`` to one of the three
 An event of cycle ``c`` is raised even when a reset is in force in cycle
 ``c``, because it reports a change made at the end of cycle ``c-1``. Hard
 reset and soft reset clear every monitor register: the counters, the
-snapshot, the bins, the window, MON_MSE, the checker's flag and stored bits,
-the ``d[-1]`` carry, the loss-of-lock flags and the words in the monitor's
-pipeline. The first cycle without reset counts as having no valid word
-before it. In a build without the monitor its registers read zero and
-ignore writes (section 16).
+snapshot, the bins, the window, MON_MSE, the checker's flag, stored bits and
+run, a SNAPSHOT or CLEAR not yet acted on, the ``d[-1]`` carry, the
+loss-of-lock flags and the words in the monitor's pipeline. The first cycle
+without reset counts as having no valid word before it. In a build without
+the monitor its registers read zero and ignore writes (section 16).
 
 15. Sequencer
 =============
