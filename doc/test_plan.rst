@@ -45,9 +45,11 @@ gbk_env                  Owns the above, the reset control and the cycle watchdo
 Every input is driven on the falling edge of the clock, and every port is
 sampled on the rising edge. In each cycle the scoreboard first compares the
 sampled outputs with the values that the reference model predicted, then gives
-the model the cycle's ADC fields and any APB access that completed, and clocks
-it. An access is handed to the model in the cycle in which PSEL, PENABLE and
-PREADY are all high.
+the model the cycle's ADC fields and the cycle's APB phase, and clocks it. An
+access is handed to the model in the cycle in which PSEL, PENABLE and PREADY
+are all high, and every other cycle with PSEL high is handed to it as a setup
+cycle, in which the model registers the read response from the register
+contents of that cycle (Grosbeak-RXDSP Interface Datasheet, section 2.4).
 
 The design starts from an unknown state. The environment drives every input
 from time zero with the reset asserted, and compares nothing before the first
@@ -68,7 +70,9 @@ o_sym_data, valid words     Reference model, every symbol
 o_sym_data, other cycles    Zero
 o_pi_code, o_irq            Reference model, every cycle
 o_trim_*, every cycle       Reference model, every interleave
-PRDATA and PSLVERR          Reference model, every access (PRDATA of reads only)
+PRDATA and PSLVERR          Reference model, every cycle outside hard reset, so
+                            both are also checked zero after a cycle without a
+                            setup phase
 o_pready                    Low in every cycle of hard reset, high in every access
                             phase outside it
 Word identity               The model's output word was offered exactly LATENCY
@@ -218,7 +222,10 @@ gbk_tb_regs_s16                 S=16                    Reset values against the
                                                         side effect, per-interleave addresses at
                                                         k = I, read-only registers, all-ones,
                                                         all-zeros and random writes with random
-                                                        strobes, clamped fields, W1C and W1P reads
+                                                        strobes, clamped fields, W1C and W1P reads.
+                                                        Reads held through a hard reset of 1 to 4
+                                                        cycles, or set up in its first cycle,
+                                                        return the datasheet's reset value
 gbk_tb_regs_s128                S=128                   As above, 64 interleaves
 gbk_tb_regs_nomlse              S=16, HAS_MLSE=0        As above, MLSE left out
 gbk_tb_regs_nomon               S=16, HAS_MONITOR=0     As above, monitor registers read zero
@@ -336,6 +343,10 @@ Plusarg            Default      Meaning
 +GEAR=<0|1>        1            CAL_CTRL.GEAR_EN
 +NO_SKEW           off          Skew errors set to zero after the pattern
 +TARGETS           off          Check the residual targets instead of convergence
++PPM=<ppm>         300          Frequency offset of the channel in the tests that
+                                lock the CDR
++SKEW_SHIFT=<n>    reset        CAL_GAIN.SKEW_SHIFT written just before the switch
+                                to the decision-directed form
 =================  ===========  ===================================================
 
 The calibration tests of ``make test`` are listed below. Without +TARGETS a
@@ -456,9 +467,166 @@ Target                                             0.2             0.2
 ================================  ===============  ==============  ==============
 
 In the same runs the gain residual ends at 0.56 % and 0.66 % rms, above
-its target, although the gain loop is not checked there. The
-decision-directed form from random start skews, at 0 ppm and at 128 symbols
-is not measured.
+its target, although the gain loop is not checked there.
+
+The decision-directed residual runs of ``make cal-residual`` start from the
+random, skew_extreme and gain_extreme patterns, each at 0, +300 and -300
+ppm. The offset and gain loops run alone for 32,768 cycles, because the CDR
+does not lock on the raw sub-ADC errors. The CDR is then enabled with the
+frequency search and CDR_STATUS is polled until LOCKED reads set. Adaptation
+then starts with the reset freeze bits, which leave every FFE tap free
+except the main cursor and tap P-1 (ADAPT_CTRL 0x641, ADAPT_STEP 0x2222,
+ADAPT_FLOOR 63), and runs for 2,000 words. The switch is the CAL_CTRL write
+that sets SKEW_EN and SKEW_DD while OFS_EN and GAIN_EN stay set. The 65,536
+cycles are counted from the cycle in which that write completes, so the
+offset and gain loops have run for about 36,000 to 39,000 cycles more by the
+end. CAL_WINDOW and CAL_GAIN keep their reset values, so every window after
+the switch holds 4,096 words and SKEW_SHIFT is 3. A run passes only when the
+offset, gain and skew residuals are all below their targets, and it also
+fails when no delay code moves after the switch. The runs are listed below.
+
+=========================================  ============  =====
+Run                                        Pattern       ppm
+=========================================  ============  =====
+gbk_tb_cal_residual_dd_random_ppm0_s128    random        0
+gbk_tb_cal_residual_dd_random_p300_s128    random        +300
+gbk_tb_cal_residual_dd_random_m300_s128    random        -300
+gbk_tb_cal_residual_dd_skew_ppm0_s128      skew_extreme  0
+gbk_tb_cal_residual_dd_skew_p300_s128      skew_extreme  +300
+gbk_tb_cal_residual_dd_skew_m300_s128      skew_extreme  -300
+gbk_tb_cal_residual_dd_gain_ppm0_s128      gain_extreme  0
+gbk_tb_cal_residual_dd_gain_p300_s128      gain_extreme  +300
+gbk_tb_cal_residual_dd_gain_m300_s128      gain_extreme  -300
+=========================================  ============  =====
+
+Their residuals 65,536 cycles after the switch are listed below, with the
+figure at the start of the run in parentheses. Updates counts the solved
+windows whose update moved a delay code. Every run was bit-exact against the
+model, with no trim, symbol or read mismatch.
+
+=========================================  ============  ============  ============  =======
+Run                                        Offset, LSB   Gain, %       Skew, ps      Updates
+=========================================  ============  ============  ============  =======
+gbk_tb_cal_residual_dd_random_ppm0_s128    0.065 (3.22)  0.478 (3.13)  0.226 (1.09)  14
+gbk_tb_cal_residual_dd_random_p300_s128    0.060 (3.48)  0.438 (3.49)  0.391 (1.75)  14
+gbk_tb_cal_residual_dd_random_m300_s128    0.059 (3.65)  0.502 (3.60)  0.369 (1.19)  11
+gbk_tb_cal_residual_dd_skew_ppm0_s128      0.068 (3.72)  0.487 (3.58)  0.501 (2.36)  14
+gbk_tb_cal_residual_dd_skew_p300_s128      0.061 (3.32)  0.434 (3.62)  0.525 (2.49)  14
+gbk_tb_cal_residual_dd_skew_m300_s128      0.058 (3.61)  0.451 (3.37)  0.492 (2.14)  14
+gbk_tb_cal_residual_dd_gain_ppm0_s128      0.069 (3.58)  0.573 (1.41)  0.354 (1.52)  14
+gbk_tb_cal_residual_dd_gain_p300_s128      0.064 (3.47)  0.512 (1.41)  0.295 (1.07)  12
+gbk_tb_cal_residual_dd_gain_m300_s128      0.057 (3.31)  0.506 (1.41)  0.321 (1.24)  12
+Target                                     0.25          0.5           0.2
+=========================================  ============  ============  ============  =======
+
+No run meets the skew target, and the gain target is missed in four of them.
+The decision-directed form removes about a tenth of the skew error in each
+solved window. The 65,536 cycles hold about 15 windows of 4,096 words, and
+the first is dropped because SKEW_EN is set in its middle, so the skew ends
+at 0.21 to 0.31 times its start and not at the floor of about 0.07 ps that
+the Grosbeak-RXDSP Microarchitecture, section 8.1, gives for a study that
+starts with the short windows of the gear schedule. The gain residual
+follows the remaining skew, as in the blind runs. In the random run at -300
+ppm CDR_STATUS.LOCKED read clear at two of the polls made every 4,096
+cycles, so the windows up to the first solved one, 20,873 cycles after the
+switch, did not qualify for the decision-directed form.
+
+The figures above were bit-exact on the RTL before the new APB read timing
+and the restructured CDR detector, and eight of the runs give the same
+figures with both. The gain_extreme run at -300 ppm then locks 68 cycles
+later and ends at 0.056 LSB, 0.462 % and 0.230 ps, and its o_pi_code differs
+from the model by one code from cycle 107,387, during the closing reads, so
+it also fails on that mismatch.
+
+A second set of the nine runs writes SKEW_SHIFT 2 into CAL_GAIN just before
+the switch, as software would, and leaves the offset and gain shifts at 3.
+The value 2 was chosen from exploratory runs on seeds 313, 315 and 317 of
+the first set (random at -300 ppm, skew_extreme at +300 ppm and gain_extreme
+at 0 ppm), which met all three targets at SKEW_SHIFT 1 and, for seed 315, at
+SKEW_SHIFT 2. The runs of this set use seeds 321 to 329, which played no
+part in that choice. Their residuals 65,536 cycles after the switch are
+listed below, with the figure at the start of the run in parentheses.
+
+=============================================  ============  ============  ============  =======
+Run                                            Offset, LSB   Gain, %       Skew, ps      Updates
+=============================================  ============  ============  ============  =======
+gbk_tb_cal_residual_ddshift2_random_ppm0_s128  0.062 (3.54)  0.402 (3.34)  0.076 (1.92)  14
+gbk_tb_cal_residual_ddshift2_random_p300_s128  0.060 (3.47)  0.332 (3.44)  0.093 (1.77)  13
+gbk_tb_cal_residual_ddshift2_random_m300_s128  0.062 (3.22)  0.276 (3.29)  0.056 (1.03)  14
+gbk_tb_cal_residual_ddshift2_skew_ppm0_s128    0.069 (3.68)  0.400 (3.18)  0.092 (2.43)  14
+gbk_tb_cal_residual_ddshift2_skew_p300_s128    0.061 (3.61)  0.328 (3.39)  0.076 (2.56)  14
+gbk_tb_cal_residual_ddshift2_skew_m300_s128    0.059 (3.60)  0.465 (3.59)  0.283 (2.20)  9
+gbk_tb_cal_residual_ddshift2_gain_ppm0_s128    0.063 (3.21)  0.385 (1.41)  0.068 (2.07)  14
+gbk_tb_cal_residual_ddshift2_gain_p300_s128    0.069 (3.41)  0.343 (1.41)  0.070 (1.11)  14
+gbk_tb_cal_residual_ddshift2_gain_m300_s128    0.052 (3.64)  0.295 (1.41)  0.062 (1.19)  14
+Target                                         0.25          0.5           0.2
+=============================================  ============  ============  ============  =======
+
+Eight runs meet all three targets. The skew_extreme run at -300 ppm misses
+the skew target, because CDR_STATUS.LOCKED read clear at five of its polls
+and the first window that qualified for the decision-directed form closed
+29,481 cycles after the switch, which left nine updates. Every run of this
+set was bit-exact against the model, on the RTL with the new APB read timing
+and the restructured CDR detector.
+
+Enables cleared at an update
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The hand-back tests clear calibration enables in the cycles around an
+update, where the register file must keep a value that the loop wrote in its
+last enabled cycle (Grosbeak-RXDSP Interface Datasheet, sections 9.6, 9.8 and
+10.6). They start from random errors with windows of 256 words, sub-windows
+of 16 words and GEAR_EN clear, so that every window has the same length. The
+test follows the window rules of section 9.1 from the words it offers and the
+CAL_CTRL writes on the bus, and offers every word valid near the end of a
+window, so that it knows the close cycle ``e`` about forty cycles ahead. The
+trim ports may move only in cycles ``e+4+k`` and ``e+7`` and in the cycle
+after a TRIM write, which checks the tracked windows against the design.
+
+Each case places the access phase of a CAL_CTRL write that clears one enable,
+or every enable of the run, in the update cycle of interleave ``k``, one cycle
+before it or one cycle after it. The update cycle is ``e+3+k`` for a trim
+code, ``e+7+k`` for a residue and ``e+6`` for the delay codes. TRIM[k] and
+RES[k] are read just before and just after the write. Half of the cases write
+TRIM[k] or RES[k] in the next transfer, whose setup phase is in the cycle
+after the clear, which is the earliest that APB allows. The enables are then
+set again and TRIM[k] and RES[k] are read once more.
+
+Besides the scoreboard, which compares every trim port and every read with
+the model, the test checks that TRIM reads equal the trim ports in their setup
+cycle, that the software write lands on the fields that the clear freed, that
+the settled bits of the cleared loops read clear, that the held values read
+the same after the enable is set again, and that no field moves when its loop
+was cleared one cycle before its update. A run also fails unless, for every
+field of its loops, at least one clear in the update cycle found the field
+moving in that update. The tests are listed below.
+
+================================  ======  ==================================================
+Test                              Build   Content
+================================  ======  ==================================================
+gbk_tb_cal_handback_s16           S=16    All three loops. First twelve cases on the delay
+                                          codes, clearing SKEW_EN alone or all three enables,
+                                          with CAL_GAIN 0x344 so that the offset loop
+                                          settles. Then 144 cases on the offset and gain
+                                          loops (every interleave and offset, OFS_EN, GAIN_EN
+                                          or all three, trim and residue updates) with
+                                          CAL_GAIN 0x311
+gbk_tb_cal_handback_og_s16        S=16    Offset and gain loops only, with the same 144
+                                          cases, both enables forming the set cleared at once
+================================  ======  ==================================================
+
+Each test takes about 45,000 cycles and 10 s. The offset and gain test passes
+bit-exact, and its clears in the update cycle found the offset and gain trims
+moving in 12 and 14 of 16 cases and the residues in 7 and 8 of 8. The test
+with all three loops fails and is listed as a known issue: with SKEW_EN
+cleared by a write completing in cycle ``e+6`` the design keeps the delay
+codes from before that cycle's update, while the datasheet and the model
+apply it. A clear in ``e+5`` drops the update in both, and a clear in ``e+7``
+keeps it in both. On the RTL before the offset and gain hand-back was
+corrected, both tests fail from the first clear that falls in the update
+cycle of an offset trim, after which ``o_trim_offset`` keeps the code from
+before the update, and no clear in an update cycle finds a trim or residue
+moving (0 of 16 and 0 of 8).
 
 3.9 MLSE detector
 -----------------
@@ -886,7 +1054,8 @@ dither.
 The reference model carries the link monitor of the interface datasheet,
 section 14: the error of every symbol from the DFE decisions, the histograms,
 the MSE window, loss of lock, the PRBS31Q checker with its three-cycle counter
-pipeline, the snapshot, CLEAR and the three interrupt causes. The scoreboard
+pipeline and its loss of synchronization, the snapshot and CLEAR one cycle
+after their write, and the three interrupt causes. The scoreboard
 therefore compares every read of MON_CTRL, MON_MSE, MON_STATUS, the counter
 snapshot and the 64 bins, STATUS.4 and IRQ_STATUS, and ``o_irq`` in every
 cycle. Each test also checks its own property without the model.
@@ -895,7 +1064,7 @@ The PRBS tests count bits, bit errors and symbol errors of every output word
 against the transmitted bits of the channel model, in the testbench. A
 SNAPSHOT and CLEAR write completing in cycle ``t1`` and a SNAPSHOT write
 completing in cycle ``t`` must give exactly the independent count of the
-output words of cycles ``t1-3`` to ``t-4``. The channel runs at 2.0 LSB rms
+output words of cycles ``t1-2`` to ``t-3``. The channel runs at 2.0 LSB rms
 of noise, which gives a bit error ratio near 1e-3, and a run without a bit
 error fails. The tests are listed below.
 
@@ -919,6 +1088,23 @@ gbk_tb_mon_prbs_clear_s16     S=16                  100 writes with SNAPSHOT and
                                                     30 % bubbles. Each snapshot must hold exactly
                                                     the words since the one before, so that no
                                                     word is lost or counted twice between them
+gbk_tb_mon_resync_s16         S=16                  Loss of synchronization with 10 % bubbles. The
+                                                    testbench predicts the checker from the
+                                                    channel's bits (below). Stretches of 400 words
+                                                    at 5 LSB rms of noise, each followed by 40
+                                                    quiet words, give bad words and losses, and
+                                                    go on until a run of three has been broken by
+                                                    a good word (at most eight). 200 words at 10 LSB
+                                                    from a synchronized checker trip the rule, and
+                                                    quiet traffic synchronizes it again. The
+                                                    snapshot over all of it must equal the
+                                                    prediction, and MON_STATUS.0 is read against
+                                                    it every 20 words. Then 90 words of random data
+                                                    clear MON_STATUS.0 and raise PRBS_ERR, the
+                                                    symbol error count grows by at least S, and
+                                                    after the PRBS31 data resume out of step the
+                                                    checker synchronizes again and 1,000 words
+                                                    match the prediction
 gbk_tb_mon_sat_s16            S=16                  Code 63 on every field with the top level at
                                                     -128, so that every symbol adds 16129 to the
                                                     window and 16 to bin 15 of level 3. The bin
@@ -936,6 +1122,16 @@ gbk_tb_mon_lol_s16            S=16                  MON_LOL at four times the qu
                                                     channel's frequency offset to 300 ppm and
                                                     back. A second burst, then EN cleared, which
                                                     clears LOL
+gbk_tb_mon_lol_cdr_s16        S=16                  Loss of lock from LOCKED with MON_LOL at its
+                                                    reset value. The CDR acquires from a quarter
+                                                    UI away with LOL clear, then a burst of 6 LSB
+                                                    rms of noise and a step of the channel to
+                                                    2000 ppm each clear LOCKED, which sets
+                                                    MON_STATUS.LOL, STATUS.4 and IRQ_STATUS.LOL.
+                                                    Quiet traffic at 0 ppm relocks and clears LOL.
+                                                    EN cleared while LOL is set clears it, and
+                                                    with EN set again LOL stays clear until the
+                                                    CDR has locked once more
 gbk_tb_mon_reset_s16          S=16                  Three rounds of a hard reset with a MON_STATUS
                                                     read held through it, a hard reset with a setup
                                                     phase in the first cycle after it, and a soft
@@ -963,13 +1159,34 @@ symbols per word the bit counter grows by 32 a cycle, so it reaches 2^48 - 1
 after about 8.8e12 cycles, and the error counters grow more slowly. Their
 clamp is checked only by the model's code and the RTL's own assertions.
 
-Loss of lock from the CDR's LOCKED flag is not tested yet, because the CDR
-tests of section 3.10 do not yet agree with the model on ``o_pi_code``.
+While the checker is synchronized, its sequence is the transmitted one, so
+the errors of an output word against the channel's bits are the checker's.
+The resynchronization test therefore runs the rule of the datasheet on the
+testbench's own count: a word of at least S/4 symbol errors is bad, the
+fourth bad word in a row (bubbles hold the run) clears the flag three cycles
+after it was checked, the words checked in those three cycles are counted,
+and the checker synchronizes again on the first two consecutive valid words
+without an error. The random data of its last part cannot be predicted this
+way, because the checker's sequence runs on through them while the
+transmitter's holds, and only the datasheet's visible signs are checked
+there.
+
+The loss-of-lock test reads MON_STATUS between two CDR_STATUS reads and
+counts the read only when both show the same LOCKED, so LOL is checked
+against LOCKED without the model. A lock window of 128 cycles is far longer
+than the reads.
 
 Two mutants of the model's monitor were run once by hand against these
 tests: reading HIST_SHIFT one cycle late was caught by the random test, and
 a counter pipeline of two cycles instead of three by the PRBS test with 30 %
-bubbles, whose 150 snapshots put word boundaries next to bubbles.
+bubbles, whose 150 snapshots put word boundaries next to bubbles. Three more
+were run once by hand against gbk_tb_mon_random_s16_1 and
+gbk_tb_mon_resync_s16. A model that never loses synchronization and one that
+synchronizes again over its stored sequence instead of the previous received
+word were caught by the random test, and a prediction that loses
+synchronization on the third bad word by the resynchronization test. A model
+that takes a read from the access cycle instead of the setup cycle was caught
+by gbk_tb_seq_s16 and gbk_tb_mon_prbs_s16.
 
 3.13 Sequencer
 --------------
@@ -979,17 +1196,16 @@ section 15: START, the phase rules in their order, the update count of
 phases 4 to 6, the enables it drives, SEQ_STATUS, STATUS bits 1 and 2, the
 two interrupt causes and both resets. The scoreboard compares every read of
 SEQ_STATUS, CAL_CTRL, ADAPT_CTRL and IRQ_STATUS, and ``o_irq`` in every cycle
-with both sequencer causes enabled. The test also checks the datasheet's
-values at the end of each sequence without the model. The CDR phase is
-skipped in every sequence, because the CDR's ``o_pi_code`` does not yet
-agree with the model (section 3.10). The tests are listed below.
+with both sequencer causes enabled, and ``o_pi_code`` in every cycle while
+the CDR phase runs. The test also checks the datasheet's values at the end
+of each sequence without the model. The tests are listed below.
 
 ============================  ====================  ================================================
 Test                          Build                 Content
 ============================  ====================  ================================================
-gbk_tb_seq_s16                S=16                  Only the FFE phase runs, with the reset
-                                                    ADAPT_FLOOR of 16 that holds back every update,
-                                                    so it cannot settle. With STOP_ON_TIMEOUT it
+gbk_tb_seq_s16                S=16                  Only the FFE phase runs, with ADAPT_FLOOR
+                                                    written to 255, above the S-1 transitions of a
+                                                    word, so it cannot settle. With STOP_ON_TIMEOUT it
                                                     stops in phase 4 with TIMED_OUT[4], DONE clear,
                                                     SEQ_TIMEOUT set and ADAPT_CTRL.EN left set. A
                                                     START and an ADAPT_CTRL write while busy have
@@ -998,10 +1214,20 @@ gbk_tb_seq_s16                S=16                  Only the FFE phase runs, wit
                                                     and SEQ_DONE. Then the three calibration phases
                                                     with timeouts of 200 cycles, every phase
                                                     skipped, and the FFE phase completing with
-                                                    ADAPT_FLOOR at 2. Three soft resets in
-                                                    mid-sequence with a START during the reset and
-                                                    a read in the first cycle after it, and two
-                                                    hard resets with a read held through them
+                                                    ADAPT_FLOOR at 2. A SKIP bit set for the FFE
+                                                    phase in force ends it with no status and
+                                                    drives ADAPT_CTRL.EN clear, and a timeout
+                                                    lowered in the phase ends it at once. The CDR
+                                                    phase from a quarter UI away completes on
+                                                    LOCKED and leaves CDR_CTRL.EN set, and a CDR
+                                                    phase of 40 cycles times out and stops. Four
+                                                    soft resets at random points of a sequence
+                                                    with every phase, a START during the reset
+                                                    and a read in the first cycle after it. Four
+                                                    hard resets at random points, two with a read
+                                                    held through the reset and two with a START
+                                                    whose setup phase is in the first cycle
+                                                    after it
 gbk_tb_seq_nomlse_s16         S=16, HAS_MLSE=0      As above, where the MLSE phase counts as
                                                     skipped
 ============================  ====================  ================================================
@@ -1009,8 +1235,794 @@ gbk_tb_seq_nomlse_s16         S=16, HAS_MLSE=0      As above, where the MLSE pha
 A mutant of the model that settles phases 4 to 6 after 255 updates instead
 of 256 was run once by hand against gbk_tb_seq_s16.
 
+3.14 Bring-up
+-------------
+
+The bring-up tests take the link from reset to counted PRBS traffic the way
+software does, with the sequencer of the interface datasheet, section 15,
+running every phase. They are classes of ``gbk_test_bringup_pkg`` on the
+same testbench, so the scoreboard compares every symbol, trim code, PI code,
+``o_irq`` and register read with the reference model in every cycle of the
+run.
+
+The channel model runs the 20 dB pulse with the amplitude, noise and jitter of
+the channel case (section 3.1), PRBS31Q data and the frequency offset of
++PPM. Each sub-ADC gets offset, gain and skew errors drawn uniformly within
++-6 LSB, +-6 % and +-2 ps, the start limits of section 3.8, and the block's
+trim outputs and PI code act on the channel model as in sections 3.8 and
+3.10. Valid gaps start in 2 % of the cycles and last up to three words.
+
+Software writes the registers listed below, then SEQ_CTRL with START set and
+no skip bit, and from then on only reads. Every other register keeps its
+reset value.
+
+==================  ==============================================================
+Register            Value
+==================  ==============================================================
+Coefficient set     Taps, cursor and DFE tap of the channel case, reset levels and
+                    thresholds, committed with every group
+ALPHA, MODE         With +MLSE, twice the DFE tap and MLSE_EN, in the same commit
+PI_CODE             Random, 0 to 127
+ADAPT_FLOOR         (S-1)/2
+SEQ_TIMEOUT[3]      4,000 cycles, the lock budget of section 3.10
+CDR_LOCK            AMBIG 15, DWELL and LIMIT at their reset values
+IRQ_ENABLE          SEQ_TIMEOUT and SEQ_DONE
+==================  ==============================================================
+
+The lock detector compares AMBIG with ``A * 2^W`` (interface datasheet,
+section 11.5), so at 16 symbols per word the reset value of 7 turns a word
+with a single ambiguous symbol into a bad one. The skew phase ends on the
+first update that moves no delay code by more than one code, which can
+leave 0.5 to 1.6 ps rms of sub-ADC skew, and with that skew and the reset
+AMBIG the CDR phase misses its 4,000 cycles in some runs. AMBIG 15 allows
+one ambiguous symbol in 16, the same share of a word at every width. The
+runs named ``_ambig7`` keep the reset value.
+
+The random PI code stands for a random phase between the far end and the
+sampling clock. The channel model's phase is the PI code plus the frequency
+ramp, so a random code is the same as a random channel phase, and the
+transmitted symbols stay aligned for the testbench's own count.
+
+SEQ_STATUS is read every 8 cycles until BUSY clears, and from the CDR phase
+on STATUS is read as well, for the cycle at which LOCKED first reads 1. Each
+phase is timed to within 12 cycles. The checks are listed below.
+
+==============  ==================================================================
+Check           Pass condition
+==============  ==================================================================
+Sequence        Every phase completed (phase 6 ends at once without the MLSE),
+                none timed out, DONE set, and BUSY clear within the sum of the
+                phase timeouts and 1,000 cycles
+End state       STATUS reads done and locked, the calibration, CDR and adaptation
+                enables are left set, IRQ_STATUS.SEQ_DONE is set and
+                SEQ_TIMEOUT is clear
+Calibration     Offset and gain residuals of section 3.8 below half their start.
+                The skew residual is reported only
+PRBS checker    MON_STATUS.0 reads 1 within 200 reads after MON_CTRL.EN and
+                PRBS_EN are written, and still reads 1 at the end
+Counters        Between a write of SNAPSHOT and CLEAR and a write of SNAPSHOT
+                +COUNT_WORDS words later, MON_BITS, MON_BERR and MON_SERR equal
+                the testbench's own count against the transmitted bits over the
+                same output words (interface datasheet, section 14.4), and
+                PRBS_ERR is set when a bit error was counted
+Error ratio     Symbol error ratio below 1e-4 over the counted words whose two
+                neighbours are valid
+Watchdog        +MAX_CYCLES of 450,000
+==============  ==================================================================
+
+A word next to a bubble is equalized with zeros in place of the missing
+neighbour (interface datasheet, section 3.2), so its edge symbols fail now and
+then on a clean channel. These words are counted by the checker and by the
+testbench alike, and they are left out of the error ratio only.
+
+The tests are listed below with the list that runs them. The runs at 16
+symbols count 4,000 words after the sequence, the run of ``make test`` at 128
+symbols 2,000, and the runs of ``make bringup``, which is outside ``make ci``,
+16,000 words each (about two million symbols).
+
+================================  ================  ======  ====  ============
+Test                              Build             Offset  Seed  List
+================================  ================  ======  ====  ============
+gbk_tb_bringup_s16_0ppm           S=16              0 ppm   501   make test
+gbk_tb_bringup_s16_p300           S=16              +300    502   make test
+gbk_tb_bringup_s16_m300           S=16              -300    503   make test
+gbk_tb_bringup_s16_m150           S=16              -150    504   make test
+gbk_tb_bringup_s16_p120_mlse      S=16, MLSE_EN     +120    505   make test
+gbk_tb_bringup_s16_m300_2         S=16              -300    507   make test
+gbk_tb_bringup_s16_m300_2_ambig7  S=16, AMBIG 7     -300    507   make test
+gbk_tb_bringup_s16_p240           S=16              +240    508   make test
+gbk_tb_bringup_s16_0ppm_2         S=16              0 ppm   509   make test
+gbk_tb_bringup_s16_0ppm_2_ambig7  S=16, AMBIG 7     0 ppm   509   make test
+gbk_tb_bringup_nomlse_m60         S=16, HAS_MLSE=0  -60     506   make test
+gbk_tb_bringup_s128_p300          S=128             +300    512   make test
+gbk_tb_bringup_s128_0ppm          S=128             0 ppm   511   make bringup
+gbk_tb_bringup_s128_m300          S=128             -300    513   make bringup
+gbk_tb_bringup_s128_m300_ambig7   S=128, AMBIG 7    -300    513   make bringup
+gbk_tb_bringup_s128_m150          S=128             -150    514   make bringup
+gbk_tb_bringup_s128_p150_mlse     S=128, MLSE_EN    +150    515   make bringup
+gbk_tb_bringup_s128_m210          S=128             -210    516   make bringup
+gbk_tb_bringup_s128_p60           S=128             +60     517   make bringup
+================================  ================  ======  ====  ============
+
+The plusargs of these tests are listed below.
+
+======================  ===========  ===================================================
+Plusarg                 Default      Meaning
+======================  ===========  ===================================================
++PART=<1|2>             all          Even or odd half of the 40 acquisitions
++ONLY=<n>               all          Acquisition n alone
++HOLD=<n>               20000        Locked cycles measured per frequency offset
++FIRST_POINT=<n>        0            Tracking from offset n of 0, +300 and -300 ppm
++STEPS=<n>              64           Phase steps of the latency test
++WINDOWS=<n>            4            Windows of 20,000 cycles per offset of the long
+                                     run with adaptation
++CHAN_SEED=<n>          seed         Seed of the first channel restart
++CDR_TRACE_FROM/TO      off          Prints the code and the phase error every cycle
+======================  ===========  ===================================================
+
+The design review rows that these tests cover are listed below. The timing
+of the detector and the loop filter (rows 1 and 11) is shown by synthesis.
+
+=====  ==================================  =================================================
+Row    Case                                Tests
+=====  ==================================  =================================================
+1      Sample-to-PI-code latency           gbk_tb_cdr_latency_s16, gbk_tb_cdr_latency_s128
+3      Soft reset while locked at a PI     gbk_tb_cdr_events_s16, gbk_tb_cdr_events_s128
+       code far from 0, PI code kept
+11     PI step clamp                       Every test of this section, every enabled cycle
+12     Phase held within 1/64 UI rms with  gbk_tb_cdr_adapt_phase_hold
+       FFE and DFE adaptation running
+13     Pull-in from +-300 ppm and any      gbk_tb_cdr_acquire_s16, gbk_tb_cdr_acquire_s128_1,
+       phase within 4,000 cycles           gbk_tb_cdr_acquire_s128_2
+17     20 invalid words at 300 ppm, no     gbk_tb_cdr_events_s16, gbk_tb_cdr_events_s128
+       slip
+=====  ==================================  =================================================
+
+The figures measured by these tests through the runner of ``make test`` are
+listed below.
+
+=======================================  ====================  ====================================
+Result                                   Figure                Test
+=======================================  ====================  ====================================
+Sample-to-PI-code latency                9 cycles, limit 10    gbk_tb_cdr_latency_s16, _s128
+Rms phase error, locked, 0 ppm           1/301 UI (S=16)       gbk_tb_cdr_track_s16
+Rms phase error, locked, +300 ppm        1/281 UI (S=16),      gbk_tb_cdr_track_s16, _s128
+                                         1/88 UI (S=128)
+Rms phase error, locked, -300 ppm        1/284 UI (S=16),      gbk_tb_cdr_track_s16, _s128
+                                         1/88 UI (S=128)
+PI code wraps in 20,000 cycles at        96 (S=16),            gbk_tb_cdr_track_s16, _s128
++-300 ppm                                768 (S=128)
+Acquisitions locked within 4,000         40 of 40 (S=16),      gbk_tb_cdr_acquire_s16, _s128_1,
+cycles                                   30 of 40 (S=128)      _s128_2
+Longest lock among those in time         2,919 cycles (S=16),  gbk_tb_cdr_acquire_s16, _s128_1,
+                                         2,692 cycles (S=128)  _s128_2
+Slips after 20 invalid words at          0 in 6 runs at each   gbk_tb_cdr_events_s16, _s128
++-300 ppm                                width
+Rms phase error with adaptation, worst   1/55 UI (S=16),       gbk_tb_cdr_adapt_phase_hold
+window of 20,000 cycles                  6 of 12 windows
+                                         above 1/64 UI
+=======================================  ====================  ====================================
+
+With adaptation running, the window figures range from 1/91 to 1/55 UI, with
+no slip and no symbol error. The adapted taps dither by one or two LSB around
+the case's values, and the optimum found from them ranged from -0.111 to
+-0.067 UI over the run, against -0.101 UI for the case's taps. The test is
+listed as a known issue.
+
+At 128 symbols per word a word spans 0.038 UI of drift at 300 ppm, and that
+drift alone gives 0.011 UI rms over the symbols of a word, which is most of
+the 1/88 UI figure.
+
+The acquisitions that miss the budget are all at 128 symbols per word: every
+start at -150 ppm, one at -300 ppm and one at +150 ppm. They are listed as
+known issues. The figures were taken in the build without the link monitor,
+because the monitor's own assertion failed in every run of the default build
+when they were taken. The CDR is the same in both builds.
+
+3.11 Adaptation
+---------------
+
+The adaptation tests run the channel model with the 20 dB pulse and the PI
+code of the channel test, without calibration, except where the table below
+says otherwise. The reference model carries the adaptation engine of the
+interface datasheet, section 12: the capture rule, the block sums, the update
+with its hidden fractions, the commit window, SET_ID and ADAPT_STATUS. The
+symbol check of section 1.3 therefore compares the design's adapted
+coefficients with the model's on every word, and the scoreboard compares
+every read of the ACT registers, SET_ID, ADAPT_STATUS and IRQ_STATUS, and
+``o_irq`` in every cycle. Each test also checks its own property from
+register reads, without the model. The tests are listed below.
+
+===========================  ==================  ================================================  ======
+Test                         Build               Content                                           Review
+===========================  ==================  ================================================  ======
+gbk_tb_adapt_chan_s16        S=16                Adaptation from the reset coefficients with the
+                                                 default freeze bits over 20,000 words. UPDATES
+                                                 must advance, and the slicer SNR must gain at
+                                                 least 6 dB on the reset coefficients
+gbk_tb_adapt_chan_s128       S=128               As above, 4,000 words
+gbk_tb_adapt_mlse_s16        S=16                1 + 0.5 D channel at 1.0 LSB rms of noise with
+                                                 MODE.MLSE_EN set and alpha starting at 16, so
+                                                 that the word's error is the MLSE error and
+                                                 alpha adapts
+gbk_tb_adapt_commit_s16      S=16                Single and back-to-back commits of random          2
+                                                 partial masks placed from nine cycles before to
+                                                 one after the update cycle, commits of the
+                                                 adapted groups in the cycle before the update,
+                                                 shadow writes in traffic, ADAPT_CTRL.EN cleared
+                                                 around the update cycle, ADAPT_STEP, the freeze
+                                                 bits and ADAPT_FLOOR changed around cycle U-2,
+                                                 N_LOG2 from 3 to 6 and valid gaps. At least four
+                                                 commits must complete in cycle U-1 and four
+                                                 between a capture and its update
+gbk_tb_adapt_long_run_s16    S=16                Eight runs of one level of 400 words each (ADC     5
+                                                 codes 2, 26, 38 and 61, with one code of dither)
+                                                 during adaptation with ADAPT_FLOOR at 4. Every
+                                                 coefficient, SET_ID and UPDATES read the same
+                                                 before and after the run, at least ten captures
+                                                 fall inside it, and UPDATES advances again when
+                                                 the data return
+gbk_tb_adapt_freeze_s16      S=16                Each freeze bit alone (FRZ_FFE, FRZ_MAIN,          12
+                                                 FRZ_PRE1 with the CDR off and on, FRZ_DFE,
+                                                 FRZ_ALPHA, FRZ_LEVELS) and none. A frozen
+                                                 coefficient never changes over ten reads of the
+                                                 active set, and every loop with a free
+                                                 coefficient changes
+gbk_tb_adapt_freeze_nomlse   S=16, HAS_MLSE=0    As above without the CDR phase. Alpha never
+                                                 adapts in this build
+gbk_tb_adapt_saturate_s16    S=16                Channel of 3 LSB amplitude with FRZ_LEVELS, so
+                                                 the main tap is driven past its range. It
+                                                 reaches 127 and stays near it, LIMIT and
+                                                 IRQ_STATUS.ADAPT_SAT read 1, and both are set
+                                                 again after a clear. LIMIT is read through a
+                                                 soft reset. The same with the main tap inverted,
+                                                 to -128. Then 24 approaches from 127 with the
+                                                 fraction at 128 and a step of one fraction LSB,
+                                                 so that an update can land exactly on the end
+                                                 of the range
+gbk_tb_adapt_reset_soft_s16  S=16                Soft reset at a random point of a capture in
+                                                 flight, with a commit during it in every second
+                                                 round. TRIM, RES and PI_CODE read their written
+                                                 values, UPDATES reads 0, an access in the first
+                                                 cycle after the release, UPDATES advances again
+gbk_tb_adapt_reset_hard_s16  S=16                Hard reset of 1 to 5 cycles at a random point of
+                                                 a capture in flight, with a read or an
+                                                 ADAPT_CTRL write in the first cycle after it.
+                                                 ADAPT_CTRL, ADAPT_STEP, ADAPT_FLOOR,
+                                                 ADAPT_STATUS, SET_ID and the active set read
+                                                 their reset values
+gbk_tb_adapt_random_s16_1    S=16                Steps of 5 to 35 words mixing writes of the        2
+                                                 adaptation registers with random data and
+                                                 strobes, random freeze bits and N_LOG2, sets
+                                                 near the case with random masks and double
+                                                 commits, soft resets with a commit inside, hard
+                                                 resets, readback, valid gaps and uniform random
+                                                 codes in place of the channel
+gbk_tb_adapt_random_s16_2    S=16, HAS_MLSE=0    As above, seed 412
+===========================  ==================  ================================================  ======
+
+Two plusargs belong to these tests: +MLSE sets MODE.MLSE_EN in the channel
+test, and +NO_CDR leaves out the freeze phase with the CDR on. Review row 12
+is covered for its freeze rule only. The long locked run with adaptation on,
+and its phase error, remain the planned test of section 5.1.
+
+The slicer SNR of the channel tests is taken from the model's FFE outputs,
+the levels and DFE tap of each word's own set, and the transmitted levels.
+With ``a`` and ``a'`` the transmitted level indices of a symbol and of the
+symbol before it, it is the mean square of ``L[a]`` over the mean square of
+``y - b (2a' - 3) - L[a]``. Symbol 0 of each word is left out. The symbol
+check holds bit-exact, so the model's FFE outputs stand for the design's.
+Apart from the gain of 6 dB, the figures are reported and are not pass
+criteria. They are listed below, each from ``make test``.
+
+==========================================  ===========================  =========================
+Result                                      Figure                       Test
+==========================================  ===========================  =========================
+Slicer SNR, reset coefficients, S=16        8.84 dB                      gbk_tb_adapt_chan_s16
+Slicer SNR, adapted, S=16, second half of   25.03 dB, 0 symbol errors    gbk_tb_adapt_chan_s16
+20,000 words                                in 160,800
+Slicer SNR, adapted, S=128, second half of  21.27 dB, 0 symbol errors    gbk_tb_adapt_chan_s128
+4,000 words                                 in 263,424
+Slicer SNR, 1 + 0.5 D channel, MLSE on      5.66 dB at reset, 17.63 dB   gbk_tb_adapt_mlse_s16
+                                            adapted, SER 8.9e-4
+==========================================  ===========================  =========================
+
+The equalization targets are measured by ``make adapt-snr``, outside ``make
+ci``. The measurement program runs the model's cycle interface at 128
+symbols per word on the 20 dB channel, beside the floating-point twin with
+the MMSE taps, PI code and cursor of the same search as the link program. The model
+starts from a unit main tap at the twin's cursor and adapts for 200,000
+cycles with FRZ_LEVELS and FRZ_PRE1 set and N_LOG2 at 3, with steps of 8,
+then 2, then 1 fraction LSB per unit of sum. Both receivers are then scored
+on the same 10^7 symbols, once with adaptation running and once with it
+stopped. The slicer SNR is measured at the channel's noise of 0.5 LSB rms,
+and the BER at 1.5 LSB rms, where the twin makes 444 errors. The target fails
+if any run misses a limit. The figures are listed below.
+
+==========================  ====================  ====================  ===================
+Run                         Float twin            Adapted model         Result
+==========================  ====================  ====================  ===================
+Slicer SNR, adapting        26.49 dB              25.40 dB              Gap 1.09 dB, fails
+Slicer SNR, stopped         26.49 dB              26.10 dB              Gap 0.39 dB, passes
+BER at 1.5 LSB, adapting    2.22e-5 (444)         4.82e-5 (964)         Ratio 2.17, fails
+BER at 1.5 LSB, stopped     2.22e-5 (444)         3.34e-5 (668)         Ratio 1.50, passes
+==========================  ====================  ====================  ===================
+
+With adaptation running at the finest step, the coefficients keep moving by
+a code around their means. The stopped runs hold one snapshot of the adapted
+set, and the 0.7 dB between the two slicer SNR runs is the cost of that
+dither.
+
+3.12 Link monitor
+-----------------
+
+The reference model carries the link monitor of the interface datasheet,
+section 14: the error of every symbol from the DFE decisions, the histograms,
+the MSE window, loss of lock, the PRBS31Q checker with its three-cycle counter
+pipeline and its loss of synchronization, the snapshot and CLEAR one cycle
+after their write, and the three interrupt causes. The scoreboard
+therefore compares every read of MON_CTRL, MON_MSE, MON_STATUS, the counter
+snapshot and the 64 bins, STATUS.4 and IRQ_STATUS, and ``o_irq`` in every
+cycle. Each test also checks its own property without the model.
+
+The PRBS tests count bits, bit errors and symbol errors of every output word
+against the transmitted bits of the channel model, in the testbench. A
+SNAPSHOT and CLEAR write completing in cycle ``t1`` and a SNAPSHOT write
+completing in cycle ``t`` must give exactly the independent count of the
+output words of cycles ``t1-2`` to ``t-3``. The channel runs at 2.0 LSB rms
+of noise, which gives a bit error ratio near 1e-3, and a run without a bit
+error fails. The tests are listed below.
+
+============================  ====================  ================================================
+Test                          Build                 Content
+============================  ====================  ================================================
+gbk_tb_mon_prbs_s16           S=16                  The checker synchronizes on the channel's
+                                                    PRBS31Q data, then six snapshots over 20,000
+                                                    words against the independent count. Each
+                                                    snapshot is read again 50 words later and must
+                                                    not have moved. Bit errors lie between the
+                                                    symbol errors and twice them, PRBS_ERR is set
+                                                    if a bit error was counted, and every bin,
+                                                    MON_MSE and MON_STATUS are read at the end
+gbk_tb_mon_prbs_gaps_s16      S=16                  As above with 30 % bubbles, through which the
+                                                    checker runs free, and 150 snapshots over
+                                                    10,000 words
+gbk_tb_mon_prbs_nomlse_s16    S=16, HAS_MLSE=0      As above without bubbles, where the statistics
+                                                    stage lies past the output, 10,000 words
+gbk_tb_mon_prbs_clear_s16     S=16                  100 writes with SNAPSHOT and CLEAR both set and
+                                                    30 % bubbles. Each snapshot must hold exactly
+                                                    the words since the one before, so that no
+                                                    word is lost or counted twice between them
+gbk_tb_mon_resync_s16         S=16                  Loss of synchronization with 10 % bubbles. The
+                                                    testbench predicts the checker from the
+                                                    channel's bits (below). Stretches of 400 words
+                                                    at 5 LSB rms of noise, each followed by 40
+                                                    quiet words, give bad words and losses, and
+                                                    go on until a run of three has been broken by
+                                                    a good word (at most eight). 200 words at 10 LSB
+                                                    from a synchronized checker trip the rule, and
+                                                    quiet traffic synchronizes it again. The
+                                                    snapshot over all of it must equal the
+                                                    prediction, and MON_STATUS.0 is read against
+                                                    it every 20 words. Then 90 words of random data
+                                                    clear MON_STATUS.0 and raise PRBS_ERR, the
+                                                    symbol error count grows by at least S, and
+                                                    after the PRBS31 data resume out of step the
+                                                    checker synchronizes again and 1,000 words
+                                                    match the prediction
+gbk_tb_mon_sat_s16            S=16                  Code 63 on every field with the top level at
+                                                    -128, so that every symbol adds 16129 to the
+                                                    window and 16 to bin 15 of level 3. The bin
+                                                    reads 65535 after 4,146 words, MON_SAT is set,
+                                                    and set again after a clear while the bin stays
+                                                    clamped. After CLEAR the window sum, which CLEAR
+                                                    leaves alone, saturates near word 16,644 of a
+                                                    window of 2^15. One word after MSE_LOG2 is set
+                                                    to 0, MON_MSE reads 0xFFFFFFFF, then 258064
+gbk_tb_mon_lol_s16            S=16                  MON_LOL at four times the quiet window sum plus
+                                                    a margin, then a burst of 6 LSB rms of noise
+                                                    for 300 words sets MON_STATUS.LOL, STATUS.4 and
+                                                    IRQ_STATUS.LOL. Quiet again, LOL clears at the
+                                                    next window. The same with a step of the
+                                                    channel's frequency offset to 300 ppm and
+                                                    back. A second burst, then EN cleared, which
+                                                    clears LOL
+gbk_tb_mon_lol_cdr_s16        S=16                  Loss of lock from LOCKED with MON_LOL at its
+                                                    reset value. The CDR acquires from a quarter
+                                                    UI away with LOL clear, then a burst of 6 LSB
+                                                    rms of noise and a step of the channel to
+                                                    2000 ppm each clear LOCKED, which sets
+                                                    MON_STATUS.LOL, STATUS.4 and IRQ_STATUS.LOL.
+                                                    Quiet traffic at 0 ppm relocks and clears LOL.
+                                                    EN cleared while LOL is set clears it, and
+                                                    with EN set again LOL stays clear until the
+                                                    CDR has locked once more
+gbk_tb_mon_reset_s16          S=16                  Three rounds of a hard reset with a MON_STATUS
+                                                    read held through it, a hard reset with a setup
+                                                    phase in the first cycle after it, and a soft
+                                                    reset with a read in the first cycle after its
+                                                    release, each while the checker counts.
+                                                    Counters, snapshot, MON_MSE and bins read zero
+                                                    afterwards, and MON_CTRL its reset value after
+                                                    a hard reset and its own value after a soft one
+gbk_tb_mon_absent_s16         S=16, HAS_MONITOR=0   Every monitor register and bin reads zero
+                                                    after writes of all ones and 2,000 words of
+                                                    traffic, and the three causes stay clear
+gbk_tb_mon_random_s16_1       S=16                  Steps of 5 to 45 words with random MON_CTRL
+                                                    values and strobes (EN, PRBS_EN, MSE_LOG2,
+                                                    HIST_SHIFT, SNAPSHOT, CLEAR), MON_LOL, random
+                                                    coefficient sets with MLSE_EN, uniform data,
+                                                    bubbles, soft and hard resets, and random
+                                                    reads of the monitor registers, all against
+                                                    the model
+gbk_tb_mon_random_s16_2       S=16, HAS_MLSE=0      As above, seed 312
+gbk_tb_mon_random_s128        S=128                 As above, 3,000 words
+============================  ====================  ================================================
+
+The 48-bit counters cannot be driven to saturation in simulation. At 16
+symbols per word the bit counter grows by 32 a cycle, so it reaches 2^48 - 1
+after about 8.8e12 cycles, and the error counters grow more slowly. Their
+clamp is checked only by the model's code and the RTL's own assertions.
+
+While the checker is synchronized, its sequence is the transmitted one, so
+the errors of an output word against the channel's bits are the checker's.
+The resynchronization test therefore runs the rule of the datasheet on the
+testbench's own count: a word of at least S/4 symbol errors is bad, the
+fourth bad word in a row (bubbles hold the run) clears the flag three cycles
+after it was checked, the words checked in those three cycles are counted,
+and the checker synchronizes again on the first two consecutive valid words
+without an error. The random data of its last part cannot be predicted this
+way, because the checker's sequence runs on through them while the
+transmitter's holds, and only the datasheet's visible signs are checked
+there.
+
+The loss-of-lock test reads MON_STATUS between two CDR_STATUS reads and
+counts the read only when both show the same LOCKED, so LOL is checked
+against LOCKED without the model. A lock window of 128 cycles is far longer
+than the reads.
+
+Two mutants of the model's monitor were run once by hand against these
+tests: reading HIST_SHIFT one cycle late was caught by the random test, and
+a counter pipeline of two cycles instead of three by the PRBS test with 30 %
+bubbles, whose 150 snapshots put word boundaries next to bubbles. Three more
+were run once by hand against gbk_tb_mon_random_s16_1 and
+gbk_tb_mon_resync_s16. A model that never loses synchronization and one that
+synchronizes again over its stored sequence instead of the previous received
+word were caught by the random test, and a prediction that loses
+synchronization on the third bad word by the resynchronization test. A model
+that takes a read from the access cycle instead of the setup cycle was caught
+by gbk_tb_seq_s16 and gbk_tb_mon_prbs_s16.
+
+3.13 Sequencer
+--------------
+
+The reference model carries the sequencer of the interface datasheet,
+section 15: START, the phase rules in their order, the update count of
+phases 4 to 6, the enables it drives, SEQ_STATUS, STATUS bits 1 and 2, the
+two interrupt causes and both resets. The scoreboard compares every read of
+SEQ_STATUS, CAL_CTRL, ADAPT_CTRL and IRQ_STATUS, and ``o_irq`` in every cycle
+with both sequencer causes enabled, and ``o_pi_code`` in every cycle while
+the CDR phase runs. The test also checks the datasheet's values at the end
+of each sequence without the model. The tests are listed below.
+
+============================  ====================  ================================================
+Test                          Build                 Content
+============================  ====================  ================================================
+gbk_tb_seq_s16                S=16                  Only the FFE phase runs, with ADAPT_FLOOR
+                                                    written to 255, above the S-1 transitions of a
+                                                    word, so it cannot settle. With STOP_ON_TIMEOUT it
+                                                    stops in phase 4 with TIMED_OUT[4], DONE clear,
+                                                    SEQ_TIMEOUT set and ADAPT_CTRL.EN left set. A
+                                                    START and an ADAPT_CTRL write while busy have
+                                                    no effect on the sequence or the enable. Going
+                                                    on, it ends in phase 6 with DONE, SEQ_TIMEOUT
+                                                    and SEQ_DONE. Then the three calibration phases
+                                                    with timeouts of 200 cycles, every phase
+                                                    skipped, and the FFE phase completing with
+                                                    ADAPT_FLOOR at 2. A SKIP bit set for the FFE
+                                                    phase in force ends it with no status and
+                                                    drives ADAPT_CTRL.EN clear, and a timeout
+                                                    lowered in the phase ends it at once. The CDR
+                                                    phase from a quarter UI away completes on
+                                                    LOCKED and leaves CDR_CTRL.EN set, and a CDR
+                                                    phase of 40 cycles times out and stops. Four
+                                                    soft resets at random points of a sequence
+                                                    with every phase, a START during the reset
+                                                    and a read in the first cycle after it. Four
+                                                    hard resets at random points, two with a read
+                                                    held through the reset and two with a START
+                                                    whose setup phase is in the first cycle
+                                                    after it
+gbk_tb_seq_nomlse_s16         S=16, HAS_MLSE=0      As above, where the MLSE phase counts as
+                                                    skipped
+============================  ====================  ================================================
+
+A mutant of the model that settles phases 4 to 6 after 255 updates instead
+of 256 was run once by hand against gbk_tb_seq_s16.
+
+3.14 Bring-up
+-------------
+
+The bring-up tests take the link from reset to counted PRBS traffic the way
+software does, with the sequencer of the interface datasheet, section 15,
+running every phase. They are classes of ``gbk_test_bringup_pkg`` on the
+same testbench, so the scoreboard compares every symbol, trim code, PI code,
+``o_irq`` and register read with the reference model in every cycle of the
+run.
+
+The channel model runs the 20 dB pulse with the amplitude, noise and jitter of
+the channel case (section 3.1), PRBS31Q data and the frequency offset of
++PPM. Each sub-ADC gets offset, gain and skew errors drawn uniformly within
++-6 LSB, +-6 % and +-2 ps, the start limits of section 3.8, and the block's
+trim outputs and PI code act on the channel model as in sections 3.8 and
+3.10. Valid gaps start in 2 % of the cycles and last up to three words.
+
+Software writes the registers listed below, then SEQ_CTRL with START set and
+no skip bit, and from then on only reads. Every other register keeps its
+reset value.
+
+==================  ==============================================================
+Register            Value
+==================  ==============================================================
+Coefficient set     Taps, cursor and DFE tap of the channel case, reset levels and
+                    thresholds, committed with every group
+ALPHA, MODE         With +MLSE, twice the DFE tap and MLSE_EN, in the same commit
+PI_CODE             Random, 0 to 127
+ADAPT_FLOOR         (S-1)/2
+SEQ_TIMEOUT[3]      4,000 cycles, the lock budget of section 3.10
+CDR_LOCK            AMBIG 15, DWELL and LIMIT at their reset values
+IRQ_ENABLE          SEQ_TIMEOUT and SEQ_DONE
+==================  ==============================================================
+
+The lock detector compares AMBIG with ``A * 2^W`` (interface datasheet,
+section 11.5), so at 16 symbols per word the reset value of 7 turns a word
+with a single ambiguous symbol into a bad one. The skew phase ends on the
+first update that moves no delay code by more than one code, which can
+leave 0.5 to 1.6 ps rms of sub-ADC skew, and with that skew and the reset
+AMBIG the CDR phase misses its 4,000 cycles in some runs. AMBIG 15 allows
+one ambiguous symbol in 16, the same share of a word at every width. The
+runs named ``_ambig7`` keep the reset value.
+
+The random PI code stands for a random phase between the far end and the
+sampling clock. The channel model's phase is the PI code plus the frequency
+ramp, so a random code is the same as a random channel phase, and the
+transmitted symbols stay aligned for the testbench's own count.
+
+SEQ_STATUS is read every 8 cycles until BUSY clears, and from the CDR phase
+on STATUS is read as well, for the cycle at which LOCKED first reads 1. Each
+phase is timed to within 12 cycles. The checks are listed below.
+
+==============  ==================================================================
+Check           Pass condition
+==============  ==================================================================
+Sequence        Every phase completed (phase 6 ends at once without the MLSE),
+                none timed out, DONE set, and BUSY clear within the sum of the
+                phase timeouts and 1,000 cycles
+End state       STATUS reads done and locked, the calibration, CDR and adaptation
+                enables are left set, IRQ_STATUS.SEQ_DONE is set and
+                SEQ_TIMEOUT is clear
+Calibration     Offset and gain residuals of section 3.8 below half their start.
+                The skew residual is reported only
+PRBS checker    MON_STATUS.0 reads 1 within 200 reads after MON_CTRL.EN and
+                PRBS_EN are written, and still reads 1 at the end
+Counters        Between a write of SNAPSHOT and CLEAR and a write of SNAPSHOT
+                +COUNT_WORDS words later, MON_BITS, MON_BERR and MON_SERR equal
+                the testbench's own count against the transmitted bits over the
+                same output words (interface datasheet, section 14.4), and
+                PRBS_ERR is set when a bit error was counted
+Error ratio     Symbol error ratio below 1e-4 over the counted words whose two
+                neighbours are valid
+Watchdog        +MAX_CYCLES of 450,000
+==============  ==================================================================
+
+A word next to a bubble is equalized with zeros in place of the missing
+neighbour (interface datasheet, section 3.2), so its edge symbols fail now and
+then on a clean channel. These words are counted by the checker and by the
+testbench alike, and they are left out of the error ratio only.
+
+The tests of ``make test`` are listed below. The longer runs at 128 symbols,
+which count 16,000 words each, are in ``dv/tests/bringup.txt`` and run with
+``make bringup``, outside ``make ci``.
+
+===============================  ====================  =======  =====  ===========
+Test                             Build                 Offset   Seed   List
+===============================  ====================  =======  =====  ===========
+gbk_tb_bringup_s16_0ppm          S=16                  0 ppm    501    make test
+gbk_tb_bringup_s16_p300          S=16                  +300     502    make test
+gbk_tb_bringup_s16_m300          S=16                  -300     503    make test
+gbk_tb_bringup_s16_m150          S=16                  -150     504    make test
+gbk_tb_bringup_s16_p120_mlse     S=16, MLSE_EN         +120     505    make test
+gbk_tb_bringup_s16_m300_2        S=16                  -300     507    make test
+gbk_tb_bringup_s16_p240          S=16                  +240     508    make test
+gbk_tb_bringup_s16_0ppm_2        S=16                  0 ppm    509    make test
+gbk_tb_bringup_nomlse_m60        S=16, HAS_MLSE=0      -60      506    make test
+gbk_tb_bringup_s128_0ppm         S=128                 0 ppm    511    make bringup
+gbk_tb_bringup_s128_p300         S=128                 +300     512    make test
+gbk_tb_bringup_s128_m300         S=128                 -300     513    make bringup
+gbk_tb_bringup_s128_m150         S=128                 -150     514    make bringup
+gbk_tb_bringup_s128_p150_mlse    S=128, MLSE_EN        +150     515    make bringup
+gbk_tb_bringup_s128_m210         S=128                 -210     516    make bringup
+gbk_tb_bringup_s128_p60          S=128                 +60      517    make bringup
+===============================  ====================  =======  =====  ===========
+
+The plusargs of these tests are listed below.
+
+==================  ===========  ==================================================
+Plusarg             Default      Meaning
+==================  ===========  ==================================================
++PPM=<ppm>          0            Frequency offset of the channel
++MLSE               off          Commit MLSE_EN and ALPHA before START
++COUNT_WORDS=<n>    2000         Words counted by the PRBS checker after the sequence
++GAP_PCT=<p>        2            Chance in percent that a gap starts in a cycle
++AMBIG=<n>          15           CDR_LOCK.AMBIG written before START
++NO_SKEW            off          Sub-ADCs without skew error
+==================  ===========  ==================================================
+
+The phases of the last runs are listed below in cycles, each from the first
+SEQ_STATUS read that showed it to the first read of the next phase. TO marks a
+phase that timed out, and without the MLSE the MLSE phase ends at once
+without status.
+
+=================  ======  ======  =========  ========  =====  =====  =====  =======
+Run                Offset  Gain    Skew       CDR       FFE    DFE    MLSE   Total
+=================  ======  ======  =========  ========  =====  =====  =====  =======
+s16_0ppm           19,335  23,049  12,771     324       5,169  5,175  5,175  70,998
+s16_p300           19,371  23,022  8,460      2,052     5,151  5,193  5,139  68,388
+s16_m300           19,317  23,103  4,239      1,728     5,196  5,148  5,157  63,888
+s16_m150           19,290  23,094  4,266      456       5,157  5,229  5,166  62,658
+s16_p120_mlse      19,371  23,040  8,514      132       5,193  5,130  5,166  66,546
+s16_m300_2         19,443  23,067  4,284      2,376     5,130  5,139  5,130  64,569
+s16_m300_2_ambig7  19,443  23,067  4,284      4,008 TO  5,208  5,172  5,148  66,330
+s16_p240           19,299  22,986  4,230      768       5,160  5,139  5,157  62,739
+s16_0ppm_2         19,362  23,049  4,239      444       5,169  5,148  5,157  62,568
+s16_0ppm_2_ambig7  19,362  23,049  4,239      3,996 TO  5,160  5,148  5,130  66,084
+nomlse_m60         19,317  23,058  4,248      324       4,116  4,113  none   55,176
+s128_p300          20,046  23,796  4,248      4,008 TO  6,933  6,921  6,930  72,882
+s128_0ppm          20,091  23,805  65,538 TO  3,036     6,939  6,921  6,921  133,251
+s128_m300          20,046  23,832  4,248      2,652     6,921  6,930  6,921  71,550
+s128_m300_ambig7   20,046  23,832  4,248      2,652     6,921  6,930  6,921  71,550
+s128_m150          20,046  23,796  21,573     3,996 TO  6,936  6,924  6,924  90,195
+s128_p150_mlse     20,091  23,850  12,888     1,188     6,924  6,921  6,930  78,792
+s128_m210          20,037  23,778  34,542     3,996 TO  6,936  6,924  6,924  103,137
+s128_p60           20,091  23,814  30,159     660       6,921  6,921  6,930  95,496
+=================  ======  ======  =========  ========  =====  =====  =====  =======
+
+The state after the same runs is listed below: the offset (LSB), gain (%) and
+skew (ps) residuals of section 3.8 when BUSY cleared, the bits counted by the
+checker between the two snapshots, the symbol errors of the checker and of
+the testbench's own count, and the symbol errors in the counted words clear of
+bubbles.
+
+=================  =====  ====  ====  =========  ==============  ===================  ======
+Run                LSB    %     ps    Bits       Symbol errors   Clear words          Result
+=================  =====  ====  ====  =========  ==============  ===================  ======
+s16_0ppm           0.040  1.68  0.94  128,192    12 / 12         0 in 61,328          Fail
+s16_p300           0.045  0.34  0.83  127,968    33 / 33         0 in 61,552          Pass
+s16_m300           0.064  0.47  1.09  128,128    23 / 23         0 in 61,856          Pass
+s16_m150           0.040  0.39  0.82  128,096    23 / 23         0 in 61,520          Pass
+s16_p120_mlse      0.081  0.32  1.32  128,160    7 / 7           0 in 61,792          Pass
+s16_m300_2         0.052  0.46  1.30  128,192    28 / 28         0 in 60,992          Pass
+s16_m300_2_ambig7  0.055  0.25  1.37  110,336    553 / 3428      3238 in 60,768       Fail
+s16_p240           0.082  0.27  1.64  128,096    20 / 20         0 in 61,248          Pass
+s16_0ppm_2         0.050  1.17  0.93  128,096    27 / 27         0 in 61,632          Pass
+s16_0ppm_2_ambig7  0.055  1.15  0.93  100,896    764 / 6043      5762 in 61,952       Fail
+nomlse_m60         0.031  0.44  0.48  128,064    20 / 20         0 in 61,728          Pass
+s128_p300          0.062  0.40  0.83  512,768    12 / 12         0 in 247,680         Fail
+s128_0ppm          0.039  1.24  1.61  4,096,512  85 / 85         0 in 1,968,384       Fail
+s128_m300          0.055  0.46  1.15  4,096,768  108 / 108       0 in 1,969,536       Pass
+s128_m300_ambig7   0.055  0.46  1.15  4,096,768  108 / 108       0 in 1,969,536       Pass
+s128_m150          0.056  0.24  0.68  3,345,920  99327 / 196139  189527 in 1,970,432  Fail
+s128_p150_mlse     0.059  0.36  0.54  4,097,280  26 / 26         0 in 1,974,144       Pass
+s128_m210          0.055  0.24  0.65  3,621,632  83748 / 129578  124996 in 1,974,144  Fail
+s128_p60           0.051  0.33  0.60  4,096,768  106 / 106       0 in 1,972,608       Pass
+=================  =====  ====  ====  =========  ==============  ===================  ======
+
+Every run was bit-exact against the model, with no symbol, trim code, PI code,
+interrupt or read mismatch, so each failure above belongs to the loops as the
+interface datasheet specifies them. The figures are summarized below.
+
+* The offset phase takes about 19,300 cycles at 16 symbols and 20,050 at 128,
+  twelve short windows and one of the tracking stage. The gain phase takes
+  about 23,050 and 23,800, one long window more, because the window that
+  starts as the offset phase ends has its length set by the offset loop
+  alone (interface datasheet, section 9.3).
+* The skew phase ends on its first update in 10 of the 19 runs (4,230 to
+  4,290 cycles) and leaves 0.5 to 1.6 ps rms of skew. At 0 ppm and 128 symbols it never
+  settles and times out, as the blind form does not converge at 64
+  interleaves (section 3.8). At 0 ppm the calibration runs at one sampling
+  phase, and the gain loop follows the remaining skew, to 1.68 % rms in
+  gbk_tb_bringup_s16_0ppm (0.33 % with +NO_SKEW).
+* With AMBIG 15 the CDR phase takes 132 to 2,376 cycles at 16 symbols. At 128
+  symbols it times out at +300 ppm (STATUS.3 reads 1 after 5,811 cycles), and
+  at -150 and -210 ppm, between two frequency presets, the loop never locks,
+  like the acquisitions of section 3.10. With the reset AMBIG both runs at 16
+  symbols time out and never hold lock, while the run at 128 symbols and -300
+  ppm locks exactly as with 15.
+* Each adaptation phase counts 256 updates, 20 cycles apart at 16 symbols with
+  the MLSE (the processing time of interface datasheet, section 12.1), 16
+  apart without it (N_LOG2 of 4) and 27 apart at 128 symbols.
+* Wherever the CDR held lock, every symbol error fell in a word next to a
+  bubble, and the checker's three counters equalled the testbench's. Where it
+  did not, the stream slips, the checker drops synchronization (interface
+  datasheet, section 14.3) and counts fewer bits than the testbench.
+
 4. Coverage
 ===========
+
+4.1 Line and branch coverage
+----------------------------
+
+Line and branch coverage is counted in Verilator, which runs the same
+testbench and test list as ``make test`` (the simulator counts no coverage).
+``make coverage`` builds each top and parameter set of ``dv/tests/tests.txt``
+once, runs the tests through the runner of ``make test`` and merges the data
+of every test that reaches ``$finish``. Points are merged by source location
+in ``rtl/``, so a point reached in any instance, build or bench is covered.
+Verilator counts a straight run of statements as one line point and each arm
+of an ``if``, ``case`` or conditional operator as one branch point. It places
+no point in a package or a continuous assignment, so the functions of the
+``*_pkg.sv`` files are outside both figures.
+
+The goal is 90 % of the line points and 90 % of the branch points. A figure
+below the goal fails ``make coverage``, and with it ``make ci``, unless
+``dv/tests/known_issues.txt`` lists it as ``coverage_line`` or
+``coverage_branch`` with its reason, in which case it is reported as a known
+issue. A build that fails, a failing test that is not a known issue, and a
+passing test that left no data fail the target in every case.
+
+A point that no test hit may be waived in ``dv/coverage_waivers.txt`` by a
+line range and a reason that holds for every point in the range. The report
+gives both figures with and without the waivers, and names a waiver that no
+longer matches an unhit point as stale. The reasons in use are listed below.
+
+=========================  ==========================================================
+Reason                     Points
+=========================  ==========================================================
+Return in a function       An ``if`` arm or ``case`` item of a function that ends in
+                           ``return``. Verilator 5.052 places its count after the
+                           jump, so it reads zero whether or not it ran.
+Constant function          A function called only at elaboration, to size or check
+                           the build
+Assertion-only code        Logic that feeds an assertion and nothing else, and
+                           property declarations, which Verilator 5.052 counts as
+                           a block that never runs
+Unreachable default        The ``default`` of a ``case`` over an enumerated value
+                           whose every value has its own item
+=========================  ==========================================================
+
+Points that a test could reach but none does, such as the saturation of a
+counter after 2^24 cycles, are not waived and count as misses.
+
+Two tests of the list are left out in Verilator, and ``make test`` still
+runs them. ``gbk_tb_cal_skew_dd_ppm_p300_s16`` and
+``gbk_tb_cal_skew_dd_ppm_m300_s16`` measure the rms skew over 2.2 million
+cycles each, which takes over eight minutes per test in Verilator and would
+set the length of the whole run. Of all the points that they reach, only the
+decision-directed update with the CDR locked and the FFE adapting is reached
+by no other test, and ``gbk_tb_cal_skew_dd_p300_short_s16`` reaches it in
+about 80,000 cycles. The list of left-out tests is ``VLT_SKIP`` in
+``dv/verilator.mk``.
+
+The figures of the last full run are listed below.
+
+=========  ============  ===============  ====
+Figure     With waivers  Without waivers  Goal
+=========  ============  ===============  ====
+Lines      99.3 %        89.4 %           90 %
+Branches   97.6 %        94.7 %           90 %
+=========  ============  ===============  ====
+
+The last full run took 18 minutes to build the ten Verilator builds on
+eight cores of a shared machine, most of it in the two 128-symbol builds,
+and about six minutes for the tests, 24 minutes in all. The figures count
+no data from the seven tests that failed. Two failures are not known
+issues and are seen only in Verilator, which draws its own random stimulus
+from the seed: ``gbk_tb_adapt_freeze_s16`` (alpha did not move in one free
+phase) and ``gbk_tb_cal_converge_s128`` (no skew correction on one
+interleave). They keep ``make coverage`` failing until they are understood.
+
+4.2 Cover points of the main path
+---------------------------------
 
 The covergroups of ``gbk_coverage`` are sampled from the observed ports and
 APB accesses. They are listed below.
@@ -1031,22 +2043,71 @@ cg_event          cp_clip              A valid word with a code of 0 or 63
 cg_event          cp_saturated         An FFE output at -128 or 127
 ================  ===================  =======================================================
 
+4.3 Cover points of the loops
+-----------------------------
+
+The corner cases of the calibration, CDR and adaptation are covered by
+``gbk_corner_coverage`` in ``gbk_test_cover_pkg``, which the testbench top
+starts in every test from an initial block of its own, so it draws nothing
+from the test's random state. It samples the ports and the completed APB
+accesses only. Register values are followed from the writes and from the
+data of reads, so enables that the sequencer sets are seen once software
+reads them. A word's transitions are counted on the two top bits of its ADC
+codes, in symbol order. The drift of the PI code before a wrap is converted
+to a frequency offset with ``f = -ppm * 1e-6 * S * 2^24`` (section 11.4 of
+the Grosbeak-RXDSP Interface Datasheet).
+
+The cover points are listed below. For each bin the table names one test
+that hit it in the last full run, with the number of tests that hit it in
+parentheses.
+
+================  ============  ============================================  ============================================
+Covergroup        Cover point   Bins                                          Hit by
+================  ============  ============================================  ============================================
+cg_pi_wrap        cp_drift      A wrap of ``o_pi_code`` after 1,024 cycles    minus_300 in gbk_tb_cdr_track_s16 (6)
+                                that drifted at -300 and at +300 ppm, within  plus_300 in gbk_tb_cdr_track_s16 (6)
+                                50 ppm
+cg_pi_wrap        cp_direction  Wraps from 127 to 0 and from 0 to 127         down in gbk_tb_cdr_track_s16 (14)
+                                                                              up in gbk_tb_cdr_track_s16 (13)
+cg_level_run      cp_loop       A run of words below the sub-window floor     adaptation in gbk_tb_seq_s16 (6)
+                                (CAL_FLOOR) for a sub-window with a           calibration in gbk_tb_ownership_s16 (3)
+                                calibration loop enabled, and a run below
+                                ADAPT_FLOOR for 2^N_LOG2 words with
+                                adaptation enabled
+cg_coef_traffic   cp_target     A write of each group's shadow and of COMMIT  alpha in gbk_tb_smoke (90)
+                                completing with ``i_adc_valid`` and           commit in gbk_tb_smoke (95)
+                                ``o_sym_valid`` high                          dfe in gbk_tb_smoke (90)
+                                                                              ffe in gbk_tb_smoke (100)
+                                                                              mode in gbk_tb_smoke (92)
+                                                                              slicer in gbk_tb_smoke (96)
+cg_coef_traffic   cp_adapting   Such a write with ADAPT_CTRL.EN set           adapting in gbk_tb_adapt_commit_s16 (4)
+cg_clip_one       cp_side       A valid word with codes of 0, of 63, or of    both in gbk_tb_smoke (35)
+                                both on exactly one interleave                high in gbk_tb_smoke (104)
+                                                                              low in gbk_tb_smoke (104)
+cg_clip_one       cp_position   That interleave first, last or in between     first in gbk_tb_smoke (101)
+                                                                              last in gbk_tb_smoke (99)
+                                                                              middle in gbk_tb_smoke (104)
+cg_soft_adapt     cp_ffe        CTRL.SOFT_RESET set with ADAPT_CTRL.EN set,   ffe_adapting in gbk_tb_adapt_random_s16_2 (4)
+                                with FRZ_FFE set and clear                    ffe_frozen in gbk_tb_adapt_random_s16_2 (2)
+================  ============  ============================================  ============================================
+
 5. Planned tests
 ================
 
 5.1 Cases not yet run at the top level
 --------------------------------------
 
-Every unit is built and has tests in section 3. The case below needs the
-whole startup sequence and has no test yet. The table below gives the case
-and the test that will show it.
+The bring-up from reset by the sequencer is run by the tests of section
+3.14. The bring-up cases that are still not run at the top level are listed
+below.
 
 ==================================  ==============================================================
-Test                                Case
+Case                                Reason
 ==================================  ==============================================================
-gbk_tb_bringup                      Bring-up from reset at 16 and 128 symbols: start errors up to
-                                    the calibration limits, a random phase, up to +-300 ppm and
-                                    the 20 dB channel, with software only configuring and
-                                    starting the sequencer. Afterwards the PRBS checker is
-                                    synchronized and its error count matches the scoreboard's.
+Bring-up with decision-directed     The skew phase comes before the CDR phase, so no window of
+skew (CAL_CTRL.SKEW_DD)             the skew phase can qualify for that form. It needs software
+                                    steps after DONE, which the tests of section 3.14 leave out.
+Bring-up from a soft reset, and a   Not written yet
+second START after DONE
+Bring-up with the precoder          Not written yet
 ==================================  ==============================================================

@@ -15,6 +15,8 @@ dv/tb/gbk_test_cdr_pkg.sv
 dv/tb/gbk_test_cal_pkg.sv
 dv/tb/gbk_test_adapt_pkg.sv
 dv/tb/gbk_test_mon_pkg.sv
+dv/tb/gbk_test_cover_pkg.sv
+dv/tb/gbk_test_bringup_pkg.sv
 dv/tb/gbk_tb_top.sv
 dv/model/gbk_ref.c
 dv/model/gbk_ref_mlse.c

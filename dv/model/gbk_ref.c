@@ -133,7 +133,7 @@ static void reset_regs(void) {
   r->cdr_ctrl    = 0xA40E;
   r->cdr_lock    = 0x07FF0080;
   r->adapt_ctrl  = 0x640;
-  r->adapt_floor = 0x10;
+  r->adapt_floor = (uint32_t)gbk_m.symbols / 8;
   r->mon_ctrl    = 0xA00;
   r->mon_lol     = 0xFFFFFFFFu;
   for (int p = 0; p < SEQ_PHASES; p++) r->seq_timeout[p] = 0x010000;
@@ -414,21 +414,34 @@ void gbk_ref_set_adc_field(int field, int code) {
   if (field >= 0 && field < gbk_m.symbols) gbk_m.adc[field] = code & 63;
 }
 
+// Response of an access to addr from the registers as they stand now
+static void respond(int write, unsigned addr, uint32_t *rdata, int *slverr) {
+  uint32_t v;
+  int mapped = reg_read(addr, &v);
+  *slverr = !mapped;
+  *rdata  = (mapped && !write) ? v : 0;
+}
+
+void gbk_ref_apb_setup(int write, int addr) {
+  gbk_m.setup_valid = 1;
+  gbk_m.setup_write = write != 0;
+  gbk_m.setup_addr  = (unsigned)addr & 0xFFFC;
+  respond(gbk_m.setup_write, gbk_m.setup_addr, &gbk_m.setup_rdata, &gbk_m.setup_slverr);
+}
+
 void gbk_ref_apb(int write, int addr, unsigned wdata, int strb) {
   uint32_t v;
   unsigned a = (unsigned)addr & 0xFFFC;
-  int mapped = reg_read(a, &v);
   gbk_m.apb_valid = 1;
   gbk_m.apb_write = write != 0;
   gbk_m.apb_addr  = a;
   gbk_m.apb_wdata = wdata;
   gbk_m.apb_strb  = strb & 15;
-  gbk_m.pslverr   = !mapped;
-  gbk_m.prdata    = (mapped && !write) ? v : 0;
+  gbk_m.pslverr   = !reg_read(a, &v);
 }
 
-unsigned gbk_ref_prdata(void) { return gbk_m.prdata; }
-int gbk_ref_pslverr(void) { return gbk_m.pslverr; }
+unsigned gbk_ref_prdata(void) { return gbk_m.resp_rdata; }
+int gbk_ref_pslverr(void) { return gbk_m.resp_slverr; }
 
 static word_t *word_at(uint64_t cycle) {
   word_t *w = &gbk_m.ring[cycle % RING];
@@ -553,6 +566,18 @@ void gbk_ref_clock(int rst_n, int adc_valid) {
     gbk_cal_reset();
     gbk_cdr_reset();
   }
+
+  // Read response registered at the end of a setup cycle. A reset cycle
+  // registers the reset contents, which every register now holds.
+  gbk_m.resp_rdata  = 0;
+  gbk_m.resp_slverr = 0;
+  if (gbk_m.setup_valid) {
+    if (hard) respond(gbk_m.setup_write, gbk_m.setup_addr, &gbk_m.setup_rdata,
+                      &gbk_m.setup_slverr);
+    gbk_m.resp_rdata  = gbk_m.setup_rdata;
+    gbk_m.resp_slverr = gbk_m.setup_slverr;
+  }
+  gbk_m.setup_valid = 0;
   gbk_m.cycle++;
 }
 

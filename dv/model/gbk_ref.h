@@ -9,9 +9,12 @@
 // Call order in a testbench, once per clock cycle, reset cycles included:
 //
 //   gbk_ref_set_adc_field(f, code)   for every field of this cycle's i_adc_data
+//   gbk_ref_prdata(), gbk_ref_pslverr()   expected o_prdata and o_pslverr of
+//                                    this cycle, registered at the last edge
+//   gbk_ref_apb_setup(...)           only if i_psel is high and no access
+//                                    phase completes this cycle
 //   gbk_ref_apb(...)                 only if an access phase completes this
 //                                    cycle (i_psel, i_penable and o_pready high)
-//   gbk_ref_prdata(), gbk_ref_pslverr()   expected response of that access
 //   gbk_ref_clock(rst_n, adc_valid)  the rising edge that ends the cycle
 //   gbk_ref_sym_valid(), ...         expected outputs of the next cycle
 //
@@ -21,8 +24,11 @@
 //
 // o_pready is not modelled: it equals i_rst_n in every cycle. An access given
 // to gbk_ref_apb() in a cycle that gbk_ref_clock() then closes with rst_n low
-// did not complete and has no effect. For a write, gbk_ref_prdata() returns 0
-// and the testbench should not compare PRDATA.
+// did not complete and has no effect. The read response is registered in the
+// setup phase: it holds the register as it stood in the cycle given to
+// gbk_ref_apb_setup(), or its reset value when that cycle was a hard reset
+// cycle. o_prdata is 0 for a write, and both outputs are 0 in a cycle that
+// follows no gbk_ref_apb_setup() cycle.
 
 #ifndef GBK_REF_H
 #define GBK_REF_H
@@ -43,11 +49,16 @@ void gbk_ref_init(int symbols, int has_mlse, int has_monitor);
 // Bits [6*field+5:6*field] of i_adc_data in this cycle (field 0..symbols-1).
 void gbk_ref_set_adc_field(int field, int code);
 
+// A cycle with i_psel high in which no access phase completes: a setup phase,
+// or an access phase held by o_pready low. addr is the byte address (bits 1:0
+// ignored).
+void gbk_ref_apb_setup(int write, int addr);
+
 // An APB access phase that completes in this cycle. addr is the byte address
 // (bits 1:0 ignored), strb the four write strobes.
 void gbk_ref_apb(int write, int addr, unsigned wdata, int strb);
 
-// Expected o_prdata and o_pslverr of the access given this cycle.
+// Expected o_prdata and o_pslverr in this cycle.
 unsigned gbk_ref_prdata(void);
 int gbk_ref_pslverr(void);
 

@@ -454,8 +454,10 @@ static void skew_clock(uint64_t cycle, int soft, int offset_settled) {
   else decide_word(cycle);
 
   if (!enabled || soft) {
-    if (soft) skew.missed = 0;
-    else if (skew.terms_ready) skew.missed = 1;
+    // A close clears the record of left-out words even with the estimator
+    // off, and a word added in the close cycle belongs to the next window
+    if (soft || closing) skew.missed = 0;
+    if (!soft && skew.terms_ready) skew.missed = 1;
     memset(skew.agree, 0, sizeof(skew.agree));
     memset(skew.dd_sum, 0, sizeof(skew.dd_sum));
     skew.dd_ready[cycle % DD_RING] = 0;

@@ -110,8 +110,15 @@ typedef struct {
   unsigned apb_addr;
   uint32_t apb_wdata;
   int      apb_strb;
-  uint32_t prdata;
   int      pslverr;
+
+  int      setup_valid;
+  int      setup_write;
+  unsigned setup_addr;
+  uint32_t setup_rdata;
+  int      setup_slverr;
+  uint32_t resp_rdata;
+  int      resp_slverr;
 
   regs_t   r;
   word_t   ring[RING];

@@ -24,6 +24,7 @@
 #define MON_ERR_MAX      127
 #define PRBS_LENGTH      31
 #define PRBS_TAP         28
+#define PRBS_LOSS_RUN    3
 
 #define MON_CTRL_EN        0x1u
 #define MON_CTRL_PRBS_EN   0x2u
@@ -60,13 +61,20 @@ typedef struct {
   // PRBS checker
   int      synced;
   int      stored[PRBS_LENGTH];
+  int      received[PRBS_LENGTH];
   int      prev_valid;
   int      out_valid;
   int      out_sym[MAX_SYMBOLS];
   counts_t pipe[MON_PRBS_STAGES];
   int      pipe_valid[MON_PRBS_STAGES];
+  int      pipe_judged[MON_PRBS_STAGES];
+  int      run;
   counts_t count;
   counts_t snap;
+
+  // SNAPSHOT and CLEAR, registered one cycle before they act
+  int snapshot_pending;
+  int clear_pending;
 
   uint32_t pending;
   uint32_t events;
@@ -355,8 +363,11 @@ static int prbs_cycle(int enabled, counts_t *inc) {
     }
     memcpy(mon.stored, &buf[width], sizeof(mon.stored));
   } else if (mon.out_valid) {
+    // The recurrence runs over the previous cycle's received word, which the
+    // stored bits do not hold in the first cycle after a loss
     int obeys = 1;
     int nonzero = 0;
+    memcpy(buf, mon.received, sizeof(mon.received));
     for (int k = 0; k < width; k++) buf[PRBS_LENGTH + k] = x[k];
     for (int k = PRBS_LENGTH; k < PRBS_LENGTH + width; k++)
       if (buf[k] != prbs_next(buf, k)) obeys = 0;
@@ -365,6 +376,11 @@ static int prbs_cycle(int enabled, counts_t *inc) {
     memcpy(mon.stored, &buf[width], sizeof(mon.stored));
   }
 
+  if (mon.out_valid) {
+    for (int k = 0; k < width; k++) buf[PRBS_LENGTH + k] = x[k];
+    memcpy(buf, mon.received, sizeof(mon.received));
+    memcpy(mon.received, &buf[width], sizeof(mon.received));
+  }
   if (!enabled) mon.synced = 0;
   mon.prev_valid = mon.out_valid;
   return checked;
@@ -378,8 +394,11 @@ void gbk_mon_clock(int hard, int soft) {
   int en = (ctrl & MON_CTRL_EN) != 0;
   int write = gbk_m.apb_valid && !hard && gbk_m.apb_write && !gbk_m.pslverr &&
               gbk_m.apb_addr == 0x400 && (gbk_m.apb_strb & 1);
-  int snapshot = write && (gbk_m.apb_wdata & MON_CTRL_SNAPSHOT);
-  int clear = write && (gbk_m.apb_wdata & MON_CTRL_CLEAR);
+  int snapshot = mon.snapshot_pending;
+  int clear = mon.clear_pending;
+  int judged = 0;
+  int bad = 0;
+  int loss = 0;
   int sat = 0;
   int closed = 0;
   uint32_t closed_sum = 0;
@@ -402,6 +421,8 @@ void gbk_mon_clock(int hard, int soft) {
     mon.out_valid = 0;
     return;
   }
+  mon.snapshot_pending = write && (gbk_m.apb_wdata & MON_CTRL_SNAPSHOT);
+  mon.clear_pending = write && (gbk_m.apb_wdata & MON_CTRL_CLEAR);
 
   // Error statistics of the word of cycle c - 14
   shift = mon.shift_ring[(c + 4 - (MON_STAGE - MON_SHIFT_STAGE)) % 4];
@@ -436,6 +457,10 @@ void gbk_mon_clock(int hard, int soft) {
   // Snapshot from the start of the cycle
   if (snapshot) mon.snap = mon.count;
 
+  // A word in the counter pipeline is judged only if the flag stays set in
+  // every cycle from its check to its arrival at the counters
+  for (int i = 0; i < MON_PRBS_STAGES; i++) mon.pipe_judged[i] &= mon.synced;
+
   // Counters take the word checked three cycles ago
   if (mon.pipe_valid[MON_PRBS_STAGES - 1]) {
     counts_t *d = &mon.pipe[MON_PRBS_STAGES - 1];
@@ -444,16 +469,27 @@ void gbk_mon_clock(int hard, int soft) {
     mon.count.berr = add_count(mon.count.berr, d->berr, &sat);
     mon.count.serr = add_count(mon.count.serr, d->serr, &sat);
     prbs_err = d->berr != 0;
+    judged = mon.pipe_judged[MON_PRBS_STAGES - 1];
+    bad = d->serr >= (uint64_t)(gbk_m.symbols / 4);
   } else if (clear) {
     memset(&mon.count, 0, sizeof(mon.count));
   }
+  loss = judged && bad && mon.run >= PRBS_LOSS_RUN;
   for (int i = MON_PRBS_STAGES - 1; i > 0; i--) {
     mon.pipe[i] = mon.pipe[i - 1];
     mon.pipe_valid[i] = mon.pipe_valid[i - 1];
+    mon.pipe_judged[i] = mon.pipe_judged[i - 1];
   }
   checked = prbs_cycle((ctrl & MON_CTRL_PRBS_EN) != 0, &inc);
   mon.pipe[0] = inc;
   mon.pipe_valid[0] = checked;
+  mon.pipe_judged[0] = checked;
+
+  // Loss of synchronization and the run of bad words
+  if (loss) mon.synced = 0;
+  if (!mon.synced) mon.run = 0;
+  else if (judged && bad) mon.run++;
+  else if (judged) mon.run = 0;
 
   // Output word of the next cycle
   mon.out_valid = gbk_m.out.valid;

@@ -17,6 +17,10 @@ import "DPI-C" function void gbk_ref_set_adc_field(
   input int field,
   input int code
 );
+import "DPI-C" function void gbk_ref_apb_setup(
+  input int write,
+  input int addr
+);
 import "DPI-C" function void gbk_ref_apb(
   input int write,
   input int addr,

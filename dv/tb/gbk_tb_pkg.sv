@@ -407,6 +407,8 @@ package gbk_tb_pkg;
     int     exp_pi;
     int     exp_trim       [          3] [MAX_INTERLEAVES];
     bit     exp_irq;
+    int     exp_prdata;
+    bit     exp_pslverr;
     longint exp_word_cycle;
     int     exp_set_id;
 
@@ -436,6 +438,29 @@ package gbk_tb_pkg;
         log.error($sformatf("cycle %0d: o_pi_code %0d, model %0d", s.cycle, s.pi_code, exp_pi));
       if (s.irq !== exp_irq)
         log.error($sformatf("cycle %0d: o_irq %b, model %0d", s.cycle, s.irq, exp_irq));
+
+      // Registered read response, zero after a cycle without a setup phase
+      if (s.rst_n === 1'b1) begin
+        log.checks += 2;
+        if (s.pslverr !== exp_pslverr)
+          log.error($sformatf(
+                    "cycle %0d: %s 0x%04h PSLVERR %b, model %0d",
+                    s.cycle,
+                    s.pwrite ? "write" : "read",
+                    s.paddr,
+                    s.pslverr,
+                    exp_pslverr
+                    ));
+        if (s.prdata !== exp_prdata)
+          log.error($sformatf(
+                    "cycle %0d: %s 0x%04h PRDATA %h, model %h",
+                    s.cycle,
+                    s.psel && s.penable ? (s.pwrite ? "write" : "read") : "no access, last",
+                    s.paddr,
+                    s.prdata,
+                    exp_prdata
+                    ));
+      end
 
       if (exp_valid && s.sym_valid === 1'b1) begin
         words_compared++;
@@ -487,37 +512,18 @@ package gbk_tb_pkg;
       end
     endfunction
 
-    // Feed the cycle to the model and fetch the outputs of the next one
+    // Feed the cycle to the model and fetch the outputs of the next one. The
+    // response of this cycle was compared by check_outputs.
     function void advance(const ref cycle_sample_t s);
       bit apb_done = s.psel === 1'b1 && s.penable === 1'b1 && s.pready === 1'b1;
 
       for (int f = 0; f < cfg.symbols; f++) gbk_ref_set_adc_field(f, int'(s.adc_data[6*f+:6]));
 
       if (apb_done) begin
-        bit [31:0] exp_rdata;
-        int        exp_err;
         gbk_ref_apb(int'(s.pwrite), int'(s.paddr), s.pwdata, int'(s.pstrb));
-        exp_rdata = gbk_ref_prdata();
-        exp_err   = gbk_ref_pslverr();
-        log.checks++;
-        if (s.pslverr !== 1'(exp_err))
-          log.error($sformatf(
-                    "cycle %0d: %s 0x%04h PSLVERR %b, model %0d",
-                    s.cycle,
-                    s.pwrite ? "write" : "read",
-                    s.paddr,
-                    s.pslverr,
-                    exp_err
-                    ));
-        if (!s.pwrite) begin
-          apb_reads++;
-          log.checks++;
-          if (s.prdata !== exp_rdata)
-            log.error(
-                $sformatf(
-                "cycle %0d: read 0x%04h PRDATA %h, model %h", s.cycle, s.paddr, s.prdata, exp_rdata
-                ));
-        end
+        if (!s.pwrite) apb_reads++;
+      end else if (s.psel === 1'b1) begin
+        gbk_ref_apb_setup(int'(s.pwrite), int'(s.paddr));
       end
 
       gbk_ref_clock(int'(s.rst_n), int'(s.adc_valid === 1'b1));
@@ -532,8 +538,10 @@ package gbk_tb_pkg;
         exp_word_cycle = longint'(gbk_ref_out_word_cycle());
         exp_set_id     = gbk_ref_out_set_id();
       end
-      exp_pi  = gbk_ref_pi_code();
-      exp_irq = gbk_ref_irq() != 0;
+      exp_pi      = gbk_ref_pi_code();
+      exp_irq     = gbk_ref_irq() != 0;
+      exp_prdata  = gbk_ref_prdata();
+      exp_pslverr = gbk_ref_pslverr() != 0;
       for (int k = 0; k < cfg.interleaves; k++)
       for (int kind = 0; kind < 3; kind++) exp_trim[kind][k] = gbk_ref_trim(kind, k);
     endfunction

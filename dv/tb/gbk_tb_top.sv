@@ -99,6 +99,8 @@ module gbk_tb_top #(
     if (test == null) test = gbk_test_cal_pkg::create_test(cfg.test_name, env);
     if (test == null) test = gbk_test_adapt_pkg::create_test(cfg.test_name, env);
     if (test == null) test = gbk_test_mon_pkg::create_test(cfg.test_name, env);
+    if (test == null) test = gbk_test_bringup_pkg::create_test(cfg.test_name, env);
+    if (test == null) test = gbk_test_handback_pkg::create_test(cfg.test_name, env);
     if (test == null) begin
       $display("TEST FAILED: %s errors=1 (no test named %s)", cfg.run_name, cfg.test_name);
       $fatal(1, "unknown test %s", cfg.test_name);
@@ -136,5 +138,10 @@ module gbk_tb_top #(
   ) |-> !$isunknown(
       {sym_valid, sym_data, pi_code, trim_offset, trim_gain, trim_delay, irq}
   ));
+
+  // ---------------------------------------------------------------------------
+  // Corner-case cover points
+  // ---------------------------------------------------------------------------
+  initial gbk_test_cover_pkg::watch_corners(lane, bus, SYMBOLS);
 
 endmodule

@@ -25,7 +25,6 @@ package gbk_test_adapt_pkg;
   localparam bit [31:0] FRZ_LEVELS = 32'h0000_2000;
   localparam bit [31:0] FRZ_DEFAULT = FRZ_MAIN | FRZ_PRE1;
   localparam bit [31:0] ADAPT_CTRL_RESET = 32'h0000_0640;
-  localparam bit [31:0] ADAPT_FLOOR_RESET = 32'h0000_0010;
   localparam bit [31:0] UPDATES_MASK = 32'h0000_FFFF;
   localparam bit [31:0] LIMIT_MASK = 32'h0001_0000;
   localparam bit [31:0] CDR_CTRL_RESET = 32'h0000_A40E;
@@ -772,7 +771,8 @@ package gbk_test_adapt_pkg;
         if (round % 2 == 0)
           expect_read(ADDR_ADAPT_CTRL, ADAPT_CTRL_RESET, "ADAPT_CTRL after hard reset");
         expect_read(ADDR_ADAPT_STEP, 0, "ADAPT_STEP after hard reset");
-        expect_read(ADDR_ADAPT_FLOOR, ADAPT_FLOOR_RESET, "ADAPT_FLOOR after hard reset");
+        // The reset floor is S/8, a count that every word width can reach
+        expect_read(ADDR_ADAPT_FLOOR, 32'(cfg.symbols / 8), "ADAPT_FLOOR after hard reset");
         expect_read(ADDR_ADAPT_STATUS, 0, "ADAPT_STATUS after hard reset");
         expect_read(ADDR_SET_ID, 0, "SET_ID after hard reset");
         expect_read(ADDR_ACT_FFE_TAP + 16'(4 * RESET_CURSOR), 32'(RESET_MAIN_TAP),

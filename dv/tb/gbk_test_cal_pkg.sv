@@ -991,6 +991,131 @@ package gbk_test_cal_pkg;
   endclass
 
   // ===========================================================================
+  // Residuals in the decision-directed form
+  // ===========================================================================
+  // Starts from the errors of the pattern at +PPM. Offset and gain run first
+  // until the CDR locks, and adaptation starts with the FFE taps free. The
+  // switch sets SKEW_EN and SKEW_DD, and CAL_CYCLES are counted from the end
+  // of that write. The residual targets are checked at the end.
+  class gbk_cal_dd_residual_test extends gbk_cal_skew_dd_ppm_test;
+    localparam int PROGRESS_CYCLES = 16384;
+    localparam int LOCK_POLL_CYCLES = 4096;
+    localparam int SKEW_SHIFT_LSB = 8;
+
+    int skew_shift;
+
+    function new(gbk_env env);
+      super.new(env);
+      pattern  = "random";
+      win_log2 = -1;
+      sub_log2 = -1;
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      if (!$value$plusargs("SKEW_SHIFT=%d", skew_shift)) skew_shift = -1;
+    endfunction
+
+    // SKEW_SHIFT alone, the way software would set it before the switch
+    task write_skew_shift();
+      bit [31:0] gain_word;
+      read(ADDR_CAL_GAIN, gain_word);
+      gain_word[SKEW_SHIFT_LSB+:4] = 4'(skew_shift);
+      write(ADDR_CAL_GAIN, gain_word);
+      $display("cal: CAL_GAIN %h before the switch", gain_word);
+    endtask
+
+    task report_progress(longint switch_cycle);
+      wait_quiet(4 * cfg.interleaves + 64);
+      take_snapshot("progress");
+      report($sformatf("progress at %0d cycles from the switch", env.cycle - switch_cycle),
+             residual());
+    endtask
+
+    task body();
+      gbk_channel_test reader = new(env);
+      bit              locked;
+      int              moves;
+      int              lock_lost;
+      longint          switch_cycle;
+      longint          first_move = -1;
+      longint          next_progress;
+      longint          next_poll;
+      int              previous          [MAX_INTERLEAVES];
+      residual_t       r;
+
+      start_channel();
+      if (!reader.load_case("dv/tests/cases/chan_20db_coef.txt")) return;
+      gbk_chan_config(reader.amplitude, reader.noise, reader.jitter, ppm, 0, 0);
+      $display("cal: channel at %.0f ppm", ppm);
+      write_loop_settings();
+      run_words(64);
+      take_snapshot("start");
+      start_residual = residual();
+      report("at start", start_residual);
+
+      // Offset and gain, lock and adaptation as in the locked skew test
+      enable_loops(1 << CAL_OFS | 1 << CAL_GAIN);
+      run_cycles(OFFSET_GAIN_CYCLES);
+      lock_cdr(locked);
+      if (!locked) return;
+      write(ADDR_ADAPT_STEP, ADAPT_STEPS);
+      write(ADDR_ADAPT_FLOOR, 32'((cfg.symbols - 1) / 2));
+      write(ADDR_ADAPT_CTRL, ADAPT_ENABLE);
+      run_words(2000);
+      take_snapshot("switch");
+      report("at the switch", residual());
+
+      // Switch to the decision-directed form
+      if (skew_shift >= 0) write_skew_shift();
+      enable_loops(loops);
+      switch_cycle = env.cycle;
+      $display("cal: switch at cycle %0d, CAL_CTRL %h", switch_cycle, ctrl_word(loops));
+      for (int k = 0; k < cfg.interleaves; k++) previous[k] = port_trim(2, k);
+      next_progress = switch_cycle + PROGRESS_CYCLES;
+      next_poll = switch_cycle + LOCK_POLL_CYCLES;
+      while (env.cycle - switch_cycle < cal_cycles) begin
+        bit moved;
+        @(posedge env.lane.clk);
+        #1;
+        for (int k = 0; k < cfg.interleaves; k++) begin
+          if (port_trim(2, k) != previous[k]) moved = 1'b1;
+          previous[k] = port_trim(2, k);
+        end
+        if (moved) begin
+          moves++;
+          if (first_move < 0) first_move = env.cycle - switch_cycle;
+        end
+        if (env.cycle >= next_poll) begin
+          bit [31:0] status;
+          read(ADDR_CDR_STATUS, status);
+          if (!status[CDR_LOCKED_BIT]) lock_lost++;
+          next_poll += LOCK_POLL_CYCLES;
+        end
+        if (env.cycle >= next_progress &&
+            env.cycle - switch_cycle < cal_cycles - PROGRESS_CYCLES / 2) begin
+          report_progress(switch_cycle);
+          next_progress += PROGRESS_CYCLES;
+        end
+      end
+      stop_loops();
+      take_snapshot("end");
+      r = residual();
+      report($sformatf("after %0d cycles from the switch at %.0f ppm", cal_cycles, ppm), r);
+      $display("cal: %0d solved windows moved a delay code, the first %0d cycles after the switch",
+               moves, first_move);
+      $display("cal: CDR_STATUS.LOCKED read clear at %0d of the polls", lock_lost);
+
+      env.log.checks++;
+      if (moves == 0)
+        env.log.error("no delay code moved after the switch to the decision-directed form");
+      check_below("offset residual, LSB rms", r.offset_lsb, TARGET_OFFSET_LSB);
+      check_below("gain residual, % rms", r.gain_pct, TARGET_GAIN_PCT);
+      check_below("skew residual, ps rms", r.skew_ps, TARGET_SKEW_PS);
+    endtask
+  endclass
+
+  // ===========================================================================
   // Test by name
   // ===========================================================================
   function automatic gbk_test create_test(string name, gbk_env env);
@@ -1001,6 +1126,7 @@ package gbk_test_cal_pkg;
     gbk_cal_reset_hard_test  reset_hard;
     gbk_cal_ownership_test   ownership;
     gbk_cal_skew_dd_ppm_test skew_dd_ppm;
+    gbk_cal_dd_residual_test dd_residual;
     case (name)
       "cal_converge": begin
         converge = new(env);
@@ -1029,6 +1155,10 @@ package gbk_test_cal_pkg;
       "cal_skew_dd_ppm": begin
         skew_dd_ppm = new(env);
         return skew_dd_ppm;
+      end
+      "cal_dd_residual": begin
+        dd_residual = new(env);
+        return dd_residual;
       end
       default: return null;
     endcase

@@ -180,7 +180,7 @@ package gbk_test_mon_pkg;
       ctrl_write(mon_ctrl(1'b1, 1'b1, 6, 2), done);
       wait_sync(100);
 
-      // Counting starts with the words of start_cycle - 3
+      // Counting starts with the words of start_cycle - 2
       ctrl_write(mon_ctrl(1'b1, 1'b1, 6, 2) | MON_SNAPSHOT | MON_CLEAR, start_cycle, 6);
 
       for (int round = 0; round < rounds; round++) begin
@@ -188,7 +188,7 @@ package gbk_test_mon_pkg;
         ctrl_write(mon_ctrl(1'b1, 1'b1, 6, 2) | MON_SNAPSHOT | (clear_each ? MON_CLEAR : 0),
                    snap_cycle);
         read_snapshot(bits, berr, serr);
-        sum_range(start_cycle - 3, snap_cycle - 4, exp_bits, exp_berr, exp_serr);
+        sum_range(start_cycle - 2, snap_cycle - 3, exp_bits, exp_berr, exp_serr);
         env.log.checks += 3;
         if (bits != exp_bits || berr != exp_berr || serr != exp_serr)
           env.log.error($sformatf(
@@ -228,6 +228,206 @@ package gbk_test_mon_pkg;
       check_irq_bit(IRQ_PRBS_ERR, total_berr > 0, "PRBS_ERR");
       read_histograms();
       if (total_berr == 0) env.log.error("no bit error in the run, raise NOISE");
+    endtask
+  endclass
+
+  // ===========================================================================
+  // PRBS loss of synchronization and resynchronization
+  // ===========================================================================
+  class gbk_mon_resync_test extends gbk_mon_base;
+    localparam int LOSS_RUN = 4;
+    localparam int CHAN_RANDOM = 1;
+    localparam real MODERATE_LSB = 5.0;
+
+    // The checker as the channel's bits predict it, one output cycle at a
+    // time. While it is synchronized its sequence is the transmitted one, so
+    // the errors of a word against the channel are the checker's.
+    longint next_cycle;
+    bit     synced;
+    int     run;
+    longint loss_cycle;
+    bit     flag_at[longint];
+    bit     checked_at[longint];
+    int     losses;
+    int     bad_words;
+    int     broken_runs;
+
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    function void predict_from(longint first);
+      next_cycle = first;
+      synced     = 1'b1;
+      run        = 0;
+      loss_cycle = -1;
+    endfunction
+
+    // Valid words without an error in cycles c-1 and c
+    function bit clean_pair(longint c);
+      if (!scored_bits.exists(c - 1)) return 1'b0;
+      return scored_bit_errors[c] == 0 && scored_bit_errors[c-1] == 0;
+    endfunction
+
+    function void predict_to(longint last);
+      for (; next_cycle <= last; next_cycle++) begin
+        longint c = next_cycle;
+        bit valid = scored_bits.exists(c);
+        flag_at[c] = synced;
+        if (synced) begin
+          if (valid) begin
+            checked_at[c] = 1'b1;
+            if (loss_cycle < 0) begin
+              bit bad = scored_symbol_errors[c] >= cfg.symbols / 4;
+              bad_words += int'(bad);
+              if (bad && run == LOSS_RUN - 1) begin
+                loss_cycle = c;
+                losses++;
+                $display("mon: predicted loss of synchronization, fourth bad word at cycle %0d", c);
+              end else begin
+                if (!bad && run == LOSS_RUN - 1) broken_runs++;
+                run = bad ? run + 1 : 0;
+              end
+            end
+          end
+          if (loss_cycle >= 0 && c == loss_cycle + 3) begin
+            synced     = 1'b0;
+            run        = 0;
+            loss_cycle = -1;
+          end
+        end else if (valid && clean_pair(c)) begin
+          synced = 1'b1;
+          $display("mon: predicted synchronization on the word of cycle %0d", c);
+        end
+      end
+    endfunction
+
+    // Counts of the words the prediction checked in cycles first to last
+    function void predicted_counts(longint first, longint last, output longint bits,
+                                   output longint berr, output longint serr);
+      bits = 0;
+      berr = 0;
+      serr = 0;
+      for (longint c = first; c <= last; c++)
+      if (checked_at.exists(c)) begin
+        bits += scored_bits[c];
+        berr += scored_bit_errors[c];
+        serr += scored_symbol_errors[c];
+      end
+    endfunction
+
+    task compare_snapshot(longint first, longint snap_cycle, string what);
+      longint bits, berr, serr, exp_bits, exp_berr, exp_serr;
+      predict_to(snap_cycle);
+      read_snapshot(bits, berr, serr);
+      predicted_counts(first, snap_cycle - 3, exp_bits, exp_berr, exp_serr);
+      env.log.checks += 3;
+      if (bits != exp_bits || berr != exp_berr || serr != exp_serr)
+        env.log.error($sformatf(
+                      "%s: snapshot at cycle %0d: bits %0d berr %0d serr %0d, predicted %0d %0d %0d",
+                      what,
+                      snap_cycle,
+                      bits,
+                      berr,
+                      serr,
+                      exp_bits,
+                      exp_berr,
+                      exp_serr
+                      ));
+      $display("mon: %s: snapshot at cycle %0d: %0d bits, %0d bit errors, %0d symbol errors", what,
+               snap_cycle, bits, berr, serr);
+    endtask
+
+    // MON_STATUS.0 against the prediction for the read's setup cycle
+    task check_flag(string what);
+      gbk_apb_item item = env.apb.post(1'b0, ADDR_MON_STATUS);
+      env.apb.wait_done(item);
+      predict_to(item.done_cycle);
+      env.log.checks++;
+      if (item.rdata[0] !== flag_at[item.done_cycle-1])
+        env.log.error($sformatf(
+                      "%s: MON_STATUS.0 %b at cycle %0d, predicted %b",
+                      what,
+                      item.rdata[0],
+                      item.done_cycle,
+                      flag_at[item.done_cycle-1]
+                      ));
+    endtask
+
+    task noise(real lsb, int words, string what);
+      gbk_chan_config(amplitude, lsb, jitter, 0.0, CHAN_PRBS31Q, 0);
+      for (int i = 0; i < words / 20; i++) begin
+        run_words(20);
+        check_flag(what);
+      end
+    endtask
+
+    task body();
+      longint done, first, snap;
+      bit [31:0] status;
+      longint bits, berr, serr;
+      int gaps = 10;
+      void'($value$plusargs("GAP_PCT=%d", gaps));
+      start_channel(0.5, gaps);
+      write(ADDR_IRQ_ENABLE, 32'h80);
+      run_words(40);
+      ctrl_write(mon_ctrl(1'b1, 1'b1, 6, 2), done);
+      wait_sync(100);
+
+      // Quiet, so the run is zero where the prediction starts
+      ctrl_write(mon_ctrl(1'b1, 1'b1, 6, 2) | MON_SNAPSHOT | MON_CLEAR, first, 2);
+      predict_from(first - 2);
+      run_words(200);
+
+      // Bad words now and then, runs held by bubbles and broken by good words,
+      // some of them after three bad words
+      for (int stretch = 0; stretch < 8 && broken_runs == 0; stretch++) begin
+        noise(MODERATE_LSB, 400, "moderate noise");
+        noise(0.5, 40, "quiet after moderate noise");
+      end
+      $display("mon: moderate noise: %0d bad words, %0d runs of three broken, %0d losses",
+               bad_words, broken_runs, losses);
+      env.log.checks++;
+      if (broken_runs == 0) env.log.error("moderate noise: no run of three bad words was broken");
+
+      // Errors that trip the rule from a synchronized checker, then quiet
+      // traffic and a new synchronization
+      noise(0.5, 100, "quiet after moderate noise");
+      losses = 0;
+      noise(10.0, 200, "heavy noise");
+      env.log.checks++;
+      if (losses == 0) env.log.error("heavy noise: no loss of synchronization");
+      noise(0.5, 200, "quiet after heavy noise");
+      ctrl_write(mon_ctrl(1'b1, 1'b1, 6, 2) | MON_SNAPSHOT, snap, 2);
+      compare_snapshot(first - 2, snap, "loss and resynchronization");
+      read(ADDR_MON_STATUS, status);
+      env.log.checks++;
+      if (!status[0]) env.log.error("no resynchronization after the heavy noise");
+
+      // The transmitter stops sending PRBS31 for a while, and its sequence
+      // then resumes out of step with the checker's
+      ctrl_write(mon_ctrl(1'b1, 1'b1, 6, 2) | MON_SNAPSHOT | MON_CLEAR, first, 2);
+      write(ADDR_IRQ_STATUS, 32'h80);
+      gbk_chan_config(amplitude, 0.5, jitter, 0.0, CHAN_RANDOM, 0);
+      run_words(40);
+      for (int i = 0; i < 5; i++) begin
+        run_words(10);
+        expect_read(ADDR_MON_STATUS, 32'h0, "MON_STATUS on data that is not PRBS31");
+      end
+      ctrl_write(mon_ctrl(1'b1, 1'b1, 6, 2) | MON_SNAPSHOT, snap, 2);
+      read_snapshot(bits, berr, serr);
+      env.log.checks++;
+      if (serr < cfg.symbols)
+        env.log.error($sformatf("%0d symbol errors counted up to the loss, fewer than S", serr));
+      check_irq_bit(IRQ_PRBS_ERR, 1'b1, "PRBS_ERR of the bad words");
+      gbk_chan_config(amplitude, 0.5, jitter, 0.0, CHAN_PRBS31Q, 0);
+      wait_sync(100);
+      ctrl_write(mon_ctrl(1'b1, 1'b1, 6, 2) | MON_SNAPSHOT | MON_CLEAR, first, 2);
+      predict_from(first - 2);
+      run_words(1000);
+      ctrl_write(mon_ctrl(1'b1, 1'b1, 6, 2) | MON_SNAPSHOT, snap, 2);
+      compare_snapshot(first - 2, snap, "after the sequence resumed");
+      read_histograms();
     endtask
   endclass
 
@@ -348,6 +548,134 @@ package gbk_test_mon_pkg;
       write(ADDR_MON_CTRL, mon_ctrl(1'b0, 1'b0, 6, 1));
       expect_read(ADDR_MON_STATUS, 32'h0, "MON_STATUS with EN clear");
       gbk_chan_config(amplitude, 0.5, jitter, 0.0, CHAN_PRBS31Q, 0);
+      run_words(50);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Loss of lock from the CDR's LOCKED flag
+  // ===========================================================================
+  class gbk_mon_lol_cdr_test extends gbk_mon_base;
+    localparam bit [31:0] CDR_ENABLE = 32'h0000_A40F;
+    localparam int LOCK_CYCLES = 12000;
+    localparam int POLL = 16;
+    localparam real OUT_OF_RANGE_PPM = 2000.0;
+
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    // Polls CDR_STATUS.LOCKED until it reads the wanted value
+    task wait_locked(bit wanted, int limit, string what);
+      bit [31:0] status;
+      for (int i = 0; i < limit / POLL; i++) begin
+        read(ADDR_CDR_STATUS, status);
+        if (status[0] == wanted) begin
+          $display("mon: %s: LOCKED read %b at cycle %0d", what, wanted, env.cycle);
+          return;
+        end
+        env.wait_cycles(POLL);
+      end
+      env.log.error($sformatf("%s: LOCKED not %b after %0d cycles", what, wanted, limit));
+    endtask
+
+    // MON_STATUS.LOL against LOCKED, read between two CDR_STATUS reads that
+    // agree. A lock window is far longer than the three reads.
+    task check_lol(bit expected, string what);
+      bit [31:0] first, status, second, top;
+      for (int attempt = 0; attempt < 4; attempt++) begin
+        read(ADDR_CDR_STATUS, first);
+        read(ADDR_MON_STATUS, status);
+        read(ADDR_STATUS, top);
+        read(ADDR_CDR_STATUS, second);
+        if (first[0] != second[0]) continue;
+        env.log.checks += 2;
+        if (status[1] !== expected || first[0] === expected)
+          env.log.error($sformatf(
+                        "%s: MON_STATUS.LOL %b with LOCKED %b, expected LOL %b",
+                        what,
+                        status[1],
+                        first[0],
+                        expected
+                        ));
+        if (top[4] !== status[1])
+          env.log.error($sformatf("%s: STATUS.4 %b, MON_STATUS.LOL %b", what, top[4], status[1]));
+        return;
+      end
+      env.log.error($sformatf("%s: LOCKED changed in every attempt", what));
+    endtask
+
+    task quiet();
+      gbk_chan_config(amplitude, 0.5, jitter, 0.0, CHAN_PRBS31Q, 0);
+    endtask
+
+    task body();
+      bit [31:0] status;
+      start_channel(0.5, 0);
+      write(ADDR_IRQ_ENABLE, 32'h40);
+      write(ADDR_MON_CTRL, mon_ctrl(1'b1, 1'b0, 6, 1));
+
+      // Acquisition from a quarter UI away; no lock seen yet, so no LOL
+      write(ADDR_PI_CODE, 32'((pi_code + 32) % 128));
+      write(ADDR_CDR_CTRL, CDR_ENABLE);
+      expect_read(ADDR_MON_STATUS, 32'h0, "MON_STATUS before the first lock");
+      wait_locked(1'b1, LOCK_CYCLES, "first acquisition");
+      run_words(500);
+      check_lol(1'b0, "locked");
+      check_irq_bit(IRQ_LOL, 1'b0, "LOL while locked");
+
+      // Noise burst breaks the lock
+      gbk_chan_config(amplitude, 6.0, jitter, 0.0, CHAN_PRBS31Q, 0);
+      wait_locked(1'b0, LOCK_CYCLES, "noise burst");
+      check_lol(1'b1, "noise burst");
+      check_irq_bit(IRQ_LOL, 1'b1, "LOL in the noise burst");
+      env.log.checks++;
+      if (env.lane.irq !== 1'b1) env.log.error("o_irq low with IRQ_STATUS.LOL set and enabled");
+
+      // Relock clears LOL, a cleared cause stays clear while locked
+      quiet();
+      wait_locked(1'b1, LOCK_CYCLES, "relock after the burst");
+      run_words(500);
+      check_lol(1'b0, "relocked after the burst");
+      write(ADDR_IRQ_STATUS, 32'h40);
+      run_words(500);
+      check_irq_bit(IRQ_LOL, 1'b0, "LOL cleared while locked");
+
+      // Frequency step beyond the loop's range, then back
+      gbk_chan_config(amplitude, 0.5, jitter, OUT_OF_RANGE_PPM, CHAN_PRBS31Q, 0);
+      wait_locked(1'b0, LOCK_CYCLES, "frequency step");
+      check_lol(1'b1, "frequency step");
+      check_irq_bit(IRQ_LOL, 1'b1, "LOL after the frequency step");
+      run_words(3000);
+      check_lol(1'b1, "frequency step held");
+      quiet();
+      write(ADDR_IRQ_STATUS, 32'h40);
+      wait_locked(1'b1, LOCK_CYCLES, "relock after the frequency step");
+      run_words(500);
+      check_lol(1'b0, "relocked after the frequency step");
+
+      // EN clear clears LOL and forgets the lock, so LOL stays clear until
+      // the CDR has locked again
+      gbk_chan_config(amplitude, 0.5, jitter, OUT_OF_RANGE_PPM, CHAN_PRBS31Q, 0);
+      wait_locked(1'b0, LOCK_CYCLES, "second frequency step");
+      check_lol(1'b1, "second frequency step");
+      write(ADDR_MON_CTRL, mon_ctrl(1'b0, 1'b0, 6, 1));
+      expect_read(ADDR_MON_STATUS, 32'h0, "MON_STATUS with EN clear");
+      write(ADDR_MON_CTRL, mon_ctrl(1'b1, 1'b0, 6, 1));
+      run_words(200);
+      read(ADDR_CDR_STATUS, status);
+      expect_read(ADDR_MON_STATUS, 32'h0, "MON_STATUS unlocked with no lock seen since EN");
+      env.log.checks++;
+      if (status[0]) env.log.error("CDR locked at the out-of-range frequency");
+      quiet();
+      wait_locked(1'b1, LOCK_CYCLES, "relock with EN set again");
+      run_words(200);
+      check_lol(1'b0, "relocked with EN set again");
+      gbk_chan_config(amplitude, 6.0, jitter, 0.0, CHAN_PRBS31Q, 0);
+      wait_locked(1'b0, LOCK_CYCLES, "last burst");
+      check_lol(1'b1, "last burst");
+      quiet();
+      write(ADDR_CDR_CTRL, CDR_ENABLE & ~32'h1);
       run_words(50);
     endtask
   endclass
@@ -554,13 +882,12 @@ package gbk_test_mon_pkg;
   // ===========================================================================
   // Sequencer: timeouts, skip bits, settled phases and resets in a sequence
   // ===========================================================================
-  // The CDR phase is always skipped, because the CDR's o_pi_code does not yet
-  // agree with the model once the loop runs.
   class gbk_seq_test extends gbk_mon_base;
     localparam bit [31:0] SEQ_START = 32'h1;
     localparam bit [31:0] SEQ_STOP = 32'h2;
     localparam int SEQ_BUSY_BIT = 3;
     localparam int SEQ_DONE_BIT = 4;
+    localparam bit [31:0] HOLD_FLOOR = 32'hFF;
 
     function new(gbk_env env);
       super.new(env);
@@ -601,7 +928,8 @@ package gbk_test_mon_pkg;
       write(ADDR_IRQ_ENABLE, 32'h30);
       set_timeouts(300);
 
-      // Only the FFE phase runs, and the floor of 16 holds back every update
+      // Only the FFE phase runs, and a floor above S-1 holds back every update
+      write(ADDR_ADAPT_FLOOR, HOLD_FLOOR);
       write(ADDR_SEQ_CTRL, seq_ctrl(7'h6F, 1'b1, 1'b1));
       read(ADDR_SEQ_STATUS, status);
       env.log.checks++;
@@ -650,14 +978,66 @@ package gbk_test_mon_pkg;
       wait_idle(2000, status);
       expect_status(seq_status(6, 0, 1, 7'h10, 0), "FFE phase settled");
       write(ADDR_ADAPT_CTRL, 32'h640);
-      write(ADDR_ADAPT_FLOOR, 32'h10);
+      write(ADDR_ADAPT_FLOOR, HOLD_FLOOR);
 
-      // Soft reset in mid-sequence, a read in the first cycle after it, and a
-      // START during the soft reset that has no effect
-      for (int round = 0; round < 3; round++) begin
-        set_timeouts(100 + $urandom_range(400));
-        write(ADDR_SEQ_CTRL, seq_ctrl(7'h08 | skip_last, 1'b0, 1'b1));
+      // SKIP and SEQ_TIMEOUT are read in every cycle: a SKIP bit set for the
+      // phase in force ends it with no status and drives ADAPT_CTRL.EN clear,
+      // and a timeout lowered below the cycles spent ends it at once
+      write(ADDR_SEQ_CTRL, seq_ctrl(7'h6F, 1'b0, 1'b1));
+      env.wait_cycles(200 + $urandom_range(100));
+      expect_read(ADDR_ADAPT_CTRL, 32'h641, "ADAPT_CTRL.EN driven in the FFE phase");
+      write(ADDR_SEQ_CTRL, seq_ctrl(7'h7F, 1'b0, 1'b0));
+      env.wait_cycles(8);
+      expect_status(seq_status(6, 0, 1, 0, 0), "FFE phase skipped while in force");
+      expect_read(ADDR_ADAPT_CTRL, 32'h640, "ADAPT_CTRL.EN with every adaptation phase skipped");
+      write(ADDR_SEQ_CTRL, seq_ctrl(7'h6F, 1'b1, 1'b1));
+      env.wait_cycles(200 + $urandom_range(100));
+      write(ADDR_SEQ_TIMEOUT + 16'(4 * 4), 32'd100);
+      env.wait_cycles(4);
+      expect_status(seq_status(4, 0, 0, 0, 7'h10), "FFE timeout lowered in the phase");
+      write(ADDR_ADAPT_CTRL, 32'h640);
+
+      // CDR lock phase from a quarter UI away: settles on LOCKED, then the
+      // FFE phase times out and the sequence goes on
+      write(ADDR_IRQ_STATUS, 32'h30);
+      set_timeouts(300);
+      write(ADDR_SEQ_TIMEOUT + 16'(4 * 3), 32'd12000);
+      write(ADDR_PI_CODE, 32'((pi_code + 32) % 128));
+      write(ADDR_SEQ_CTRL, seq_ctrl(7'h67, 1'b0, 1'b1));
+      env.wait_cycles(6);
+      expect_read(ADDR_CDR_CTRL, 32'hA40F, "CDR_CTRL.EN driven in the CDR phase");
+      wait_idle(1000, status);
+      expect_status(seq_status(6, 0, 1, 7'h08, 7'h10), "CDR phase settled");
+      expect_read(ADDR_CDR_CTRL, 32'hA40F, "CDR_CTRL.EN left set by the sequence");
+      read(ADDR_CDR_STATUS, value);
+      env.log.checks++;
+      if (!value[0]) env.log.error("CDR_STATUS.LOCKED clear after the CDR phase settled");
+      check_irq_bit(IRQ_SEQ_DONE, 1'b1, "SEQ_DONE after the CDR phase");
+
+      // A CDR phase shorter than one lock window times out and stops
+      write(ADDR_CDR_CTRL, 32'hA40E);
+      write(ADDR_IRQ_STATUS, 32'h30);
+      write(ADDR_PI_CODE, 32'((pi_code + 32) % 128));
+      write(ADDR_SEQ_TIMEOUT + 16'(4 * 3), 32'd40);
+      write(ADDR_SEQ_CTRL, seq_ctrl(7'h07, 1'b1, 1'b1));
+      wait_idle(100, status);
+      expect_status(seq_status(3, 0, 0, 0, 7'h08), "CDR phase timed out");
+      check_irq_bit(IRQ_SEQ_TIMEOUT, 1'b1, "SEQ_TIMEOUT of the CDR phase");
+      check_irq_bit(IRQ_SEQ_DONE, 1'b0, "SEQ_DONE of the stopped CDR phase");
+      expect_read(ADDR_CDR_CTRL, 32'hA40F, "CDR_CTRL.EN left set by the stopped sequence");
+      write(ADDR_CDR_CTRL, 32'hA40E);
+      write(ADDR_PI_CODE, 32'(pi_code));
+
+      // Soft reset in mid-sequence, the CDR phase included, a read in the
+      // first cycle after it, and a START during the soft reset that has no
+      // effect
+      for (int round = 0; round < 4; round++) begin
+        set_timeouts(50 + $urandom_range(150));
+        write(ADDR_PI_CODE, 32'((pi_code + 32) % 128));
+        write(ADDR_SEQ_CTRL, seq_ctrl(skip_last, 1'b0, 1'b1));
         env.wait_cycles($urandom_range(600));
+        read(ADDR_SEQ_STATUS, status);
+        $display("seq: soft reset in phase %0d, SEQ_STATUS %h", status[2:0], status);
         write(ADDR_CTRL, 32'h1);
         post_read(ADDR_SEQ_STATUS);
         post_write(ADDR_SEQ_CTRL, seq_ctrl(7'h08, 1'b0, 1'b1));
@@ -667,22 +1047,42 @@ package gbk_test_mon_pkg;
         env.apb.wait_all();
         expect_status(0, "after soft reset in a sequence");
         post_read(ADDR_CAL_CTRL);
+        post_read(ADDR_CDR_CTRL);
         post_read(ADDR_ADAPT_CTRL);
         write(ADDR_CAL_CTRL, 32'h10);
+        write(ADDR_CDR_CTRL, 32'hA40E);
         write(ADDR_ADAPT_CTRL, 32'h640);
         run_words(100);
       end
 
-      // Hard reset in mid-sequence with a read held through it
-      for (int round = 0; round < 2; round++) begin
-        set_timeouts(100 + $urandom_range(400));
-        write(ADDR_SEQ_CTRL, seq_ctrl(7'h08 | skip_last, 1'b1, 1'b1));
+      // Hard reset in mid-sequence, with a read held through it in even
+      // rounds and a START setup phase in the first cycle after it in odd
+      // ones
+      for (int round = 0; round < 4; round++) begin
+        set_timeouts(50 + $urandom_range(150));
+        write(ADDR_PI_CODE, 32'((pi_code + 32) % 128));
+        write(ADDR_SEQ_CTRL, seq_ctrl(skip_last, 1'b0, 1'b1));
         env.wait_cycles($urandom_range(600));
-        void'(env.apb.post(1'b0, ADDR_SEQ_STATUS, 0, 4'h0, 0));
-        while (env.apb.phase != gbk_apb_agent::PHASE_SETUP) @(posedge env.lane.clk);
-        env.reset_left = 1 + $urandom_range(3);
-        env.apb.wait_all();
-        expect_status(0, "after hard reset in a sequence");
+        read(ADDR_SEQ_STATUS, status);
+        $display("seq: hard reset in phase %0d, SEQ_STATUS %h", status[2:0], status);
+        if (round % 2 == 0) begin
+          void'(env.apb.post(1'b0, ADDR_SEQ_STATUS, 0, 4'h0, 0));
+          while (env.apb.phase != gbk_apb_agent::PHASE_SETUP) @(posedge env.lane.clk);
+          env.reset_left = 1 + $urandom_range(3);
+          env.apb.wait_all();
+        end else begin
+          env.apb.hold_in_reset = 1'b1;
+          env.reset_left = 1 + $urandom_range(3);
+          @(posedge env.lane.clk);
+          post_write(ADDR_SEQ_CTRL, seq_ctrl(7'h7F, 1'b0, 1'b1), 4'hF, 0);
+          env.apb.wait_all();
+          env.apb.hold_in_reset = 1'b0;
+          env.wait_cycles(10);
+          expect_status(seq_status(6, 0, 1, 0, 0), "START in the first cycle after hard reset");
+          expect_read(ADDR_CDR_CTRL, 32'hA40E, "CDR_CTRL after hard reset");
+          write(ADDR_SEQ_CTRL, 32'h0);
+        end
+        expect_status(round % 2 ? seq_status(6, 0, 1, 0, 0) : 0, "after hard reset in a sequence");
         expect_read(ADDR_SEQ_CTRL, 0, "SEQ_CTRL after hard reset");
         expect_read(ADDR_CAL_CTRL, 32'h10, "CAL_CTRL after hard reset");
         expect_read(ADDR_SEQ_TIMEOUT, 32'h010000, "SEQ_TIMEOUT[0] after hard reset");
@@ -696,13 +1096,15 @@ package gbk_test_mon_pkg;
   // Test by name
   // ===========================================================================
   function automatic gbk_test create_test(string name, gbk_env env);
-    gbk_mon_prbs_test   prbs;
-    gbk_mon_sat_test    sat;
-    gbk_mon_lol_test    lol;
-    gbk_mon_reset_test  reset;
-    gbk_mon_absent_test absent;
-    gbk_mon_random_test random;
-    gbk_seq_test        sequencer;
+    gbk_mon_prbs_test    prbs;
+    gbk_mon_sat_test     sat;
+    gbk_mon_lol_test     lol;
+    gbk_mon_lol_cdr_test lol_cdr;
+    gbk_mon_resync_test  resync;
+    gbk_mon_reset_test   reset;
+    gbk_mon_absent_test  absent;
+    gbk_mon_random_test  random;
+    gbk_seq_test         sequencer;
     case (name)
       "mon_prbs": begin
         prbs = new(env);
@@ -715,6 +1117,14 @@ package gbk_test_mon_pkg;
       "mon_lol": begin
         lol = new(env);
         return lol;
+      end
+      "mon_resync": begin
+        resync = new(env);
+        return resync;
+      end
+      "mon_lol_cdr": begin
+        lol_cdr = new(env);
+        return lol_cdr;
       end
       "mon_reset": begin
         reset = new(env);

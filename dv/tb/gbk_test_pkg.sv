@@ -581,7 +581,7 @@ package gbk_test_pkg;
         ADDR_CDR_CTRL: value = 32'hA40E;
         ADDR_CDR_LOCK: value = 32'h07FF_0080;
         ADDR_ADAPT_CTRL: value = 32'h640;
-        ADDR_ADAPT_FLOOR: value = 32'h10;
+        ADDR_ADAPT_FLOOR: value = 32'(cfg.symbols / 8);
         ADDR_MON_CTRL: value = mon ? 32'hA00 : 0;
         ADDR_MON_LOL: value = mon ? 32'hFFFF_FFFF : 0;
         ADDR_CLIP: value = 0;
@@ -760,6 +760,39 @@ package gbk_test_pkg;
       env.hard_reset(2);
       env.wait_reset_done();
       check_reset_values("reset value after hard reset");
+
+      // A read held through a hard reset, or set up in a reset cycle, returns
+      // the reset value however short the reset
+      for (int round = 0; round < 8; round++) begin
+        bit [15:0] addr;
+        bit [31:0] expected;
+        gbk_apb_item item;
+        addr = round % 2 ? ADDR_LEVELS : ADDR_ADAPT_FLOOR;
+        if (round >= 4) addr = round % 2 ? ADDR_SEQ_TIMEOUT : ADDR_CDR_LOCK;
+        void'(datasheet_reset(addr, expected));
+        write(addr, ~expected & 32'h00FF_FF7F, 4'hF);
+        if (round < 4) begin
+          item = env.apb.post(1'b0, addr, 0, 4'h0, 0);
+          while (env.apb.phase != gbk_apb_agent::PHASE_SETUP) @(posedge env.lane.clk);
+          env.reset_left = 1 + (round / 2) * $urandom_range(3);
+        end else begin
+          env.reset_left = 1 + (round % 3);
+          @(posedge env.lane.clk);
+          item = env.apb.post(1'b0, addr, 0, 4'h0, 0);
+        end
+        env.apb.wait_done(item);
+        env.log.checks++;
+        if (item.rdata !== expected || item.slverr)
+          env.log.error($sformatf(
+                        "read of 0x%04h %s a hard reset: %h, PSLVERR %b, datasheet %h",
+                        addr,
+                        round < 4 ? "held through" : "set up in",
+                        item.rdata,
+                        item.slverr,
+                        expected
+                        ));
+        env.wait_reset_done();
+      end
       env.adc.force_valid = -1;
       run_words(50);
     endtask
@@ -978,6 +1011,9 @@ package gbk_test_pkg;
         irq_expected[IRQ_CLIP] = 1'b1;
       end
       env.adc.clip_pct = 0;
+
+      // Reads see the last bit from a setup phase two cycles after its word
+      @(posedge env.lane.clk);
     endtask
 
     // An interleave in every byte lane of CLIP[index], and a few at random

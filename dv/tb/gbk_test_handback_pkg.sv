@@ -1,0 +1,569 @@
+// =============================================================================
+// gbk_test_handback_pkg.sv : calibration enables cleared around updates
+// =============================================================================
+
+package gbk_test_handback_pkg;
+
+  import gbk_pkg::*;
+  import gbk_tb_pkg::*;
+  import gbk_test_pkg::*;
+  import gbk_test_cal_pkg::*;
+
+  localparam int ENABLE_ALL = 7;
+  localparam int PORT_HISTORY = 256;
+
+  // Field index of the exercise counts
+  localparam int FIELD_OFFSET_TRIM = 0;
+  localparam int FIELD_GAIN_TRIM = 1;
+  localparam int FIELD_DELAY_TRIM = 2;
+  localparam int FIELD_OFFSET_RES = 3;
+  localparam int FIELD_GAIN_RES = 4;
+  localparam int FIELDS = 5;
+
+  typedef enum int {
+    UPDATE_TRIM,
+    UPDATE_RES,
+    UPDATE_DELAY
+  } update_e;
+
+  // ===========================================================================
+  // Window timing of the calibration, from the offered words and CAL_CTRL
+  // ===========================================================================
+  // Follows the window rules of the datasheet from the port samples alone.
+  // When a window is close to full, every following word is offered valid,
+  // so that its close cycle is known some forty cycles ahead.
+  class gbk_window_tracker;
+    localparam int LOOKAHEAD = 40;
+
+    gbk_env       env;
+    int           interleaves;
+    int           win_log2;
+    event         stepped;
+
+    bit     [7:0] cal_ctrl;
+    bit           active_before;
+    longint       restart;
+    longint       next_restart;
+    bit           counting;
+    int           count;
+    longint       last_close;
+    longint       predicted_close;
+    longint       predicted_restart;
+    longint       forced_from;
+    longint       processed;
+
+    bit           offered           [        HISTORY];
+    bit           in_reset          [        HISTORY];
+    int           port              [   PORT_HISTORY] [3][MAX_INTERLEAVES];
+    longint       trim_written      [MAX_INTERLEAVES];
+
+    int           windows;
+    int           aligned_moves;
+    int           stray_moves;
+
+    function new(gbk_env env, int win_log2);
+      this.env         = env;
+      this.interleaves = env.cfg.interleaves;
+      this.win_log2    = win_log2;
+      cal_ctrl         = 8'h10;
+      restart          = -1;
+      next_restart     = -1;
+      last_close       = -1000;
+      predicted_close  = -1;
+      forced_from      = -1;
+      processed        = -1;
+      foreach (trim_written[k]) trim_written[k] = -1000;
+    endfunction
+
+    task run();
+      forever begin
+        @(posedge env.lane.clk);
+        #1;
+        if (env.last.cycle != processed) step(env.last);
+        ->stepped;
+      end
+    endtask
+
+    function int field(const ref cycle_sample_t s, int kind, int k);
+      case (kind)
+        0:       return int'($signed(s.trim_offset[6*k+:6]));
+        1:       return int'($signed(s.trim_gain[6*k+:6]));
+        default: return int'($signed(s.trim_delay[6*k+:6]));
+      endcase
+    endfunction
+
+    function int port_at(longint cycle, int kind, int k);
+      return port[cycle%PORT_HISTORY][kind][k];
+    endfunction
+
+    // A word offered in cycle t reaches the estimators in t+3
+    function bit reaches(longint offer);
+      if (offer < 0) return 1'b0;
+      for (longint c = offer; c <= offer + 2; c++) if (in_reset[c%HISTORY]) return 1'b0;
+      return offered[offer%HISTORY];
+    endfunction
+
+    function void release_force();
+      if (forced_from >= 0) env.adc.force_valid = -1;
+      forced_from = -1;
+    endfunction
+
+    // Offset and gain codes move only in cycle e+4+k of a pass, delay codes
+    // in e+7, and any field in the cycle after a TRIM write
+    function void check_moves(const ref cycle_sample_t s);
+      longint c = s.cycle;
+      for (int k = 0; k < interleaves; k++)
+      for (int kind = 0; kind < 3; kind++) begin
+        int now = field(s, kind, k);
+        bit expected;
+        port[c%PORT_HISTORY][kind][k] = now;
+        if (c == 0 || now == port[(c-1)%PORT_HISTORY][kind][k]) continue;
+        expected = kind == 2 ? c == last_close + 7 : c == last_close + 4 + k;
+        if (expected) aligned_moves++;
+        if (expected || c == trim_written[k] + 1) continue;
+        stray_moves++;
+        env.log.error($sformatf(
+                      "cycle %0d: trim port %0d of interleave %0d moved %0d to %0d, last close %0d",
+                      c,
+                      kind,
+                      k,
+                      port[(c-1)%PORT_HISTORY][kind][k],
+                      now,
+                      last_close
+                      ));
+      end
+    endfunction
+
+    function void step(const ref cycle_sample_t s);
+      longint c = s.cycle;
+      bit     active;
+      if (processed >= 0 && c != processed + 1)
+        env.log.error($sformatf("window tracker: cycle %0d follows %0d", c, processed));
+      processed           = c;
+
+      offered[c%HISTORY]  = s.adc_valid === 1'b1;
+      in_reset[c%HISTORY] = s.rst_n !== 1'b1;
+      active              = cal_ctrl[2:0] != 0 && s.rst_n === 1'b1;
+      check_moves(s);
+      if (c >= env.cfg.trace_from && c <= env.cfg.trace_to) begin
+        string line = $sformatf("track %0d: CAL_CTRL %h, delay codes", c, cal_ctrl);
+        for (int k = 0; k < interleaves; k++) line = {line, $sformatf(" %0d", port_at(c, 2, k))};
+        $display("%s", line);
+      end
+
+      // Restart, abandon and count
+      if (!active) begin
+        counting          = 1'b0;
+        next_restart      = -1;
+        predicted_close   = -1;
+        predicted_restart = -1;
+        release_force();
+      end else if (!active_before || c == next_restart) begin
+        restart         = c;
+        counting        = 1'b1;
+        count           = 0;
+        predicted_close = -1;
+      end
+      if (counting && c >= restart + 7 && reaches(c - 3)) begin
+        count++;
+        if (count == 1 << win_log2) begin
+          if (predicted_close >= 0 && predicted_close != c + 2)
+            env.log.error(
+                $sformatf(
+                "window tracker: close in cycle %0d, predicted %0d", c + 2, predicted_close));
+          last_close   = c + 2;
+          next_restart = last_close + interleaves + 3;
+          counting     = 1'b0;
+          windows++;
+          release_force();
+        end
+      end
+
+      // Close cycle ahead, once the last words are all offered valid
+      if (counting) begin
+        int left = (1 << win_log2) - count;
+        if (left <= LOOKAHEAD && forced_from < 0) begin
+          env.adc.force_valid = 1;
+          forced_from         = c + 1;
+        end
+        if (forced_from >= 0 && c >= forced_from + 2 && predicted_close < 0) begin
+          predicted_close   = c + left + 2;
+          predicted_restart = restart;
+        end
+      end
+
+      // Writes take effect from the next cycle
+      if (s.rst_n !== 1'b1) begin
+        cal_ctrl = 8'h10;
+      end else if (s.psel === 1'b1 && s.penable === 1'b1 && s.pready === 1'b1 && s.pwrite) begin
+        if (s.paddr[15:2] == ADDR_CAL_CTRL[15:2] && s.pstrb[0]) cal_ctrl = s.pwdata[7:0];
+        if (s.paddr >= ADDR_TRIM && s.paddr < ADDR_TRIM + 16'(4 * interleaves))
+          trim_written[(s.paddr-ADDR_TRIM)/4] = c;
+      end
+      active_before = active;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Enables cleared in the cycles around an update
+  // ===========================================================================
+  // Every case clears one enable, or every enable of +LOOPS at once, with the
+  // access phase of the CAL_CTRL write one cycle before, in, or one cycle
+  // after the cycle in which an update of interleave k is made: e+3+k for
+  // trims, e+7+k for residues, e+6 for delay codes. Reads of TRIM[k] and
+  // RES[k] follow, and half of the cases write TRIM[k] or RES[k] as the next
+  // transfer. The loops are then enabled again and must start from the held
+  // values.
+  class gbk_handback_test extends gbk_cal_test;
+    localparam int WINDOW_TRIES = 16;
+
+    gbk_window_tracker tracker;
+    longint            last_used_close;
+    longint            enabled_at      [     3];
+    int                cases;
+    int                exercised       [FIELDS] [3];
+    int                tried           [FIELDS] [3];
+    int                software_writes;
+
+    function new(gbk_env env);
+      super.new(env);
+      last_used_close = -1;
+      enabled_at      = '{-1, -1, -1};
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      if (win_log2 < 0) win_log2 = 8;
+      if (sub_log2 < 0) sub_log2 = 4;
+      gear = 0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Cycle placement
+    // -------------------------------------------------------------------------
+    // Returns with env.cycle equal to the cycle now running, whose inputs the
+    // agents drive at the coming falling edge
+    task next_cycle();
+      @(tracker.stepped);
+    endtask
+
+    task wait_cycle(longint cycle);
+      while (env.cycle < cycle) next_cycle();
+    endtask
+
+    function bit agent_idle();
+      return env.apb.queue.size() == 0 && env.apb.current == null;
+    endfunction
+
+    task settle_agent();
+      env.apb.wait_all();
+      next_cycle();
+      next_cycle();
+    endtask
+
+    // Close cycle of the next usable window, or -1. A skew case needs SKEW_EN
+    // set before the window's restart and OFS_SETTLED read set in the window.
+    task wait_close(update_e kind, int mask, output longint close);
+      int tries;
+      close = -1;
+      while (tries < WINDOW_TRIES) begin
+        longint candidate;
+        longint skew_on;
+        bit     usable;
+        next_cycle();
+        candidate = tracker.predicted_close;
+        if (candidate < 0 || candidate <= last_used_close || candidate - env.cycle < 12) continue;
+        last_used_close = candidate;
+        tries++;
+        usable = 1'b1;
+        for (int loop = 0; loop < 3; loop++)
+        if (mask[loop] && enabled_at[loop] + 8 > candidate - 30) usable = 1'b0;
+        skew_on = enabled_at[CAL_SKEW];
+        if (usable && kind == UPDATE_DELAY) begin
+          if (tracker.predicted_restart <= skew_on) usable = 1'b0;
+          if (usable) begin
+            gbk_apb_item poll = env.apb.post(1'b0, ADDR_CAL_STATUS, 0, 4'h0, 0);
+            env.apb.wait_done(poll);
+            if (!poll.rdata[CAL_OFS]) usable = 1'b0;
+          end
+        end
+        if (!usable) continue;
+        close = candidate;
+        return;
+      end
+      env.log.error($sformatf(
+                    "no usable window in %0d tries for an update of kind %s", tries, kind.name()));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Checks
+    // -------------------------------------------------------------------------
+    // TRIM reads the values on the trim ports in its setup cycle
+    function void check_trim_read(gbk_apb_item item, int k, string what);
+      for (int kind = 0; kind < 3; kind++) begin
+        int seen = signed6(item.rdata[8*kind+:6]);
+        int held = tracker.port_at(item.done_cycle - 1, kind, k);
+        env.log.checks++;
+        if (seen != held)
+          env.log.error($sformatf(
+                        "%s: TRIM[%0d] field %0d reads %0d in cycle %0d, the port held %0d",
+                        what,
+                        k,
+                        kind,
+                        seen,
+                        item.done_cycle - 1,
+                        held
+                        ));
+      end
+    endfunction
+
+    function void expect_value(string what, int seen, int expected);
+      env.log.checks++;
+      if (seen != expected)
+        env.log.error($sformatf("%s: reads %0d, expected %0d", what, seen, expected));
+    endfunction
+
+    static function int res_field(bit [31:0] data, int loop);
+      return loop == CAL_OFS ? int'($signed(data[7:0])) : int'($signed(data[23:16]));
+    endfunction
+
+    static function int clamp_trim(int value);
+      return value > 31 ? 31 : value < -32 ? -32 : value;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // One case
+    // -------------------------------------------------------------------------
+    task run_case(update_e kind, int mask, int offset, int k, bit software);
+      string              what;
+      longint             close;
+      longint             update;
+      longint             clear_at;
+      gbk_apb_item        trim_before;
+      gbk_apb_item        res_before;
+      gbk_apb_item        clear;
+      gbk_apb_item        trim_after;
+      gbk_apb_item        res_after;
+      gbk_apb_item        status_after;
+      bit          [31:0] data;
+      int                 held_trim    [3];
+      int                 held_res     [2];
+      int                 pause;
+
+      what = $sformatf(
+          "case %0d (%s, enables %0d cleared, offset %0d, interleave %0d%s)",
+          cases,
+          kind.name(),
+          mask,
+          offset,
+          k,
+          software ? ", write after" : ""
+      );
+      settle_agent();
+      wait_close(kind, mask, close);
+      if (close < 0) return;
+      update   = close + (kind == UPDATE_TRIM ? 3 + k : kind == UPDATE_RES ? 7 + k : 6);
+      clear_at = update + offset;
+      wait_cycle(clear_at - 5);
+      if (env.cycle != clear_at - 5 || !agent_idle()) begin
+        env.log.error($sformatf("%s: the agent is not free in cycle %0d", what, clear_at - 5));
+        return;
+      end
+
+      // Reads before, the clear, the software write and the reads after
+      trim_before = env.apb.post(1'b0, ADDR_TRIM + 16'(4 * k), 0, 4'h0, 0);
+      res_before = env.apb.post(1'b0, ADDR_RES + 16'(4 * k), 0, 4'h0, 0);
+      clear = env.apb.post(1'b1, ADDR_CAL_CTRL, ctrl_word(loops & ENABLE_ALL & ~mask), 4'hF, 0);
+      if (software) begin
+        if (kind == UPDATE_RES) begin
+          data = {8'd0, 8'($urandom_range(20)), 8'd0, 8'($urandom_range(15))};
+          void'(env.apb.post(1'b1, ADDR_RES + 16'(4 * k), data, 4'hF, 0));
+        end else begin
+          data = '0;
+          for (int field = 0; field < 3; field++)
+          data[8*field+:6] = 6'(clamp_trim(port_trim(field, k) + $urandom_range(4) - 2));
+          void'(env.apb.post(1'b1, ADDR_TRIM + 16'(4 * k), data, 4'hF, 0));
+        end
+        software_writes++;
+      end
+      trim_after   = env.apb.post(1'b0, ADDR_TRIM + 16'(4 * k), 0, 4'h0, 0);
+      res_after    = env.apb.post(1'b0, ADDR_RES + 16'(4 * k), 0, 4'h0, 0);
+      status_after = env.apb.post(1'b0, ADDR_CAL_STATUS, 0, 4'h0, 0);
+      env.apb.wait_all();
+      cases++;
+      env.log.checks++;
+      if (clear.done_cycle != clear_at) begin
+        env.log.error(
+            $sformatf(
+            "%s: clear completed in cycle %0d, planned %0d", what, clear.done_cycle, clear_at));
+        return;
+      end
+      for (int loop = 0; loop < 3; loop++) if (mask[loop]) enabled_at[loop] = longint'(1) << 62;
+      $display("handback: %s, close %0d, clear %0d", what, close, clear_at);
+
+      check_trim_read(trim_before, k, {what, ", before"});
+      check_trim_read(trim_after, k, {what, ", after"});
+
+      // Settled bits of the cleared loops
+      for (int loop = 0; loop < 3; loop++)
+        if (mask[loop]) begin
+          env.log.checks++;
+          if (status_after.rdata[loop])
+            env.log.error($sformatf(
+                          "%s: CAL_STATUS %h, settled bit %0d set with its enable clear",
+                          what,
+                          status_after.rdata,
+                          loop
+                          ));
+        end
+
+      // Did the update of this case move its field
+      for (int loop = 0; loop < 3; loop++) begin
+        int index;
+        bit moved;
+        if (!mask[loop]) continue;
+        if (kind == UPDATE_RES) begin
+          if (loop == CAL_SKEW) continue;
+          index = loop == CAL_OFS ? FIELD_OFFSET_RES : FIELD_GAIN_RES;
+          if (software) continue;
+          moved = res_field(res_after.rdata, loop) != res_field(res_before.rdata, loop);
+        end else begin
+          if ((kind == UPDATE_DELAY) != (loop == CAL_SKEW)) continue;
+          index = loop;
+          moved = tracker.port_at(update + 1, loop, k) != tracker.port_at(update, loop, k);
+          if (kind == UPDATE_DELAY)
+            for (int j = 0; j < cfg.interleaves; j++)
+            if (tracker.port_at(update + 1, loop, j) != tracker.port_at(update, loop, j))
+              moved = 1'b1;
+        end
+        tried[index][offset+1]++;
+        if (moved) exercised[index][offset+1]++;
+        env.log.checks++;
+        if (moved && offset < 0)
+          env.log.error(
+              $sformatf(
+              "%s: field %0d moved with its loop not live in the update cycle", what, index));
+      end
+
+      // Held values, the software write landing on the fields now free
+      for (int field = 0; field < 3; field++) begin
+        held_trim[field] = signed6(trim_after.rdata[8*field+:6]);
+        if (software && kind != UPDATE_RES && mask[field])
+          expect_value($sformatf("%s: TRIM field %0d after the write", what, field),
+                       held_trim[field], signed6(data[8*field+:6]));
+      end
+      for (int loop = 0; loop < 2; loop++) begin
+        held_res[loop] = res_field(res_after.rdata, loop);
+        if (software && kind == UPDATE_RES && mask[loop])
+          expect_value($sformatf("%s: RES field %0d after the write", what, loop), held_res[loop],
+                       res_field(data, loop));
+      end
+
+      // Enabled again, the loops start from the held values
+      pause = $urandom_range(16);
+      repeat (pause) next_cycle();
+      begin
+        gbk_apb_item on = env.apb.post(1'b1, ADDR_CAL_CTRL, ctrl_word(loops & ENABLE_ALL), 4'hF, 0);
+        env.apb.wait_done(on);
+        for (int loop = 0; loop < 3; loop++) if (mask[loop]) enabled_at[loop] = on.done_cycle;
+      end
+      begin
+        bit [31:0] seen;
+        gbk_apb_item trim_again = env.apb.post(1'b0, ADDR_TRIM + 16'(4 * k), 0, 4'h0, 0);
+        read(ADDR_RES + 16'(4 * k), seen);
+        check_trim_read(trim_again, k, {what, ", enabled again"});
+        for (int field = 0; field < 3; field++)
+        if (mask[field])
+          expect_value($sformatf("%s: TRIM field %0d enabled again", what, field), signed6(
+                       trim_again.rdata[8*field+:6]), held_trim[field]);
+        for (int loop = 0; loop < 2; loop++)
+        if (mask[loop])
+          expect_value($sformatf("%s: RES field %0d enabled again", what, loop), res_field(
+                       seen, loop), held_res[loop]);
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Test
+    // -------------------------------------------------------------------------
+    task body();
+      int enables = loops & ENABLE_ALL;
+      int masks[3] = '{1 << CAL_OFS, 1 << CAL_GAIN, enables};
+      int skew_masks[2] = '{1 << CAL_SKEW, enables};
+      string names[FIELDS] = '{
+          "offset trim",
+          "gain trim",
+          "delay trim",
+          "offset residue",
+          "gain residue"
+      };
+
+      start_channel();
+      tracker = new(env, win_log2);
+      fork
+        tracker.run();
+      join_none
+      write_loop_settings();
+      write(ADDR_CAL_GAIN, 32'h344);
+      take_snapshot("start");
+      start_residual = residual();
+      report("at start", start_residual);
+
+      enable_loops(enables);
+      enabled_at = '{env.cycle, env.cycle, env.cycle};
+      run_cycles(8 << win_log2);
+
+      // Delay codes first, with offset loop gains low enough for OFS_SETTLED
+      if (enables[CAL_SKEW])
+        for (int round = 0; round < 2; round++)
+          for (int offset = -1; offset <= 1; offset++)
+            foreach (skew_masks[m])
+              run_case(UPDATE_DELAY, skew_masks[m], offset, 1 + $urandom_range(cfg.interleaves - 2),
+                       (cases / 2) % 2 == 1);
+
+      // Offset and gain updates, every interleave, both update kinds
+      write(ADDR_CAL_GAIN, 32'h311);
+      for (int k = 0; k < cfg.interleaves; k++)
+        for (int offset = -1; offset <= 1; offset++)
+          foreach (masks[m])
+            for (int kind = 0; kind < 2; kind++)
+              run_case(update_e'(kind), masks[m], offset, k, (cases / 2) % 2 == 1);
+
+      stop_loops();
+      take_snapshot("end");
+      require_progress("end");
+
+      $display("handback: %0d cases, %0d software writes, %0d windows", cases, software_writes,
+               tracker.windows);
+      $display("handback: %0d trim moves at their update cycle, %0d elsewhere",
+               tracker.aligned_moves, tracker.stray_moves);
+      env.log.checks++;
+      if (tracker.aligned_moves == 0)
+        env.log.error("no trim port moved in an update cycle of the tracked windows");
+      for (int index = 0; index < FIELDS; index++) begin
+        $display("handback: %s moved in the update at offsets -1/0/+1: %0d/%0d %0d/%0d %0d/%0d",
+                 names[index], exercised[index][0], tried[index][0], exercised[index][1],
+                 tried[index][1], exercised[index][2], tried[index][2]);
+        if (!enables[index%3]) continue;
+        env.log.checks++;
+        if (exercised[index][1] == 0)
+          env.log.error($sformatf("no clear in an update cycle found the %s moving", names[index]));
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Test by name
+  // ===========================================================================
+  function automatic gbk_test create_test(string name, gbk_env env);
+    gbk_handback_test handback;
+    case (name)
+      "cal_handback": begin
+        handback = new(env);
+        return handback;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage
