@@ -1,7 +1,7 @@
 # =============================================================================
 # Makefile : build and check targets of Grosbeak-RXDSP
 # =============================================================================
-#   make lint | elab | test [TESTS=pattern] | mutants | synth | link | ci | clean
+#   make lint | elab | test [TESTS=pattern] | mutants | coverage | synth | link | ci | clean
 # Tool command lines live in tools/tools.mk, tools and steps in tools/README.rst.
 
 .DEFAULT_GOAL := ci
@@ -11,9 +11,10 @@ include $(wildcard dv/*.mk formal/formal.mk)
 
 .PHONY: ci clean link
 
-# lint, elab, test, mutants and formal in that order; all run, and any failure fails ci
+# lint, elab, test, mutants, formal and coverage in that order; all run, and
+# any failure fails ci
 ci:
-	@rc=0; for t in lint elab test mutants formal; do \
+	@rc=0; for t in lint elab test mutants formal coverage; do \
 	  echo "==== make $$t"; $(MAKE) --no-print-directory $$t || { echo "==== make $$t FAILED"; rc=1; }; \
 	done; exit $$rc
 

@@ -10,9 +10,12 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
+from run_tests import read_known
+
 ROOT = Path(__file__).resolve().parent.parent
 RTL = "rtl/"
 KINDS = ("line", "branch")
+NAMES = {"line": "lines", "branch": "branches"}
 
 
 # -----------------------------------------------------------------------------
@@ -154,6 +157,8 @@ def main():
     parser.add_argument("--waivers", default=str(ROOT / "dv/coverage_waivers.txt"))
     parser.add_argument("--annotate", help="folder for the annotated RTL sources")
     parser.add_argument("--runs", help="folder of the test logs, to list tests without data")
+    parser.add_argument("--known", default=str(ROOT / "dv/tests/known_issues.txt"),
+                        help="known issues, where coverage_line and coverage_branch excuse a miss")
     args = parser.parse_args()
 
     if not Path(args.merged).is_file():
@@ -189,17 +194,35 @@ def main():
         state = f"{waiver['used']} points" if waiver["used"] else "stale, no point left to waive"
         print(f"  {waiver['file']}:{waiver['first']}-{waiver['last']} {waiver['kind']}, {state}")
         print(f"    {waiver['reason']}")
+    failed = False
     if args.runs:
         runs = Path(args.runs)
         silent = sorted(log.stem for log in runs.glob("*.log")
                         if not log.with_suffix(".dat").exists())
         print(f"\nTests without coverage data (failed before $finish): {' '.join(silent) or 'none'}")
+        # A test that passed and left no data would drop its points unseen
+        lost = [name for name in silent
+                if re.search(r"^TEST PASSED", (runs / f"{name}.log").read_text(errors="replace"),
+                             re.M)]
+        if lost:
+            print(f"coverage: FAILED, passing tests without coverage data: {' '.join(lost)}")
+            failed = True
 
-    below = [kind for kind in KINDS if figures[kind] < args.goal]
-    verdict = "below" if below else "meets"
-    print(f"\ncoverage: lines {figures['line']:.1f}%, branches {figures['branch']:.1f}%, "
-          f"{verdict} the goal of {args.goal:.0f}%")
-    return 1 if below else 0
+    # A figure below the goal fails unless the known-issues list names it
+    known = read_known(args.known)
+    print()
+    for kind in KINDS:
+        name = f"coverage_{kind}"
+        figure = f"{NAMES[kind]} {figures[kind]:.1f}% against the goal of {args.goal:g}%"
+        if figures[kind] >= args.goal:
+            note = " -- listed as a known issue, take it off the list" if name in known else ""
+            print(f"PASS   {name}: {figure}{note}")
+        elif name in known:
+            print(f"KNOWN  {name}: {figure} (known issue: {known[name]})")
+        else:
+            print(f"FAIL   {name}: {figure}")
+            failed = True
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":

@@ -12,6 +12,10 @@ COVER_GOAL  ?= 90
 PYTHON      ?= python3
 TESTS       ?=
 
+# Tests left out in Verilator, with their reason in section 4.1 of the test
+# plan
+VLT_SKIP    := gbk_tb_cal_skew_dd_ppm_p300_s16 gbk_tb_cal_skew_dd_ppm_m300_s16
+
 VLT_SOURCES := $(wildcard rtl/*.sv rtl/*.f dv/tb/* dv/unit/*/* dv/model/*.c dv/model/*.h)
 
 # -----------------------------------------------------------------------------
@@ -162,8 +166,11 @@ ifneq ($(file <$(VLT_DIR)/tb.vlt),$(VLT_CONFIG))
 $(file >$(VLT_DIR)/tb.vlt,$(VLT_CONFIG))
 endif
 include $(VLT_DIR)/plan.mk
-VLT_TESTS  := $(if $(TESTS),$(shell printf '%s\n' $(VLT_ALL_TESTS) | grep -E -e '$(TESTS)'),$(VLT_ALL_TESTS))
+VLT_TESTS  := $(filter-out $(VLT_SKIP),$(if $(TESTS),$(shell printf '%s\n' $(VLT_ALL_TESTS) | grep -E -e '$(TESTS)'),$(VLT_ALL_TESTS)))
 VLT_BUILDS := $(sort $(foreach test,$(VLT_TESTS),$($(test).build)))
+VLT_SPACE  := $(subst ,, )
+VLT_MATCH  := $(subst $(VLT_SPACE),|,$(strip $(VLT_TESTS)))
+VLT_COVER  := $(sort $(foreach test,$(filter-out $(VLT_SKIP),$(VLT_ALL_TESTS)),$($(test).build)))
 endif
 
 $(VLT_DIR)/plan.mk: $(VLT_LIST) $(VLT_MK)
@@ -211,19 +218,25 @@ vlt-build: $(foreach build,$(VLT_BUILDS),$(VLT_DIR)/$(build)/Vtb)
 vlt-test: $(VLT_DIR)/run.sh
 	@$(MAKE) --no-print-directory -f $(VLT_MK) -j$(VLT_JOBS) vlt-build TESTS='$(TESTS)'
 	$(PYTHON) dv/run_tests.py --sim "sh $(VLT_DIR)/run.sh" --logdir $(VLT_DIR)/run \
-	  --jobs $(VLT_JOBS) --timeout $(VLT_TIMEOUT) $(if $(TESTS),--tests '$(TESTS)')
+	  --jobs $(VLT_JOBS) --timeout $(VLT_TIMEOUT) --tests '^($(VLT_MATCH))$$'
 
-# Failed tests and a figure below the goal fail the target, after the report
+# A build that failed, a failing test not on the known-issues list, missing
+# data and a figure below the goal not on that list fail the target, after
+# the report
 coverage:
 	@rm -rf $(VLT_DIR)/coverage && mkdir -p $(VLT_DIR)/coverage
-	@rm -f $(VLT_DIR)/run/*.dat
-	@rc=0; \
+	@rm -f $(VLT_DIR)/run/*.dat $(VLT_DIR)/run/*.log
+	@rc=0; start=$$(date +%s); \
 	$(MAKE) --no-print-directory -f $(VLT_MK) vlt-test TESTS= || rc=1; \
+	for build in $(VLT_COVER); do \
+	  [ -x $(VLT_DIR)/$$build/Vtb ] || { echo "coverage: FAILED, no build of $$build"; rc=1; }; \
+	done; \
 	if ls $(VLT_DIR)/run/*.dat > /dev/null 2>&1; then \
 	  verilator_coverage --write $(VLT_DIR)/coverage/merged.dat $(VLT_DIR)/run/*.dat && \
 	  $(PYTHON) dv/coverage.py --goal $(COVER_GOAL) --runs $(VLT_DIR)/run \
 	    --annotate $(VLT_DIR)/coverage/annotated $(VLT_DIR)/coverage/merged.dat || rc=1; \
 	else \
-	  echo "coverage: no test wrote coverage data"; rc=1; \
+	  echo "coverage: FAILED, no test wrote coverage data"; rc=1; \
 	fi; \
+	echo "coverage: builds and tests took $$(( $$(date +%s) - start )) s with $(VLT_JOBS) jobs"; \
 	exit $$rc
