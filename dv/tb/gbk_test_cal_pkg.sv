@@ -900,6 +900,34 @@ package gbk_test_cal_pkg;
       return $sqrt(sum / cfg.interleaves);
     endfunction
 
+    // 20 dB channel at the test's offset, loop settings, start residuals
+    task open_channel(output bit loaded);
+      gbk_channel_test reader = new(env);
+      start_channel();
+      loaded = reader.load_case("dv/tests/cases/chan_20db_coef.txt");
+      if (!loaded) return;
+      gbk_chan_config(reader.amplitude, reader.noise, reader.jitter, ppm, 0, 0);
+      $display("cal: channel at %.0f ppm", ppm);
+      write_loop_settings();
+      run_words(64);
+      take_snapshot("start");
+      start_residual = residual();
+      report("at start", start_residual);
+    endtask
+
+    // Offset and gain first, because the CDR does not lock on the raw
+    // sub-ADC errors. Then lock, and adaptation with the FFE taps free.
+    task lock_and_adapt(output bit locked);
+      enable_loops(1 << CAL_OFS | 1 << CAL_GAIN);
+      run_cycles(OFFSET_GAIN_CYCLES);
+      lock_cdr(locked);
+      if (!locked) return;
+      write(ADDR_ADAPT_STEP, ADAPT_STEPS);
+      write(ADDR_ADAPT_FLOOR, 32'((cfg.symbols - 1) / 2));
+      write(ADDR_ADAPT_CTRL, ADAPT_ENABLE);
+      run_words(2000);
+    endtask
+
     task lock_cdr(output bit locked);
       bit [31:0] status;
       longint    start = env.cycle;
@@ -919,34 +947,19 @@ package gbk_test_cal_pkg;
     endtask
 
     task body();
-      gbk_channel_test reader = new(env);
-      bit              locked;
-      bit              settled_seen;
-      int              moves;
-      int              previous          [MAX_INTERLEAVES];
-      real             worst;
-      residual_t       r;
+      bit        loaded;
+      bit        locked;
+      bit        settled_seen;
+      int        moves;
+      int        previous     [MAX_INTERLEAVES];
+      real       worst;
+      residual_t r;
 
-      start_channel();
-      if (!reader.load_case("dv/tests/cases/chan_20db_coef.txt")) return;
-      gbk_chan_config(reader.amplitude, reader.noise, reader.jitter, ppm, 0, 0);
-      $display("cal: channel at %.0f ppm, no skew on any interleave", ppm);
-      write_loop_settings();
-      run_words(64);
-      take_snapshot("start");
-      start_residual = residual();
-      report("at start", start_residual);
-
-      // Offset and gain first, because the CDR does not lock on the raw
-      // sub-ADC errors. Then lock, and adaptation with the FFE taps free.
-      enable_loops(1 << CAL_OFS | 1 << CAL_GAIN);
-      run_cycles(OFFSET_GAIN_CYCLES);
-      lock_cdr(locked);
+      open_channel(loaded);
+      if (!loaded) return;
+      $display("cal: no skew on any interleave");
+      lock_and_adapt(locked);
       if (!locked) return;
-      write(ADDR_ADAPT_STEP, ADAPT_STEPS);
-      write(ADDR_ADAPT_FLOOR, 32'((cfg.symbols - 1) / 2));
-      write(ADDR_ADAPT_CTRL, ADAPT_ENABLE);
-      run_words(2000);
 
       // Delay codes move only in the update of a solved window, all in one
       // cycle, so each cycle with a move counts one solved window. Windows
@@ -1033,36 +1046,21 @@ package gbk_test_cal_pkg;
     endtask
 
     task body();
-      gbk_channel_test reader = new(env);
-      bit              locked;
-      int              moves;
-      int              lock_lost;
-      longint          switch_cycle;
-      longint          first_move = -1;
-      longint          next_progress;
-      longint          next_poll;
-      int              previous          [MAX_INTERLEAVES];
-      residual_t       r;
+      bit        loaded;
+      bit        locked;
+      int        moves;
+      int        lock_lost;
+      longint    switch_cycle;
+      longint    first_move = -1;
+      longint    next_progress;
+      longint    next_poll;
+      int        previous        [MAX_INTERLEAVES];
+      residual_t r;
 
-      start_channel();
-      if (!reader.load_case("dv/tests/cases/chan_20db_coef.txt")) return;
-      gbk_chan_config(reader.amplitude, reader.noise, reader.jitter, ppm, 0, 0);
-      $display("cal: channel at %.0f ppm", ppm);
-      write_loop_settings();
-      run_words(64);
-      take_snapshot("start");
-      start_residual = residual();
-      report("at start", start_residual);
-
-      // Offset and gain, lock and adaptation as in the locked skew test
-      enable_loops(1 << CAL_OFS | 1 << CAL_GAIN);
-      run_cycles(OFFSET_GAIN_CYCLES);
-      lock_cdr(locked);
+      open_channel(loaded);
+      if (!loaded) return;
+      lock_and_adapt(locked);
       if (!locked) return;
-      write(ADDR_ADAPT_STEP, ADAPT_STEPS);
-      write(ADDR_ADAPT_FLOOR, 32'((cfg.symbols - 1) / 2));
-      write(ADDR_ADAPT_CTRL, ADAPT_ENABLE);
-      run_words(2000);
       take_snapshot("switch");
       report("at the switch", residual());
 
