@@ -529,12 +529,8 @@ The clamp is applied without chaining an add, a clamp and a second add. The
 sums ``P + f - C`` and ``P + f + C`` and the free phase ``phi + P + f`` are
 formed side by side from three-input adds, while ``phi + C`` and
 ``phi - C`` need only a constant. The signs of the first two select one of
-the three phases. The proportional and integral shifts take KP_SHIFT and
-KI_SHIFT straight from their registers, and the acquisition gear's extra step
-is applied after the shift, so no subtraction sits in front of the shifters.
-Each wide add is cut into short segments computed for both carry-ins. The
-segment sums are kept through synthesis, which otherwise builds the adds as
-ripple chains wherever its own estimate shows spare time.
+the three phases. The proportional and integral shifts are barrel shifts of
+the scaled sum by four-bit amounts.
 
 9.3 Acquisition
 ---------------

@@ -46,161 +46,63 @@ module gbk_cdr_loop
   count_t  bad_r;
 
   // ---------------------------------------------------------------------------
-  // Detector output
+  // Detector output and gear
   // ---------------------------------------------------------------------------
-  typedef logic signed [STEP_BITS:0] lifted_t;
-
   detect_t detect;
   scaled_t scaled;
 
   assign detect = i_valid ? i_sum <<< WORD_SHIFT : '0;
   assign scaled = scaled_t'(detect) <<< GAIN_BITS;
 
-  // ---------------------------------------------------------------------------
-  // Gear and gain shifts
-  // ---------------------------------------------------------------------------
-  // The acquisition gear lowers each shift by one or two, but never below
-  // zero. The word is shifted by the setting itself, widened by the largest
-  // drop, and the gear picks the bits afterwards, so that neither the gear
-  // nor the drop sits in front of the shifters.
-  logic acquiring;
-  logic judging;
-  logic integrate;
-  logic kp_drop;
-  logic ki_drop_one;
-  logic ki_drop_two;
+  function automatic shift_t drop(shift_t shift, shift_t amount);
+    return shift > amount ? shift - amount : '0;
+  endfunction
 
-  assign acquiring   = i_cfg.gear_en && !settled_r;
-  assign integrate   = locked_r || !i_cfg.fsearch || judging;
-  assign kp_drop     = acquiring && i_cfg.kp_shift != '0;
-  assign ki_drop_one = acquiring && i_cfg.ki_shift == shift_t'(1);
-  assign ki_drop_two = acquiring && i_cfg.ki_shift > shift_t'(1);
+  logic   acquiring;
+  logic   judging;
+  shift_t kp;
+  shift_t ki;
+  logic   integrate;
 
-  lifted_t kp_shifted;
-  lifted_t ki_shifted;
-  step_t   proportional_term;
-  step_t   integral;
+  assign acquiring = i_cfg.gear_en && !settled_r;
+  assign kp        = acquiring ? drop(i_cfg.kp_shift, shift_t'(ACQ_KP_DROP)) : i_cfg.kp_shift;
+  assign ki        = acquiring ? drop(i_cfg.ki_shift, shift_t'(ACQ_KI_DROP)) : i_cfg.ki_shift;
+  assign integrate = locked_r || !i_cfg.fsearch || judging;
 
-  assign kp_shifted = (lifted_t'(scaled) <<< ACQ_KP_DROP) >>> i_cfg.kp_shift;
-  assign ki_shifted = (lifted_t'(scaled) <<< ACQ_KI_DROP) >>> i_cfg.ki_shift;
-
-  assign proportional_term = kp_drop ? step_t'(kp_shifted) : step_t'(kp_shifted >>> 1);
-
-  always_comb begin
-    if (ki_drop_two) begin
-      integral = step_t'(ki_shifted);
-    end else if (ki_drop_one) begin
-      integral = step_t'(ki_shifted >>> 1);
-    end else begin
-      integral = step_t'(ki_shifted >>> 2);
-    end
-  end
+  step_t proportional;
+  step_t integral;
 
   // A slew replaces the proportional term by a full step against the preset,
   // which moves the phase about half a UI away from a false lock point of the
   // detector without leaving the step clamp.
   step_t slew_step;
-  step_t proportional;
 
   assign slew_step    = freq_r < 0 ? STEP_LIMIT : -STEP_LIMIT;
-  assign proportional = slew_r != '0 ? slew_step : proportional_term;
-
-  // ---------------------------------------------------------------------------
-  // Carry-select sums
-  // ---------------------------------------------------------------------------
-  // Each sum is cut into short segments that are added for both carries in
-  // and then chosen, and the segment sums are kept. Synthesis otherwise
-  // rebuilds any carry network on this path as one ripple chain, because its
-  // own estimate shows time to spare where the timing report does not.
-  localparam int SUMS = 4;
-  localparam int FREE = 0;
-  localparam int ABOVE = 1;
-  localparam int BELOW = 2;
-  localparam int INTEGRATED = 3;
-  localparam int SEGMENTS = 4;
-  localparam int SEGMENT_BITS = 8;
-  localparam int TOP_BASE = CDR_FREQ_BITS - 1;
-
-  // Segment boundaries, the top one at the sign bit of the frequency
-  function automatic int segment_base(int segment);
-    return segment == SEGMENTS ? STEP_BITS : segment == SEGMENTS - 1 ? TOP_BASE : segment * SEGMENT_BITS;
-  endfunction
-
-  function automatic step_t csa_sum(step_t a, step_t b, step_t c);
-    return a ^ b ^ c;
-  endfunction
-
-  function automatic step_t csa_carry(step_t a, step_t b, step_t c);
-    return ((a & b) | (a & c) | (b & c)) << 1;
-  endfunction
-
-  step_t [SUMS-1:0] addend_a;
-  step_t [SUMS-1:0] addend_b;
-  step_t [SUMS-1:0] sum;
-  logic  [SUMS-1:0] top_uniform;
-
-  for (genvar k = 0; k < SUMS; k++) begin : g_sum
-    logic [SEGMENTS:0] carry;
-    logic [       1:0] uniform;
-
-    assign carry[0] = 1'b0;
-
-    for (genvar segment = 0; segment < SEGMENTS; segment++) begin : g_segment
-      localparam int BASE = segment_base(segment);
-      localparam int WIDTH = segment_base(segment + 1) - BASE;
-
-      (* keep *)logic [WIDTH:0] without_carry;
-      (* keep *)logic [WIDTH:0] with_carry;
-
-      assign without_carry = (WIDTH + 1)'(addend_a[k][BASE+:WIDTH]) + (WIDTH + 1)'(addend_b[k][BASE+:WIDTH]);
-      assign with_carry = (WIDTH + 1)'(addend_a[k][BASE+:WIDTH]) + (WIDTH + 1)'(addend_b[k][BASE+:WIDTH])
-          + 1'b1;
-      assign {carry[segment+1], sum[k][BASE+:WIDTH]} = carry[segment] ? with_carry : without_carry;
-
-      // The range test of the top segment is made before the choice
-      if (segment == SEGMENTS - 1) begin : g_top
-        assign uniform[0] = without_carry[WIDTH-1:0] == '0 || &without_carry[WIDTH-1:0];
-        assign uniform[1] = with_carry[WIDTH-1:0] == '0 || &with_carry[WIDTH-1:0];
-      end
-    end
-
-    assign top_uniform[k] = carry[SEGMENTS-1] ? uniform[1] : uniform[0];
-
-    logic unused_carry;
-    assign unused_carry = carry[SEGMENTS];
-  end
+  assign proportional = slew_r != '0 ? slew_step : step_t'(scaled) >>> kp;
+  assign integral     = step_t'(scaled) >>> ki;
 
   // ---------------------------------------------------------------------------
   // Phase step
   // ---------------------------------------------------------------------------
-  // The free sum and both clamp tests are three-input sums side by side, and
-  // the clamped alternatives come from the phase alone.
-  step_t  frequency;
-  logic   above;
-  logic   below;
+  // The sum and both clamped alternatives are formed side by side and then
+  // selected, to keep an add, a clamp and a second add out of one cycle.
+  step_t  above;
+  step_t  below;
   phase_t phase_free;
   phase_t phase_up;
   phase_t phase_down;
   phase_t phase_step;
 
-  assign frequency       = step_t'(freq_r);
-  assign addend_a[FREE]  = csa_sum(step_t'(phase_r), proportional, frequency);
-  assign addend_b[FREE]  = csa_carry(step_t'(phase_r), proportional, frequency);
-  assign addend_a[ABOVE] = csa_sum(proportional, frequency, -STEP_LIMIT - 1'b1);
-  assign addend_b[ABOVE] = csa_carry(proportional, frequency, -STEP_LIMIT - 1'b1);
-  assign addend_a[BELOW] = csa_sum(proportional, frequency, STEP_LIMIT);
-  assign addend_b[BELOW] = csa_carry(proportional, frequency, STEP_LIMIT);
-
-  assign above           = !sum[ABOVE][STEP_BITS-1];
-  assign below           = sum[BELOW][STEP_BITS-1];
-  assign phase_free      = phase_t'(sum[FREE]);
-  assign phase_up        = phase_r + phase_t'(STEP_LIMIT);
-  assign phase_down      = phase_r - phase_t'(STEP_LIMIT);
+  assign above      = proportional + step_t'(freq_r) - STEP_LIMIT;
+  assign below      = proportional + step_t'(freq_r) + STEP_LIMIT;
+  assign phase_free = phase_r + phase_t'(proportional) + phase_t'(freq_r);
+  assign phase_up   = phase_r + phase_t'(STEP_LIMIT);
+  assign phase_down = phase_r - phase_t'(STEP_LIMIT);
 
   always_comb begin
-    if (above) begin
+    if (above > 0) begin
       phase_step = phase_up;
-    end else if (below) begin
+    end else if (below < 0) begin
       phase_step = phase_down;
     end else begin
       phase_step = phase_free;
@@ -210,82 +112,54 @@ module gbk_cdr_loop
   // ---------------------------------------------------------------------------
   // Frequency accumulator
   // ---------------------------------------------------------------------------
+  step_t freq_sum;
   freq_t freq_integrated;
   logic  freq_clamped;
 
-  assign addend_a[INTEGRATED] = frequency;
-  assign addend_b[INTEGRATED] = integral;
+  assign freq_sum = step_t'(freq_r) + integral;
 
   always_comb begin
     freq_clamped = 1'b1;
-    if (top_uniform[INTEGRATED]) begin
-      freq_integrated = freq_t'(sum[INTEGRATED]);
-      freq_clamped    = 1'b0;
-    end else if (sum[INTEGRATED][STEP_BITS-1]) begin
+    if (freq_sum > step_t'(FREQ_MAX)) begin
+      freq_integrated = FREQ_MAX;
+    end else if (freq_sum < step_t'(FREQ_MIN)) begin
       freq_integrated = FREQ_MIN;
     end else begin
-      freq_integrated = FREQ_MAX;
+      freq_integrated = freq_t'(freq_sum);
+      freq_clamped    = 1'b0;
     end
   end
-
-  logic unused_uniform;
-  assign unused_uniform = ^top_uniform[BELOW:FREE];
 
   // ---------------------------------------------------------------------------
   // Lock detector windows
   // ---------------------------------------------------------------------------
-  logic                            dwell_short;
+  count_t                          window_length;
   logic                            window_end;
   logic                            judged;
   logic                            bad;
-  logic                            negative;
-  logic       [MAGNITUDE_BITS-1:0] ones;
-  logic       [MAGNITUDE_BITS-1:0] threshold;
-  logic                            oversized;
+  logic       [MAGNITUDE_BITS-1:0] magnitude;
   logic       [    LIMIT_BITS-1:0] limit;
   logic       [AMBIGUOUS_BITS-1:0] ambiguous_limit;
   ambiguous_t                      ambiguous;
   count_t                          judged_total;
   count_t                          bad_total;
-  count_t                          judged_more;
-  count_t                          bad_more;
-  logic                            pass_if_unjudged;
-  logic                            pass_if_good;
-  logic                            pass_if_bad;
   logic                            pass;
 
-  // The window length is max(DWELL, 16). Each test is made against both
-  // lengths side by side, and the end test against DWELL less one compares
-  // the count and the count plus one, so that no subtraction feeds a compare.
-  assign dwell_short = i_cfg.lock_dwell <= count_t'(DWELL_MIN);
-  assign window_end = dwell_short ? window_r >= count_t'(DWELL_MIN - 1)
-      : window_r >= i_cfg.lock_dwell || window_r + 1'b1 == i_cfg.lock_dwell;
-  assign judging = dwell_short ? window_r >= count_t'(DWELL_MIN / 2) : window_r >= (i_cfg.lock_dwell >> 1);
+  assign window_length = i_cfg.lock_dwell > count_t'(DWELL_MIN) ? i_cfg.lock_dwell : count_t'(DWELL_MIN);
+  assign window_end = window_r >= window_length - 1'b1;
+  assign judging = window_r >= (window_length >> 1);
   assign limit = i_cfg.lock_limit[LIMIT_BITS-1:0];
   assign ambiguous_limit = i_cfg.lock_limit[LIMIT_BITS+:AMBIGUOUS_BITS];
   assign ambiguous = i_ambiguous << WORD_SHIFT;
+  assign magnitude = MAGNITUDE_BITS'(detect < 0 ? -detect : detect);
   assign judged = i_valid && (locked_r || judging);
-
-  // The size test takes the ones' complement of a negative sum, which needs
-  // no carry, against the threshold less one. The magnitude keeps its 19-bit
-  // width, so the most negative sum counts as zero.
-  assign negative = detect[DETECT_BITS-1];
-  assign ones = MAGNITUDE_BITS'(negative ? ~detect : detect);
-  assign threshold = MAGNITUDE_BITS'(limit) << LIMIT_LSB;
-  assign oversized = negative ? threshold == '0 || (!(&ones) && ones >= threshold - 1'b1) : ones >= threshold;
-  assign bad = judged && (oversized || ambiguous > ambiguous_limit);
+  assign bad = judged && (magnitude >= (MAGNITUDE_BITS'(limit) << LIMIT_LSB) || ambiguous > ambiguous_limit);
 
   // Counts stay below the window length, but saturate all the same
   assign judged_total = &judged_r ? judged_r : judged_r + count_t'(judged);
   assign bad_total = &bad_r ? bad_r : bad_r + count_t'(bad);
-
-  // The ratio test is made for each outcome of the word, which comes late
-  assign judged_more = &judged_r ? judged_r : judged_r + 1'b1;
-  assign bad_more = &bad_r ? bad_r : bad_r + 1'b1;
-  assign pass_if_unjudged = judged_r != '0 && (RATIO_BITS'(bad_r) << BAD_RATIO_LOG2) <= RATIO_BITS'(judged_r);
-  assign pass_if_good = (RATIO_BITS'(bad_r) << BAD_RATIO_LOG2) <= RATIO_BITS'(judged_more);
-  assign pass_if_bad = (RATIO_BITS'(bad_more) << BAD_RATIO_LOG2) <= RATIO_BITS'(judged_more);
-  assign pass = bad ? pass_if_bad : judged ? pass_if_good : pass_if_unjudged;
+  assign pass          = judged_total != '0
+      && (RATIO_BITS'(bad_total) << BAD_RATIO_LOG2) <= RATIO_BITS'(judged_total);
 
   // ---------------------------------------------------------------------------
   // Frequency search
@@ -303,8 +177,6 @@ module gbk_cdr_loop
   // ---------------------------------------------------------------------------
   phase_t  phase_nxt;
   freq_t   freq_nxt;
-  freq_t   freq_held;
-  logic    freq_take;
   logic    locked_nxt;
   logic    settled_nxt;
   preset_t preset_nxt;
@@ -317,8 +189,7 @@ module gbk_cdr_loop
 
   always_comb begin
     phase_nxt     = phase_step;
-    freq_held     = freq_r;
-    freq_take     = integrate;
+    freq_nxt      = integrate ? freq_integrated : freq_r;
     locked_nxt    = locked_r;
     settled_nxt   = settled_r;
     preset_nxt    = preset_r;
@@ -342,12 +213,11 @@ module gbk_cdr_loop
         if (i_cfg.fsearch) begin
           if (second_r) begin
             preset_nxt = preset_next;
-            freq_held  = preset_value;
+            freq_nxt   = preset_value;
           end else begin
-            freq_held = preset_current;
-            slew_nxt  = SLEW_BITS'(SLEW_CYCLES);
+            freq_nxt = preset_current;
+            slew_nxt = SLEW_BITS'(SLEW_CYCLES);
           end
-          freq_take     = 1'b0;
           second_nxt    = !second_r;
           saturated_nxt = 1'b0;
         end
@@ -356,8 +226,7 @@ module gbk_cdr_loop
 
     if (restart) begin
       phase_nxt     = i_cfg.en ? phase_r : phase_t'(i_cfg.pi_code) << CODE_LSB;
-      freq_held     = '0;
-      freq_take     = 1'b0;
+      freq_nxt      = '0;
       locked_nxt    = 1'b0;
       settled_nxt   = 1'b0;
       preset_nxt    = '0;
@@ -369,9 +238,6 @@ module gbk_cdr_loop
       slew_nxt      = '0;
     end
   end
-
-  // The integrated frequency is the latest input, so it is chosen last
-  assign freq_nxt = freq_take ? freq_integrated : freq_held;
 
   logic saturated_r;
 
