@@ -29,9 +29,9 @@ The faults of the first review are listed in the table below.
 No.   Failing case                                    Severity  Fix                                                Covering test or run
 ====  ==============================================  ========  =================================================  ===================================================
 1     The CDR chose each symbol's slicer by the       Serious   The previous symbol's plain slice selects the      Synthesis timing of the CDR at full width (make
-      previous tentative decision, a 128-deep                   slicer, so no decision depends on another.         synth); gbk_tb_cdr_latency_s16 and _s128 measure 9
-      ripple of over 3 ns. Using the DFE look-ahead                                                                cycles from a phase step to o_pi_code.
-      instead put the PI code at cycle 12, over the
+      previous tentative decision, a 128-deep                   slicer, so no decision depends on another.         synth): the detector input misses by 24 ps and is
+      ripple of over 3 ns. Using the DFE look-ahead                                                                listed. gbk_tb_cdr_latency_s16 and _s128 measure 9
+      instead put the PI code at cycle 12, over the                                                                cycles from a phase step to o_pi_code.
       limit of 10.
 2     Units loaded the active set when a swap tag     Serious   The active set reaches each unit through a delay   Back-to-back and partial commits in traffic, bit-
       reached them, so a second commit or an                    line matched to its stage, so a set travels with   exact against the model; gbk_tb_adapt_commit_s16
@@ -44,35 +44,45 @@ No.   Failing case                                    Severity  Fix             
       clearing the loop filter moved the PI code                accumulator is cleared.                            soft reset while locked, with the PI step assertion
       from 100 to 0 in one update.                                                                                 on.
 4     Interleave 0 at +2 ps and another at -2 ps      Serious   Delay step 0.15 ps (+-4.8 ps) and gain step 0.5 %  gbk_tb_cal_skew_extreme_s16 and
-      need 4.0 ps of correction against a 3.1 ps                (+-16 %).                                          gbk_tb_cal_gain_extreme_s16; make cal-residual runs
-      range, and one interleave at -6 % gain among                                                                 both patterns at 128 symbols (gain and skew
-      others at +6 % needs 12.6 % against +-8 %.                                                                   residuals missed, listed in the README).
+      need 4.0 ps of correction against a 3.1 ps                (+-16 %).                                          gbk_tb_cal_gain_extreme_s16. make cal-residual runs
+      range, and one interleave at -6 % gain among                                                                 both patterns at 128 symbols: the blind form misses
+      others at +6 % needs 12.6 % against +-8 %.                                                                   skew; the decision-directed form at 0 and +-300 ppm
+                                                                                                                   meets all three targets with SKEW_SHIFT 2, except
+                                                                                                                   the skew pattern at -300 ppm where the CDR lost
+                                                                                                                   lock, and misses skew at the reset SKEW_SHIFT
+                                                                                                                   (misses listed in the README).
 5     A long run of one level inside an estimator     Serious   Adaptation checks the transition count of its own  gbk_tb_adapt_long_run_s16: eight runs of one level
       window let adaptation apply about 256                     captured word against a per-word floor.            during adaptation, every coefficient holds.
       updates before the window's count was known,
       so taps drifted into saturation.
-6     At +300 ppm the PI steps about 0.7 ps at each   Serious   The pair of the last interleave and interleave 0   gbk_tb_cal_skew_dd_ppm_p300_s16 and _m300_s16:
-      word boundary. The pair of the last                       is taken only inside a word.                       decision-directed skew with the CDR locked at +300
-      interleave and interleave 0 taken across it                                                                  and -300 ppm and adaptation running, worst 0.130 ps
-      read short, giving a 0.2 ps rms skew ramp.                                                                   rms against interleave 0. Not run at 128 symbols.
+6     At +300 ppm the PI steps about 0.7 ps at each   Serious   The pair of the last interleave and interleave 0   gbk_tb_cal_skew_dd_ppm_p300_s16 and _m300_s16: zero
+      word boundary. The pair of the last                       is taken only inside a word.                       true skew, CDR locked at +-300 ppm, adaptation
+      interleave and interleave 0 taken across it                                                                  running, worst 0.130 ps rms. make cal-residual:
+      read short, giving a 0.2 ps rms skew ramp.                                                                   from +-2 ps at +-300 ppm and 128 symbols, 0.056 to
+                                                                                                                   0.093 ps rms with SKEW_SHIFT 2 (one run that lost
+                                                                                                                   lock listed).
 7     An MLSE swap at word W made W-1's traceback     Moderate  The warm-up and traceback spans are formed again   gbk_tb_mlse_commit_s16 and _s128: alpha and level
       use W's branch metrics and W's warm-up use                with the word's own references.                    commits during MLSE traffic, bit-exact against a
       W-1's, mixing sets within a word.                                                                            model that applies one set per word.
 8     Blind sign correlation of random PAM4 leaves    Serious   Skew accumulates from calibration start and        make skew-floor: decision-directed form 0.117 ps
-      a skew floor of 0.22 to 0.32 ps rms even                  switches to a decision-directed form once the      rms, blind form 0.99 ps. make cal-residual: blind
-      after 65,536 cycles.                                      CDR locks and the FFE adapts.                      form 1.30 ps at 128 symbols, missed and listed.
-                                                                                                                   gbk_tb_cal_skew_dd_ppm_*: decision-directed form
-                                                                                                                   0.130 ps at 16 symbols from zero skew; its
-                                                                                                                   convergence from +-2 ps at 128 symbols is not yet
-                                                                                                                   measured.
+      a skew floor of 0.22 to 0.32 ps rms even                  switches to a decision-directed form once the      rms, blind form 0.99 ps. make cal-residual at 128
+      after 65,536 cycles.                                      CDR locks and the FFE adapts.                      symbols: blind form 1.30 ps, missed and listed;
+                                                                                                                   decision-directed form 0.056 to 0.093 ps in 8 of 9
+                                                                                                                   runs with SKEW_SHIFT 2, and 0.23 to 0.53 ps at the
+                                                                                                                   reset SKEW_SHIFT (listed).
+
 9     An MLSE min-plus level was estimated at 1.8     Moderate  Four-way minimum by six parallel comparisons, and  Synthesis timing of the MLSE at full width (make
-      to 2.5 ns, and the start-vector cycle                     start vectors built up the tree one level per      synth): every stage meets 2409 ps, worst +168 ps.
-      chained two levels.                                       cycle.
+      to 2.5 ns, and the start-vector cycle                     start vectors built up the tree one level per      synth): every stage meets 2409 ps, worst +192 ps.
+      chained two levels.                                       cycle.                                             make pnr lays the MLSE block out alone, where it
+                                                                                                                   misses the slow corner by 30 ps against its port
+                                                                                                                   budgets (listed).
 10    The correction chained an offset subtract and   Moderate  Offset folded into the product as a constant row,  Synthesis timing of the correction at full width
-      a gain multiply in one cycle (about 2.0 ns).              final add in the next cycle.                       (make synth).
+      a gain multiply in one cycle (about 2.0 ns).              final add in the next cycle.                       (make synth): +601 ps.
 11    The CDR loop filter chained an add, a clamp     Moderate  Phase sum and clamped alternatives formed in       Synthesis timing of the CDR at full width (make
-      and a second add in one cycle (about 2.2 ns).             parallel, then selected.                           synth); the PI step proof (make formal) and its
-                                                                                                                   assertion in every simulation.
+      and a second add in one cycle (about 2.2 ns).             parallel, then selected.                           synth): the loop filter meets, and the CDR's worst
+                                                                                                                   path, the detector input, misses by 24 ps (listed).
+                                                                                                                   The PI step proof (make formal) and its assertion
+                                                                                                                   in every simulation.
 ====  ==============================================  ========  =================================================  ===================================================
 
 The review also recomputed and found sound: the latency of 11 cycles without
@@ -97,16 +107,20 @@ No.   Failing case                                    Severity  Fix             
                                                                                                                    listed.
 13    From 300 ppm with the frequency accumulator     Serious   A frequency search steps the accumulator through   gbk_tb_cdr_acquire_s16 (40 of 40 lock within 4,000
       at zero, the 13-cycle loop delay and the                  presets covering +-300 ppm, with a lock detector   cycles); gbk_tb_cdr_acquire_s128_1 and _2 miss at
-      1 UI detector range make a proportional loop              and a dwell (CDR_CTRL.FSEARCH, CDR_LOCK).          -150 ppm and are listed.
-      slip cycles and never lock.
+      1 UI detector range make a proportional loop              and a dwell (CDR_CTRL.FSEARCH, CDR_LOCK).          -150 ppm and are listed. The bring-up tests run the
+      slip cycles and never lock.                                                                                  CDR phase after calibration, and at 128 symbols it
+                                                                                                                   misses 4,000 cycles at +300, -150 and -210 ppm
+                                                                                                                   (listed).
 14    A long run beginning 70 % into a window         Serious   A window is also discarded when any sub-window     gbk_tb_cal_long_run_s16: runs of one level that
       passes a half-count floor, and its 6 LSB mean             falls below the sub-window floor (CAL_WINDOW,      start at several points inside a window leave every
       moves every offset by 0.75 LSB.                           CAL_FLOOR).                                        trim and residue unchanged.
 15    Decision-directed skew at 300 ppm reads the     Serious   The estimate of interleave k has k/S of the CDR's  gbk_tb_cal_skew_dd_ppm_p300_s16 and _m300_s16 (zero
       CDR's phase drift inside a word as a skew                 average phase step per word removed before it      true skew, no ramp, worst 0.130 ps rms at 16
-      ramp of 0.206 ps rms.                                     steers the delay code.                             symbols); make skew-floor shows the drift removal
-                                                                                                                   is needed at +-300 ppm (0.26 ps without it, 0.11 ps
-                                                                                                                   with it).
+      ramp of 0.206 ps rms.                                     steers the delay code.                             symbols); make cal-residual from +-2 ps at +-300
+                                                                                                                   ppm and 128 symbols, 0.056 to 0.093 ps with
+                                                                                                                   SKEW_SHIFT 2; make skew-floor shows the drift
+                                                                                                                   removal is needed at +-300 ppm (0.26 ps without it,
+                                                                                                                   0.11 ps with it).
 16    Absolute-error branch metrics raise the MLSE    Serious   Squared-error branch metrics, sized before the     gbk_tb_mlse_window_a03_s128, _a05_s128 and
       error rate about fourfold over squared error,             tree is synthesized, and squared error in the      _a05_n2_s128 against the full-length Viterbi (the
       and the full-length check with the same                   floating-point MLSE reference.                     last misses 1e-4 and is listed); make mlse-ber
