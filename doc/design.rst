@@ -163,6 +163,14 @@ The test for a trim code that moves by more than one, which keeps a loop
 from settling, takes the code move from the accumulator's fraction less the
 step, beside the accumulator's own subtraction instead of after its clamp.
 
+The write stage reads the slot's accumulator a cycle ahead into a register,
+so the selection of one of ``I`` accumulators stays off the update. The new
+accumulator, trim code and residue are written into their arrays a cycle
+after the update, from replicated registers, while a bypass shows them on the
+outputs in their own cycle. The gain shift amount and the clip flags that mask
+the gain reference are replicated as well, so that no register drives more
+than about ten loads. Synthesis would merge such copies, so they are kept.
+
 5.3 Trims, residues and ownership
 ---------------------------------
 
@@ -407,8 +415,11 @@ e+6      Blind estimate, choice of form, step scaled by the loop gain
 e+7      Accumulators updated, new delay codes on ``o_trim_delay``
 =======  ==============================================================
 
-The running sum is a log-depth prefix over the interleave pairs, split over
-two stages so that no stage chains more than three 31-bit additions. A
+The running sum is a log-depth prefix over the interleave pairs. Its first
+four levels are formed on the pair agreements in cycles ``e+1`` and ``e+2``,
+so that cycles ``e+4`` and ``e+5`` each add one level. The total and the
+multiples of ``13 F`` are replicated, and the copies kept, to limit their
+fan-out. A
 serial pass like the offset and gain update would take ``I`` cycles after
 the close, which the window restart does not leave. The decision-directed
 sums take the counted words seven cycles late, so the last words of a window
