@@ -320,6 +320,27 @@ module gbk_regs
   // ---------------------------------------------------------------------------
   // Coefficient set fields
   // ---------------------------------------------------------------------------
+  // Registers of each field, in the order of set_field_e
+  localparam int SET_FIELDS = int'(FIELD_MODE) + 1;
+  localparam reg_e SHADOW_REGS[SET_FIELDS] = '{
+      REG_FFE_TAP,
+      REG_FFE_CURSOR,
+      REG_DFE_TAP,
+      REG_LEVELS,
+      REG_THRESH,
+      REG_ALPHA,
+      REG_MODE
+  };
+  localparam reg_e ACTIVE_REGS[SET_FIELDS] = '{
+      REG_ACT_FFE_TAP,
+      REG_ACT_FFE_CURSOR,
+      REG_ACT_DFE_TAP,
+      REG_ACT_LEVELS,
+      REG_ACT_THRESH,
+      REG_ACT_ALPHA,
+      REG_ACT_MODE
+  };
+
   function automatic set_field_e set_field_of(reg_e id);
     case (id)
       REG_FFE_CURSOR, REG_ACT_FFE_CURSOR: return FIELD_FFE_CURSOR;
@@ -637,20 +658,10 @@ module gbk_regs
     contents[REG_IRQ_STATUS][IRQ_CAUSES-1:0] = irq_status_r;
 
     // Shadow and active sets
-    contents[REG_FFE_TAP] = read_set(shadow_r, FIELD_FFE_TAP, read_tap);
-    contents[REG_FFE_CURSOR] = read_set(shadow_r, FIELD_FFE_CURSOR, read_tap);
-    contents[REG_DFE_TAP] = read_set(shadow_r, FIELD_DFE_TAP, read_tap);
-    contents[REG_LEVELS] = read_set(shadow_r, FIELD_LEVELS, read_tap);
-    contents[REG_THRESH] = read_set(shadow_r, FIELD_THRESH, read_tap);
-    contents[REG_ALPHA] = read_set(shadow_r, FIELD_ALPHA, read_tap);
-    contents[REG_MODE] = read_set(shadow_r, FIELD_MODE, read_tap);
-    contents[REG_ACT_FFE_TAP] = read_set(i_active_set, FIELD_FFE_TAP, read_tap);
-    contents[REG_ACT_FFE_CURSOR] = read_set(i_active_set, FIELD_FFE_CURSOR, read_tap);
-    contents[REG_ACT_DFE_TAP] = read_set(i_active_set, FIELD_DFE_TAP, read_tap);
-    contents[REG_ACT_LEVELS] = read_set(i_active_set, FIELD_LEVELS, read_tap);
-    contents[REG_ACT_THRESH] = read_set(i_active_set, FIELD_THRESH, read_tap);
-    contents[REG_ACT_ALPHA] = read_set(i_active_set, FIELD_ALPHA, read_tap);
-    contents[REG_ACT_MODE] = read_set(i_active_set, FIELD_MODE, read_tap);
+    for (int field = 0; field < SET_FIELDS; field++) begin
+      contents[SHADOW_REGS[field]] = read_set(shadow_r, set_field_e'(field), read_tap);
+      contents[ACTIVE_REGS[field]] = read_set(i_active_set, set_field_e'(field), read_tap);
+    end
 
     // Calibration, CDR and adaptation status
     contents[REG_CAL_STATUS][CAL_LOOPS-1:0] = cal_status.settled;
@@ -733,22 +744,12 @@ module gbk_regs
       reset_contents[id] = '0;
     end
 
-    reset_contents[REG_ID]             = ID_VALUE;
-    reset_contents[REG_CAP]            = CAP_VALUE;
-    reset_contents[REG_FFE_TAP]        = read_set(RESET_SET, FIELD_FFE_TAP, read_tap);
-    reset_contents[REG_FFE_CURSOR]     = read_set(RESET_SET, FIELD_FFE_CURSOR, read_tap);
-    reset_contents[REG_DFE_TAP]        = read_set(RESET_SET, FIELD_DFE_TAP, read_tap);
-    reset_contents[REG_LEVELS]         = read_set(RESET_SET, FIELD_LEVELS, read_tap);
-    reset_contents[REG_THRESH]         = read_set(RESET_SET, FIELD_THRESH, read_tap);
-    reset_contents[REG_ALPHA]          = read_set(RESET_SET, FIELD_ALPHA, read_tap);
-    reset_contents[REG_MODE]           = read_set(RESET_SET, FIELD_MODE, read_tap);
-    reset_contents[REG_ACT_FFE_TAP]    = read_set(RESET_SET, FIELD_FFE_TAP, read_tap);
-    reset_contents[REG_ACT_FFE_CURSOR] = read_set(RESET_SET, FIELD_FFE_CURSOR, read_tap);
-    reset_contents[REG_ACT_DFE_TAP]    = read_set(RESET_SET, FIELD_DFE_TAP, read_tap);
-    reset_contents[REG_ACT_LEVELS]     = read_set(RESET_SET, FIELD_LEVELS, read_tap);
-    reset_contents[REG_ACT_THRESH]     = read_set(RESET_SET, FIELD_THRESH, read_tap);
-    reset_contents[REG_ACT_ALPHA]      = read_set(RESET_SET, FIELD_ALPHA, read_tap);
-    reset_contents[REG_ACT_MODE]       = read_set(RESET_SET, FIELD_MODE, read_tap);
+    reset_contents[REG_ID]  = ID_VALUE;
+    reset_contents[REG_CAP] = CAP_VALUE;
+    for (int field = 0; field < SET_FIELDS; field++) begin
+      reset_contents[SHADOW_REGS[field]] = read_set(RESET_SET, set_field_e'(field), read_tap);
+      reset_contents[ACTIVE_REGS[field]] = read_set(RESET_SET, set_field_e'(field), read_tap);
+    end
   end
 
   always_comb begin
