@@ -900,6 +900,18 @@ package gbk_test_cal_pkg;
       return $sqrt(sum / cfg.interleaves);
     endfunction
 
+    // Delay codes on the port, from the last call
+    int delay_codes[MAX_INTERLEAVES];
+
+    function bit delay_codes_moved();
+      bit moved = 1'b0;
+      for (int k = 0; k < cfg.interleaves; k++) begin
+        if (port_trim(2, k) != delay_codes[k]) moved = 1'b1;
+        delay_codes[k] = port_trim(2, k);
+      end
+      return moved;
+    endfunction
+
     // 20 dB channel at the test's offset, loop settings, start residuals
     task open_channel(output bit loaded);
       gbk_channel_test reader = new(env);
@@ -951,7 +963,6 @@ package gbk_test_cal_pkg;
       bit        locked;
       bit        settled_seen;
       int        moves;
-      int        previous     [MAX_INTERLEAVES];
       real       worst;
       residual_t r;
 
@@ -966,16 +977,11 @@ package gbk_test_cal_pkg;
       // whose update moved no code are not counted, but SKEW_SETTLED reads
       // 1 only after at least one solved window.
       enable_loops(loops);
-      for (int k = 0; k < cfg.interleaves; k++) previous[k] = port_trim(2, k);
+      void'(delay_codes_moved());
       for (longint c = 0; c < cal_cycles; c++) begin
-        bit moved;
         @(posedge env.lane.clk);
         #1;
-        for (int k = 0; k < cfg.interleaves; k++) begin
-          if (port_trim(2, k) != previous[k]) moved = 1'b1;
-          previous[k] = port_trim(2, k);
-        end
-        if (moved) begin
+        if (delay_codes_moved()) begin
           real skew = port_skew();
           moves++;
           if (skew > worst) worst = skew;
@@ -1054,7 +1060,6 @@ package gbk_test_cal_pkg;
       longint    first_move = -1;
       longint    next_progress;
       longint    next_poll;
-      int        previous        [MAX_INTERLEAVES];
       residual_t r;
 
       open_channel(loaded);
@@ -1069,18 +1074,13 @@ package gbk_test_cal_pkg;
       enable_loops(loops);
       switch_cycle = env.cycle;
       $display("cal: switch at cycle %0d, CAL_CTRL %h", switch_cycle, ctrl_word(loops));
-      for (int k = 0; k < cfg.interleaves; k++) previous[k] = port_trim(2, k);
+      void'(delay_codes_moved());
       next_progress = switch_cycle + PROGRESS_CYCLES;
       next_poll = switch_cycle + LOCK_POLL_CYCLES;
       while (env.cycle - switch_cycle < cal_cycles) begin
-        bit moved;
         @(posedge env.lane.clk);
         #1;
-        for (int k = 0; k < cfg.interleaves; k++) begin
-          if (port_trim(2, k) != previous[k]) moved = 1'b1;
-          previous[k] = port_trim(2, k);
-        end
-        if (moved) begin
+        if (delay_codes_moved()) begin
           moves++;
           if (first_move < 0) first_move = env.cycle - switch_cycle;
         end
