@@ -480,6 +480,8 @@ module gbk_adapt
 
   assign o_status.updates       = updates_r;
   assign o_status.limit_reached = limit_event;
+  assign o_status.settled       = '0;
+  assign o_status.tracking      = '0;
   assign o_active               = i_cfg.en && !i_cfg.frz_ffe && !i_soft_rst;
 
   // DFE decisions arrive again, selected, at symbol output's input

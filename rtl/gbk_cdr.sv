@@ -85,6 +85,7 @@ module gbk_cdr
   assign o_status.locked         = locked;
   assign o_status.searching      = i_cfg.en && i_cfg.fsearch && !locked;
   assign o_status.freq_saturated = saturated;
+  assign o_status.settled        = 1'b0;
 
   logic unused_phase_fraction;
   assign unused_phase_fraction = ^phase[PHASE_BITS-STATUS_PHASE_BITS-1:0];

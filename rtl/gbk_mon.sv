@@ -106,7 +106,8 @@ module gbk_mon
   // The CDR's phase and frequency are not monitored
   logic unused;
   assign unused = ^{
-    i_cdr_status.phase, i_cdr_status.freq, i_cdr_status.searching, i_cdr_status.freq_saturated
+    i_cdr_status.phase, i_cdr_status.freq, i_cdr_status.searching, i_cdr_status.freq_saturated,
+    i_cdr_status.settled
   };
 
 endmodule

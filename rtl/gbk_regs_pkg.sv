@@ -280,12 +280,21 @@ package gbk_regs_pkg;
     logic [SEQ_TIMEOUT_SLOTS-1:0][SEQ_TIMEOUT_BITS-1:0] timeout;
   } seq_cfg_t;
 
+  // Adaptation loops, in the order of their status and run bits
+  localparam int ADAPT_LOOPS = 4;
+  localparam int ADAPT_LOOP_FFE = 0;
+  localparam int ADAPT_LOOP_DFE = 1;
+  localparam int ADAPT_LOOP_ALPHA = 2;
+  localparam int ADAPT_LOOP_LEVELS = 3;
+
   // Enables that the sequencer drives while it is busy
   typedef struct packed {
-    logic                 busy;
-    logic [CAL_LOOPS-1:0] cal_en;
-    logic                 cdr_en;
-    logic                 adapt_en;
+    logic                   busy;
+    logic [CAL_LOOPS-1:0]   cal_en;
+    logic                   cdr_en;
+    logic                   adapt_en;
+    logic [ADAPT_LOOPS-1:0] adapt_run;
+    logic                   mlse_on;
   } seq_drive_t;
 
   // ---------------------------------------------------------------------------
@@ -305,11 +314,14 @@ package gbk_regs_pkg;
     logic        locked;
     logic        searching;
     logic        freq_saturated;
+    logic        settled;
   } cdr_status_t;
 
   typedef struct packed {
-    logic [15:0] updates;
-    logic        limit_reached;
+    logic [15:0]            updates;
+    logic                   limit_reached;
+    logic [ADAPT_LOOPS-1:0] settled;
+    logic [ADAPT_LOOPS-1:0] tracking;
   } adapt_status_t;
 
   typedef struct packed {
