@@ -635,10 +635,17 @@ Addr     Register      Bits    Access  Reset    Field
 0x388    ADAPT_FLOOR   7:0     RW      S/8      Transition floor of a captured word
 0x38C    ADAPT_STATUS  15:0    RO      0        UPDATES, captures past the floor, saturating
 0x38C    ADAPT_STATUS  16      W1C     0        LIMIT, a coefficient reached a limit, sticky
+0x3A0    ADAPT_TRACK   3:0     RW      0xF      EN, tracking of loops FFE, DFE, alpha, levels
+0x3A4    ADAPT_BURST   15:0    RW      0x6666   BL, burst of 2^n updates, one field per loop
+0x3A8    ADAPT_HOLD    15:0    RW      0x8888   HL, hold of 2^n updates, one field per loop
+0x3AC    ADAPT_TSTAT   3:0     RO      0        Loops in a burst, one bit per loop
+0x3AC    ADAPT_TSTAT   7:4     RO      0        Loops in a hold, one bit per loop
 =======  ============  ======  ======  =======  =================================================
 
 The step, the fraction and the reset value of ADAPT_FLOOR are defined in
-section 12.3.
+section 12.3, and the tracking registers in section 12.5. The fields of
+ADAPT_BURST and ADAPT_HOLD are 4 bits wide, in the order of ADAPT_STEP (FFE in
+bits 3:0, DFE, alpha, levels in bits 15:12), and take every value 0 to 15.
 
 8.7 Link monitor
 ----------------
@@ -1564,6 +1571,100 @@ or a write of one clears them.
 The internal signal ``o_active`` tells the skew estimator that the FFE is
 adapting. It is high in every cycle in which ADAPT_CTRL.EN is set,
 ADAPT_CTRL.FRZ_FFE is clear and soft reset is not in force.
+
+12.5 Tracking
+-------------
+
+Sign-sign LMS on an 8-bit code toggles between the two codes either side of
+the optimum, and the duty cycle of the toggling encodes where the optimum
+lies. In the tracking mode each loop therefore alternates short estimation
+bursts, in which it adapts as in section 12.3 and sums the codes its
+coefficients take, with holds at the code nearest the mean of that sum. The
+holds keep the toggling out of the data path and out of the CDR's phase
+detector.
+
+The loops of this section are the four loops of ADAPT_STEP: FFE (the 12
+taps), DFE (the tap ``b``), alpha and levels (``L[0..3]``). Loop ``l`` has
+the enable ADAPT_TRACK.EN[l], the burst length ``2^BL`` updates and the hold
+length ``2^HL`` updates, with ``BL`` and ``HL`` its fields of ADAPT_BURST and
+ADAPT_HOLD. These fields are read in cycle ``U-2``, like the steps.
+
+An update counts for a loop when ``X >= ADAPT_FLOOR``, the loop is not
+frozen as a whole and its group is not stale. The loop is frozen as a whole
+by FRZ_FFE, FRZ_DFE, FRZ_ALPHA (or a build without the MLSE) and FRZ_LEVELS
+respectively, and its group is stale when a commit naming it drops the
+update by the rule of section 12.3. An update that does not count for a loop
+changes nothing of the loop's tracking state.
+
+Each loop is in one of three phases: plain, burst and hold. After either
+reset every loop is plain, and a plain loop adapts as in section 12.3 alone.
+At every update with ``X >= ADAPT_FLOOR``, a loop whose EN bit is clear, or
+which is not in its tracking gear (section 12.3), becomes plain. Otherwise
+the phases advance at the updates that count for the loop, as listed in the
+table below, with ``j`` the number of counted updates in the current burst or
+hold, this one included.
+
+=====================  ===================================================================
+Phase at the update    Update and next phase
+=====================  ===================================================================
+Plain                  Starts a burst, and is its update ``j = 1`` (rows below)
+Burst, ``j < 2^BL``    Applies as in section 12.3 and adds to each coefficient's sum.
+                       Stays in the burst
+Burst, ``j = 2^BL``    Adds to the sums, then writes the held values below instead of the
+                       values of section 12.3. Enters the hold with ``j = 0``
+Hold, ``j < 2^HL``     No coefficient or fraction of the loop changes. Stays in the hold
+Hold, ``j = 2^HL``     No coefficient or fraction of the loop changes. The next counted
+                       update starts a new burst
+=====================  ===================================================================
+
+Each coefficient of the loop has a sum ``A``, which is 0 when a burst
+starts. At every update of the burst, the last included, the code that the
+coefficient holds after the update is added to ``A``: the value ``c'`` of
+section 12.3 when the update applies to it, otherwise its value in the
+active set. At the burst's last update, every coefficient of the loop that
+is not frozen by the table of section 12.3 takes the held value ``h``, with
+its fraction set to 128, and a frozen coefficient keeps its value and
+fraction.
+
+.. code-block:: text
+
+   h = (A + 2^(BL-1)) >>> BL        for BL >= 1
+   h = A                            for BL = 0
+
+``A`` is exact (it lies within ``-128 * 2^BL`` and ``127 * 2^BL``), so ``h``
+is the mean code rounded half up and always lies within the limits. The held
+values enter the active set at the end of cycle ``U`` of the burst's last
+update, so they apply to words offered in cycle ``U+1`` and later, like any
+update, and they name their groups and advance SET_ID by the rules of section
+12.3. ADAPT_STATUS.LIMIT and IRQ_STATUS.ADAPT_SAT are set by ``W`` of every
+burst update, the last included, as in section 12.4. A hold update applies
+to no coefficient of the loop, so it never reaches a limit. UPDATES counts
+every update of section 12.4, in any phase.
+
+The table below gives the effect of the other controls on a loop's tracking
+state, which is its phase, its count ``j`` and its sums.
+
+==========================================  =================================================
+Event                                       Tracking state
+==========================================  =================================================
+Freeze of the whole loop                    Kept, its updates do not count
+Freeze of one FFE tap (FRZ_MAIN,            The loop goes on. The tap keeps its value, and
+FRZ_PRE1)                                   its unchanged code is added to its sum
+ADAPT_CTRL.EN clear, abandoned capture      Kept, no update takes place
+Commit naming the loop's group              A loop in a burst or hold starts a new burst with
+                                            ``j = 0`` and the sums at 0, in the cycle in
+                                            which the commit writes the active set. A plain
+                                            loop stays plain
+ADAPT_TRACK.EN[l] clear                     Plain from the next update with
+                                            ``X >= ADAPT_FLOOR``, sums and ``j`` at 0
+Soft reset, hard reset                      Plain, sums and ``j`` at 0
+Saturation (``W`` clamped)                  The clamped code is added to the sum
+==========================================  =================================================
+
+ADAPT_TSTAT shows each loop's phase from the cycle after the one in which
+it changed. With the reset values every loop tracks, with bursts of 64
+updates and holds of 256 updates. At the reset capture spacing (N_LOG2 = 4)
+that is a burst of 1,024 cycles every 5,120 cycles.
 
 13. MLSE
 ========
