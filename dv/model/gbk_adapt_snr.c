@@ -44,6 +44,11 @@ typedef struct {
   int         ber;
   unsigned    freeze;
   int         stop;
+  unsigned    track;
+  int         burst_log2;
+  int         hold_log2;
+  int         mmse_start;
+  int         outer;
 } options_t;
 
 static void usage(void) {
@@ -63,11 +68,20 @@ static void parse(int argc, char **argv, options_t *opt) {
   opt->ber          = 0;
   opt->stop         = 0;
   opt->freeze       = ADAPT_FRZ_PRE1 | ADAPT_FRZ_LEVELS;
+  opt->track        = 0xF;
+  opt->outer        = 96;
+  opt->mmse_start   = 0;
+  opt->burst_log2   = -1;
+  opt->hold_log2    = -1;
 
   for (int i = 1; i < argc; i++) {
     const char *arg = argv[i];
     if (!strcmp(arg, "-b")) {
       opt->ber = 1;
+      continue;
+    }
+    if (!strcmp(arg, "-m")) {
+      opt->mmse_start = 1;
       continue;
     }
     if (!strcmp(arg, "-e")) {
@@ -83,6 +97,10 @@ static void parse(int argc, char **argv, options_t *opt) {
       case 'S': opt->word = atoi(argv[++i]); break;
       case 'u': opt->adapt_cycles = atol(argv[++i]); break;
       case 'z': opt->freeze = (unsigned)strtoul(argv[++i], NULL, 0); break;
+      case 'T': opt->track = (unsigned)strtoul(argv[++i], NULL, 0); break;
+      case 'B': opt->burst_log2 = atoi(argv[++i]); break;
+      case 'H': opt->hold_log2 = atoi(argv[++i]); break;
+      case 'L': opt->outer = atoi(argv[++i]); break;
       default: usage();
     }
   }
@@ -152,10 +170,19 @@ int main(int argc, char **argv) {
   gbk_ref_clock(0, 0);
   post(&queue, ADDR_PI_CODE, (unsigned)pi_code);
   for (int k = 0; k < GBK_FLOAT_TAPS; k++)
-    post(&queue, ADDR_FFE_TAP + 4u * (unsigned)k, k == eq.cursor ? COEF_ONE : 0);
+    post(&queue, ADDR_FFE_TAP + 4u * (unsigned)k,
+         opt.mmse_start ? (unsigned)gbk_meas_tap_code(eq.tap[k] * opt.outer / 96.0) & 0xFF
+                        : k == eq.cursor ? COEF_ONE : 0);
+  post(&queue, 0x074, opt.mmse_start ? (unsigned)gbk_meas_code8(eq.dfe * opt.outer / 96.0) & 0xFF : 0);
+  {
+    int inner = (opt.outer + 1) / 3;
+    post(&queue, 0x078, (unsigned)(-opt.outer & 0xFF) | (unsigned)(-inner & 0xFF) << 8 |
+                            (unsigned)inner << 16 | (unsigned)opt.outer << 24);
+  }
   post(&queue, ADDR_FFE_CURSOR, (unsigned)eq.cursor);
-  post(&queue, ADDR_COMMIT, 1);
+  post(&queue, ADDR_COMMIT, 7);
   post(&queue, ADDR_ADAPT_STEP, 0x3333);
+  post(&queue, 0x3A0, 0);
   post(&queue, ADDR_ADAPT_FLOOR, (unsigned)(word - 1) / 4);
   post(&queue, ADDR_ADAPT_CTRL, ADAPT_EN | 3u << 4 | opt.freeze);
 
@@ -164,7 +191,12 @@ int main(int argc, char **argv) {
 
     // Step gears: coarse, fine, then finest for the measurement
     if (cycle == opt.adapt_cycles / 2) post(&queue, ADDR_ADAPT_STEP, 0x1111);
-    if (cycle == 3 * opt.adapt_cycles / 4) post(&queue, ADDR_ADAPT_STEP, 0x0000);
+    if (cycle == 3 * opt.adapt_cycles / 4) {
+      post(&queue, ADDR_ADAPT_STEP, 0x0000);
+      if (opt.burst_log2 >= 0) post(&queue, 0x3A4, 0x1111u * (unsigned)opt.burst_log2);
+      if (opt.hold_log2 >= 0) post(&queue, 0x3A8, 0x1111u * (unsigned)opt.hold_log2);
+      post(&queue, 0x3A0, opt.track);
+    }
     if (cycle == opt.adapt_cycles - 64 && opt.stop) post(&queue, ADDR_ADAPT_CTRL, opt.freeze);
 
     gbk_chan_cycle(pi_code);

@@ -134,6 +134,9 @@ static void reset_regs(void) {
   r->cdr_lock    = 0x07FF0080;
   r->adapt_ctrl  = 0x640;
   r->adapt_floor = (uint32_t)gbk_m.symbols / 8;
+  r->adapt_track = 0xF;
+  r->adapt_burst = 0x6666;
+  r->adapt_hold  = 0x8888;
   r->mon_ctrl    = 0xA00;
   r->mon_lol     = 0xFFFFFFFFu;
   for (int p = 0; p < SEQ_PHASES; p++) r->seq_timeout[p] = 0x010000;
@@ -276,6 +279,10 @@ static int reg_read(unsigned a, uint32_t *v) {
     case 0x384: *v = r->adapt_step; return 1;
     case 0x388: *v = r->adapt_floor; return 1;
     case 0x38C: *v = gbk_adapt_status(); return 1;
+    case 0x3A0: *v = r->adapt_track; return 1;
+    case 0x3A4: *v = r->adapt_burst; return 1;
+    case 0x3A8: *v = r->adapt_hold; return 1;
+    case 0x3AC: *v = gbk_adapt_track_status(); return 1;
     case 0x600: *v = r->seq_ctrl & 0x7F02; return 1;
     case 0x604: *v = gbk_seq_status(); return 1;
     default: return 0;
@@ -401,6 +408,9 @@ static int reg_write(unsigned a, uint32_t wd, int strb, uint32_t *clip_clear,
     case 0x384: r->adapt_step = merge(r->adapt_step, wd, mask & 0xFFFF); break;
     case 0x388: r->adapt_floor = merge(r->adapt_floor, wd, mask & 0xFF); break;
     case 0x38C: gbk_adapt_status_clear(wd & mask); break;
+    case 0x3A0: r->adapt_track = merge(r->adapt_track, wd, mask & 0xF); break;
+    case 0x3A4: r->adapt_burst = merge(r->adapt_burst, wd, mask & 0xFFFF); break;
+    case 0x3A8: r->adapt_hold = merge(r->adapt_hold, wd, mask & 0xFFFF); break;
     case 0x600: r->seq_ctrl = merge(r->seq_ctrl, wd, mask & 0x7F02); break;
     default: break;
   }

@@ -23,6 +23,14 @@
 #define V_MAX          (127 * 256 + 255)
 #define UPDATES_MAX    65535
 #define HISTORY        4
+#define LOOPS          4
+#define LOOP_FFE       0
+#define LOOP_DFE       1
+#define LOOP_ALPHA     2
+#define LOOP_LEVEL     3
+#define PHASE_OFF      0
+#define PHASE_BURST    1
+#define PHASE_HOLD     2
 
 #define CTRL_EN        0x001u
 #define CTRL_FRZ_FFE   0x100u
@@ -64,6 +72,9 @@ typedef struct {
   uint32_t step;
   uint32_t floor;
   uint32_t cdr_ctrl;
+  uint32_t track;
+  uint32_t burst;
+  uint32_t hold;
 
   // COMMIT writes of the last cycles, by cycle modulo HISTORY
   int history[HISTORY];
@@ -79,6 +90,13 @@ typedef struct {
   int value[COEFS];
   int new_fraction[COEFS];
   int limit_event;
+  int applies[LOOPS];
+  int frozen_now[COEFS];
+
+  // Tracking: phase and update count of each loop, burst sums of the codes
+  int     phase[LOOPS];
+  int     phase_count[LOOPS];
+  int64_t burst_sum[COEFS];
 
   // Last delivered word's set, and counts for tests
   int                out_level[LEVELS];
@@ -114,9 +132,22 @@ static int *active_coef(coef_set_t *s, int index) {
   return &s->level[index - COEF_LEVEL];
 }
 
+static int loop_of(int index) {
+  return index < FFE_TAPS ? LOOP_FFE : index == COEF_DFE ? LOOP_DFE
+                                     : index == COEF_ALPHA ? LOOP_ALPHA : LOOP_LEVEL;
+}
+
+static int loop_group(int loop) {
+  static const int group[LOOPS] = {GROUP_FFE, GROUP_DFE, GROUP_MLSE, GROUP_SLICER};
+  return group[loop];
+}
+
 static int step_of(int index) {
-  int field = index < FFE_TAPS ? 0 : index == COEF_DFE ? 1 : index == COEF_ALPHA ? 2 : 3;
-  return (int)((ad.step >> (4 * field)) & 15);
+  return (int)((ad.step >> (4 * loop_of(index))) & 15);
+}
+
+static int field_of(uint32_t reg, int loop) {
+  return (int)((reg >> (4 * loop)) & 15);
 }
 
 static int frozen(int index) {
@@ -132,6 +163,30 @@ static int frozen(int index) {
   return (c & CTRL_FRZ_LEVEL) != 0;
 }
 
+// Whole loop frozen: its updates do not apply and its tracking stands still
+static int loop_frozen(int loop) {
+  uint32_t c = ad.ctrl;
+  switch (loop) {
+    case LOOP_FFE: return (c & CTRL_FRZ_FFE) != 0;
+    case LOOP_DFE: return (c & CTRL_FRZ_DFE) != 0;
+    case LOOP_ALPHA: return (c & CTRL_FRZ_ALPHA) || !gbk_m.has_mlse;
+    default: return (c & CTRL_FRZ_LEVEL) != 0;
+  }
+}
+
+// Gear of the loop: tracking step in force
+static int loop_tracking_gear(int loop) {
+  (void)loop;
+  return 1;
+}
+
+static void track_restart(int loop, int phase) {
+  ad.phase[loop]       = phase;
+  ad.phase_count[loop] = 0;
+  for (int i = 0; i < COEFS; i++)
+    if (loop_of(i) == loop) ad.burst_sum[i] = 0;
+}
+
 static void engine_reset(void) {
   ad.in_flight = 0;
   ad.have_last = 0;
@@ -139,6 +194,7 @@ static void engine_reset(void) {
   ad.pending   = 0;
   ad.updates   = 0;
   for (int i = 0; i < COEFS; i++) ad.fraction[i] = FRACTION_RESET;
+  for (int l = 0; l < LOOPS; l++) track_restart(l, PHASE_OFF);
 }
 
 // -----------------------------------------------------------------------------
@@ -199,15 +255,23 @@ static void compute_update(void) {
             (unsigned long long)gbk_m.cycle);
     abort();
   }
+  for (int l = 0; l < LOOPS; l++) ad.applies[l] = 0;
   if (ad.transitions < (int)(ad.floor & 0xFF)) return;
 
   ad.pending = 1;
   ad.counted = 1;
+  for (int l = 0; l < LOOPS; l++) {
+    ad.applies[l] = !loop_frozen(l) && !(ad.stale & loop_group(l));
+    if ((!((ad.track >> l) & 1) || !loop_tracking_gear(l)) && ad.phase[l] != PHASE_OFF)
+      track_restart(l, PHASE_OFF);
+  }
   for (int i = 0; i < COEFS; i++) {
     int     c = *active_coef((coef_set_t *)active, i);
     int64_t v, w;
-    ad.write[i] = 0;
+    ad.write[i]      = 0;
+    ad.frozen_now[i] = frozen(i);
     if (frozen(i) || (ad.stale & group_of(i))) continue;
+    if (ad.phase[loop_of(i)] == PHASE_HOLD) continue;
     v = 256 * (int64_t)c + ad.fraction[i];
     w = v + (int64_t)ad.sum[i] * ((int64_t)1 << step_of(i));
     if (w < V_MIN || w > V_MAX) ad.limit_event = 1;
@@ -216,6 +280,42 @@ static void compute_update(void) {
     ad.write[i]        = 1;
     ad.value[i]        = (int)asr(w, 8);
     ad.new_fraction[i] = (int)(w - 256 * asr(w, 8));
+  }
+}
+
+// Burst and hold of the loops to which this update applies. A burst adds
+// the code each coefficient holds after the update, and its last update
+// writes the rounded mean instead.
+static void track_update(int merging) {
+  const coef_set_t *active = &gbk_m.r.active;
+
+  if (!ad.pending) return;
+  for (int l = 0; l < LOOPS; l++) {
+    int burst_log2, hold_log2;
+
+    if (merging & loop_group(l)) continue;
+    if (!((ad.track >> l) & 1) || !loop_tracking_gear(l) || !ad.applies[l]) continue;
+    if (ad.phase[l] == PHASE_OFF) track_restart(l, PHASE_BURST);
+
+    burst_log2 = field_of(ad.burst, l);
+    hold_log2  = field_of(ad.hold, l);
+    ad.phase_count[l]++;
+    if (ad.phase[l] == PHASE_HOLD) {
+      if (ad.phase_count[l] >= (1 << hold_log2)) track_restart(l, PHASE_BURST);
+      continue;
+    }
+    for (int i = 0; i < COEFS; i++) {
+      if (loop_of(i) != l) continue;
+      ad.burst_sum[i] += ad.write[i] ? ad.value[i] : *active_coef((coef_set_t *)active, i);
+    }
+    if (ad.phase_count[l] < (1 << burst_log2)) continue;
+    for (int i = 0; i < COEFS; i++) {
+      if (loop_of(i) != l || ad.frozen_now[i]) continue;
+      ad.write[i]        = 1;
+      ad.value[i]        = (int)asr(ad.burst_sum[i] + ((int64_t)1 << burst_log2 >> 1), burst_log2);
+      ad.new_fraction[i] = FRACTION_RESET;
+    }
+    track_restart(l, PHASE_HOLD);
   }
 }
 
@@ -250,6 +350,9 @@ void gbk_adapt_clock(int hard, int soft) {
         ad.step     = r->adapt_step;
         ad.floor    = r->adapt_floor;
         ad.cdr_ctrl = r->cdr_ctrl;
+        ad.track    = r->adapt_track;
+        ad.burst    = r->adapt_burst;
+        ad.hold     = r->adapt_hold;
       }
       if (c == ad.update) {
         compute_update();
@@ -286,6 +389,7 @@ int gbk_adapt_commit(int commit, int merging) {
   ad.history[c % HISTORY] = commit;
   if (ad.in_flight && c + 1 <= ad.update) ad.stale |= commit;
 
+  track_update(merging);
   if (ad.pending) {
     for (int i = 0; i < COEFS; i++) {
       int *coef;
@@ -308,6 +412,8 @@ int gbk_adapt_commit(int commit, int merging) {
 
   for (int i = 0; i < COEFS; i++)
     if (merging & group_of(i)) ad.fraction[i] = FRACTION_RESET;
+  for (int l = 0; l < LOOPS; l++)
+    if ((merging & loop_group(l)) && ad.phase[l] != PHASE_OFF) track_restart(l, PHASE_BURST);
 
   ad.pending = 0;
   ad.counted = 0;
@@ -316,6 +422,15 @@ int gbk_adapt_commit(int commit, int merging) {
 
 uint32_t gbk_adapt_status(void) {
   return (uint32_t)ad.updates | (ad.limit ? STATUS_LIMIT : 0);
+}
+
+uint32_t gbk_adapt_track_status(void) {
+  uint32_t v = 0;
+  for (int l = 0; l < LOOPS; l++) {
+    if (ad.phase[l] == PHASE_BURST) v |= 1u << l;
+    if (ad.phase[l] == PHASE_HOLD) v |= 1u << (4 + l);
+  }
+  return v;
 }
 
 void gbk_adapt_status_clear(uint32_t bits) {

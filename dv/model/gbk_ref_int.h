@@ -76,6 +76,9 @@ typedef struct {
   uint32_t adapt_ctrl;
   uint32_t adapt_step;
   uint32_t adapt_floor;
+  uint32_t adapt_track;
+  uint32_t adapt_burst;
+  uint32_t adapt_hold;
 
   uint32_t mon_ctrl;
   uint32_t mon_lol;
