@@ -628,17 +628,31 @@ Addr     Register      Bits    Access  Reset    Field
 0x380    ADAPT_CTRL    11      RW      0        FRZ_DFE
 0x380    ADAPT_CTRL    12      RW      0        FRZ_ALPHA
 0x380    ADAPT_CTRL    13      RW      0        FRZ_LEVELS
-0x384    ADAPT_STEP    3:0     RW      0        FFE step shift, 2^n fraction LSB per unit of sum
-0x384    ADAPT_STEP    7:4     RW      0        DFE step
-0x384    ADAPT_STEP    11:8    RW      0        Alpha step
-0x384    ADAPT_STEP    15:12   RW      0        Level step
+0x384    ADAPT_STEP    3:0     RW      2        FFE acquisition step shift, 2^n fraction LSB
+                                                per unit of sum
+0x384    ADAPT_STEP    7:4     RW      2        DFE acquisition step
+0x384    ADAPT_STEP    11:8    RW      2        Alpha acquisition step
+0x384    ADAPT_STEP    15:12   RW      2        Level acquisition step
 0x388    ADAPT_FLOOR   7:0     RW      S/8      Transition floor of a captured word
 0x38C    ADAPT_STATUS  15:0    RO      0        UPDATES, captures past the floor, saturating
 0x38C    ADAPT_STATUS  16      W1C     0        LIMIT, a coefficient reached a limit, sticky
+0x38C    ADAPT_STATUS  23:20   RO      0        TRACKING, one bit per loop
+0x38C    ADAPT_STATUS  27:24   RO      0        SETTLED, one bit per loop
+0x390    ADAPT_TRACK   3:0     RW      0        FFE tracking step shift
+0x390    ADAPT_TRACK   7:4     RW      0        DFE tracking step
+0x390    ADAPT_TRACK   11:8    RW      0        Alpha tracking step
+0x390    ADAPT_TRACK   15:12   RW      0        Level tracking step
+0x394    ADAPT_GEAR    15:0    RW      256      ACQ_UPDATES, updates of a loop in acquisition
+0x394    ADAPT_GEAR    19:16   W1P     0        RESTART, one bit per loop
+0x398    ADAPT_SETTLE  15:0    RW      512      LIMIT, bound on a window sum
+0x398    ADAPT_SETTLE  19:16   RW      7        WIN_LOG2, settle window 2^n updates, range 1..12
 =======  ============  ======  ======  =======  =================================================
 
-The step, the fraction and the reset value of ADAPT_FLOOR are defined in
-section 12.3.
+Bits that hold one bit per loop are ordered FFE, DFE, alpha and levels from
+the lowest bit, so RESTART of the DFE loop is bit 17 and SETTLED of the
+levels is bit 27. The steps, the fraction and the reset value of
+ADAPT_FLOOR are defined in section 12.3, the gear and the settle window in
+section 12.4.
 
 8.7 Link monitor
 ----------------
@@ -1403,8 +1417,9 @@ the FFE input window, the FFE output and the selected decisions of one word,
 correlates the signs of that word's errors with the signs of its data, and
 adds the block sums, scaled by each loop's step, to the coefficients of the
 active set. The loops are the 12 FFE taps, the DFE tap ``b``, alpha and the
-four levels ``L[0..3]``. Each loop has its own step and freeze bit, and every
-coefficient saturates at its limits. An update enters the active set in one
+four levels ``L[0..3]``. Each loop has its own freeze bit and its own steps
+for acquisition and for tracking, and every coefficient saturates at its
+limits. An update enters the active set in one
 cycle, group by group, and reaches every unit with the words that follow it
 (section 7.1).
 
@@ -1498,8 +1513,8 @@ Sum                         Definition
 Each adapted coefficient ``c`` has a hidden fraction ``f`` of 8 bits, and the
 loop integrates on ``V = 256 c + f``. A fraction is 128 after either reset,
 and every fraction of a group is set to 128 when a commit names that group.
-With the step shift ``STEP`` of the coefficient's loop (ADAPT_STEP) and its
-sum ``G``, the update in cycle ``U`` is
+With the step shift ``STEP`` of the coefficient's loop and its sum ``G``,
+the update in cycle ``U`` is
 
 .. code-block:: text
 
@@ -1507,11 +1522,13 @@ sum ``G``, the update in cycle ``U`` is
    V' = min(max(W, -128 * 256), 127 * 256 + 255)
    c' = V' >>> 8,  f' = V' mod 256
 
-where ``c`` is the coefficient's value in the active set in cycle ``U`` and
-``STEP`` is read in cycle ``U-2``. The limits are -128 and 127 for every
-adapted coefficient. The coefficient
-reaches a limit when ``W`` lies outside the range and is clamped. The
-update applies to a coefficient only if all of the following hold:
+where ``c`` is the coefficient's value in the active set in cycle ``U``.
+``STEP`` is the loop's field of ADAPT_TRACK if the loop is in tracking in
+cycle ``U-2`` (section 12.4), and its field of ADAPT_STEP otherwise, read in
+cycle ``U-2``. The limits are -128 and 127 for every adapted coefficient.
+The coefficient reaches a limit when ``W`` lies outside the range and is
+clamped. The update applies to a coefficient only if all of the following
+hold:
 
 * ``X >= ADAPT_FLOOR``.
 * The coefficient is not frozen (table below).
@@ -1545,9 +1562,71 @@ the named groups are written. The other fields of a named group (the cursor,
 the programmed thresholds) keep their active values. An update that names a
 group advances SET_ID once (section 7.1), and one that names none leaves it.
 
-12.4 Status, resets and o_active
---------------------------------
+12.4 Gear, settling and status
+------------------------------
 
+The four loops are numbered 0 to 3 in the order FFE (the 12 FFE taps), DFE
+(``b``), alpha (``A``) and levels (``L[0..3]``). A loop is running in a
+cycle when ADAPT_CTRL.EN is set, soft reset is not in force and the loop's
+freeze bit (FRZ_FFE, FRZ_DFE, FRZ_ALPHA or FRZ_LEVELS) is clear, and for
+alpha when the build has the MLSE. It is stopped otherwise. FRZ_MAIN and
+FRZ_PRE1 freeze single taps and do not stop the FFE loop.
+
+Each loop starts in acquisition, with the steps of ADAPT_STEP, and drops to
+tracking, with the steps of ADAPT_TRACK, after ADAPT_GEAR.ACQ_UPDATES
+updates. In tracking it adds up the block sums of each of its coefficients
+over windows of ``2^WIN_LOG2`` updates, and it reports itself settled when
+every such window sum of the last window lies within ADAPT_SETTLE.LIMIT of
+zero. The sums are watched rather than the codes, because a sign-sign loop
+changes some code at almost every update even when it has settled. Every
+loop keeps the following state:
+
+* ``K``, its count of updates in acquisition, 0 to 65535.
+* ``w``, the number of updates in its open window.
+* ``A[j]``, the window sum of each of its coefficients, signed and
+  saturated to -524288..524287.
+* SETTLED, one bit.
+
+The loop is in tracking in a cycle when it is running and ``K >=
+ACQ_UPDATES``, and in acquisition otherwise. A capture counts for a loop
+when it reaches its update cycle ``U`` with ``X >= ADAPT_FLOOR`` and the loop
+is running in cycle ``U-2``, whether or not a value changes. At the end of
+every cycle ``c`` the first of the following rules that applies is taken:
+
+* Hard reset, the loop stopped in cycle ``c``, or a write of ADAPT_GEAR with
+  the loop's RESTART bit set completing in cycle ``c``: ``K``, ``w``, every
+  ``A[j]`` and SETTLED are cleared.
+* The loop in acquisition in cycle ``c``: ``w``, every ``A[j]`` and SETTLED
+  are cleared. If ``c`` is the update cycle of a capture that counts for the
+  loop, ``K`` increases by one.
+* The loop in tracking, and ``c`` the update cycle of a capture that counts
+  for it: every coefficient of the loop forms ``A'[j] = A[j] + G``, with the
+  coefficient's sum ``G`` of section 12.2, or ``A'[j] = A[j]`` if the
+  coefficient is frozen (section 12.3, read in cycle ``U-2``), saturated to
+  the range of ``A``. If ``w + 1 >= 2^WIN_LOG2`` the window closes: SETTLED
+  is set if ``|A'[j]| <= LIMIT`` for every coefficient of the loop and
+  cleared otherwise, and ``w`` and every ``A[j]`` are cleared. Otherwise
+  ``w`` increases by one and every ``A[j]`` takes ``A'[j]``.
+* In every other cycle the state is kept.
+
+ACQ_UPDATES, WIN_LOG2 and LIMIT are read in cycle ``c``. A commit that drops
+a coefficient's update (section 12.3) leaves its sum in the window. A loop
+that starts running therefore always starts in acquisition, and so does a
+loop restarted by software, while raising ACQ_UPDATES above ``K`` returns a
+loop to acquisition and lowering it to ``K`` or below moves it to tracking at
+once. With ACQ_UPDATES at zero a loop tracks from its first update.
+
+The reset values suit bring-up at 128 symbols. Acquisition takes 256
+updates at a step of 4 fraction LSB per unit of sum, and tracking runs at 1
+fraction LSB per unit of sum, so a window of 128 updates moves a coefficient
+by ``A[j] / 256`` codes and the reset LIMIT of 512 allows a drift of two
+codes. A loop that settles on its first window reports SETTLED 384 updates
+after it starts, which is about 10,400 cycles with the MLSE at the reset
+N_LOG2.
+
+ADAPT_STATUS.TRACKING[l] reads one in every cycle in which loop ``l`` is in
+tracking, and ADAPT_STATUS.SETTLED[l] reads the loop's SETTLED bit, so a
+window that closes in cycle ``U`` is read from cycle ``U+1``.
 ADAPT_STATUS.UPDATES counts the captures that reached their update cycle
 with ``X >= ADAPT_FLOOR``, whether or not a value changed, and saturates at
 65535. ADAPT_STATUS.LIMIT and IRQ_STATUS.ADAPT_SAT are set at the end of
@@ -1555,11 +1634,12 @@ cycle ``U`` when a coefficient to which the update applies reaches a limit.
 Both changes are read from cycle ``U+1``.
 
 Hard reset and soft reset return the engine to its reset state: no capture
-in flight, no capture since the reset, fractions at 128 and UPDATES at 0. The
-active coefficients are kept through soft reset (section 6.2), so
-adaptation resumes from them. ADAPT_STATUS.LIMIT and IRQ_STATUS.ADAPT_SAT
-belong to the register file, so soft reset keeps them, and only a hard reset
-or a write of one clears them.
+in flight, no capture since the reset, fractions at 128, UPDATES at 0 and
+every loop stopped, with its gear state cleared. The active coefficients are
+kept through soft reset (section 6.2), so adaptation resumes from them, in
+acquisition. ADAPT_STATUS.LIMIT and IRQ_STATUS.ADAPT_SAT belong to the
+register file, so soft reset keeps them, and only a hard reset or a write of
+one clears them.
 
 The internal signal ``o_active`` tells the skew estimator that the FFE is
 adapting. It is high in every cycle in which ADAPT_CTRL.EN is set,
