@@ -320,6 +320,19 @@ module gbk_adapt
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Loops and gears
+  // ---------------------------------------------------------------------------
+  logic [ADAPT_LOOPS-1:0] running;
+  logic [ADAPT_LOOPS-1:0] tracking;
+  logic [ADAPT_LOOPS-1:0] settled;
+  logic [ADAPT_LOOPS-1:0] loop_counted;
+
+  assign running[ADAPT_LOOP_FFE]    = live && !i_cfg.frz_ffe;
+  assign running[ADAPT_LOOP_DFE]    = live && !i_cfg.frz_dfe;
+  assign running[ADAPT_LOOP_ALPHA]  = live && !i_cfg.frz_alpha && HAS_MLSE;
+  assign running[ADAPT_LOOP_LEVELS] = live && !i_cfg.frz_levels;
+
+  // ---------------------------------------------------------------------------
   // Freeze and step of each coefficient
   // ---------------------------------------------------------------------------
   logic    [COEFS-1:0] frozen;
@@ -333,25 +346,25 @@ module gbk_adapt
       frozen[FFE_FIRST+k] = i_cfg.frz_ffe
                          || (i_cfg.frz_main && cursor == cursor_t'(k))
                          || (i_cfg.frz_pre1 && i_cdr_en && cursor == cursor_t'(k + 1));
-      step[FFE_FIRST+k] = i_cfg.step_ffe;
     end
     frozen[DFE_INDEX]   = i_cfg.frz_dfe;
-    step[DFE_INDEX]     = i_cfg.step_dfe;
     frozen[ALPHA_INDEX] = i_cfg.frz_alpha || !HAS_MLSE;
-    step[ALPHA_INDEX]   = i_cfg.step_alpha;
     for (int i = 0; i < LEVELS; i++) begin
       frozen[LEVEL_FIRST+i] = i_cfg.frz_levels;
-      step[LEVEL_FIRST+i]   = i_cfg.step_level;
+    end
+    for (int c = 0; c < COEFS; c++) begin
+      step[c] = tracking[loop_of(c)] ? i_cfg.track_step[loop_of(c)] : i_cfg.acq_step[loop_of(c)];
     end
   end
 
   // ---------------------------------------------------------------------------
   // Settings and scaled sums, two cycles before the update
   // ---------------------------------------------------------------------------
-  logic                  at_settings;
-  step_sum_t [COEFS-1:0] step_sum_r;
-  logic      [COEFS-1:0] frozen_r;
-  logic                  floor_ok_r;
+  logic                        at_settings;
+  step_sum_t [      COEFS-1:0] step_sum_r;
+  logic      [      COEFS-1:0] frozen_r;
+  logic                        floor_ok_r;
+  logic      [ADAPT_LOOPS-1:0] loop_run_r;
 
   assign at_settings = busy_r && age_r == age_t'(SETTINGS_AGE);
 
@@ -367,9 +380,11 @@ module gbk_adapt
     if (!i_rst_n || i_soft_rst) begin
       frozen_r   <= '1;
       floor_ok_r <= 1'b0;
+      loop_run_r <= '0;
     end else if (at_settings) begin
       frozen_r   <= frozen;
       floor_ok_r <= sums.transitions >= count_t'(i_cfg.floor);
+      loop_run_r <= running;
     end
   end
 
@@ -478,10 +493,30 @@ module gbk_adapt
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Gear and settle windows
+  // ---------------------------------------------------------------------------
+  assign loop_counted = counted ? loop_run_r : '0;
+
+  gbk_adapt_gear u_gear (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_running    (running),
+      .i_restart    (i_cfg.restart),
+      .i_acq_updates(i_cfg.acq_updates),
+      .i_limit      (i_cfg.settle_limit),
+      .i_window_log2(i_cfg.settle_log2),
+      .i_counted    (loop_counted),
+      .i_sums       (sums.coef),
+      .i_frozen     (frozen_r),
+      .o_tracking   (tracking),
+      .o_settled    (settled)
+  );
+
   assign o_status.updates       = updates_r;
   assign o_status.limit_reached = limit_event;
-  assign o_status.settled       = '0;
-  assign o_status.tracking      = '0;
+  assign o_status.settled       = settled;
+  assign o_status.tracking      = tracking;
   assign o_active               = i_cfg.en && !i_cfg.frz_ffe && !i_soft_rst;
 
   // DFE decisions arrive again, selected, at symbol output's input

@@ -5,6 +5,7 @@
 package gbk_adapt_pkg;
 
   import gbk_pkg::*;
+  import gbk_regs_pkg::*;
 
   // ---------------------------------------------------------------------------
   // Engine geometry
@@ -36,6 +37,12 @@ package gbk_adapt_pkg;
   localparam int UPDATE_COUNT_BITS = 16;
   localparam int SINCE_BITS = 16;
   localparam logic [FRAC_BITS-1:0] FRAC_RESET = 8'h80;
+
+  // Gear and settle windows
+  localparam int ACQ_COUNT_BITS = 16;
+  localparam int WINDOW_SUM_BITS = 20;
+  localparam int WINDOW_COUNT_BITS = SETTLE_LOG2_MAX;
+  localparam int LIMIT_BITS = 16;
 
   // ---------------------------------------------------------------------------
   // Types
@@ -69,6 +76,11 @@ package gbk_adapt_pkg;
     count_t           transitions;
   } sums_t;
 
+  typedef logic [ACQ_COUNT_BITS-1:0] acq_count_t;
+  typedef logic signed [WINDOW_SUM_BITS-1:0] window_sum_t;
+  typedef logic [WINDOW_COUNT_BITS-1:0] window_count_t;
+  typedef logic [LIMIT_BITS-1:0] limit_t;
+
   // Result of one integrator step
   typedef struct packed {
     coef_t value;
@@ -79,6 +91,32 @@ package gbk_adapt_pkg;
   // ---------------------------------------------------------------------------
   // Arithmetic
   // ---------------------------------------------------------------------------
+  // Loop of an adapted coefficient
+  function automatic int loop_of(int index);
+    if (index < DFE_INDEX) return ADAPT_LOOP_FFE;
+    if (index == DFE_INDEX) return ADAPT_LOOP_DFE;
+    if (index == ALPHA_INDEX) return ADAPT_LOOP_ALPHA;
+    return ADAPT_LOOP_LEVELS;
+  endfunction
+
+  // A + G on a window sum, saturated
+  function automatic window_sum_t window_add(window_sum_t sum, sum_t value);
+    localparam logic signed [WINDOW_SUM_BITS:0] LOW = -(1 <<< (WINDOW_SUM_BITS - 1));
+    localparam logic signed [WINDOW_SUM_BITS:0] HIGH = (1 <<< (WINDOW_SUM_BITS - 1)) - 1;
+    logic signed [WINDOW_SUM_BITS:0] total;
+    total = (WINDOW_SUM_BITS + 1)'(sum) + (WINDOW_SUM_BITS + 1)'(value);
+    if (total < LOW) return LOW[WINDOW_SUM_BITS-1:0];
+    if (total > HIGH) return HIGH[WINDOW_SUM_BITS-1:0];
+    return total[WINDOW_SUM_BITS-1:0];
+  endfunction
+
+  // |A| <= LIMIT
+  function automatic logic within_limit(window_sum_t sum, limit_t limit);
+    logic [WINDOW_SUM_BITS-1:0] magnitude;
+    magnitude = sum < 0 ? WINDOW_SUM_BITS'(-sum) : WINDOW_SUM_BITS'(sum);
+    return magnitude <= WINDOW_SUM_BITS'(limit);
+  endfunction
+
   function automatic sign_t sign_of(error_t value);
     if (value > 0) return 2'sd1;
     if (value < 0) return -2'sd1;

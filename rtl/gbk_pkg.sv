@@ -221,6 +221,9 @@ package gbk_pkg;
   localparam logic [15:0] ADDR_ADAPT_STEP = 16'h0384;
   localparam logic [15:0] ADDR_ADAPT_FLOOR = 16'h0388;
   localparam logic [15:0] ADDR_ADAPT_STATUS = 16'h038C;
+  localparam logic [15:0] ADDR_ADAPT_TRACK = 16'h0390;
+  localparam logic [15:0] ADDR_ADAPT_GEAR = 16'h0394;
+  localparam logic [15:0] ADDR_ADAPT_SETTLE = 16'h0398;
 
   // Link monitor
   localparam logic [15:0] ADDR_MON_CTRL = 16'h0400;

@@ -254,7 +254,8 @@ module gbk_regs
   // Bits above the fields read zero and drive nothing
   logic unused_cfg_bits;
   assign unused_cfg_bits = ^{
-    cal_window[31:8], cal_gain[31:12], adapt_step[31:16], mon_ctrl[31:16], mon_ctrl[7:2],
+    cal_window[31:8], cal_gain[31:12], adapt_step[31:16], cfg_r[CFG_ADAPT_TRACK][31:16],
+    cfg_r[CFG_ADAPT_GEAR][31:16], cfg_r[CFG_ADAPT_SETTLE][31:20], mon_ctrl[31:16], mon_ctrl[7:2],
     seq_ctrl[31:15], seq_ctrl[7:2], seq_ctrl[0]
   };
 
@@ -290,11 +291,18 @@ module gbk_regs
     o_adapt_cfg.frz_dfe = adapt_ctrl[11];
     o_adapt_cfg.frz_alpha = adapt_ctrl[12];
     o_adapt_cfg.frz_levels = adapt_ctrl[13];
-    o_adapt_cfg.step_ffe = adapt_step[3:0];
-    o_adapt_cfg.step_dfe = adapt_step[7:4];
-    o_adapt_cfg.step_alpha = adapt_step[11:8];
-    o_adapt_cfg.step_level = adapt_step[15:12];
+    for (int loop = 0; loop < ADAPT_LOOPS; loop++) begin
+      o_adapt_cfg.acq_step[loop]   = adapt_step[LOG2_BITS*loop+:LOG2_BITS];
+      o_adapt_cfg.track_step[loop] = cfg_r[CFG_ADAPT_TRACK][LOG2_BITS*loop+:LOG2_BITS];
+    end
     o_adapt_cfg.floor = cfg_r[CFG_ADAPT_FLOOR][7:0];
+    o_adapt_cfg.acq_updates = cfg_r[CFG_ADAPT_GEAR][15:0];
+    o_adapt_cfg.settle_limit = cfg_r[CFG_ADAPT_SETTLE][15:0];
+    o_adapt_cfg.settle_log2 = cfg_r[CFG_ADAPT_SETTLE][SETTLE_LOG2_LSB+:LOG2_BITS];
+
+    // RESTART is a single-cycle action of an ADAPT_GEAR write
+    o_adapt_cfg.restart = write_id == REG_CFG && sel.index == REG_INDEX_BITS'(CFG_ADAPT_GEAR)
+                       ? clear[RESTART_LSB+:ADAPT_LOOPS] : '0;
 
     // SNAPSHOT and CLEAR are single-cycle actions of a MON_CTRL write
     o_mon_cfg.en = mon_ctrl[0];
@@ -674,6 +682,8 @@ module gbk_regs
     contents[REG_CDR_STATUS][CDR_SAT_BIT] = cdr_sat_r;
     contents[REG_ADAPT_STATUS][15:0] = adapt_status.updates;
     contents[REG_ADAPT_STATUS][ADAPT_LIMIT_BIT] = adapt_limit_r;
+    contents[REG_ADAPT_STATUS][ADAPT_TRACKING_LSB+:ADAPT_LOOPS] = adapt_status.tracking;
+    contents[REG_ADAPT_STATUS][ADAPT_SETTLED_LSB+:ADAPT_LOOPS] = adapt_status.settled;
 
     // Link monitor
     contents[REG_MON_MSE] = mon_view.mse;

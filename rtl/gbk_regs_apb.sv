@@ -117,6 +117,9 @@ module gbk_regs_apb
       ADDR_ADAPT_STEP:     return '{REG_CFG, REG_INDEX_BITS'(CFG_ADAPT_STEP)};
       ADDR_ADAPT_FLOOR:    return '{REG_CFG, REG_INDEX_BITS'(CFG_ADAPT_FLOOR)};
       ADDR_ADAPT_STATUS:   return '{REG_ADAPT_STATUS, '0};
+      ADDR_ADAPT_TRACK:    return '{REG_CFG, REG_INDEX_BITS'(CFG_ADAPT_TRACK)};
+      ADDR_ADAPT_GEAR:     return '{REG_CFG, REG_INDEX_BITS'(CFG_ADAPT_GEAR)};
+      ADDR_ADAPT_SETTLE:   return '{REG_CFG, REG_INDEX_BITS'(CFG_ADAPT_SETTLE)};
       ADDR_MON_CTRL:       return '{REG_CFG, REG_INDEX_BITS'(CFG_MON_CTRL)};
       ADDR_MON_MSE:        return '{REG_MON_MSE, '0};
       ADDR_MON_STATUS:     return '{REG_MON_STATUS, '0};
@@ -192,6 +195,9 @@ module gbk_regs_apb
     hits.cfg[CFG_ADAPT_CTRL]  = at(addr, ADDR_ADAPT_CTRL);
     hits.cfg[CFG_ADAPT_STEP]  = at(addr, ADDR_ADAPT_STEP);
     hits.cfg[CFG_ADAPT_FLOOR] = at(addr, ADDR_ADAPT_FLOOR);
+    hits.cfg[CFG_ADAPT_TRACK] = at(addr, ADDR_ADAPT_TRACK);
+    hits.cfg[CFG_ADAPT_GEAR]  = at(addr, ADDR_ADAPT_GEAR);
+    hits.cfg[CFG_ADAPT_SETTLE] = at(addr, ADDR_ADAPT_SETTLE);
     hits.cfg[CFG_MON_CTRL]    = at(addr, ADDR_MON_CTRL);
     hits.cfg[CFG_MON_LOL]     = at(addr, ADDR_MON_LOL);
     hits.cfg[CFG_SEQ_CTRL]    = at(addr, ADDR_SEQ_CTRL);

@@ -89,6 +89,10 @@ package gbk_regs_pkg;
   localparam int ADAPT_EN_BIT = 0;
   localparam int N_LOG2_LSB = 4;
   localparam int N_LOG2_MIN = 3;
+  localparam int SETTLE_LOG2_LSB = 16;
+  localparam int SETTLE_LOG2_MIN = 1;
+  localparam int SETTLE_LOG2_MAX = 12;
+  localparam int RESTART_LSB = 16;
 
   localparam int MODE_PRECODE_BIT = 0;
   localparam int MODE_MLSE_EN_BIT = 1;
@@ -106,6 +110,8 @@ package gbk_regs_pkg;
   localparam int CAL_SAT_LSB = 8;
   localparam int CDR_SAT_BIT = 8;
   localparam int ADAPT_LIMIT_BIT = 16;
+  localparam int ADAPT_TRACKING_LSB = 20;
+  localparam int ADAPT_SETTLED_LSB = 24;
   localparam int SEQ_DONE_LSB = 8;
   localparam int SEQ_TIMEOUT_LSB = 16;
   localparam int COUNTER_BITS = 48;
@@ -131,7 +137,10 @@ package gbk_regs_pkg;
   localparam int CFG_MON_LOL = 13;
   localparam int CFG_SEQ_CTRL = 14;
   localparam int CFG_SEQ_TIMEOUT = 15;
-  localparam int CFG_REGS = CFG_SEQ_TIMEOUT + SEQ_PHASES;
+  localparam int CFG_ADAPT_TRACK = CFG_SEQ_TIMEOUT + SEQ_PHASES;
+  localparam int CFG_ADAPT_GEAR = CFG_ADAPT_TRACK + 1;
+  localparam int CFG_ADAPT_SETTLE = CFG_ADAPT_GEAR + 1;
+  localparam int CFG_REGS = CFG_ADAPT_SETTLE + 1;
 
   typedef logic [APB_DATA_BITS-1:0] word_t;
 
@@ -159,8 +168,11 @@ package gbk_regs_pkg;
       CFG_CDR_CTRL:    return '{bits: 32'h0000_FF0F, reset: 32'h0000_A40E};
       CFG_CDR_LOCK:    return '{bits: 32'hFFFF_FFFF, reset: 32'h07FF_0080};
       CFG_ADAPT_CTRL:  return '{bits: 32'h0000_3FF1, reset: 32'h0000_0640};
-      CFG_ADAPT_STEP:  return '{bits: 32'h0000_FFFF, reset: 32'h0000_0000};
+      CFG_ADAPT_STEP:  return '{bits: 32'h0000_FFFF, reset: 32'h0000_2222};
       CFG_ADAPT_FLOOR: return '{bits: 32'h0000_00FF, reset: adapt_floor_reset(symbols)};
+      CFG_ADAPT_TRACK: return '{bits: 32'h0000_FFFF, reset: 32'h0000_0000};
+      CFG_ADAPT_GEAR:  return '{bits: 32'h0000_FFFF, reset: 32'h0000_0100};
+      CFG_ADAPT_SETTLE: return '{bits: 32'h000F_FFFF, reset: 32'h0007_0200};
       CFG_MON_CTRL:    return '{bits: 32'h0000_FF03, reset: 32'h0000_0A00};
       CFG_MON_LOL:     return '{bits: 32'hFFFF_FFFF, reset: 32'hFFFF_FFFF};
       CFG_SEQ_CTRL:    return '{bits: 32'h0000_7F02, reset: 32'h0000_0000};
@@ -179,6 +191,7 @@ package gbk_regs_pkg;
     logic  [LOG2_BITS-1:0] window;
     logic  [LOG2_BITS-1:0] sub;
     logic  [LOG2_BITS-1:0] rate;
+    logic  [LOG2_BITS-1:0] settle;
     result = value;
     window = value[WIN_LOG2_LSB+:LOG2_BITS];
     sub    = value[SUB_LOG2_LSB+:LOG2_BITS];
@@ -187,12 +200,18 @@ package gbk_regs_pkg;
     if (sub < LOG2_BITS'(SUB_LOG2_MIN)) sub = LOG2_BITS'(SUB_LOG2_MIN);
     if (sub > window) sub = window;
     if (rate < LOG2_BITS'(N_LOG2_MIN)) rate = LOG2_BITS'(N_LOG2_MIN);
+    settle = value[SETTLE_LOG2_LSB+:LOG2_BITS];
+    if (settle < LOG2_BITS'(SETTLE_LOG2_MIN)) settle = LOG2_BITS'(SETTLE_LOG2_MIN);
+    if (settle > LOG2_BITS'(SETTLE_LOG2_MAX)) settle = LOG2_BITS'(SETTLE_LOG2_MAX);
     if (index == CFG_CAL_WINDOW) begin
       result[WIN_LOG2_LSB+:LOG2_BITS] = window;
       result[SUB_LOG2_LSB+:LOG2_BITS] = sub;
     end
     if (index == CFG_ADAPT_CTRL) begin
       result[N_LOG2_LSB+:LOG2_BITS] = rate;
+    end
+    if (index == CFG_ADAPT_SETTLE) begin
+      result[SETTLE_LOG2_LSB+:LOG2_BITS] = settle;
     end
     return result;
   endfunction
@@ -242,22 +261,6 @@ package gbk_regs_pkg;
   } cdr_cfg_t;
 
   typedef struct packed {
-    logic       en;
-    shift_t     n_log2;
-    logic       frz_ffe;
-    logic       frz_main;
-    logic       frz_pre1;
-    logic       frz_dfe;
-    logic       frz_alpha;
-    logic       frz_levels;
-    shift_t     step_ffe;
-    shift_t     step_dfe;
-    shift_t     step_alpha;
-    shift_t     step_level;
-    logic [7:0] floor;
-  } adapt_cfg_t;
-
-  typedef struct packed {
     logic        en;
     logic        prbs_en;
     logic        snapshot;
@@ -286,6 +289,25 @@ package gbk_regs_pkg;
   localparam int ADAPT_LOOP_DFE = 1;
   localparam int ADAPT_LOOP_ALPHA = 2;
   localparam int ADAPT_LOOP_LEVELS = 3;
+
+  // Steps, freeze bits and restarts are indexed by loop
+  typedef struct packed {
+    logic                                en;
+    shift_t                              n_log2;
+    logic                                frz_ffe;
+    logic                                frz_main;
+    logic                                frz_pre1;
+    logic                                frz_dfe;
+    logic                                frz_alpha;
+    logic                                frz_levels;
+    shift_t [ADAPT_LOOPS-1:0]            acq_step;
+    shift_t [ADAPT_LOOPS-1:0]            track_step;
+    logic   [7:0]                        floor;
+    logic   [15:0]                       acq_updates;
+    logic   [ADAPT_LOOPS-1:0]            restart;
+    logic   [15:0]                       settle_limit;
+    shift_t                              settle_log2;
+  } adapt_cfg_t;
 
   // Enables that the sequencer drives while it is busy
   typedef struct packed {

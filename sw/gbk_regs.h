@@ -299,9 +299,10 @@
 #define GBK_ADAPT_CTRL_FRZ_LEVELS_SHIFT 13
 #define GBK_ADAPT_CTRL_FRZ_LEVELS_MASK  0x00002000u
 
-/* Each step n adds 2^n / 256 of a coefficient LSB per unit of block sum */
+/* Acquisition steps. Each step n adds 2^n / 256 of a coefficient LSB per
+ * unit of block sum. ADAPT_TRACK holds the tracking steps in the same layout. */
 #define GBK_ADAPT_STEP                  0x0384u
-#define GBK_ADAPT_STEP_RESET            0x00000000u
+#define GBK_ADAPT_STEP_RESET            0x00002222u
 #define GBK_ADAPT_STEP_FFE_SHIFT        0
 #define GBK_ADAPT_STEP_FFE_MASK         0x0000000Fu
 #define GBK_ADAPT_STEP_DFE_SHIFT        4
@@ -324,6 +325,45 @@
 #define GBK_ADAPT_STATUS_UPDATES_MASK   0x0000FFFFu
 #define GBK_ADAPT_STATUS_LIMIT_SHIFT    16
 #define GBK_ADAPT_STATUS_LIMIT_MASK     0x00010000u
+#define GBK_ADAPT_STATUS_TRACKING_SHIFT 20
+#define GBK_ADAPT_STATUS_TRACKING_MASK  0x00F00000u
+#define GBK_ADAPT_STATUS_SETTLED_SHIFT  24
+#define GBK_ADAPT_STATUS_SETTLED_MASK   0x0F000000u
+
+/* Bits of TRACKING, SETTLED and RESTART, one per loop */
+#define GBK_ADAPT_LOOP_FFE              0
+#define GBK_ADAPT_LOOP_DFE              1
+#define GBK_ADAPT_LOOP_ALPHA            2
+#define GBK_ADAPT_LOOP_LEVELS           3
+
+#define GBK_ADAPT_TRACK                 0x0390u
+#define GBK_ADAPT_TRACK_RESET           0x00000000u
+#define GBK_ADAPT_TRACK_FFE_SHIFT       0
+#define GBK_ADAPT_TRACK_FFE_MASK        0x0000000Fu
+#define GBK_ADAPT_TRACK_DFE_SHIFT       4
+#define GBK_ADAPT_TRACK_DFE_MASK        0x000000F0u
+#define GBK_ADAPT_TRACK_ALPHA_SHIFT     8
+#define GBK_ADAPT_TRACK_ALPHA_MASK      0x00000F00u
+#define GBK_ADAPT_TRACK_LEVEL_SHIFT     12
+#define GBK_ADAPT_TRACK_LEVEL_MASK      0x0000F000u
+
+/* RESTART is write one for a single-cycle action, reads zero */
+#define GBK_ADAPT_GEAR                  0x0394u
+#define GBK_ADAPT_GEAR_RESET            0x00000100u
+#define GBK_ADAPT_GEAR_ACQ_UPDATES_SHIFT 0
+#define GBK_ADAPT_GEAR_ACQ_UPDATES_MASK 0x0000FFFFu
+#define GBK_ADAPT_GEAR_RESTART_SHIFT    16
+#define GBK_ADAPT_GEAR_RESTART_MASK     0x000F0000u
+
+/* WIN_LOG2 range 1..12 */
+#define GBK_ADAPT_SETTLE                0x0398u
+#define GBK_ADAPT_SETTLE_RESET          0x00070200u
+#define GBK_ADAPT_SETTLE_LIMIT_SHIFT    0
+#define GBK_ADAPT_SETTLE_LIMIT_MASK     0x0000FFFFu
+#define GBK_ADAPT_SETTLE_WIN_LOG2_SHIFT 16
+#define GBK_ADAPT_SETTLE_WIN_LOG2_MASK  0x000F0000u
+#define GBK_ADAPT_SETTLE_WIN_LOG2_MIN   1u
+#define GBK_ADAPT_SETTLE_WIN_LOG2_MAX   12u
 
 /* -----------------------------------------------------------------------------
  * Link monitor, reads zero in a build without the monitor
