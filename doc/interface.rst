@@ -628,24 +628,38 @@ Addr     Register      Bits    Access  Reset    Field
 0x380    ADAPT_CTRL    11      RW      0        FRZ_DFE
 0x380    ADAPT_CTRL    12      RW      0        FRZ_ALPHA
 0x380    ADAPT_CTRL    13      RW      0        FRZ_LEVELS
-0x384    ADAPT_STEP    3:0     RW      0        FFE step shift, 2^n fraction LSB per unit of sum
-0x384    ADAPT_STEP    7:4     RW      0        DFE step
-0x384    ADAPT_STEP    11:8    RW      0        Alpha step
-0x384    ADAPT_STEP    15:12   RW      0        Level step
+0x384    ADAPT_STEP    3:0     RW      2        FFE acquisition step shift, 2^n fraction LSB
+                                                per unit of sum
+0x384    ADAPT_STEP    7:4     RW      2        DFE acquisition step
+0x384    ADAPT_STEP    11:8    RW      2        Alpha acquisition step
+0x384    ADAPT_STEP    15:12   RW      2        Level acquisition step
 0x388    ADAPT_FLOOR   7:0     RW      S/8      Transition floor of a captured word
 0x38C    ADAPT_STATUS  15:0    RO      0        UPDATES, captures past the floor, saturating
 0x38C    ADAPT_STATUS  16      W1C     0        LIMIT, a coefficient reached a limit, sticky
-0x3A0    ADAPT_TRACK   3:0     RW      0xF      EN, tracking of loops FFE, DFE, alpha, levels
+0x38C    ADAPT_STATUS  23:20   RO      0        TRACKING, one bit per loop
+0x38C    ADAPT_STATUS  27:24   RO      0        SETTLED, one bit per loop
+0x390    ADAPT_TRACK   3:0     RW      0        FFE tracking step shift
+0x390    ADAPT_TRACK   7:4     RW      0        DFE tracking step
+0x390    ADAPT_TRACK   11:8    RW      0        Alpha tracking step
+0x390    ADAPT_TRACK   15:12   RW      0        Level tracking step
+0x394    ADAPT_GEAR    15:0    RW      256      ACQ_UPDATES, updates of a loop in acquisition
+0x394    ADAPT_GEAR    19:16   W1P     0        RESTART, one bit per loop
+0x398    ADAPT_SETTLE  15:0    RW      512      LIMIT, bound on a window sum
+0x398    ADAPT_SETTLE  19:16   RW      7        WIN_LOG2, settle window 2^n updates, range 1..12
+0x3A0    ADAPT_HOLDS   3:0     RW      0xF      EN, bursts and holds in tracking, one bit per loop
 0x3A4    ADAPT_BURST   15:0    RW      0x6666   BL, burst of 2^n updates, one field per loop
 0x3A8    ADAPT_HOLD    15:0    RW      0x8888   HL, hold of 2^n updates, one field per loop
-0x3AC    ADAPT_TSTAT   3:0     RO      0        Loops in a burst, one bit per loop
-0x3AC    ADAPT_TSTAT   7:4     RO      0        Loops in a hold, one bit per loop
+0x3AC    ADAPT_PHASE   3:0     RO      0        Loops in a burst, one bit per loop
+0x3AC    ADAPT_PHASE   7:4     RO      0        Loops in a hold, one bit per loop
 =======  ============  ======  ======  =======  =================================================
 
-The step, the fraction and the reset value of ADAPT_FLOOR are defined in
-section 12.3, and the tracking registers in section 12.5. The fields of
-ADAPT_BURST and ADAPT_HOLD are 4 bits wide, in the order of ADAPT_STEP (FFE in
-bits 3:0, DFE, alpha, levels in bits 15:12), and take every value 0 to 15.
+Bits that hold one bit per loop are ordered FFE, DFE, alpha and levels from
+the lowest bit, so RESTART of the DFE loop is bit 17 and SETTLED of the
+levels is bit 27. The steps, the fraction and the reset value of
+ADAPT_FLOOR are defined in section 12.3, the gear and the settle window in
+section 12.4, and the bursts and holds in section 12.5. The fields of
+ADAPT_BURST and ADAPT_HOLD are 4 bits wide, in the same order from bit 0
+(FFE in bits 3:0, levels in bits 15:12), and take every value 0 to 15.
 
 8.7 Link monitor
 ----------------
@@ -1410,8 +1424,9 @@ the FFE input window, the FFE output and the selected decisions of one word,
 correlates the signs of that word's errors with the signs of its data, and
 adds the block sums, scaled by each loop's step, to the coefficients of the
 active set. The loops are the 12 FFE taps, the DFE tap ``b``, alpha and the
-four levels ``L[0..3]``. Each loop has its own step and freeze bit, and every
-coefficient saturates at its limits. An update enters the active set in one
+four levels ``L[0..3]``. Each loop has its own freeze bit and its own steps
+for acquisition and for tracking, and every coefficient saturates at its
+limits. An update enters the active set in one
 cycle, group by group, and reaches every unit with the words that follow it
 (section 7.1).
 
@@ -1505,8 +1520,8 @@ Sum                         Definition
 Each adapted coefficient ``c`` has a hidden fraction ``f`` of 8 bits, and the
 loop integrates on ``V = 256 c + f``. A fraction is 128 after either reset,
 and every fraction of a group is set to 128 when a commit names that group.
-With the step shift ``STEP`` of the coefficient's loop (ADAPT_STEP) and its
-sum ``G``, the update in cycle ``U`` is
+With the step shift ``STEP`` of the coefficient's loop and its sum ``G``,
+the update in cycle ``U`` is
 
 .. code-block:: text
 
@@ -1514,11 +1529,13 @@ sum ``G``, the update in cycle ``U`` is
    V' = min(max(W, -128 * 256), 127 * 256 + 255)
    c' = V' >>> 8,  f' = V' mod 256
 
-where ``c`` is the coefficient's value in the active set in cycle ``U`` and
-``STEP`` is read in cycle ``U-2``. The limits are -128 and 127 for every
-adapted coefficient. The coefficient
-reaches a limit when ``W`` lies outside the range and is clamped. The
-update applies to a coefficient only if all of the following hold:
+where ``c`` is the coefficient's value in the active set in cycle ``U``.
+``STEP`` is the loop's field of ADAPT_TRACK if the loop is in tracking in
+cycle ``U-2`` (section 12.4), and its field of ADAPT_STEP otherwise, read in
+cycle ``U-2``. The limits are -128 and 127 for every adapted coefficient.
+The coefficient reaches a limit when ``W`` lies outside the range and is
+clamped. The update applies to a coefficient only if all of the following
+hold:
 
 * ``X >= ADAPT_FLOOR``.
 * The coefficient is not frozen (table below).
@@ -1552,9 +1569,71 @@ the named groups are written. The other fields of a named group (the cursor,
 the programmed thresholds) keep their active values. An update that names a
 group advances SET_ID once (section 7.1), and one that names none leaves it.
 
-12.4 Status, resets and o_active
---------------------------------
+12.4 Gear, settling and status
+------------------------------
 
+The four loops are numbered 0 to 3 in the order FFE (the 12 FFE taps), DFE
+(``b``), alpha (``A``) and levels (``L[0..3]``). A loop is running in a
+cycle when ADAPT_CTRL.EN is set, soft reset is not in force and the loop's
+freeze bit (FRZ_FFE, FRZ_DFE, FRZ_ALPHA or FRZ_LEVELS) is clear, and for
+alpha when the build has the MLSE. It is stopped otherwise. FRZ_MAIN and
+FRZ_PRE1 freeze single taps and do not stop the FFE loop.
+
+Each loop starts in acquisition, with the steps of ADAPT_STEP, and drops to
+tracking, with the steps of ADAPT_TRACK, after ADAPT_GEAR.ACQ_UPDATES
+updates. In tracking it adds up the block sums of each of its coefficients
+over windows of ``2^WIN_LOG2`` updates, and it reports itself settled when
+every such window sum of the last window lies within ADAPT_SETTLE.LIMIT of
+zero. The sums are watched rather than the codes, because a sign-sign loop
+changes some code at almost every update even when it has settled. Every
+loop keeps the following state:
+
+* ``K``, its count of updates in acquisition, 0 to 65535.
+* ``w``, the number of updates in its open window.
+* ``A[j]``, the window sum of each of its coefficients, signed and
+  saturated to -524288..524287.
+* SETTLED, one bit.
+
+The loop is in tracking in a cycle when it is running and ``K >=
+ACQ_UPDATES``, and in acquisition otherwise. A capture counts for a loop
+when it reaches its update cycle ``U`` with ``X >= ADAPT_FLOOR`` and the loop
+is running in cycle ``U-2``, whether or not a value changes. At the end of
+every cycle ``c`` the first of the following rules that applies is taken:
+
+* Hard reset, the loop stopped in cycle ``c``, or a write of ADAPT_GEAR with
+  the loop's RESTART bit set completing in cycle ``c``: ``K``, ``w``, every
+  ``A[j]`` and SETTLED are cleared.
+* The loop in acquisition in cycle ``c``: ``w``, every ``A[j]`` and SETTLED
+  are cleared. If ``c`` is the update cycle of a capture that counts for the
+  loop, ``K`` increases by one.
+* The loop in tracking, and ``c`` the update cycle of a capture that counts
+  for it: every coefficient of the loop forms ``A'[j] = A[j] + G``, with the
+  coefficient's sum ``G`` of section 12.2, or ``A'[j] = A[j]`` if the
+  coefficient is frozen (section 12.3, read in cycle ``U-2``), saturated to
+  the range of ``A``. If ``w + 1 >= 2^WIN_LOG2`` the window closes: SETTLED
+  is set if ``|A'[j]| <= LIMIT`` for every coefficient of the loop and
+  cleared otherwise, and ``w`` and every ``A[j]`` are cleared. Otherwise
+  ``w`` increases by one and every ``A[j]`` takes ``A'[j]``.
+* In every other cycle the state is kept.
+
+ACQ_UPDATES, WIN_LOG2 and LIMIT are read in cycle ``c``. A commit that drops
+a coefficient's update (section 12.3) leaves its sum in the window. A loop
+that starts running therefore always starts in acquisition, and so does a
+loop restarted by software, while raising ACQ_UPDATES above ``K`` returns a
+loop to acquisition and lowering it to ``K`` or below moves it to tracking at
+once. With ACQ_UPDATES at zero a loop tracks from its first update.
+
+The reset values suit bring-up at 128 symbols. Acquisition takes 256
+updates at a step of 4 fraction LSB per unit of sum, and tracking runs at 1
+fraction LSB per unit of sum, so a window of 128 updates moves a coefficient
+by ``A[j] / 256`` codes and the reset LIMIT of 512 allows a drift of two
+codes. A loop that settles on its first window reports SETTLED 384 updates
+after it starts, which is about 10,400 cycles with the MLSE at the reset
+N_LOG2.
+
+ADAPT_STATUS.TRACKING[l] reads one in every cycle in which loop ``l`` is in
+tracking, and ADAPT_STATUS.SETTLED[l] reads the loop's SETTLED bit, so a
+window that closes in cycle ``U`` is read from cycle ``U+1``.
 ADAPT_STATUS.UPDATES counts the captures that reached their update cycle
 with ``X >= ADAPT_FLOOR``, whether or not a value changed, and saturates at
 65535. ADAPT_STATUS.LIMIT and IRQ_STATUS.ADAPT_SAT are set at the end of
@@ -1562,50 +1641,57 @@ cycle ``U`` when a coefficient to which the update applies reaches a limit.
 Both changes are read from cycle ``U+1``.
 
 Hard reset and soft reset return the engine to its reset state: no capture
-in flight, no capture since the reset, fractions at 128 and UPDATES at 0. The
-active coefficients are kept through soft reset (section 6.2), so
-adaptation resumes from them. ADAPT_STATUS.LIMIT and IRQ_STATUS.ADAPT_SAT
-belong to the register file, so soft reset keeps them, and only a hard reset
-or a write of one clears them.
+in flight, no capture since the reset, fractions at 128, UPDATES at 0 and
+every loop stopped, with its gear state cleared. The active coefficients are
+kept through soft reset (section 6.2), so adaptation resumes from them, in
+acquisition. ADAPT_STATUS.LIMIT and IRQ_STATUS.ADAPT_SAT belong to the
+register file, so soft reset keeps them, and only a hard reset or a write of
+one clears them.
 
 The internal signal ``o_active`` tells the skew estimator that the FFE is
 adapting. It is high in every cycle in which ADAPT_CTRL.EN is set,
 ADAPT_CTRL.FRZ_FFE is clear and soft reset is not in force.
 
-12.5 Tracking
--------------
+12.5 Bursts and holds
+---------------------
 
 Sign-sign LMS on an 8-bit code toggles between the two codes either side of
 the optimum, and the duty cycle of the toggling encodes where the optimum
-lies. In the tracking mode each loop therefore alternates short estimation
-bursts, in which it adapts as in section 12.3 and sums the codes its
-coefficients take, with holds at the code nearest the mean of that sum. The
-holds keep the toggling out of the data path and out of the CDR's phase
+lies. In tracking (section 12.4) each loop therefore alternates short
+estimation bursts, in which it adapts as in section 12.3 and sums the codes
+its coefficients take, with holds at the code nearest the mean of that sum.
+The holds keep the toggling out of the data path and out of the CDR's phase
 detector.
 
-The loops of this section are the four loops of ADAPT_STEP: FFE (the 12
-taps), DFE (the tap ``b``), alpha and levels (``L[0..3]``). Loop ``l`` has
-the enable ADAPT_TRACK.EN[l], the burst length ``2^BL`` updates and the hold
-length ``2^HL`` updates, with ``BL`` and ``HL`` its fields of ADAPT_BURST and
-ADAPT_HOLD. These fields are read in cycle ``U-2``, like the steps.
+Loop ``l`` (numbered as in section 12.4) has the enable ADAPT_HOLDS.EN[l],
+the burst length ``2^BL`` updates and the hold length ``2^HL`` updates, with
+``BL`` and ``HL`` its fields of ADAPT_BURST and ADAPT_HOLD. These are read in
+cycle ``U-2``, like the steps. Each loop is in one of three phases: plain,
+burst and hold. A plain loop adapts as in section 12.3 alone.
 
-An update counts for a loop when ``X >= ADAPT_FLOOR``, the loop is not
-frozen as a whole and its group is not stale. The loop is frozen as a whole
-by FRZ_FFE, FRZ_DFE, FRZ_ALPHA (or a build without the MLSE) and FRZ_LEVELS
-respectively, and its group is stale when a commit naming it drops the
-update by the rule of section 12.3. An update that does not count for a loop
-changes nothing of the loop's tracking state.
+A capture counts for the bursts and holds of a loop when it counts for the
+loop by section 12.4 (it reaches ``U`` with ``X >= ADAPT_FLOOR`` and the loop
+running in cycle ``U-2``), and no commit naming the loop's group drops its
+update by the rule of section 12.3. The phase in cycle ``U`` decides whether
+the update applies. At the end of every cycle ``c`` the first of the
+following rules that applies is taken:
 
-Each loop is in one of three phases: plain, burst and hold. After either
-reset every loop is plain, and a plain loop adapts as in section 12.3 alone.
-At every update with ``X >= ADAPT_FLOOR``, a loop whose EN bit is clear, or
-which is not in its tracking gear (section 12.3), becomes plain. Otherwise
-the phases advance at the updates that count for the loop, as listed in the
-table below, with ``j`` the number of counted updates in the current burst or
-hold, this one included.
+* The loop not in tracking in cycle ``c`` (section 12.4): the loop becomes
+  plain, and ``j`` and its sums are cleared.
+* A commit naming the loop's group writes the active set in cycle ``c``: a
+  loop in a burst or hold starts a new burst, with ``j`` and its sums
+  cleared. A plain loop stays plain.
+* ``c`` is the update cycle of a capture that counts for the loop, and its
+  EN bit is clear: the update applies as in section 12.3, and the loop
+  becomes plain with ``j`` and its sums cleared.
+* ``c`` is the update cycle of a capture that counts for the loop, and its
+  EN bit is set: the update acts and the phase advances as listed in the
+  table below, with ``j`` the number of counted updates in the current burst
+  or hold, this one included.
+* In every other cycle the state is kept.
 
 =====================  ===================================================================
-Phase at the update    Update and next phase
+Phase in cycle ``U``   Update and next phase
 =====================  ===================================================================
 Plain                  Starts a burst, and is its update ``j = 1`` (rows below)
 Burst, ``j < 2^BL``    Applies as in section 12.3 and adds to each coefficient's sum.
@@ -1614,16 +1700,17 @@ Burst, ``j = 2^BL``    Adds to the sums, then writes the held values below inste
                        values of section 12.3. Enters the hold with ``j = 0``
 Hold, ``j < 2^HL``     No coefficient or fraction of the loop changes. Stays in the hold
 Hold, ``j = 2^HL``     No coefficient or fraction of the loop changes. The next counted
-                       update starts a new burst
+                       update starts a new burst with ``j = 1`` and its sums at 0
 =====================  ===================================================================
 
 Each coefficient of the loop has a sum ``A``, which is 0 when a burst
 starts. At every update of the burst, the last included, the code that the
 coefficient holds after the update is added to ``A``: the value ``c'`` of
 section 12.3 when the update applies to it, otherwise its value in the
-active set. At the burst's last update, every coefficient of the loop that
-is not frozen by the table of section 12.3 takes the held value ``h``, with
-its fraction set to 128, and a frozen coefficient keeps its value and
+active set. A coefficient frozen by FRZ_MAIN or FRZ_PRE1 therefore adds its
+unchanged code. At the burst's last update, every coefficient of the loop
+that is not frozen by the table of section 12.3 takes the held value ``h``,
+with its fraction set to 128, and a frozen coefficient keeps its value and
 fraction.
 
 .. code-block:: text
@@ -1637,34 +1724,21 @@ values enter the active set at the end of cycle ``U`` of the burst's last
 update, so they apply to words offered in cycle ``U+1`` and later, like any
 update, and they name their groups and advance SET_ID by the rules of section
 12.3. ADAPT_STATUS.LIMIT and IRQ_STATUS.ADAPT_SAT are set by ``W`` of every
-burst update, the last included, as in section 12.4. A hold update applies
-to no coefficient of the loop, so it never reaches a limit. UPDATES counts
-every update of section 12.4, in any phase.
+burst update, the last included, as in section 12.4, and a clamped code is
+added to the sum like any other. A hold update applies to no coefficient of
+the loop, so it never reaches a limit. UPDATES, the gear count ``K`` and the
+settle window sums of section 12.4 take every counted update, in any phase.
 
-The table below gives the effect of the other controls on a loop's tracking
-state, which is its phase, its count ``j`` and its sums.
+The rules above cover the other controls. A freeze of the whole loop,
+ADAPT_CTRL.EN clear and either reset stop the loop (section 12.4), so it
+leaves tracking and becomes plain, and it starts its next tracking with a
+burst. So does a RESTART of the loop or an ACQ_UPDATES raised above ``K``. A
+capture abandoned by section 12.1 changes nothing.
 
-==========================================  =================================================
-Event                                       Tracking state
-==========================================  =================================================
-Freeze of the whole loop                    Kept, its updates do not count
-Freeze of one FFE tap (FRZ_MAIN,            The loop goes on. The tap keeps its value, and
-FRZ_PRE1)                                   its unchanged code is added to its sum
-ADAPT_CTRL.EN clear, abandoned capture      Kept, no update takes place
-Commit naming the loop's group              A loop in a burst or hold starts a new burst with
-                                            ``j = 0`` and the sums at 0, in the cycle in
-                                            which the commit writes the active set. A plain
-                                            loop stays plain
-ADAPT_TRACK.EN[l] clear                     Plain from the next update with
-                                            ``X >= ADAPT_FLOOR``, sums and ``j`` at 0
-Soft reset, hard reset                      Plain, sums and ``j`` at 0
-Saturation (``W`` clamped)                  The clamped code is added to the sum
-==========================================  =================================================
-
-ADAPT_TSTAT shows each loop's phase from the cycle after the one in which
-it changed. With the reset values every loop tracks, with bursts of 64
-updates and holds of 256 updates. At the reset capture spacing (N_LOG2 = 4)
-that is a burst of 1,024 cycles every 5,120 cycles.
+ADAPT_PHASE shows each loop's phase from the cycle after the one in which it
+changed. With the reset values every loop uses bursts and holds in tracking,
+with bursts of 64 updates and holds of 256 updates. At the reset capture
+spacing (N_LOG2 = 4) that is a burst of 1,024 cycles every 5,120 cycles.
 
 13. MLSE
 ========

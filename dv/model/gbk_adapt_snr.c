@@ -26,6 +26,9 @@
 #define ADDR_ADAPT_CTRL  0x380
 #define ADDR_ADAPT_STEP  0x384
 #define ADDR_ADAPT_FLOOR 0x388
+#define ADDR_ADAPT_HOLDS 0x3A0
+#define ADDR_ADAPT_BURST 0x3A4
+#define ADDR_ADAPT_HOLD  0x3A8
 #define ADAPT_EN         0x001u
 #define ADAPT_FRZ_MAIN   0x200u
 #define ADAPT_FRZ_PRE1   0x400u
@@ -181,22 +184,15 @@ int main(int argc, char **argv) {
   }
   post(&queue, ADDR_FFE_CURSOR, (unsigned)eq.cursor);
   post(&queue, ADDR_COMMIT, 7);
-  post(&queue, ADDR_ADAPT_STEP, 0x3333);
-  post(&queue, 0x3A0, 0);
+  if (opt.burst_log2 >= 0) post(&queue, ADDR_ADAPT_BURST, 0x1111u * (unsigned)opt.burst_log2);
+  if (opt.hold_log2 >= 0) post(&queue, ADDR_ADAPT_HOLD, 0x1111u * (unsigned)opt.hold_log2);
+  post(&queue, ADDR_ADAPT_HOLDS, opt.track);
   post(&queue, ADDR_ADAPT_FLOOR, (unsigned)(word - 1) / 4);
   post(&queue, ADDR_ADAPT_CTRL, ADAPT_EN | 3u << 4 | opt.freeze);
 
   while (fx.symbols < (long)opt.link.symbols || fl.symbols < (long)opt.link.symbols) {
     int scoring = cycle >= opt.adapt_cycles;
 
-    // Step gears: coarse, fine, then finest for the measurement
-    if (cycle == opt.adapt_cycles / 2) post(&queue, ADDR_ADAPT_STEP, 0x1111);
-    if (cycle == 3 * opt.adapt_cycles / 4) {
-      post(&queue, ADDR_ADAPT_STEP, 0x0000);
-      if (opt.burst_log2 >= 0) post(&queue, 0x3A4, 0x1111u * (unsigned)opt.burst_log2);
-      if (opt.hold_log2 >= 0) post(&queue, 0x3A8, 0x1111u * (unsigned)opt.hold_log2);
-      post(&queue, 0x3A0, opt.track);
-    }
     if (cycle == opt.adapt_cycles - 64 && opt.stop) post(&queue, ADDR_ADAPT_CTRL, opt.freeze);
 
     gbk_chan_cycle(pi_code);

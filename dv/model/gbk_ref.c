@@ -134,7 +134,10 @@ static void reset_regs(void) {
   r->cdr_lock    = 0x07FF0080;
   r->adapt_ctrl  = 0x640;
   r->adapt_floor = (uint32_t)gbk_m.symbols / 8;
-  r->adapt_track = 0xF;
+  r->adapt_step   = 0x2222;
+  r->adapt_gear   = 256;
+  r->adapt_settle = 0x70200;
+  r->adapt_holds  = 0xF;
   r->adapt_burst = 0x6666;
   r->adapt_hold  = 0x8888;
   r->mon_ctrl    = 0xA00;
@@ -279,7 +282,10 @@ static int reg_read(unsigned a, uint32_t *v) {
     case 0x384: *v = r->adapt_step; return 1;
     case 0x388: *v = r->adapt_floor; return 1;
     case 0x38C: *v = gbk_adapt_status(); return 1;
-    case 0x3A0: *v = r->adapt_track; return 1;
+    case 0x390: *v = r->adapt_track; return 1;
+    case 0x394: *v = r->adapt_gear; return 1;
+    case 0x398: *v = r->adapt_settle; return 1;
+    case 0x3A0: *v = r->adapt_holds; return 1;
     case 0x3A4: *v = r->adapt_burst; return 1;
     case 0x3A8: *v = r->adapt_hold; return 1;
     case 0x3AC: *v = gbk_adapt_track_status(); return 1;
@@ -408,7 +414,18 @@ static int reg_write(unsigned a, uint32_t wd, int strb, uint32_t *clip_clear,
     case 0x384: r->adapt_step = merge(r->adapt_step, wd, mask & 0xFFFF); break;
     case 0x388: r->adapt_floor = merge(r->adapt_floor, wd, mask & 0xFF); break;
     case 0x38C: gbk_adapt_status_clear(wd & mask); break;
-    case 0x3A0: r->adapt_track = merge(r->adapt_track, wd, mask & 0xF); break;
+    case 0x390: r->adapt_track = merge(r->adapt_track, wd, mask & 0xFFFF); break;
+    case 0x394:
+      r->adapt_gear = merge(r->adapt_gear, wd, mask & 0xFFFF);
+      r->adapt_restart = (int)((wd & mask) >> 16) & 15;
+      break;
+    case 0x398: {
+      uint32_t v = merge(r->adapt_settle, wd, mask & 0xFFFFF);
+      int n = clamp((int)((v >> 16) & 15), 1, 12);
+      r->adapt_settle = (v & 0xFFFFu) | (uint32_t)n << 16;
+      break;
+    }
+    case 0x3A0: r->adapt_holds = merge(r->adapt_holds, wd, mask & 0xF); break;
     case 0x3A4: r->adapt_burst = merge(r->adapt_burst, wd, mask & 0xFFFF); break;
     case 0x3A8: r->adapt_hold = merge(r->adapt_hold, wd, mask & 0xFFFF); break;
     case 0x600: r->seq_ctrl = merge(r->seq_ctrl, wd, mask & 0x7F02); break;

@@ -31,6 +31,9 @@
 #define PHASE_OFF      0
 #define PHASE_BURST    1
 #define PHASE_HOLD     2
+#define K_MAX          65535
+#define WINDOW_MAX     524287
+#define WINDOW_MIN     (-524288)
 
 #define CTRL_EN        0x001u
 #define CTRL_FRZ_FFE   0x100u
@@ -73,8 +76,11 @@ typedef struct {
   uint32_t floor;
   uint32_t cdr_ctrl;
   uint32_t track;
+  uint32_t holds;
   uint32_t burst;
   uint32_t hold;
+  int      running_u2[LOOPS];
+  int      tracking_u2[LOOPS];
 
   // COMMIT writes of the last cycles, by cycle modulo HISTORY
   int history[HISTORY];
@@ -91,7 +97,20 @@ typedef struct {
   int new_fraction[COEFS];
   int limit_event;
   int applies[LOOPS];
+  int counts[LOOPS];
   int frozen_now[COEFS];
+
+  // Gear and settle state of each loop (K, w, window sums, SETTLED), and
+  // the loop states of the current cycle
+  int     gear_count[LOOPS];
+  int     window_count[LOOPS];
+  int32_t window_sum[COEFS];
+  int     settled[LOOPS];
+  int     running_now[LOOPS];
+  int     tracking_now[LOOPS];
+  int     acq_updates;
+  int     settle_limit;
+  int     settle_log2;
 
   // Tracking: phase and update count of each loop, burst sums of the codes
   int     phase[LOOPS];
@@ -143,7 +162,8 @@ static int loop_group(int loop) {
 }
 
 static int step_of(int index) {
-  return (int)((ad.step >> (4 * loop_of(index))) & 15);
+  int loop = loop_of(index);
+  return (int)(((ad.tracking_u2[loop] ? ad.track : ad.step) >> (4 * loop)) & 15);
 }
 
 static int field_of(uint32_t reg, int loop) {
@@ -163,21 +183,23 @@ static int frozen(int index) {
   return (c & CTRL_FRZ_LEVEL) != 0;
 }
 
-// Whole loop frozen: its updates do not apply and its tracking stands still
-static int loop_frozen(int loop) {
-  uint32_t c = ad.ctrl;
+// Loop running in this cycle: enabled, out of soft reset, not frozen whole
+static int loop_running(int loop, uint32_t ctrl) {
+  if (!(ctrl & CTRL_EN)) return 0;
   switch (loop) {
-    case LOOP_FFE: return (c & CTRL_FRZ_FFE) != 0;
-    case LOOP_DFE: return (c & CTRL_FRZ_DFE) != 0;
-    case LOOP_ALPHA: return (c & CTRL_FRZ_ALPHA) || !gbk_m.has_mlse;
-    default: return (c & CTRL_FRZ_LEVEL) != 0;
+    case LOOP_FFE: return !(ctrl & CTRL_FRZ_FFE);
+    case LOOP_DFE: return !(ctrl & CTRL_FRZ_DFE);
+    case LOOP_ALPHA: return !(ctrl & CTRL_FRZ_ALPHA) && gbk_m.has_mlse;
+    default: return !(ctrl & CTRL_FRZ_LEVEL);
   }
 }
 
-// Gear of the loop: tracking step in force
-static int loop_tracking_gear(int loop) {
-  (void)loop;
-  return 1;
+static void gear_clear(int loop, int all) {
+  if (all) ad.gear_count[loop] = 0;
+  ad.window_count[loop] = 0;
+  ad.settled[loop]      = 0;
+  for (int i = 0; i < COEFS; i++)
+    if (loop_of(i) == loop) ad.window_sum[i] = 0;
 }
 
 static void track_restart(int loop, int phase) {
@@ -194,7 +216,12 @@ static void engine_reset(void) {
   ad.pending   = 0;
   ad.updates   = 0;
   for (int i = 0; i < COEFS; i++) ad.fraction[i] = FRACTION_RESET;
-  for (int l = 0; l < LOOPS; l++) track_restart(l, PHASE_OFF);
+  for (int l = 0; l < LOOPS; l++) {
+    track_restart(l, PHASE_OFF);
+    gear_clear(l, 1);
+    ad.running_now[l]  = 0;
+    ad.tracking_now[l] = 0;
+  }
 }
 
 // -----------------------------------------------------------------------------
@@ -255,23 +282,23 @@ static void compute_update(void) {
             (unsigned long long)gbk_m.cycle);
     abort();
   }
-  for (int l = 0; l < LOOPS; l++) ad.applies[l] = 0;
+  for (int l = 0; l < LOOPS; l++) ad.applies[l] = ad.counts[l] = 0;
   if (ad.transitions < (int)(ad.floor & 0xFF)) return;
 
   ad.pending = 1;
   ad.counted = 1;
   for (int l = 0; l < LOOPS; l++) {
-    ad.applies[l] = !loop_frozen(l) && !(ad.stale & loop_group(l));
-    if ((!((ad.track >> l) & 1) || !loop_tracking_gear(l)) && ad.phase[l] != PHASE_OFF)
-      track_restart(l, PHASE_OFF);
+    ad.counts[l]  = ad.running_u2[l];
+    ad.applies[l] = ad.counts[l] && !(ad.stale & loop_group(l));
   }
   for (int i = 0; i < COEFS; i++) {
     int     c = *active_coef((coef_set_t *)active, i);
+    int     l = loop_of(i);
     int64_t v, w;
     ad.write[i]      = 0;
     ad.frozen_now[i] = frozen(i);
     if (frozen(i) || (ad.stale & group_of(i))) continue;
-    if (ad.phase[loop_of(i)] == PHASE_HOLD) continue;
+    if (ad.phase[l] == PHASE_HOLD && ad.applies[l] && ((ad.holds >> l) & 1)) continue;
     v = 256 * (int64_t)c + ad.fraction[i];
     w = v + (int64_t)ad.sum[i] * ((int64_t)1 << step_of(i));
     if (w < V_MIN || w > V_MAX) ad.limit_event = 1;
@@ -283,40 +310,77 @@ static void compute_update(void) {
   }
 }
 
-// Burst and hold of the loops to which this update applies. A burst adds
-// the code each coefficient holds after the update, and its last update
-// writes the rounded mean instead.
-static void track_update(int merging) {
+// Gear, settle windows, bursts and holds at the end of the cycle
+static void loops_update(int merging) {
   const coef_set_t *active = &gbk_m.r.active;
+  int               restart = gbk_m.r.adapt_restart;
 
-  if (!ad.pending) return;
   for (int l = 0; l < LOOPS; l++) {
-    int burst_log2, hold_log2;
+    int update = ad.pending && ad.counts[l];
 
-    if (merging & loop_group(l)) continue;
-    if (!((ad.track >> l) & 1) || !loop_tracking_gear(l) || !ad.applies[l]) continue;
+    // Gear and settle window
+    if (!ad.running_now[l] || ((restart >> l) & 1)) {
+      gear_clear(l, 1);
+    } else if (!ad.tracking_now[l]) {
+      gear_clear(l, 0);
+      if (update && ad.gear_count[l] < K_MAX) ad.gear_count[l]++;
+    } else if (update) {
+      int close = ad.window_count[l] + 1 >= (1 << ad.settle_log2);
+      int quiet = 1;
+      for (int i = 0; i < COEFS; i++) {
+        int64_t sum;
+        if (loop_of(i) != l) continue;
+        sum = ad.window_sum[i] + (ad.frozen_now[i] ? 0 : ad.sum[i]);
+        if (sum > WINDOW_MAX) sum = WINDOW_MAX;
+        if (sum < WINDOW_MIN) sum = WINDOW_MIN;
+        if (sum > ad.settle_limit || sum < -ad.settle_limit) quiet = 0;
+        ad.window_sum[i] = close ? 0 : (int32_t)sum;
+      }
+      if (close) {
+        ad.settled[l]      = quiet;
+        ad.window_count[l] = 0;
+      } else {
+        ad.window_count[l]++;
+      }
+    }
+
+    // Bursts and holds
+    if (!ad.tracking_now[l]) {
+      if (ad.phase[l] != PHASE_OFF || ad.phase_count[l]) track_restart(l, PHASE_OFF);
+      continue;
+    }
+    if (merging & loop_group(l)) {
+      if (ad.phase[l] != PHASE_OFF) track_restart(l, PHASE_BURST);
+      continue;
+    }
+    if (!update || !ad.applies[l]) continue;
+    if (!((ad.holds >> l) & 1)) {
+      track_restart(l, PHASE_OFF);
+      continue;
+    }
     if (ad.phase[l] == PHASE_OFF) track_restart(l, PHASE_BURST);
-
-    burst_log2 = field_of(ad.burst, l);
-    hold_log2  = field_of(ad.hold, l);
     ad.phase_count[l]++;
     if (ad.phase[l] == PHASE_HOLD) {
-      if (ad.phase_count[l] >= (1 << hold_log2)) track_restart(l, PHASE_BURST);
+      if (ad.phase_count[l] >= (1 << field_of(ad.hold, l))) track_restart(l, PHASE_BURST);
       continue;
     }
     for (int i = 0; i < COEFS; i++) {
       if (loop_of(i) != l) continue;
       ad.burst_sum[i] += ad.write[i] ? ad.value[i] : *active_coef((coef_set_t *)active, i);
     }
-    if (ad.phase_count[l] < (1 << burst_log2)) continue;
-    for (int i = 0; i < COEFS; i++) {
-      if (loop_of(i) != l || ad.frozen_now[i]) continue;
-      ad.write[i]        = 1;
-      ad.value[i]        = (int)asr(ad.burst_sum[i] + ((int64_t)1 << burst_log2 >> 1), burst_log2);
-      ad.new_fraction[i] = FRACTION_RESET;
+    if (ad.phase_count[l] < (1 << field_of(ad.burst, l))) continue;
+    {
+      int burst_log2 = field_of(ad.burst, l);
+      for (int i = 0; i < COEFS; i++) {
+        if (loop_of(i) != l || ad.frozen_now[i]) continue;
+        ad.write[i] = 1;
+        ad.value[i] = (int)asr(ad.burst_sum[i] + ((int64_t)1 << burst_log2 >> 1), burst_log2);
+        ad.new_fraction[i] = FRACTION_RESET;
+      }
     }
     track_restart(l, PHASE_HOLD);
   }
+  gbk_m.r.adapt_restart = 0;
 }
 
 void gbk_adapt_clock(int hard, int soft) {
@@ -328,6 +392,15 @@ void gbk_adapt_clock(int hard, int soft) {
   ad.pending     = 0;
   ad.counted     = 0;
   ad.limit_event = 0;
+
+  // Loop states of this cycle, before its APB write
+  ad.acq_updates  = (int)(r->adapt_gear & 0xFFFF);
+  ad.settle_limit = (int)(r->adapt_settle & 0xFFFF);
+  ad.settle_log2  = (int)((r->adapt_settle >> 16) & 15);
+  for (int l = 0; l < LOOPS; l++) {
+    ad.running_now[l]  = !hard && !soft && loop_running(l, r->adapt_ctrl);
+    ad.tracking_now[l] = ad.running_now[l] && ad.gear_count[l] >= ad.acq_updates;
+  }
 
   if (hard) {
     if (ad.in_flight) ad.count[1]++;
@@ -351,8 +424,13 @@ void gbk_adapt_clock(int hard, int soft) {
         ad.floor    = r->adapt_floor;
         ad.cdr_ctrl = r->cdr_ctrl;
         ad.track    = r->adapt_track;
+        ad.holds    = r->adapt_holds;
         ad.burst    = r->adapt_burst;
         ad.hold     = r->adapt_hold;
+        for (int l = 0; l < LOOPS; l++) {
+          ad.running_u2[l]  = ad.running_now[l];
+          ad.tracking_u2[l] = ad.tracking_now[l];
+        }
       }
       if (c == ad.update) {
         compute_update();
@@ -389,7 +467,7 @@ int gbk_adapt_commit(int commit, int merging) {
   ad.history[c % HISTORY] = commit;
   if (ad.in_flight && c + 1 <= ad.update) ad.stale |= commit;
 
-  track_update(merging);
+  loops_update(merging);
   if (ad.pending) {
     for (int i = 0; i < COEFS; i++) {
       int *coef;
@@ -412,8 +490,6 @@ int gbk_adapt_commit(int commit, int merging) {
 
   for (int i = 0; i < COEFS; i++)
     if (merging & group_of(i)) ad.fraction[i] = FRACTION_RESET;
-  for (int l = 0; l < LOOPS; l++)
-    if ((merging & loop_group(l)) && ad.phase[l] != PHASE_OFF) track_restart(l, PHASE_BURST);
 
   ad.pending = 0;
   ad.counted = 0;
@@ -421,7 +497,14 @@ int gbk_adapt_commit(int commit, int merging) {
 }
 
 uint32_t gbk_adapt_status(void) {
-  return (uint32_t)ad.updates | (ad.limit ? STATUS_LIMIT : 0);
+  uint32_t v = (uint32_t)ad.updates | (ad.limit ? STATUS_LIMIT : 0);
+  const regs_t *r = &gbk_m.r;
+  for (int l = 0; l < LOOPS; l++) {
+    int running = !r->soft_reset && loop_running(l, r->adapt_ctrl);
+    if (running && ad.gear_count[l] >= (int)(r->adapt_gear & 0xFFFF)) v |= 1u << (20 + l);
+    if (ad.settled[l]) v |= 1u << (24 + l);
+  }
+  return v;
 }
 
 uint32_t gbk_adapt_track_status(void) {
