@@ -28,6 +28,18 @@ package gbk_test_adapt_pkg;
   localparam bit [31:0] UPDATES_MASK = 32'h0000_FFFF;
   localparam bit [31:0] LIMIT_MASK = 32'h0001_0000;
   localparam bit [31:0] CDR_CTRL_RESET = 32'h0000_A40E;
+  localparam bit [31:0] ADAPT_STEP_RESET = 32'h0000_2222;
+  localparam bit [31:0] ADAPT_GEAR_RESET = 32'h0000_0100;
+  localparam bit [31:0] ADAPT_SETTLE_RESET = 32'h0007_0200;
+
+  // Bursts and holds
+  localparam bit [15:0] HOLDS_ADDR = 16'h03A0;
+  localparam bit [15:0] BURST_ADDR = 16'h03A4;
+  localparam bit [15:0] HOLD_ADDR = 16'h03A8;
+  localparam bit [15:0] PHASE_ADDR = 16'h03AC;
+  localparam bit [31:0] HOLDS_RESET = 32'h0000_000F;
+  localparam bit [31:0] BURST_RESET = 32'h0000_6666;
+  localparam bit [31:0] HOLD_RESET = 32'h0000_8888;
   localparam int IRQ_ADAPT = 2;
 
   // Adapted coefficients in the model's order
@@ -770,7 +782,14 @@ package gbk_test_adapt_pkg;
 
         if (round % 2 == 0)
           expect_read(ADDR_ADAPT_CTRL, ADAPT_CTRL_RESET, "ADAPT_CTRL after hard reset");
-        expect_read(ADDR_ADAPT_STEP, 0, "ADAPT_STEP after hard reset");
+        expect_read(ADDR_ADAPT_STEP, ADAPT_STEP_RESET, "ADAPT_STEP after hard reset");
+        expect_read(ADDR_ADAPT_TRACK, 0, "ADAPT_TRACK after hard reset");
+        expect_read(ADDR_ADAPT_GEAR, ADAPT_GEAR_RESET, "ADAPT_GEAR after hard reset");
+        expect_read(ADDR_ADAPT_SETTLE, ADAPT_SETTLE_RESET, "ADAPT_SETTLE after hard reset");
+        expect_read(HOLDS_ADDR, HOLDS_RESET, "ADAPT_HOLDS after hard reset");
+        expect_read(BURST_ADDR, BURST_RESET, "ADAPT_BURST after hard reset");
+        expect_read(HOLD_ADDR, HOLD_RESET, "ADAPT_HOLD after hard reset");
+        expect_read(PHASE_ADDR, 0, "ADAPT_PHASE after hard reset");
         // The reset floor is S/8, a count that every word width can reach
         expect_read(ADDR_ADAPT_FLOOR, 32'(cfg.symbols / 8), "ADAPT_FLOOR after hard reset");
         expect_read(ADDR_ADAPT_STATUS, 0, "ADAPT_STATUS after hard reset");
