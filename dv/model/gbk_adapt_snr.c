@@ -12,6 +12,7 @@
 #include "gbk_meas.h"
 #include "gbk_ref.h"
 #include "gbk_ref_adapt.h"
+#include "gbk_ref_cdr.h"
 
 #define MAX_WORD     GBK_CHAN_MAX_SYMBOLS
 #define WORD_RING    64
@@ -23,6 +24,8 @@
 #define ADDR_FFE_TAP     0x040
 #define ADDR_FFE_CURSOR  0x070
 #define ADDR_PI_CODE     0x304
+#define ADDR_CDR_CTRL    0x300
+#define CDR_CTRL_ON      0xA40Fu
 #define ADDR_ADAPT_CTRL  0x380
 #define ADDR_ADAPT_STEP  0x384
 #define ADDR_ADAPT_FLOOR 0x388
@@ -52,15 +55,20 @@ typedef struct {
   int         hold_log2;
   int         mmse_start;
   int         outer;
+  int         open_loop;
 } options_t;
 
 static void usage(void) {
   fprintf(stderr,
           "usage: gbk_adapt_snr [-f PULSE] [-n SYMBOLS] [-s SEED] [-a AMPLITUDE_LSB]\n"
-          "                     [-w NOISE_LSB] [-j JITTER_UI] [-S WORD] [-u ADAPT_CYCLES] [-z FREEZE] [-b] [-e]\n"
+          "                     [-w NOISE_LSB] [-j JITTER_UI] [-S WORD] [-u ADAPT_CYCLES] [-z FREEZE]\n"
+          "                     [-T HOLDS] [-B BURST_LOG2] [-H HOLD_LOG2] [-b] [-e] [-o] [-m]\n"
           "  -z gives the freeze bits of ADAPT_CTRL (default 0x2400, levels and P-1).\n"
           "  -b checks the BER target instead of the slicer SNR target.\n"
-          "  -e stops adaptation for the measurement.\n");
+          "  -e stops adaptation for the measurement.\n"
+          "  -o keeps the PI code fixed instead of closing the CDR loop at half of the\n"
+          "     adaptation cycles.\n"
+          "  -m starts from the rounded MMSE taps instead of a unit main tap.\n");
   exit(2);
 }
 
@@ -74,6 +82,7 @@ static void parse(int argc, char **argv, options_t *opt) {
   opt->track        = 0xF;
   opt->outer        = 96;
   opt->mmse_start   = 0;
+  opt->open_loop    = 0;
   opt->burst_log2   = -1;
   opt->hold_log2    = -1;
 
@@ -81,6 +90,10 @@ static void parse(int argc, char **argv, options_t *opt) {
     const char *arg = argv[i];
     if (!strcmp(arg, "-b")) {
       opt->ber = 1;
+      continue;
+    }
+    if (!strcmp(arg, "-o")) {
+      opt->open_loop = 1;
       continue;
     }
     if (!strcmp(arg, "-m")) {
@@ -152,7 +165,8 @@ int main(int argc, char **argv) {
   stats_t        fx = {0}, fl = {0};
   static int     ring_level[WORD_RING][MAX_WORD], ring_bits[WORD_RING][MAX_WORD];
   static int     float_level[FLOAT_RING], float_bits[FLOAT_RING];
-  long           pushed = 0, head = 0, cycle = 0;
+  long           pushed = 0, head = 0, cycle = 0, unlocked = 0;
+  int            code_min = 127, code_max = 0;
   int            offset = 0, pi_code, word, fail = 0;
   double         mse;
 
@@ -192,10 +206,20 @@ int main(int argc, char **argv) {
 
   while (fx.symbols < (long)opt.link.symbols || fl.symbols < (long)opt.link.symbols) {
     int scoring = cycle >= opt.adapt_cycles;
+    int code;
+
+    // CDR closed from half of the adaptation run, once P-1 has adapted
+    if (cycle == opt.adapt_cycles / 2 && !opt.open_loop) post(&queue, ADDR_CDR_CTRL, CDR_CTRL_ON);
 
     if (cycle == opt.adapt_cycles - 64 && opt.stop) post(&queue, ADDR_ADAPT_CTRL, opt.freeze);
 
-    gbk_chan_cycle(pi_code);
+    code = opt.open_loop ? pi_code : gbk_ref_pi_code();
+    if (scoring) {
+      code_min = code < code_min ? code : code_min;
+      code_max = code > code_max ? code : code_max;
+      unlocked += !opt.open_loop && !gbk_cdr_locked();
+    }
+    gbk_chan_cycle(code);
     for (int i = 0; i < word; i++) {
       int code = gbk_chan_code(i);
       ring_level[cycle % WORD_RING][i] = gbk_chan_tx_level(i);
@@ -254,6 +278,11 @@ int main(int argc, char **argv) {
   printf("amplitude, noise, jitter       %.2f LSB, %.3f LSB rms, %.4f UI rms\n", opt.link.amplitude,
          opt.link.noise, opt.link.jitter);
   printf("word, PI code, cursor          %d symbols, %d, %d\n", word, pi_code, eq.cursor);
+  if (opt.open_loop)
+    printf("CDR                            open, PI code fixed\n");
+  else
+    printf("CDR                            closed, PI codes %d to %d while scored, "
+           "%ld cycles unlocked\n", code_min, code_max, unlocked);
   printf("adaptation cycles              %ld, %llu updates%s\n", opt.adapt_cycles,
          gbk_ref_adapt_count(0), opt.stop ? ", stopped for the measurement" : "");
   report("float twin, MMSE taps", &fl);
@@ -264,6 +293,10 @@ int main(int argc, char **argv) {
   printf(", dfe %d, levels %d %d %d %d\n", gbk_ref_adapt_out_coef(4), gbk_ref_adapt_out_coef(0),
          gbk_ref_adapt_out_coef(1), gbk_ref_adapt_out_coef(2), gbk_ref_adapt_out_coef(3));
 
+  if (unlocked) {
+    printf("FAIL: the CDR was out of lock while scored\n");
+    fail = 1;
+  }
   if (fx.symbols < MIN_SYMBOLS || fl.symbols < MIN_SYMBOLS) {
     printf("FAIL: fewer than %.0e symbols scored\n", MIN_SYMBOLS);
     fail = 1;
