@@ -385,6 +385,51 @@ within the 17 cycles of the longest delay line even at one write per cycle,
 and the swap proof drives adaptation updates in every cycle beside the
 commits.
 
+7.4 Tracking study
+------------------
+
+With the tracking step running, the 20 dB channel lost 1.05 dB of slicer
+SNR against the floating-point twin, and the stopped set only 0.22 dB. A
+sign-sign loop on an 8-bit code whose optimum lies between two codes toggles
+between them, and the duty cycle, not the step, places the optimum. Two
+remedies were tried on the fixed-point model with the measurement program of
+``make adapt-snr`` (128 symbols, 10^7 symbols scored, seed 1 unless stated).
+
+A scaling that uses more of the 8-bit range cannot be had on this channel.
+The FFE output already carries the outer level 96 plus the post-cursor term
+``3 b`` of about 27 that the DFE removes, which is 123 of the 127 that ``y``
+can hold. With the rounded MMSE taps frozen, the gap is 0.66 dB at the reset
+levels, 2.82 dB with the levels scaled to 108 and 7.37 dB at 120, because
+``y`` clips. The reset coefficients, levels and thresholds of the datasheet
+are therefore unchanged.
+
+Bursts and holds were chosen instead (interface datasheet, section 12.5).
+Each loop holds at its mean code, so the data path sees one code per tap
+for most of the time, and the mean of a burst places the optimum to within
+half a code. The table below lists the gap with the gear of the interface
+datasheet, section 12.4, at its reset values and the PI code fixed at the
+twin's code.
+
+=====================  ==========  ===================================
+Bursts, holds          Seed        Slicer SNR gap
+=====================  ==========  ===================================
+None                   1           1.05 dB
+None, stopped          1           0.22 dB
+64, 256 (reset)        1 to 4      0.30, 0.29, 0.33, 0.36 dB
+=====================  ==========  ===================================
+
+The lengths were compared earlier with the program's own step schedule in
+place of the gear (8, 2, then 1 fraction LSB per unit of sum over 200,000
+cycles), with holds of 256 updates. Bursts of 16 updates spread from 0.22 to
+0.87 dB over five seeds, bursts of 64 from 0.29 to 0.53 dB over four, and a
+burst of 256 updates gave 0.61 dB on the seed where 64 gave 0.53 dB. The
+reset lengths of 64 and 256 updates were taken from this sweep. At the reset
+capture spacing they give a burst of 1,024 cycles every 5,120 cycles, so
+the CDR's phase detector sees moving taps for a fifth of the time.
+
+The results of ``make adapt-snr`` with the reset settings and the CDR loop
+closed are given in the test plan, section 3.11.
+
 8. Skew estimator
 =================
 

@@ -12,23 +12,28 @@ ADAPT_MODEL   := $(wildcard dv/model/gbk_ref*.c) dv/model/gbk_chan.c dv/model/gb
 # Runs: name, then the options of the measurement program, comma separated.
 # Adaptation runs with the reset gear, bursts and holds through the whole
 # run, and the CDR loop is closed halfway through the adaptation cycles. The
-# slicer SNR is taken at the channel's own noise, the BER at a noise at which
-# the float twin makes well over 100 errors in 1e7 symbols. Only the runs
-# with adaptation running decide the target; the runs with adaptation
-# stopped (-e) are reported beside them.
+# slicer SNR is taken at the channel's own noise, the BER at 1.4 LSB, at
+# which the float twin makes over 200 errors in 1e7 symbols and the CDR
+# keeps its lock (at 1.5 LSB the reset lock detector lets go). Only the runs
+# with adaptation running and the loop closed decide the target. The runs
+# with adaptation stopped (-e) and with the PI code held at the float twin's
+# code (-o) are reported beside them.
 ADAPT_RUNS := \
   snr_n05:-w,0.5 \
-  ber_n15:-w,1.5,-b
+  ber_n14:-w,1.4,-b
 ADAPT_REPORTS := \
   snr_n05_stopped:-w,0.5,-e \
-  ber_n15_stopped:-w,1.5,-b,-e
+  ber_n14_stopped:-w,1.4,-b,-e \
+  snr_n05_open:-w,0.5,-o \
+  ber_n14_open:-w,1.4,-b,-o
 
 adapt-snr:
 	@mkdir -p $(ADAPT_DIR)
 	gcc -std=c99 -O2 -Wall -Idv/model -o $(ADAPT_DIR)/gbk_adapt_snr \
 	  dv/model/gbk_adapt_snr.c $(ADAPT_MODEL) -lm
 	@start=$$(date +%s); rc=0; \
-	for batch in "$(ADAPT_RUNS)" "$(ADAPT_REPORTS)"; do \
+	for batch in "$(ADAPT_RUNS)" "$(wordlist 1,2,$(ADAPT_REPORTS))" \
+	             "$(wordlist 3,4,$(ADAPT_REPORTS))"; do \
 	  for run in $$batch; do \
 	    name=$${run%%:*}; options=$$(echo $${run#*:} | tr ',' ' '); \
 	    ( $(ADAPT_DIR)/gbk_adapt_snr -n $(ADAPT_SYMBOLS) $$options > $(ADAPT_DIR)/adapt_$$name.txt; \

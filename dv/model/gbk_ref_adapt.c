@@ -32,6 +32,7 @@
 #define PHASE_BURST    1
 #define PHASE_HOLD     2
 #define K_MAX          65535
+#define COUNTS         7
 #define WINDOW_MAX     524287
 #define WINDOW_MIN     (-524288)
 
@@ -120,7 +121,7 @@ typedef struct {
   // Last delivered word's set, and counts for tests
   int                out_level[LEVELS];
   int                out_dfe;
-  unsigned long long count[5];
+  unsigned long long count[COUNTS];
 } adapt_t;
 
 static adapt_t ad;
@@ -228,7 +229,7 @@ static void engine_reset(void) {
 // Hooks
 // -----------------------------------------------------------------------------
 void gbk_adapt_reset(void) {
-  unsigned long long count[5];
+  unsigned long long count[COUNTS];
   memcpy(count, ad.count, sizeof(count));
   memset(&ad, 0, sizeof(ad));
   memcpy(ad.count, count, sizeof(count));
@@ -361,6 +362,7 @@ static void loops_update(int merging) {
     if (ad.phase[l] == PHASE_OFF) track_restart(l, PHASE_BURST);
     ad.phase_count[l]++;
     if (ad.phase[l] == PHASE_HOLD) {
+      ad.count[6]++;
       if (ad.phase_count[l] >= (1 << field_of(ad.hold, l))) track_restart(l, PHASE_BURST);
       continue;
     }
@@ -379,6 +381,7 @@ static void loops_update(int merging) {
       }
     }
     track_restart(l, PHASE_HOLD);
+    ad.count[5]++;
   }
   gbk_m.r.adapt_restart = 0;
 }
@@ -533,7 +536,7 @@ int gbk_ref_adapt_out_coef(int which) {
 }
 
 unsigned long long gbk_ref_adapt_count(int kind) {
-  return (kind >= 0 && kind < 5) ? ad.count[kind] : 0;
+  return (kind >= 0 && kind < COUNTS) ? ad.count[kind] : 0;
 }
 
 int gbk_ref_adapt_fraction(int index) {

@@ -54,8 +54,10 @@ uint32_t gbk_adapt_irq_events(void);
 // the output
 int gbk_ref_adapt_out_coef(int which);
 
-// Updates applied since power-up, captures abandoned, and the number of
-// updates in which a coefficient reached a limit
+// Counts since power-up: updates applied (0), captures abandoned (1),
+// updates in which a coefficient reached a limit (2), captures (3), updates
+// that named a group (4), bursts ended with held values (5) and hold updates
+// of the loops (6)
 unsigned long long gbk_ref_adapt_count(int kind);
 
 // Hidden fraction of a coefficient: FFE taps 0..11, DFE 12, alpha 13,

@@ -51,6 +51,8 @@ package gbk_test_adapt_pkg;
   // Counts kept by the model
   localparam int COUNT_UPDATES = 0;
   localparam int COUNT_CAPTURES = 3;
+  localparam int COUNT_HELD = 5;
+  localparam int COUNT_HOLD_UPDATES = 6;
 
   localparam string DEFAULT_CASE = "dv/tests/cases/chan_20db_coef.txt";
 
@@ -885,6 +887,218 @@ package gbk_test_adapt_pkg;
   endclass
 
   // ===========================================================================
+  // Bursts and holds with short lengths under commits, freezes, restarts and
+  // resets; the scoreboard follows every word and read against the model
+  // ===========================================================================
+  class gbk_adapt_holds_test extends gbk_adapt_test;
+    localparam bit [31:0] RESTART_ALL = 32'h000F_0000;
+    localparam bit [31:0] PHASE_BURST_MASK = 32'h0000_000F;
+    localparam bit [31:0] PHASE_HOLD_MASK = 32'h0000_00F0;
+
+    int holds_seen;
+    int steady_checks;
+
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    // Short gear, bursts of 1 to 8 updates and holds of 1 to 16
+    task short_settings();
+      write(ADDR_ADAPT_GEAR, 32'(2 + $urandom_range(6)));
+      write(ADDR_ADAPT_TRACK, 32'($urandom_range(16'h2222)));
+      write(BURST_ADDR, 32'($urandom_range(3)) | 32'($urandom_range(3)) << 4 |
+                        32'($urandom_range(3)) << 8 | 32'($urandom_range(3)) << 12);
+      write(HOLD_ADDR, 32'($urandom_range(4)) | 32'($urandom_range(4)) << 4 |
+                       32'($urandom_range(4)) << 8 | 32'($urandom_range(4)) << 12);
+      write(HOLDS_ADDR, 32'hF);
+    endtask
+
+    // While a loop holds, its coefficients stay. Two reads of the FFE taps
+    // inside one hold must agree: the hold is long enough that no burst fits
+    // between them.
+    task check_hold_steady();
+      bit [31:0] phase_before, phase_after, status_before, status_after;
+      int        first[COEFS], second[COEFS];
+      write(HOLD_ADDR, 32'h0000_8888);
+      write(BURST_ADDR, 32'h0000_3333);
+      repeat (40) begin
+        read(PHASE_ADDR, phase_before);
+        if (phase_before[4]) break;
+        run_words(2);
+      end
+      if (!phase_before[4]) return;
+      read(ADDR_ADAPT_STATUS, status_before);
+      read_coefs(first);
+      run_words(4);
+      read_coefs(second);
+      read(ADDR_ADAPT_STATUS, status_after);
+      read(PHASE_ADDR, phase_after);
+      // Fewer updates than one burst in between, FFE still holding
+      if (!phase_after[4] || status_after[15:0] - status_before[15:0] >= 8) return;
+      steady_checks++;
+      for (int k = 0; k < FFE_TAPS; k++)
+        check(first[k] == second[k], $sformatf(
+              "FFE tap %0d moved from %0d to %0d inside a hold", k, first[k], second[k]));
+    endtask
+
+    task body();
+      int steps = cfg.words / 30;
+
+      start_channel();
+      program_set(case_set(1), 5'h1F);
+      write(ADDR_IRQ_ENABLE, 32'(1 << IRQ_ADAPT));
+      short_settings();
+      set_adapt(ctrl_word(3, FRZ_DEFAULT), 32'h2222, (cfg.symbols - 1) / 3);
+      run_words(200);
+
+      for (int step = 0; step < steps; step++) begin
+        int choice = $urandom_range(99);
+        env.adc.gap_pct = $urandom_range(3) == 0 ? 20 : 2;
+        env.adc.gap_max = 1 + $urandom_range(4);
+
+        if (choice < 15) begin
+          // Commit of random groups next to an update
+          post_set(case_set(3), 5'($urandom_range(1, 15)));
+          env.apb.wait_all();
+          timed_commits(5'($urandom_range(1, 15)), 0, $urandom_range(4) - 2);
+        end else if (choice < 25) begin
+          // Whole-loop and single-tap freezes
+          write(ADDR_ADAPT_CTRL, ctrl_word(3, 32'($urandom_range(63)) << 8));
+          run_words(10 + $urandom_range(40));
+          write(ADDR_ADAPT_CTRL, ctrl_word(3, FRZ_DEFAULT));
+        end else if (choice < 32) begin
+          // EN clear for a while, sometimes next to an update
+          if ($urandom_range(1)) timed_write(ADDR_ADAPT_CTRL, ctrl_word(3, FRZ_DEFAULT) & ~CTRL_EN,
+                                             $urandom_range(4) - 2);
+          else write(ADDR_ADAPT_CTRL, ctrl_word(3, FRZ_DEFAULT) & ~CTRL_EN);
+          run_words($urandom_range(20));
+          write(ADDR_ADAPT_CTRL, ctrl_word(3, FRZ_DEFAULT));
+        end else if (choice < 40) begin
+          // Restart of some loops, or the gear moved under them
+          if ($urandom_range(1)) post_write(ADDR_ADAPT_GEAR, 32'($urandom_range(15)) << 16 |
+                                            32'(2 + $urandom_range(6)), 4'($urandom), 0);
+          else post_write(ADDR_ADAPT_GEAR, 32'($urandom_range(60)), 4'hF, 0);
+        end else if (choice < 48) begin
+          // Bursts and holds switched per loop, lengths rewritten
+          post_write(HOLDS_ADDR, 32'($urandom_range(15)), 4'($urandom), $urandom_range(2));
+          if ($urandom_range(1)) post_write(BURST_ADDR, $urandom, 4'($urandom), 0);
+          if ($urandom_range(1)) post_write(HOLD_ADDR, 32'($urandom) & 32'h3333, 4'($urandom), 0);
+        end else if (choice < 53) begin
+          // Soft reset in the middle of a burst or hold
+          write(ADDR_CTRL, 32'h1);
+          env.wait_cycles($urandom_range(20));
+          post_write(ADDR_CTRL, 32'h0);
+          post_read(PHASE_ADDR, 0);
+        end else if (choice < 56) begin
+          check_hold_steady();
+          short_settings();
+        end else if (choice < 75) begin
+          read_active();
+          post_read(ADDR_ADAPT_STATUS);
+          post_read(PHASE_ADDR);
+        end else if (choice < 80) begin
+          short_settings();
+        end
+        env.apb.wait_all();
+        run_words(5 + $urandom_range(30));
+      end
+      $display("adapt: model %0d updates, %0d bursts ended with held values, %0d hold updates",
+               gbk_ref_adapt_count(COUNT_UPDATES), gbk_ref_adapt_count(COUNT_HELD),
+               gbk_ref_adapt_count(COUNT_HOLD_UPDATES));
+      $display("adapt: %0d steady-hold checks", steady_checks);
+      check(gbk_ref_adapt_count(COUNT_HELD) > 0, "no burst ended with held values");
+      check(gbk_ref_adapt_count(COUNT_HOLD_UPDATES) > 0, "no update fell in a hold");
+      check(steady_checks > 0, "no hold was long enough for the steady-hold check");
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Locked CDR with FFE, DFE, level and alpha adaptation (MLSE on) at the
+  // reset gear, bursts and holds: windows of 20,000 cycles against 1/64 UI
+  // rms, and the lock never lost
+  // ===========================================================================
+  class gbk_adapt_cdr_hold_test extends gbk_test_cdr_pkg::gbk_cdr_adapt_phase_test;
+    localparam bit [31:0] ADAPT_RUN = 32'h0000_0641;
+    localparam bit [31:0] ADAPT_STOP = 32'h0000_0640;
+    localparam bit [31:0] MODE_MLSE = 32'h0000_0002;
+    localparam bit [31:0] TRACKING_MASK = 32'h00F0_0000;
+
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      real    points [3] = '{0.0, 300.0, -300.0};
+      int     windows;
+      int     lost;
+      longint cycles;
+      bit     mlse = cfg.has_mlse;
+      if (!$value$plusargs("WINDOWS=%d", windows)) windows = 4;
+      setup_channel();
+
+      foreach (points[i]) begin
+        bit          locked;
+        bit   [31:0] status, phase;
+        string       what = $sformatf("%.0f ppm", points[i]);
+
+        if (!load_case(cfg.case_file)) return;
+        find_optimum();
+        lock_for_test(points[i], 1'b1, what, locked);
+        if (!locked) continue;
+        wait_ticks(gbk_test_cdr_pkg::SETTLE);
+
+        // MLSE on, then adaptation with the reset freeze bits, gear, bursts and holds
+        if (mlse) begin
+          write(ADDR_MODE, MODE_MLSE);
+          write(ADDR_COMMIT, 32'(1 << GROUP_MODE));
+        end
+        write(ADDR_ADAPT_CTRL, ADAPT_RUN);
+
+        for (int w = 0; w < windows; w++) begin
+          longint slips_before = slips;
+          longint window_end = tick + WINDOW;
+          string  name = $sformatf("window %0d at %s", w, what);
+          start_measure();
+          while (tick + TAP_PERIOD <= window_end) begin
+            bit [31:0] cdr;
+            wait_ticks(TAP_PERIOD);
+            follow_taps();
+            read(ADDR_CDR_STATUS, cdr);
+            if (!cdr[gbk_test_cdr_pkg::CDR_LOCKED_BIT]) lost++;
+          end
+          if (tick < window_end) wait_ticks(int'(window_end - tick));
+          cycles += measured;
+          void'(stop_measure(name, gbk_test_cdr_pkg::RMS_LIMIT));
+          env.log.checks++;
+          if (slips != slips_before)
+            env.log.error($sformatf("%s: %0d slips", name, slips - slips_before));
+        end
+
+        read(ADDR_ADAPT_STATUS, status);
+        read(PHASE_ADDR, phase);
+        $display("adapt: %s: ADAPT_STATUS %h, ADAPT_PHASE %h, taps %p, DFE tap %0d", what, status,
+                 phase, taps, dfe_tap);
+        env.log.checks++;
+        if ((status & TRACKING_MASK) == 0)
+          env.log.error($sformatf("%s: no loop reached tracking", what));
+        write(ADDR_ADAPT_CTRL, ADAPT_STOP);
+        if (mlse) begin
+          write(ADDR_MODE, 0);
+          write(ADDR_COMMIT, 32'(1 << GROUP_MODE));
+        end
+      end
+
+      env.log.checks++;
+      if (lost != 0) env.log.error($sformatf("CDR_STATUS.LOCKED read 0 in %0d polls", lost));
+      env.log.checks++;
+      if (cycles < longint'(windows) * 3 * (WINDOW - 2 * TAP_PERIOD))
+        env.log.error($sformatf("only %0d locked cycles measured with adaptation on", cycles));
+      $display("adapt: %0d locked cycles measured with adaptation on", cycles);
+      report_symbols();
+    endtask
+  endclass
+
+  // ===========================================================================
   // Test by name
   // ===========================================================================
   function automatic gbk_test create_test(string name, gbk_env env);
@@ -896,6 +1110,8 @@ package gbk_test_adapt_pkg;
     gbk_adapt_reset_soft_test reset_soft;
     gbk_adapt_reset_hard_test reset_hard;
     gbk_adapt_random_test     random;
+    gbk_adapt_holds_test      holds;
+    gbk_adapt_cdr_hold_test   cdr_hold;
     case (name)
       "adapt_channel": begin
         channel = new(env);
@@ -928,6 +1144,14 @@ package gbk_test_adapt_pkg;
       "adapt_random": begin
         random = new(env);
         return random;
+      end
+      "adapt_holds": begin
+        holds = new(env);
+        return holds;
+      end
+      "adapt_cdr_hold": begin
+        cdr_hold = new(env);
+        return cdr_hold;
       end
       default: return null;
     endcase
