@@ -315,8 +315,9 @@ spans 2 and 4 make up about half of its registers.
 
 Adaptation works on one captured word at a time and returns at most one
 update of the active set per capture. ``gbk_adapt`` holds the capture
-registers, the schedule, the commit tracking and the integrators, and
-``gbk_adapt_sums`` forms the error signs and block sums. The arithmetic is
+registers, the schedule, the commit tracking and the integrators,
+``gbk_adapt_sums`` forms the error signs and block sums, and
+``gbk_adapt_gear`` keeps the gear and the settle window of each loop. The arithmetic is
 the one of the interface datasheet, section 12.
 
 7.1 Schedule
@@ -384,6 +385,32 @@ moves only when the active set does. The 5-bit identifier cannot repeat
 within the 17 cycles of the longest delay line even at one write per cycle,
 and the swap proof drives adaptation updates in every cycle beside the
 commits.
+
+7.4 Gears and settling
+----------------------
+
+``gbk_adapt_gear`` holds the gear and the settle window of each of the four
+loops. A loop's gear is a 16-bit count of its acquisition updates, compared
+with ACQ_UPDATES in every cycle, so the step of an update is chosen in cycle
+``U-2`` by one compare and a 4-bit select in front of the scaling shift.
+Every cycle in which the loop is stopped or restarted clears its state,
+which returns it to acquisition without an edge detector, and the sequencer
+restarts a loop simply by freezing it for a cycle or more.
+
+In tracking, each of the 18 coefficients has a 20-bit window sum, which
+holds 4,096 sums of 128 exactly and saturates beyond. The sums are added in
+the update cycle from the held block sums of the capture. A window's verdict
+is the AND over the loop's coefficients of ``|A'| <= LIMIT``, one 20-bit add,
+an absolute value and a compare deep, so it fits in the update cycle beside
+the group gating. The window counts are 12 bits wide, because WIN_LOG2 is
+held to 12 by the register file.
+
+A settle rule on the codes was rejected. With 14 coefficients adapting, a
+sign-sign update changes some code almost every time, so a rule that waits
+for unchanged codes never fires. The window sum of a coefficient is the
+distance that the loop has moved it over the window, in units of the
+tracking step, and it stays near zero only when the loop has stopped
+walking.
 
 8. Skew estimator
 =================

@@ -77,12 +77,13 @@ module gbk_adapt
   since_t since_r;
   logic   spaced;
   logic   capture;
+  logic   slot_r;
   logic   at_update;
 
   assign live      = i_cfg.en && !i_soft_rst;
   assign spaced    = since_r >= (since_t'(1) << i_cfg.n_log2);
   assign capture   = live && !busy_r && spaced && i_sample_valid;
-  assign at_update = busy_r && live && age_r == age_t'(UPDATE_AGE);
+  assign at_update = slot_r && live;
 
   // Leaving EN or entering soft reset abandons the word in flight
   always_ff @(posedge i_clk) begin
@@ -97,6 +98,15 @@ module gbk_adapt
       age_r  <= '0;
     end else if (busy_r) begin
       age_r <= age_r + age_t'(1);
+    end
+  end
+
+  // The capture reaches its update cycle next, unless it is abandoned there
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_r <= 1'b0;
+    end else begin
+      slot_r <= busy_r && live && age_r == age_t'(UPDATE_AGE - 1);
     end
   end
 
@@ -333,10 +343,9 @@ module gbk_adapt
   assign running[ADAPT_LOOP_LEVELS] = live && !i_cfg.frz_levels;
 
   // ---------------------------------------------------------------------------
-  // Freeze and step of each coefficient
+  // Freeze of each coefficient
   // ---------------------------------------------------------------------------
   logic    [COEFS-1:0] frozen;
-  step_t   [COEFS-1:0] step;
   cursor_t             cursor;
 
   assign cursor = word_set_r.cursor;
@@ -352,15 +361,16 @@ module gbk_adapt
     for (int i = 0; i < LEVELS; i++) begin
       frozen[LEVEL_FIRST+i] = i_cfg.frz_levels;
     end
-    for (int c = 0; c < COEFS; c++) begin
-      step[c] = tracking[loop_of(c)] ? i_cfg.track_step[loop_of(c)] : i_cfg.acq_step[loop_of(c)];
-    end
   end
 
   // ---------------------------------------------------------------------------
   // Settings and scaled sums, two cycles before the update
   // ---------------------------------------------------------------------------
+  // Each sum is scaled by both steps of its loop, and the gear picks one at
+  // the end, so that the gear's compare runs beside the shifts.
   logic                        at_settings;
+  step_sum_t [      COEFS-1:0] acq_sum;
+  step_sum_t [      COEFS-1:0] track_sum;
   step_sum_t [      COEFS-1:0] step_sum_r;
   logic      [      COEFS-1:0] frozen_r;
   logic                        floor_ok_r;
@@ -368,10 +378,17 @@ module gbk_adapt
 
   assign at_settings = busy_r && age_r == age_t'(SETTINGS_AGE);
 
+  always_comb begin
+    for (int c = 0; c < COEFS; c++) begin
+      acq_sum[c]   = shift_sum(sums.coef[c], i_cfg.acq_step[loop_of(c)]);
+      track_sum[c] = shift_sum(sums.coef[c], i_cfg.track_step[loop_of(c)]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (at_settings) begin
       for (int c = 0; c < COEFS; c++) begin
-        step_sum_r[c] <= shift_sum(sums.coef[c], step[c]);
+        step_sum_r[c] <= tracking[loop_of(c)] ? track_sum[c] : acq_sum[c];
       end
     end
   end
@@ -412,20 +429,31 @@ module gbk_adapt
     end
   end
 
-  coef_set_t             candidate_set_r;
-  frac_t     [COEFS-1:0] candidate_frac_r;
-  logic      [COEFS-1:0] changed_r;
-  logic      [COEFS-1:0] limit_r;
+  coef_set_t               candidate_set_r;
+  frac_t       [COEFS-1:0] candidate_frac_r;
+  group_mask_t             group_changed_r;
+  group_mask_t             group_limit_r;
+  group_mask_t             group_changed;
+  group_mask_t             group_limit;
 
+  always_comb begin
+    group_changed = '0;
+    group_limit   = '0;
+    for (int c = 0; c < COEFS; c++) begin
+      if (!frozen_r[c] && result[c].value != active_coefs[c]) group_changed[group_of(c)] = 1'b1;
+      if (!frozen_r[c] && result[c].limit) group_limit[group_of(c)] = 1'b1;
+    end
+  end
+
+  // The group flags are gathered here, so that the update cycle itself only
+  // gates them with the enable and the commits of that cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_soft_rst) begin
-      changed_r <= '0;
-      limit_r   <= '0;
+      group_changed_r <= '0;
+      group_limit_r   <= '0;
     end else if (at_candidate) begin
-      for (int c = 0; c < COEFS; c++) begin
-        changed_r[c] <= !frozen_r[c] && result[c].value != active_coefs[c];
-        limit_r[c]   <= !frozen_r[c] && result[c].limit;
-      end
+      group_changed_r <= group_changed;
+      group_limit_r   <= group_limit;
     end
   end
 
@@ -442,26 +470,26 @@ module gbk_adapt
   // Update
   // ---------------------------------------------------------------------------
   logic        [COEFS-1:0] coef_live;
+  group_mask_t             group_live;
   group_mask_t             changed_groups;
   logic                    limit_event;
   logic                    counted;
 
+  assign counted    = at_update && floor_ok_r;
+  assign group_live = counted ? ~stale : '0;
+
   always_comb begin
-    changed_groups = '0;
     for (int c = 0; c < COEFS; c++) begin
-      coef_live[c] = at_update && floor_ok_r && !frozen_r[c] && !stale[group_of(c)];
-      if (coef_live[c] && changed_r[c]) begin
-        changed_groups[group_of(c)] = 1'b1;
-      end
+      coef_live[c] = group_live[group_of(c)] && !frozen_r[c];
     end
   end
 
-  assign limit_event   = |(coef_live & limit_r);
-  assign counted       = at_update && floor_ok_r;
+  assign changed_groups = group_live & group_changed_r;
+  assign limit_event    = (group_live & group_limit_r) != '0;
 
-  assign o_update      = changed_groups != '0;
-  assign o_update_mask = changed_groups;
-  assign o_update_set  = candidate_set_r;
+  assign o_update       = changed_groups != '0;
+  assign o_update_mask  = changed_groups;
+  assign o_update_set   = candidate_set_r;
 
   // ---------------------------------------------------------------------------
   // Fractions
@@ -543,6 +571,10 @@ module gbk_adapt
   // One word in flight, updates only in the update cycle
   a_no_capture_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> !capture);
+
+  a_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    slot_r == (busy_r && age_r == age_t'(UPDATE_AGE)));
 
   a_update_in_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_update |-> at_update);

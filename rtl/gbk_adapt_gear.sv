@@ -56,14 +56,41 @@ module gbk_adapt_gear
   // ---------------------------------------------------------------------------
   // Window sums
   // ---------------------------------------------------------------------------
-  window_sum_t [COEFS-1:0] window_sum_r;
-  window_sum_t [COEFS-1:0] window_next;
-  logic        [COEFS-1:0] coef_ok;
+  // A capture's sums and freeze bits are held from two cycles before its
+  // update, and a window sum only moves in an update cycle, so A + G is
+  // formed a cycle early, on the value that the window sum will hold in the
+  // update cycle. That leaves the update cycle with the compare alone.
+  typedef logic [WINDOW_SUM_BITS-1:0] magnitude_t;
+
+  function automatic magnitude_t magnitude_of(window_sum_t sum);
+    return sum < 0 ? magnitude_t'(-sum) : magnitude_t'(sum);
+  endfunction
+
+  window_sum_t [      COEFS-1:0] window_sum_r;
+  window_sum_t [      COEFS-1:0] next_sum_r;
+  magnitude_t  [      COEFS-1:0] next_magnitude_r;
+  logic        [      COEFS-1:0] coef_ok;
+  logic        [ADAPT_LOOPS-1:0] keep_clear;
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < COEFS; c++) begin
+      window_sum_t added;
+      window_sum_t alone;
+      added = i_frozen[c] ? window_sum_r[c] : window_add(window_sum_r[c], i_sums[c]);
+      alone = i_frozen[c] ? '0 : window_sum_t'(i_sums[c]);
+      if (keep_clear[loop_of(c)]) begin
+        next_sum_r[c]       <= alone;
+        next_magnitude_r[c] <= magnitude_of(alone);
+      end else begin
+        next_sum_r[c]       <= added;
+        next_magnitude_r[c] <= magnitude_of(added);
+      end
+    end
+  end
 
   always_comb begin
     for (int c = 0; c < COEFS; c++) begin
-      window_next[c] = i_frozen[c] ? window_sum_r[c] : window_add(window_sum_r[c], i_sums[c]);
-      coef_ok[c]     = within_limit(window_next[c], i_limit);
+      coef_ok[c] = next_magnitude_r[c] <= magnitude_t'(i_limit);
     end
   end
 
@@ -72,7 +99,6 @@ module gbk_adapt_gear
   logic          [ADAPT_LOOPS-1:0] accumulate;
   logic          [ADAPT_LOOPS-1:0] close;
   logic          [ADAPT_LOOPS-1:0] loop_ok;
-  logic          [ADAPT_LOOPS-1:0] keep_clear;
   logic          [ADAPT_LOOPS-1:0] settled_r;
 
   // WIN_LOG2 above the largest window is taken as the largest, so that the
@@ -99,7 +125,7 @@ module gbk_adapt_gear
       if (keep_clear[loop_of(c)] || close[loop_of(c)]) begin
         window_sum_r[c] <= '0;
       end else if (accumulate[loop_of(c)]) begin
-        window_sum_r[c] <= window_next[c];
+        window_sum_r[c] <= next_sum_r[c];
       end
     end
   end

@@ -110,13 +110,6 @@ package gbk_adapt_pkg;
     return total[WINDOW_SUM_BITS-1:0];
   endfunction
 
-  // |A| <= LIMIT
-  function automatic logic within_limit(window_sum_t sum, limit_t limit);
-    logic [WINDOW_SUM_BITS-1:0] magnitude;
-    magnitude = sum < 0 ? WINDOW_SUM_BITS'(-sum) : WINDOW_SUM_BITS'(sum);
-    return magnitude <= WINDOW_SUM_BITS'(limit);
-  endfunction
-
   function automatic sign_t sign_of(error_t value);
     if (value > 0) return 2'sd1;
     if (value < 0) return -2'sd1;
