@@ -646,13 +646,20 @@ Addr     Register      Bits    Access  Reset    Field
 0x394    ADAPT_GEAR    19:16   W1P     0        RESTART, one bit per loop
 0x398    ADAPT_SETTLE  15:0    RW      512      LIMIT, bound on a window sum
 0x398    ADAPT_SETTLE  19:16   RW      7        WIN_LOG2, settle window 2^n updates, range 1..12
+0x3A0    ADAPT_HOLDS   3:0     RW      0xF      EN, bursts and holds in tracking, one bit per loop
+0x3A4    ADAPT_BURST   15:0    RW      0x6666   BL, burst of 2^n updates, one field per loop
+0x3A8    ADAPT_HOLD    15:0    RW      0x8888   HL, hold of 2^n updates, one field per loop
+0x3AC    ADAPT_PHASE   3:0     RO      0        Loops in a burst, one bit per loop
+0x3AC    ADAPT_PHASE   7:4     RO      0        Loops in a hold, one bit per loop
 =======  ============  ======  ======  =======  =================================================
 
 Bits that hold one bit per loop are ordered FFE, DFE, alpha and levels from
 the lowest bit, so RESTART of the DFE loop is bit 17 and SETTLED of the
 levels is bit 27. The steps, the fraction and the reset value of
 ADAPT_FLOOR are defined in section 12.3, the gear and the settle window in
-section 12.4.
+section 12.4, and the bursts and holds in section 12.5. The fields of
+ADAPT_BURST and ADAPT_HOLD are 4 bits wide, in the same order from bit 0
+(FFE in bits 3:0, levels in bits 15:12), and take every value 0 to 15.
 
 8.7 Link monitor
 ----------------
@@ -1644,6 +1651,94 @@ one clears them.
 The internal signal ``o_active`` tells the skew estimator that the FFE is
 adapting. It is high in every cycle in which ADAPT_CTRL.EN is set,
 ADAPT_CTRL.FRZ_FFE is clear and soft reset is not in force.
+
+12.5 Bursts and holds
+---------------------
+
+Sign-sign LMS on an 8-bit code toggles between the two codes either side of
+the optimum, and the duty cycle of the toggling encodes where the optimum
+lies. In tracking (section 12.4) each loop therefore alternates short
+estimation bursts, in which it adapts as in section 12.3 and sums the codes
+its coefficients take, with holds at the code nearest the mean of that sum.
+The holds keep the toggling out of the data path and out of the CDR's phase
+detector.
+
+Loop ``l`` (numbered as in section 12.4) has the enable ADAPT_HOLDS.EN[l],
+the burst length ``2^BL`` updates and the hold length ``2^HL`` updates, with
+``BL`` and ``HL`` its fields of ADAPT_BURST and ADAPT_HOLD. These are read in
+cycle ``U-2``, like the steps. Each loop is in one of three phases: plain,
+burst and hold. A plain loop adapts as in section 12.3 alone.
+
+A capture counts for the bursts and holds of a loop when it counts for the
+loop by section 12.4 (it reaches ``U`` with ``X >= ADAPT_FLOOR`` and the loop
+running in cycle ``U-2``), and no commit naming the loop's group drops its
+update by the rule of section 12.3. The phase in cycle ``U`` decides whether
+the update applies. At the end of every cycle ``c`` the first of the
+following rules that applies is taken:
+
+* The loop not in tracking in cycle ``c`` (section 12.4): the loop becomes
+  plain, and ``j`` and its sums are cleared.
+* A commit naming the loop's group writes the active set in cycle ``c``: a
+  loop in a burst or hold starts a new burst, with ``j`` and its sums
+  cleared. A plain loop stays plain.
+* ``c`` is the update cycle of a capture that counts for the loop, and its
+  EN bit is clear: the update applies as in section 12.3, and the loop
+  becomes plain with ``j`` and its sums cleared.
+* ``c`` is the update cycle of a capture that counts for the loop, and its
+  EN bit is set: the update acts and the phase advances as listed in the
+  table below, with ``j`` the number of counted updates in the current burst
+  or hold, this one included.
+* In every other cycle the state is kept.
+
+=====================  ===================================================================
+Phase in cycle ``U``   Update and next phase
+=====================  ===================================================================
+Plain                  Starts a burst, and is its update ``j = 1`` (rows below)
+Burst, ``j < 2^BL``    Applies as in section 12.3 and adds to each coefficient's sum.
+                       Stays in the burst
+Burst, ``j = 2^BL``    Adds to the sums, then writes the held values below instead of the
+                       values of section 12.3. Enters the hold with ``j = 0``
+Hold, ``j < 2^HL``     No coefficient or fraction of the loop changes. Stays in the hold
+Hold, ``j = 2^HL``     No coefficient or fraction of the loop changes. The next counted
+                       update starts a new burst with ``j = 1`` and its sums at 0
+=====================  ===================================================================
+
+Each coefficient of the loop has a sum ``A``, which is 0 when a burst
+starts. At every update of the burst, the last included, the code that the
+coefficient holds after the update is added to ``A``: the value ``c'`` of
+section 12.3 when the update applies to it, otherwise its value in the
+active set. A coefficient frozen by FRZ_MAIN or FRZ_PRE1 therefore adds its
+unchanged code. At the burst's last update, every coefficient of the loop
+that is not frozen by the table of section 12.3 takes the held value ``h``,
+with its fraction set to 128, and a frozen coefficient keeps its value and
+fraction.
+
+.. code-block:: text
+
+   h = (A + 2^(BL-1)) >>> BL        for BL >= 1
+   h = A                            for BL = 0
+
+``A`` is exact (it lies within ``-128 * 2^BL`` and ``127 * 2^BL``), so ``h``
+is the mean code rounded half up and always lies within the limits. The held
+values enter the active set at the end of cycle ``U`` of the burst's last
+update, so they apply to words offered in cycle ``U+1`` and later, like any
+update, and they name their groups and advance SET_ID by the rules of section
+12.3. ADAPT_STATUS.LIMIT and IRQ_STATUS.ADAPT_SAT are set by ``W`` of every
+burst update, the last included, as in section 12.4, and a clamped code is
+added to the sum like any other. A hold update applies to no coefficient of
+the loop, so it never reaches a limit. UPDATES, the gear count ``K`` and the
+settle window sums of section 12.4 take every counted update, in any phase.
+
+The rules above cover the other controls. A freeze of the whole loop,
+ADAPT_CTRL.EN clear and either reset stop the loop (section 12.4), so it
+leaves tracking and becomes plain, and it starts its next tracking with a
+burst. So does a RESTART of the loop or an ACQ_UPDATES raised above ``K``. A
+capture abandoned by section 12.1 changes nothing.
+
+ADAPT_PHASE shows each loop's phase from the cycle after the one in which it
+changed. With the reset values every loop uses bursts and holds in tracking,
+with bursts of 64 updates and holds of 256 updates. At the reset capture
+spacing (N_LOG2 = 4) that is a burst of 1,024 cycles every 5,120 cycles.
 
 13. MLSE
 ========
