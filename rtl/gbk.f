@@ -31,6 +31,7 @@ rtl/gbk_cal_skew.sv
 rtl/gbk_adapt_pkg.sv
 rtl/gbk_adapt_sums.sv
 rtl/gbk_adapt_gear.sv
+rtl/gbk_adapt_burst.sv
 rtl/gbk_adapt.sv
 rtl/gbk_mon_stats.sv
 rtl/gbk_mon_prbs.sv

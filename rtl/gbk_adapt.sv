@@ -467,29 +467,88 @@ module gbk_adapt
   end
 
   // ---------------------------------------------------------------------------
-  // Update
+  // Bursts and holds
   // ---------------------------------------------------------------------------
-  logic        [COEFS-1:0] coef_live;
-  group_mask_t             group_live;
-  group_mask_t             changed_groups;
-  logic                    limit_event;
-  logic                    counted;
+  logic        [ADAPT_LOOPS-1:0] burst_counts;
+  logic        [ADAPT_LOOPS-1:0] held;
+  logic        [ADAPT_LOOPS-1:0] still;
+  coef_t       [      COEFS-1:0] held_codes;
+  group_mask_t                   held_changed;
+  logic        [ADAPT_LOOPS-1:0] in_burst;
+  logic        [ADAPT_LOOPS-1:0] in_hold;
+  logic                          counted;
+  group_mask_t                   group_live;
 
   assign counted    = at_update && floor_ok_r;
   assign group_live = counted ? ~stale : '0;
 
   always_comb begin
-    for (int c = 0; c < COEFS; c++) begin
-      coef_live[c] = group_live[group_of(c)] && !frozen_r[c];
+    for (int loop = 0; loop < ADAPT_LOOPS; loop++) begin
+      burst_counts[loop] = loop_run_r[loop] && group_live[group_of_loop(loop)];
     end
   end
 
-  assign changed_groups = group_live & group_changed_r;
-  assign limit_event    = (group_live & group_limit_r) != '0;
+  gbk_adapt_burst u_burst (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_tracking    (tracking),
+      .i_commit      (commit_now),
+      .i_settings    (at_settings),
+      .i_enable      (i_cfg.holds_en),
+      .i_burst_log2  (i_cfg.burst_log2),
+      .i_hold_log2   (i_cfg.hold_log2),
+      .i_candidate   (at_candidate),
+      .i_codes       (candidate_coefs),
+      .i_active      (active_coefs),
+      .i_frozen      (frozen_r),
+      .i_counts      (burst_counts),
+      .o_held        (held),
+      .o_still       (still),
+      .o_held_codes  (held_codes),
+      .o_held_changed(held_changed),
+      .o_in_burst    (in_burst),
+      .o_in_hold     (in_hold)
+  );
 
-  assign o_update       = changed_groups != '0;
-  assign o_update_mask  = changed_groups;
-  assign o_update_set   = candidate_set_r;
+  // ---------------------------------------------------------------------------
+  // Update
+  // ---------------------------------------------------------------------------
+  // Each group belongs to one loop, so a loop's burst or hold decides what its
+  // group writes
+  logic        [COEFS-1:0] coef_live;
+  logic        [COEFS-1:0] coef_held;
+  group_mask_t             group_held;
+  group_mask_t             group_still;
+  group_mask_t             changed_groups;
+  logic                    limit_event;
+  coef_t       [COEFS-1:0] update_coefs;
+
+  always_comb begin
+    group_held  = '0;
+    group_still = '0;
+    for (int loop = 0; loop < ADAPT_LOOPS; loop++) begin
+      group_held[group_of_loop(loop)]  = held[loop];
+      group_still[group_of_loop(loop)] = still[loop];
+    end
+  end
+
+  always_comb begin
+    update_coefs = coefs_of(candidate_set_r.ffe_tap, candidate_set_r.dfe_tap, candidate_set_r.alpha,
+                            candidate_set_r.level);
+    for (int c = 0; c < COEFS; c++) begin
+      coef_live[c] = group_live[group_of(c)] && !group_still[group_of(c)] && !frozen_r[c];
+      coef_held[c] = group_held[group_of(c)] && !frozen_r[c];
+      if (coef_held[c]) update_coefs[c] = held_codes[c];
+    end
+  end
+
+  assign changed_groups = group_live & ~group_still
+                        & ((group_held & held_changed) | (~group_held & group_changed_r));
+  assign limit_event = (group_live & ~group_still & group_limit_r) != '0;
+
+  assign o_update = changed_groups != '0;
+  assign o_update_mask = changed_groups;
+  assign o_update_set = with_coefs(candidate_set_r, update_coefs);
 
   // ---------------------------------------------------------------------------
   // Fractions
@@ -502,7 +561,7 @@ module gbk_adapt
         if (commit_now[group_of(c)]) begin
           frac_r[c] <= FRAC_RESET;
         end else if (coef_live[c]) begin
-          frac_r[c] <= candidate_frac_r[c];
+          frac_r[c] <= coef_held[c] ? FRAC_RESET : candidate_frac_r[c];
         end
       end
     end
@@ -545,6 +604,8 @@ module gbk_adapt
   assign o_status.limit_reached = limit_event;
   assign o_status.settled       = settled;
   assign o_status.tracking      = tracking;
+  assign o_status.in_burst      = in_burst;
+  assign o_status.in_hold       = in_hold;
   assign o_active               = i_cfg.en && !i_cfg.frz_ffe && !i_soft_rst;
 
   // DFE decisions arrive again, selected, at symbol output's input

@@ -44,6 +44,11 @@ package gbk_adapt_pkg;
   localparam int WINDOW_COUNT_BITS = SETTLE_LOG2_MAX;
   localparam int LIMIT_BITS = 16;
 
+  // Bursts and holds, of up to 2^15 updates
+  localparam int BURST_LOG2_MAX = 15;
+  localparam int BURST_COUNT_BITS = BURST_LOG2_MAX + 1;
+  localparam int BURST_SUM_BITS = COEF_BITS + BURST_LOG2_MAX;
+
   // ---------------------------------------------------------------------------
   // Types
   // ---------------------------------------------------------------------------
@@ -80,6 +85,8 @@ package gbk_adapt_pkg;
   typedef logic signed [WINDOW_SUM_BITS-1:0] window_sum_t;
   typedef logic [WINDOW_COUNT_BITS-1:0] window_count_t;
   typedef logic [LIMIT_BITS-1:0] limit_t;
+  typedef logic [BURST_COUNT_BITS-1:0] burst_count_t;
+  typedef logic signed [BURST_SUM_BITS-1:0] burst_sum_t;
 
   // Result of one integrator step
   typedef struct packed {
@@ -97,6 +104,14 @@ package gbk_adapt_pkg;
     if (index == DFE_INDEX) return ADAPT_LOOP_DFE;
     if (index == ALPHA_INDEX) return ADAPT_LOOP_ALPHA;
     return ADAPT_LOOP_LEVELS;
+  endfunction
+
+  // Group that a loop's coefficients belong to
+  function automatic group_e group_of_loop(int loop);
+    if (loop == ADAPT_LOOP_FFE) return GROUP_FFE;
+    if (loop == ADAPT_LOOP_DFE) return GROUP_DFE;
+    if (loop == ADAPT_LOOP_ALPHA) return GROUP_MLSE;
+    return GROUP_SLICER;
   endfunction
 
   // A + G on a window sum, saturated

@@ -224,6 +224,10 @@ package gbk_pkg;
   localparam logic [15:0] ADDR_ADAPT_TRACK = 16'h0390;
   localparam logic [15:0] ADDR_ADAPT_GEAR = 16'h0394;
   localparam logic [15:0] ADDR_ADAPT_SETTLE = 16'h0398;
+  localparam logic [15:0] ADDR_ADAPT_HOLDS = 16'h03A0;
+  localparam logic [15:0] ADDR_ADAPT_BURST = 16'h03A4;
+  localparam logic [15:0] ADDR_ADAPT_HOLD = 16'h03A8;
+  localparam logic [15:0] ADDR_ADAPT_PHASE = 16'h03AC;
 
   // Link monitor
   localparam logic [15:0] ADDR_MON_CTRL = 16'h0400;

@@ -255,7 +255,8 @@ module gbk_regs
   logic unused_cfg_bits;
   assign unused_cfg_bits = ^{
     cal_window[31:8], cal_gain[31:12], adapt_step[31:16], cfg_r[CFG_ADAPT_TRACK][31:16],
-    cfg_r[CFG_ADAPT_GEAR][31:16], cfg_r[CFG_ADAPT_SETTLE][31:20], mon_ctrl[31:16], mon_ctrl[7:2],
+    cfg_r[CFG_ADAPT_GEAR][31:16], cfg_r[CFG_ADAPT_SETTLE][31:20], cfg_r[CFG_ADAPT_HOLDS][31:4],
+    cfg_r[CFG_ADAPT_BURST][31:16], cfg_r[CFG_ADAPT_HOLD][31:16], mon_ctrl[31:16], mon_ctrl[7:2],
     seq_ctrl[31:15], seq_ctrl[7:2], seq_ctrl[0]
   };
 
@@ -299,6 +300,11 @@ module gbk_regs
     o_adapt_cfg.acq_updates = cfg_r[CFG_ADAPT_GEAR][15:0];
     o_adapt_cfg.settle_limit = cfg_r[CFG_ADAPT_SETTLE][15:0];
     o_adapt_cfg.settle_log2 = cfg_r[CFG_ADAPT_SETTLE][SETTLE_LOG2_LSB+:LOG2_BITS];
+    o_adapt_cfg.holds_en = cfg_r[CFG_ADAPT_HOLDS][ADAPT_LOOPS-1:0];
+    for (int loop = 0; loop < ADAPT_LOOPS; loop++) begin
+      o_adapt_cfg.burst_log2[loop] = cfg_r[CFG_ADAPT_BURST][LOG2_BITS*loop+:LOG2_BITS];
+      o_adapt_cfg.hold_log2[loop]  = cfg_r[CFG_ADAPT_HOLD][LOG2_BITS*loop+:LOG2_BITS];
+    end
 
     // RESTART is a single-cycle action of an ADAPT_GEAR write
     o_adapt_cfg.restart = write_id == REG_CFG && sel.index == REG_INDEX_BITS'(CFG_ADAPT_GEAR)
@@ -684,6 +690,8 @@ module gbk_regs
     contents[REG_ADAPT_STATUS][ADAPT_LIMIT_BIT] = adapt_limit_r;
     contents[REG_ADAPT_STATUS][ADAPT_TRACKING_LSB+:ADAPT_LOOPS] = adapt_status.tracking;
     contents[REG_ADAPT_STATUS][ADAPT_SETTLED_LSB+:ADAPT_LOOPS] = adapt_status.settled;
+    contents[REG_ADAPT_PHASE][ADAPT_LOOPS-1:0] = adapt_status.in_burst;
+    contents[REG_ADAPT_PHASE][ADAPT_LOOPS+:ADAPT_LOOPS] = adapt_status.in_hold;
 
     // Link monitor
     contents[REG_MON_MSE] = mon_view.mse;

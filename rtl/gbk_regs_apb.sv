@@ -120,6 +120,10 @@ module gbk_regs_apb
       ADDR_ADAPT_TRACK:    return '{REG_CFG, REG_INDEX_BITS'(CFG_ADAPT_TRACK)};
       ADDR_ADAPT_GEAR:     return '{REG_CFG, REG_INDEX_BITS'(CFG_ADAPT_GEAR)};
       ADDR_ADAPT_SETTLE:   return '{REG_CFG, REG_INDEX_BITS'(CFG_ADAPT_SETTLE)};
+      ADDR_ADAPT_HOLDS:    return '{REG_CFG, REG_INDEX_BITS'(CFG_ADAPT_HOLDS)};
+      ADDR_ADAPT_BURST:    return '{REG_CFG, REG_INDEX_BITS'(CFG_ADAPT_BURST)};
+      ADDR_ADAPT_HOLD:     return '{REG_CFG, REG_INDEX_BITS'(CFG_ADAPT_HOLD)};
+      ADDR_ADAPT_PHASE:    return '{REG_ADAPT_PHASE, '0};
       ADDR_MON_CTRL:       return '{REG_CFG, REG_INDEX_BITS'(CFG_MON_CTRL)};
       ADDR_MON_MSE:        return '{REG_MON_MSE, '0};
       ADDR_MON_STATUS:     return '{REG_MON_STATUS, '0};
@@ -198,6 +202,9 @@ module gbk_regs_apb
     hits.cfg[CFG_ADAPT_TRACK] = at(addr, ADDR_ADAPT_TRACK);
     hits.cfg[CFG_ADAPT_GEAR]  = at(addr, ADDR_ADAPT_GEAR);
     hits.cfg[CFG_ADAPT_SETTLE] = at(addr, ADDR_ADAPT_SETTLE);
+    hits.cfg[CFG_ADAPT_HOLDS] = at(addr, ADDR_ADAPT_HOLDS);
+    hits.cfg[CFG_ADAPT_BURST] = at(addr, ADDR_ADAPT_BURST);
+    hits.cfg[CFG_ADAPT_HOLD]  = at(addr, ADDR_ADAPT_HOLD);
     hits.cfg[CFG_MON_CTRL]    = at(addr, ADDR_MON_CTRL);
     hits.cfg[CFG_MON_LOL]     = at(addr, ADDR_MON_LOL);
     hits.cfg[CFG_SEQ_CTRL]    = at(addr, ADDR_SEQ_CTRL);
@@ -231,6 +238,7 @@ module gbk_regs_apb
     hits.id[REG_CDR_FREQ]       = at(addr, ADDR_CDR_FREQ);
     hits.id[REG_CDR_STATUS]     = at(addr, ADDR_CDR_STATUS);
     hits.id[REG_ADAPT_STATUS]   = at(addr, ADDR_ADAPT_STATUS);
+    hits.id[REG_ADAPT_PHASE]    = at(addr, ADDR_ADAPT_PHASE);
     hits.id[REG_MON_MSE]        = at(addr, ADDR_MON_MSE);
     hits.id[REG_MON_STATUS]     = at(addr, ADDR_MON_STATUS);
     hits.id[REG_MON_BITS_LO]    = at(addr, ADDR_MON_BITS_LO);

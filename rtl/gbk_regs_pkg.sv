@@ -39,6 +39,7 @@ package gbk_regs_pkg;
     REG_CDR_FREQ,
     REG_CDR_STATUS,
     REG_ADAPT_STATUS,
+    REG_ADAPT_PHASE,
     REG_MON_MSE,
     REG_MON_STATUS,
     REG_MON_BITS_LO,
@@ -140,7 +141,10 @@ package gbk_regs_pkg;
   localparam int CFG_ADAPT_TRACK = CFG_SEQ_TIMEOUT + SEQ_PHASES;
   localparam int CFG_ADAPT_GEAR = CFG_ADAPT_TRACK + 1;
   localparam int CFG_ADAPT_SETTLE = CFG_ADAPT_GEAR + 1;
-  localparam int CFG_REGS = CFG_ADAPT_SETTLE + 1;
+  localparam int CFG_ADAPT_HOLDS = CFG_ADAPT_SETTLE + 1;
+  localparam int CFG_ADAPT_BURST = CFG_ADAPT_HOLDS + 1;
+  localparam int CFG_ADAPT_HOLD = CFG_ADAPT_BURST + 1;
+  localparam int CFG_REGS = CFG_ADAPT_HOLD + 1;
 
   typedef logic [APB_DATA_BITS-1:0] word_t;
 
@@ -173,6 +177,9 @@ package gbk_regs_pkg;
       CFG_ADAPT_TRACK: return '{bits: 32'h0000_FFFF, reset: 32'h0000_0000};
       CFG_ADAPT_GEAR:  return '{bits: 32'h0000_FFFF, reset: 32'h0000_0100};
       CFG_ADAPT_SETTLE: return '{bits: 32'h000F_FFFF, reset: 32'h0007_0200};
+      CFG_ADAPT_HOLDS: return '{bits: 32'h0000_000F, reset: 32'h0000_000F};
+      CFG_ADAPT_BURST: return '{bits: 32'h0000_FFFF, reset: 32'h0000_6666};
+      CFG_ADAPT_HOLD:  return '{bits: 32'h0000_FFFF, reset: 32'h0000_8888};
       CFG_MON_CTRL:    return '{bits: 32'h0000_FF03, reset: 32'h0000_0A00};
       CFG_MON_LOL:     return '{bits: 32'hFFFF_FFFF, reset: 32'hFFFF_FFFF};
       CFG_SEQ_CTRL:    return '{bits: 32'h0000_7F02, reset: 32'h0000_0000};
@@ -307,6 +314,9 @@ package gbk_regs_pkg;
     logic   [ADAPT_LOOPS-1:0]            restart;
     logic   [15:0]                       settle_limit;
     shift_t                              settle_log2;
+    logic   [ADAPT_LOOPS-1:0]            holds_en;
+    shift_t [ADAPT_LOOPS-1:0]            burst_log2;
+    shift_t [ADAPT_LOOPS-1:0]            hold_log2;
   } adapt_cfg_t;
 
   // Enables that the sequencer drives while it is busy
@@ -344,6 +354,8 @@ package gbk_regs_pkg;
     logic                   limit_reached;
     logic [ADAPT_LOOPS-1:0] settled;
     logic [ADAPT_LOOPS-1:0] tracking;
+    logic [ADAPT_LOOPS-1:0] in_burst;
+    logic [ADAPT_LOOPS-1:0] in_hold;
   } adapt_status_t;
 
   typedef struct packed {

@@ -1,0 +1,237 @@
+// =============================================================================
+// gbk_adapt_burst.sv : tracking bursts and holds per loop
+// =============================================================================
+
+module gbk_adapt_burst
+  import gbk_pkg::*;
+  import gbk_regs_pkg::*;
+  import gbk_adapt_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Loop state of this cycle
+    input logic        [ADAPT_LOOPS-1:0] i_tracking,
+    input group_mask_t                   i_commit,
+
+    // Settings of the capture in flight, taken two cycles before its update
+    input logic                     i_settings,
+    input logic   [ADAPT_LOOPS-1:0] i_enable,
+    input shift_t [ADAPT_LOOPS-1:0] i_burst_log2,
+    input shift_t [ADAPT_LOOPS-1:0] i_hold_log2,
+
+    // Codes after the update, the cycle before it, and the active values
+    input logic              i_candidate,
+    input coef_t [COEFS-1:0] i_codes,
+    input coef_t [COEFS-1:0] i_active,
+    input logic  [COEFS-1:0] i_frozen,
+
+    // Update cycle of a capture that counts for each loop's bursts
+    input logic [ADAPT_LOOPS-1:0] i_counts,
+
+    // What the update does to each loop, valid in the update cycle
+    output logic        [ADAPT_LOOPS-1:0] o_held,
+    output logic        [ADAPT_LOOPS-1:0] o_still,
+    output coef_t       [      COEFS-1:0] o_held_codes,
+    output group_mask_t                   o_held_changed,
+
+    output logic [ADAPT_LOOPS-1:0] o_in_burst,
+    output logic [ADAPT_LOOPS-1:0] o_in_hold
+);
+
+  typedef enum logic [1:0] {
+    PHASE_PLAIN,
+    PHASE_BURST,
+    PHASE_HOLD
+  } phase_e;
+
+  // ---------------------------------------------------------------------------
+  // Settings of the capture in flight
+  // ---------------------------------------------------------------------------
+  logic   [ADAPT_LOOPS-1:0] enable_r;
+  shift_t [ADAPT_LOOPS-1:0] burst_log2_r;
+  shift_t [ADAPT_LOOPS-1:0] hold_log2_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enable_r     <= '0;
+      burst_log2_r <= '0;
+      hold_log2_r  <= '0;
+    end else if (i_settings) begin
+      enable_r     <= i_enable;
+      burst_log2_r <= i_burst_log2;
+      hold_log2_r  <= i_hold_log2;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phase of each loop
+  // ---------------------------------------------------------------------------
+  phase_e       [ADAPT_LOOPS-1:0] phase_r;
+  burst_count_t [ADAPT_LOOPS-1:0] count_r;
+  burst_count_t [ADAPT_LOOPS-1:0] count_next;
+  logic         [ADAPT_LOOPS-1:0] burst_ends;
+  logic         [ADAPT_LOOPS-1:0] hold_ends;
+  logic         [ADAPT_LOOPS-1:0] restart;
+  logic         [ADAPT_LOOPS-1:0] cleared_r;
+
+  // An update of a plain loop is the first of a burst
+  always_comb begin
+    for (int loop = 0; loop < ADAPT_LOOPS; loop++) begin
+      count_next[loop] = (phase_r[loop] == PHASE_PLAIN ? '0 : count_r[loop]) + burst_count_t'(1);
+      burst_ends[loop] = phase_r[loop] != PHASE_HOLD
+                      && count_next[loop] >= burst_count_t'(1) << burst_log2_r[loop];
+      hold_ends[loop] = phase_r[loop] == PHASE_HOLD
+                     && count_next[loop] >= burst_count_t'(1) << hold_log2_r[loop];
+      restart[loop] = !i_tracking[loop] || i_commit[group_of_loop(loop)];
+    end
+  end
+
+  always_comb begin
+    for (int loop = 0; loop < ADAPT_LOOPS; loop++) begin
+      o_held[loop]  = enable_r[loop] && burst_ends[loop];
+      o_still[loop] = enable_r[loop] && phase_r[loop] == PHASE_HOLD;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int loop = 0; loop < ADAPT_LOOPS; loop++) begin
+      if (!i_rst_n || !i_tracking[loop]) begin
+        phase_r[loop] <= PHASE_PLAIN;
+        count_r[loop] <= '0;
+      end else if (i_commit[group_of_loop(loop)]) begin
+        if (phase_r[loop] != PHASE_PLAIN) phase_r[loop] <= PHASE_BURST;
+        count_r[loop] <= '0;
+      end else if (i_counts[loop]) begin
+        if (!enable_r[loop]) begin
+          phase_r[loop] <= PHASE_PLAIN;
+          count_r[loop] <= '0;
+        end else if (burst_ends[loop]) begin
+          phase_r[loop] <= PHASE_HOLD;
+          count_r[loop] <= '0;
+        end else if (hold_ends[loop]) begin
+          phase_r[loop] <= PHASE_BURST;
+          count_r[loop] <= '0;
+        end else begin
+          phase_r[loop] <= phase_r[loop] == PHASE_HOLD ? PHASE_HOLD : PHASE_BURST;
+          count_r[loop] <= count_next[loop];
+        end
+      end
+    end
+  end
+
+  // Sums cleared at the end of the cycle before, which the sums formed in
+  // that cycle do not know of
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cleared_r <= '1;
+    end else begin
+      cleared_r <= restart;
+    end
+  end
+
+  always_comb begin
+    for (int loop = 0; loop < ADAPT_LOOPS; loop++) begin
+      o_in_burst[loop] = phase_r[loop] == PHASE_BURST;
+      o_in_hold[loop]  = phase_r[loop] == PHASE_HOLD;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sums of the codes
+  // ---------------------------------------------------------------------------
+  // The sum with this update's code is formed in the cycle before the update,
+  // beside the candidate values, and the update cycle adds only the rounding
+  // and the shift.
+  burst_sum_t [COEFS-1:0] burst_sum_r;
+  burst_sum_t [COEFS-1:0] total_r;
+  burst_sum_t [COEFS-1:0] total;
+  coef_t      [COEFS-1:0] codes_r;
+  coef_t      [COEFS-1:0] active_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_candidate) begin
+      for (int c = 0; c < COEFS; c++) begin
+        total_r[c]  <= burst_sum_r[c] + burst_sum_t'(i_codes[c]);
+        codes_r[c]  <= i_codes[c];
+        active_r[c] <= i_active[c];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < COEFS; c++) begin
+      total[c] = cleared_r[loop_of(c)] ? burst_sum_t'(codes_r[c]) : total_r[c];
+    end
+  end
+
+  // Sums restart with every burst; a plain or holding loop keeps them at 0
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < COEFS; c++) begin
+      if (!i_rst_n || restart[loop_of(c)]) begin
+        burst_sum_r[c] <= '0;
+      end else if (i_counts[loop_of(c)]) begin
+        if (!enable_r[loop_of(
+                c
+            )] || burst_ends[loop_of(
+                c
+            )] || phase_r[loop_of(
+                c
+            )] == PHASE_HOLD) begin
+          burst_sum_r[c] <= '0;
+        end else begin
+          burst_sum_r[c] <= total[c];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Held values
+  // ---------------------------------------------------------------------------
+  // The mean code, rounded half up, lies within the code range whenever the
+  // burst has exactly 2^BL updates. A burst shortened by a smaller BL in
+  // flight ends with more, so the code is clamped.
+  localparam burst_sum_t CODE_LOW = burst_sum_t'(-(2 ** (COEF_BITS - 1)));
+  localparam burst_sum_t CODE_HIGH = burst_sum_t'(2 ** (COEF_BITS - 1) - 1);
+
+  always_comb begin
+    o_held_changed = '0;
+    for (int c = 0; c < COEFS; c++) begin
+      burst_sum_t rounded;
+      burst_sum_t mean;
+      rounded = total[c] + (burst_sum_t'(1) << burst_log2_r[loop_of(c)] >>> 1);
+      mean = rounded >>> burst_log2_r[loop_of(c)];
+      if (mean < CODE_LOW) mean = CODE_LOW;
+      if (mean > CODE_HIGH) mean = CODE_HIGH;
+      o_held_codes[c] = coef_t'(mean);
+      if (!i_frozen[c] && o_held_codes[c] != active_r[c]) begin
+        o_held_changed[group_of_loop(loop_of(c))] = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  for (genvar loop = 0; loop < ADAPT_LOOPS; loop++) begin : g_check
+    a_plain_idle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      phase_r[loop] == PHASE_PLAIN |-> count_r[loop] == '0);
+
+    a_phase_known :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r[loop] != 2'd3);
+
+    a_count_bounded :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      count_r[loop] < burst_count_t'(1) << BURST_LOG2_MAX);
+  end
+
+  a_no_x :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {o_held, o_still, o_in_burst, o_in_hold}
+  ));
+`endif
+
+endmodule
