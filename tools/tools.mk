@@ -132,23 +132,39 @@ synth:
 	exit $$rc
 
 # -----------------------------------------------------------------------------
-# check-tools: every tool the flow calls is on PATH and runs
+# check-tools: every tool the flow calls is on PATH, runs, and is no older
+# than the version the flow was checked with
 # -----------------------------------------------------------------------------
-FLOW_TOOLS := verilator slang verible-verilog-format poppy gatesyn laypnr eqcheck yosys sby eqy yices-smt2
-
+# tool:version, the version as the tool prints it, a date with dots for
+# Poppy. Verible and eqy print no release number (Version head, a commit),
+# so for them only presence is checked, and the line says so.
+FLOW_TOOLS := verilator:5.052 slang:11.0.0 verible-verilog-format:- poppy:2026.12.14 \
+              gatesyn:0.19.0 laypnr:0.25.0 eqcheck:0.14.0 yosys:0.69 sby:0.68 eqy:- \
+              yices-smt2:2.7.0
 .PHONY: check-tools
 check-tools:
-	@missing=0; \
-	for tool in $(FLOW_TOOLS); do \
-	  if ! command -v $$tool >/dev/null 2>&1; then \
-	    echo "check-tools: '$$tool' is not on PATH"; missing=1; \
-	  elif ! ver=$$($$tool --version 2>&1 | head -n 1); then \
-	    echo "check-tools: '$$tool --version' failed: $$ver"; missing=1; \
+	@bad=0; \
+	for entry in $(FLOW_TOOLS); do \
+	  tool=$${entry%%:*}; need=$${entry#*:}; \
+	  if ! path=$$(command -v $$tool 2>/dev/null); then \
+	    echo "check-tools: '$$tool' is not on PATH"; bad=1; continue; \
+	  fi; \
+	  if ! line=$$($$tool --version 2>&1 | head -n 1) || [ -z "$$line" ]; then \
+	    echo "check-tools: '$$tool --version' failed ($$path): $$line"; bad=1; continue; \
+	  fi; \
+	  if [ "$$need" = - ]; then \
+	    echo "check-tools: $$tool ($$path): $$line; prints no release number, version not compared"; continue; \
+	  fi; \
+	  have=$$(printf '%s\n' "$$line" | grep -oE '[0-9]+([.-][0-9]+)+' | head -n 1 | tr - .); \
+	  if [ -z "$$have" ]; then \
+	    echo "check-tools: $$tool ($$path): no version number in '$$line', need $$need"; bad=1; \
+	  elif [ "$$(printf '%s\n%s\n' "$$need" "$$have" | sort -V | head -n 1)" != "$$need" ]; then \
+	    echo "check-tools: $$tool ($$path) is $$have, older than $$need that the flow needs"; bad=1; \
 	  else \
-	    echo "check-tools: $$tool: $$ver"; \
+	    echo "check-tools: $$tool ($$path): $$have, at least $$need"; \
 	  fi; \
 	done; \
-	exit $$missing
+	exit $$bad
 
 # -----------------------------------------------------------------------------
 # pnr: synthesis, layout, equivalence and gate-level checks at 16 symbols
