@@ -26,7 +26,13 @@ create_clock -name i_clk -period $PERIOD [get_ports i_clk]
 
 # Layout margin: synthesis keeps none of its own; 5% of the period covers
 # clock-tree skew and jitter that the estimate before placement leaves out.
-set_clock_uncertainty -setup [expr {0.05 * $PERIOD}] [get_clocks i_clk]
+# GBK_SYNTH_MARGIN (ps, from the environment, 0 when unset) adds to it while
+# full-width synthesis builds the netlist, which is then timed without it.
+# Synthesis spends every picosecond it is not told to keep on area, and two
+# runs of the same RTL differ by about 100 ps, so the netlist is built with
+# time in hand. Layout never sets it.
+set SYNTH_MARGIN [expr {[info exists ::env(GBK_SYNTH_MARGIN)] ? $::env(GBK_SYNTH_MARGIN) : 0}]
+set_clock_uncertainty -setup [expr {0.05 * $PERIOD + $SYNTH_MARGIN}] [get_clocks i_clk]
 
 # Data inputs: every input but the clock and the reset (at the top level the
 # ADC word and the APB request). The ports are taken by direction, not by
