@@ -7,9 +7,11 @@
 #   libs     Liberty files, in order    dont_use  cell patterns not to use
 #   threads  thread count               params    NAME=VALUE,... for the top
 #   units    instances whose worst paths are reported apart
+#   margin   ps kept in hand while the netlist is built (GBK_SYNTH_MARGIN
+#            of the SDC); every report times the SDC as written
 # Nothing here is a pass/fail decision: tools/tools.mk reads the log.
 
-array set opt {params "" dont_use "" units ""}
+array set opt {params "" dont_use "" units "" margin 0}
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> k v]} { error "bad word '$word'" }
   set opt($k) $v
@@ -62,10 +64,15 @@ read_rtl {*}$rtl_args {*}$files
 set_design_rules -same_polarity
 set_reset_inputs i_rst_n
 set_thread_count $opt(threads)
+set ::env(GBK_SYNTH_MARGIN) $opt(margin)
 read_sdc $opt(sdc)
 
 # removed.txt: why register bits of the RTL have no flip-flop (constant, equal, unread).
 synthesize -removed $opt(out)/removed.txt
+
+# Reports at the constraints as written, without the margin
+unset ::env(GBK_SYNTH_MARGIN)
+read_sdc $opt(sdc)
 
 set out $opt(out)
 report_results              > $out/results.txt
@@ -96,7 +103,8 @@ set sum [open $out/summary.txt w]
 puts $sum "top           $opt(top) ($opt(params))"
 puts $sum "cells         $cells"
 puts $sum "area_um2      $area"
-puts $sum "worst_slack   $wns ps (ideal clock, wires by fan-out)"
+puts $sum "worst_slack   $wns ps (ideal clock, wires by fan-out, the SDC as written)"
+puts $sum "margin        $opt(margin) ps kept in hand while the netlist was built"
 puts $sum "note          gatesyn trades spare time for area, so small slacks are its aim;"
 puts $sum "              FLOW-040 (layout estimate) is the verdict, FLOW-041 the margin"
 foreach u $opt(units) {

@@ -107,29 +107,53 @@ SYNTH_LIBS   := $(addprefix $(ASAP7_LIBDIR)/asap7sc7p5t_, \
                   OA_RVT_SS_nldm_211120.lib.gz)
 # The platform's own list: fractional drives and scan/clock-gate cells.
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
-SYNTH_PARAMS   := SYMBOLS=128,HAS_MLSE=1,HAS_MONITOR=1
-SYNTH_UNITS    := u_corr u_ffe u_dfe
+# The three shipped builds at full width, each in build/flow/synth/<build>/.
+# make synth SYNTH_BUILDS=default takes one.
+SYNTH_BUILDS            ?= default no_mlse no_monitor
+SYNTH_PARAMS_default    := SYMBOLS=128,HAS_MLSE=1,HAS_MONITOR=1
+SYNTH_PARAMS_no_mlse    := SYMBOLS=128,HAS_MLSE=0,HAS_MONITOR=1
+SYNTH_PARAMS_no_monitor := SYMBOLS=128,HAS_MLSE=1,HAS_MONITOR=0
+SYNTH_UNITS    := u_align u_corr u_ffe u_dfe u_symout g_mlse.u_mlse u_coef u_regs u_cal_og \
+                  u_cal_skew u_cdr u_adapt g_mon.u_mon u_seq
 SYNTH_DIR      := $(FLOW)/synth
-
+# ps that the netlist is built with in hand (GBK_SYNTH_MARGIN of the SDC).
+# Every report times the SDC as written, where each build must show
+# SYNTH_SLACK_GOAL ps of worst slack with an ideal clock.
+SYNTH_MARGIN     ?= 200
+SYNTH_SLACK_GOAL := 100
 .PHONY: synth
 synth:
-	@mkdir -p $(SYNTH_DIR)
 	@[ -n "$(FLOW_HOME)" ] || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@for f in $(SYNTH_LIBS); do [ -f $$f ] || { echo "synth: missing Liberty file $$f"; exit 1; }; done
-	set -o pipefail; gatesyn tools/synth.tcl top=$(TOP) filelist=$(FILELIST) sdc=$(SDC) out=$(SYNTH_DIR) \
-	  threads=$(NPROC) params=$(SYNTH_PARAMS) "libs=$(SYNTH_LIBS)" \
-	  "dont_use=$(SYNTH_DONT_USE)" "units=$(SYNTH_UNITS)" 2>&1 | tee $(SYNTH_DIR)/gatesyn.log
-	@echo "---- synth summary ($(SYNTH_DIR)) ----"
-	@cat $(SYNTH_DIR)/summary.txt
-	@grep -h -E '\[FLOW-04[0-2]\]' $(SYNTH_DIR)/gatesyn.log || true
-	@rc=0; \
-	if grep -q 'SDC-00[26]' $(SYNTH_DIR)/gatesyn.log; then \
-	  echo "synth: FAILED: constraints that did not apply or ports left untimed (SDC-002/006 above)"; rc=1; fi; \
-	if grep '\[FLOW-040\]' $(SYNTH_DIR)/gatesyn.log | grep -q 'is missed'; then \
-	  echo "synth: FAILED: the clock is missed (FLOW-040)"; rc=1; fi; \
-	if grep -q '\[FLOW-042\]' $(SYNTH_DIR)/gatesyn.log; then \
-	  echo "synth: FAILED: FLOW-042, a path misses the clock by far and gatesyn relaxed the whole clock; mend that path first"; rc=1; fi; \
-	exit $$rc
+	@rc=0; for build in $(SYNTH_BUILDS); do \
+	  case $$build in \
+	    default) params=$(SYNTH_PARAMS_default);; \
+	    no_mlse) params=$(SYNTH_PARAMS_no_mlse);; \
+	    no_monitor) params=$(SYNTH_PARAMS_no_monitor);; \
+	    *) echo "synth: unknown build $$build"; rc=1; continue;; \
+	  esac; \
+	  dir=$(SYNTH_DIR)/$$build; log=$$dir/gatesyn.log; mkdir -p $$dir; \
+	  echo "==== synth $$build ($$params)"; \
+	  set -o pipefail; gatesyn tools/synth.tcl top=$(TOP) filelist=$(FILELIST) sdc=$(SDC) out=$$dir \
+	    threads=$(NPROC) params=$$params "libs=$(SYNTH_LIBS)" margin=$(SYNTH_MARGIN) \
+	    "dont_use=$(SYNTH_DONT_USE)" "units=$(SYNTH_UNITS)" > $$log 2>&1 \
+	    || { echo "synth $$build: FAILED: synthesis exited non-zero ($$log)"; tail -n 20 $$log; rc=1; continue; }; \
+	  echo "---- synth summary $$build ($$dir) ----"; cat $$dir/summary.txt; \
+	  grep -h -E '\[FLOW-04[0-2]\]' $$log || true; \
+	  if grep -q 'SDC-00[26]' $$log; then \
+	    echo "synth $$build: FAILED: constraints that did not apply or ports left untimed (SDC-002/006)"; rc=1; fi; \
+	  if grep '\[FLOW-040\]' $$log | grep -q 'is missed'; then \
+	    echo "synth $$build: FAILED: the clock is missed by the layout estimate (FLOW-040)"; rc=1; fi; \
+	  if grep -q '\[FLOW-042\]' $$log; then \
+	    echo "synth $$build: FAILED: FLOW-042, a path misses the clock by far and synthesis relaxed the whole clock"; rc=1; fi; \
+	  wns=$$(sed -n 's/^worst_slack *\(-\{0,1\}[0-9.]*\) ps.*/\1/p' $$dir/summary.txt); \
+	  if [ -z "$$wns" ]; then \
+	    echo "synth $$build: FAILED: no worst slack in $$dir/summary.txt"; rc=1; \
+	  elif awk -v w=$$wns -v g=$(SYNTH_SLACK_GOAL) 'BEGIN { exit !(w < g) }'; then \
+	    echo "synth $$build: FAILED: worst slack $$wns ps, below the $(SYNTH_SLACK_GOAL) ps goal"; rc=1; \
+	  else \
+	    echo "synth $$build: worst slack $$wns ps, at least $(SYNTH_SLACK_GOAL) ps"; fi; \
+	done; exit $$rc
 
 # -----------------------------------------------------------------------------
 # check-tools: every tool the flow calls is on PATH, runs, and is no older
