@@ -130,3 +130,44 @@ No.   Failing case                                    Severity  Fix             
       0.77 UI, and the loop relocks one symbol                  still added to the phase register.
       away.
 ====  ==============================================  ========  =================================================  ===================================================
+
+4. Review after the first full build
+====================================
+
+The first build with every unit in place missed several targets at 128
+symbols per word. The plan's calibration, CDR, adaptation, sequencer and
+physical sections were changed, and a reading of the changed plan against
+the requirements found the faults below. Each fix is a rule of the
+specification.
+
+====  ==============================================  ========  =================================================  ===================================================
+No.   Failing case                                    Severity  Fix                                                Covering test or run
+====  ==============================================  ========  =================================================  ===================================================
+18    Bring-up from reset: the FFE, DFE and MLSE      Serious   Each loop drops to its tracking step after a       Bring-up from reset at 128 and 16 symbols (make
+      phases ran at the acquisition step and ended              programmable count of updates and reports          test, make bringup): every phase ends settled
+      when few updates changed a code. Sign-sign                settled from a measure of the loop after the       within its timeout.
+      LMS keeps changing codes at any step, so                  drop, never from codes standing still.
+      every phase timed out and the loops stayed
+      at their acquisition steps.
+19    A coefficient whose optimum lies between two    Serious   A tracking mode chosen on the fixed-point model:   make adapt-snr with adaptation and the CDR running
+      codes toggles between them with a duty cycle              see the adaptation section of the design           through the whole run; the locked runs with
+      that encodes the optimum, at any step and                 document.                                          adaptation on.
+      with any hysteresis, which cost about 0.7 dB
+      of slicer SNR and moves the CDR's lock point.
+20    Decision-directed skew started after CDR lock   Serious   The skew phase enables the CDR with the reset      make cal-residual: residuals 65,536 cycles after
+      and FFE adaptation reached 0.2 ps 30,000 to               taps and runs the decision-directed loop, which    the sequencer enables the offset loop, at 128
+      45,000 cycles later, so counted from                      needs CDR lock only. The reset gain is the fast    symbols, from reset, at 0 and +-300 ppm.
+      calibration start it missed at 65,536 cycles,             starting gain, and the calibration phases are
+      and at the reset gain it missed even then.                budgeted in cycles.
+      With the FFE phase skipped it never started.
+21    A rotational frequency detector at -210 ppm     Serious   The product is normalized by running means of      make cdr-sweep over +-300 ppm every 10 ppm from
+      and 128 symbols: the size of the D-E cross                the magnitudes of D and E, acquisition gains are   eight phases at 128 and 16 symbols; the
+      product depends on taps, levels and channel,              kept until the windowed mean of D is near zero,    acquisition tests at 128 symbols.
+      falls to zero once the phase loop stops                   and the detector re-arms on any slip after lock.
+      slipping, and stepping the gains down at that
+      moment returns the loop to the failing
+      pull-in case.
+22    A reduced build that closes with 40 ps of       Moderate  Each of the three shipped builds must show at      make synth of the three builds at 128 symbols.
+      slack fails on the next run of the same RTL,              least 100 ps of slack at the slow corner with an
+      since runs differ by about 100 ps.                        ideal clock.
+====  ==============================================  ========  =================================================  ===================================================
