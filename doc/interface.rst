@@ -1641,6 +1641,20 @@ only a value, so their ties need no rule. Every sum is exact and unsaturated.
 48 x 16129 = 774,192 and fits in 20 bits. A model can therefore use plain
 integers, and any order of evaluation gives the same decisions.
 
+Because the samples and references are integers, two paths through a window
+can have exactly the same metric. The decision then follows the tie rule
+above, whichever of the two paths a traceback would have kept. With alpha 0.5
+and evenly spaced levels the references lie on a grid of a quarter of the
+level spacing, and at a symbol error rate of 10^-3 about 2 x 10^-4 of the
+symbols have two states with the same least sum.
+
+The full-length detector applies the equations above to a whole sequence of
+words with one set, from equal metrics at both ends, with the same
+references, branch metrics and tie rule. With 16 symbols of warm-up and 16 of
+traceback, the windowed decisions must differ from those of the full-length
+detector on fewer than 10^-4 of the symbols, at alpha 0.3 and 0.5 and at
+symbol error rates up to 10^-3.
+
 13.4 Neighbours, bubbles and resets
 -----------------------------------
 
