@@ -115,7 +115,8 @@ int main(int argc, char **argv) {
   score_t s_dfe_fixed = {"fixed point FFE + DFE", 0, 0, 0};
   score_t s_full_fixed = {"fixed point full-length Viterbi", 0, 0, 0};
   score_t s_mlse_fixed = {"fixed point windowed MLSE", 0, 0, 0};
-  long differ = 0, compared = 0;
+  long differ = 0, compared = 0, differ_path = 0, ties = 0;
+  long differ_at[GBK_MLSE_BLOCK] = {0};
   int fail = 0;
 
   parse(argc, argv, &opt);
@@ -234,6 +235,9 @@ int main(int argc, char **argv) {
     score(&s_mlse_fixed, dec_window[n], tx[n]);
     compared++;
     differ += dec_window[n] != full;
+    differ_path += dec_window[n] != gbk_mlse_full_path((int)n);
+    ties += gbk_mlse_full_tied((int)n);
+    if (dec_window[n] != full) differ_at[n % GBK_MLSE_BLOCK]++;
   }
 
   printf("pulse                              %s\n", opt.link.pulse);
@@ -253,6 +257,12 @@ int main(int argc, char **argv) {
   report(&s_mlse_fixed);
   printf("windowed against full length       %ld of %ld differ (%.3e), limit %.1e\n", differ,
          compared, compared ? differ / (double)compared : 0.0, opt.window_limit);
+  printf("differing symbols by block position ");
+  for (k = 0; k < GBK_MLSE_BLOCK; k++) printf(" %ld", differ_at[k]);
+  printf("\nfull length: tied symbols           %ld (%.3e)\n", ties,
+         compared ? ties / (double)compared : 0.0);
+  printf("windowed against traceback path    %ld of %ld differ (%.3e)\n", differ_path, compared,
+         compared ? differ_path / (double)compared : 0.0);
   if (s_mlse_float.bit_errors > 0)
     printf("fixed windowed BER / float MLSE BER %.3f, limit %.2f\n",
            ber(&s_mlse_fixed) / ber(&s_mlse_float), opt.ratio_limit);
@@ -267,6 +277,11 @@ int main(int argc, char **argv) {
     fail = 1;
   } else if (ber(&s_mlse_fixed) > opt.ratio_limit * ber(&s_mlse_float)) {
     printf("FAIL: fixed-point MLSE BER above %.2f times the float MLSE\n", opt.ratio_limit);
+    fail = 1;
+  }
+  if (gbk_mlse_full_off_best() != 0) {
+    printf("FAIL: the traceback path misses the least metric at %d symbols\n",
+           gbk_mlse_full_off_best());
     fail = 1;
   }
   if (s_full_fixed.symbol_errors == 0) {

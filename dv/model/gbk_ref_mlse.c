@@ -124,13 +124,25 @@ void gbk_mlse_word(int count, const int *prev, const int *cur, const int *next,
 // -----------------------------------------------------------------------------
 // Full-length Viterbi
 // -----------------------------------------------------------------------------
+// Forward metrics are kept after each symbol, less their least, so that the
+// decisions can take the datasheet's tie rule from a backward pass. The
+// spread of the kept metrics never exceeds one branch metric.
+#define FULL_TIED     1
+#define FULL_OFF_BEST 2
+
 static struct {
-  int      ref[GBK_MLSE_REFS];
-  int64_t  metric[STATES];
-  uint8_t *survivor;
-  uint8_t *dec;
-  int      length;
-  int      capacity;
+  int       ref[GBK_MLSE_REFS];
+  int64_t   metric[STATES];
+  int      *y;
+  uint16_t *forward;
+  uint8_t  *survivor;
+  uint8_t  *path;
+  uint8_t  *dec;
+  uint8_t  *flag;
+  int       length;
+  int       capacity;
+  int       ties;
+  int       off_best;
 } full;
 
 void gbk_mlse_full_start(int levels0, int levels1, int levels2, int levels3, int alpha) {
@@ -138,6 +150,14 @@ void gbk_mlse_full_start(int levels0, int levels1, int levels2, int levels3, int
   gbk_mlse_refs(levels, alpha, full.ref);
   memset(full.metric, 0, sizeof full.metric);
   full.length = 0;
+  full.ties = 0;
+  full.off_best = 0;
+}
+
+static void *grow(void *p, size_t size) {
+  p = realloc(p, size);
+  if (!p) abort();
+  return p;
 }
 
 // Survivor byte: previous state of cur in bits 2cur+1:2cur
@@ -147,10 +167,15 @@ void gbk_mlse_full_push(int y) {
   int64_t least = 0;
 
   if (full.length == full.capacity) {
+    size_t n;
     full.capacity = full.capacity ? 2 * full.capacity : 1 << 16;
-    full.survivor = (uint8_t *)realloc(full.survivor, (size_t)full.capacity);
-    full.dec = (uint8_t *)realloc(full.dec, (size_t)full.capacity);
-    if (!full.survivor || !full.dec) abort();
+    n = (size_t)full.capacity;
+    full.y = (int *)grow(full.y, n * sizeof *full.y);
+    full.forward = (uint16_t *)grow(full.forward, n * STATES * sizeof *full.forward);
+    full.survivor = (uint8_t *)grow(full.survivor, n);
+    full.path = (uint8_t *)grow(full.path, n);
+    full.dec = (uint8_t *)grow(full.dec, n);
+    full.flag = (uint8_t *)grow(full.flag, n);
   }
 
   for (int cur = 0; cur < STATES; cur++) {
@@ -169,23 +194,76 @@ void gbk_mlse_full_push(int y) {
   }
 
   // Subtracting the least metric keeps the values small and changes no choice
-  for (int s = 0; s < STATES; s++) full.metric[s] = next[s] - least;
+  for (int s = 0; s < STATES; s++) {
+    full.metric[s] = next[s] - least;
+    if (full.metric[s] > UINT16_MAX) abort();
+    full.forward[STATES * full.length + s] = (uint16_t)full.metric[s];
+  }
+  full.y[full.length] = y;
   full.survivor[full.length++] = survivor;
 }
 
+// The traceback gives one best path. The decisions come from the least sum
+// of forward and backward metric at each symbol, lowest level index on a tie,
+// and the path must reach that least sum at every symbol.
 void gbk_mlse_full_finish(void) {
+  int64_t backward[STATES] = {0, 0, 0, 0};
+  int64_t earlier[STATES];
   int state = 0;
+
   for (int s = 1; s < STATES; s++)
     if (full.metric[s] < full.metric[state]) state = s;
   for (int n = full.length - 1; n >= 0; n--) {
-    full.dec[n] = (uint8_t)state;
+    full.path[n] = (uint8_t)state;
     state = (full.survivor[n] >> (2 * state)) & 3;
+  }
+
+  for (int n = full.length - 1; n >= 0; n--) {
+    const uint16_t *forward = &full.forward[STATES * n];
+    int64_t least = 0;
+    int best = 0;
+    int tied = 0;
+    for (int s = 0; s < STATES; s++) {
+      int64_t total = forward[s] + backward[s];
+      if (s == 0 || total < least) {
+        least = total;
+        best = s;
+        tied = 0;
+      } else if (total == least) {
+        tied = 1;
+      }
+    }
+    full.dec[n] = (uint8_t)best;
+    full.flag[n] = (uint8_t)(tied ? FULL_TIED : 0);
+    if (forward[full.path[n]] + backward[full.path[n]] != least) full.flag[n] |= FULL_OFF_BEST;
+    full.ties += tied;
+    full.off_best += (full.flag[n] & FULL_OFF_BEST) != 0;
+
+    if (n > 0) {
+      backward_step(backward, full.y[n], full.ref, earlier);
+      least = earlier[0];
+      for (int s = 1; s < STATES; s++)
+        if (earlier[s] < least) least = earlier[s];
+      for (int s = 0; s < STATES; s++) backward[s] = earlier[s] - least;
+    }
   }
 }
 
 int gbk_mlse_full_dec(int index) {
   return (index >= 0 && index < full.length) ? full.dec[index] : 0;
 }
+
+int gbk_mlse_full_path(int index) {
+  return (index >= 0 && index < full.length) ? full.path[index] : 0;
+}
+
+int gbk_mlse_full_tied(int index) {
+  return (index >= 0 && index < full.length) ? (full.flag[index] & FULL_TIED) != 0 : 0;
+}
+
+int gbk_mlse_full_ties(void) { return full.ties; }
+
+int gbk_mlse_full_off_best(void) { return full.off_best; }
 
 int gbk_mlse_full_length(void) { return full.length; }
 

@@ -44,14 +44,27 @@ void gbk_mlse_word(int count, const int *prev, const int *cur, const int *next,
 // Full-length Viterbi
 // -----------------------------------------------------------------------------
 // One sequence at a time: start, push every sample in order, finish, then
-// read the decisions. Survivors of the whole sequence are kept, so the
-// decisions come from one traceback from the best end state.
+// read the decisions. The detector of the datasheet runs over the whole
+// sequence, with equal metrics at both ends. A decision is the lowest level
+// index with the least sum of forward and backward metric, as in the
+// windowed detector. The traceback from the best end state is kept beside
+// it, and at every symbol its state must reach that least sum.
 
 void gbk_mlse_full_start(int levels0, int levels1, int levels2, int levels3, int alpha);
 void gbk_mlse_full_push(int y);
 void gbk_mlse_full_finish(void);
 int gbk_mlse_full_dec(int index);
 int gbk_mlse_full_length(void);
+
+// State on the traceback path, and whether several states share the least
+// sum at a symbol
+int gbk_mlse_full_path(int index);
+int gbk_mlse_full_tied(int index);
+
+// Symbols with a tie, and symbols where the traceback path misses the least
+// sum, which is a fault of the model
+int gbk_mlse_full_ties(void);
+int gbk_mlse_full_off_best(void);
 
 // -----------------------------------------------------------------------------
 // Words the cycle model decided with the detector

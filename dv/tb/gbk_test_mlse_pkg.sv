@@ -19,6 +19,9 @@ package gbk_test_mlse_pkg;
   import "DPI-C" function void gbk_mlse_full_push(input int y);
   import "DPI-C" function void gbk_mlse_full_finish();
   import "DPI-C" function int gbk_mlse_full_dec(input int index);
+  import "DPI-C" function int gbk_mlse_full_path(input int index);
+  import "DPI-C" function int gbk_mlse_full_tied(input int index);
+  import "DPI-C" function int gbk_mlse_full_off_best();
 
   // Words the model decided with the detector, by kind
   import "DPI-C" function longint unsigned gbk_ref_mlse_count(input int kind);
@@ -185,9 +188,12 @@ package gbk_test_mlse_pkg;
     endfunction
 
     // The design's decisions must differ from the full-length Viterbi on
-    // fewer than limit of the symbols, with the Viterbi itself in error
+    // fewer than limit of the symbols, with the Viterbi itself in error.
+    // Ties and the traceback path are printed for the record only.
     function void window_report(real limit, longint min_symbols);
       longint differ;
+      longint differ_path;
+      longint ties;
       longint full_errors;
       longint design_errors;
       longint count = window_dec.size();
@@ -196,6 +202,8 @@ package gbk_test_mlse_pkg;
       for (int i = 0; i < count; i++) begin
         int full = gbk_mlse_full_dec(i);
         differ += full != window_dec[i];
+        differ_path += gbk_mlse_full_path(i) != window_dec[i];
+        ties += gbk_mlse_full_tied(i) != 0;
         full_errors += full != tx_dec[i];
         design_errors += window_dec[i] != tx_dec[i];
       end
@@ -204,7 +212,13 @@ package gbk_test_mlse_pkg;
       $display("window: full-length Viterbi %0d symbol errors (%.3e), design %0d (%.3e)",
                full_errors, count > 0 ? real'(full_errors) / real'(count) : 0.0, design_errors,
                count > 0 ? real'(design_errors) / real'(count) : 0.0);
+      $display("window: %0d symbols decided by a tie, %0d differ from the traceback path",
+               ties, differ_path);
       env.log.checks++;
+      if (gbk_mlse_full_off_best() != 0)
+        env.log.error($sformatf(
+                      "window: the full-length traceback misses the least metric at %0d symbols",
+                      gbk_mlse_full_off_best()));
       if (window_breaks != 0)
         env.log.error($sformatf("window: %0d gaps in the output stream", window_breaks));
       if (count < min_symbols)

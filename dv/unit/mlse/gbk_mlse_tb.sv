@@ -46,6 +46,8 @@ module gbk_mlse_tb
   import "DPI-C" function void gbk_mlse_full_push(input int y);
   import "DPI-C" function void gbk_mlse_full_finish();
   import "DPI-C" function int gbk_mlse_full_dec(input int index);
+  import "DPI-C" function int gbk_mlse_full_tied(input int index);
+  import "DPI-C" function int gbk_mlse_full_off_best();
 
   // ===========================================================================
   // Traffic profile, randomized once per phase
@@ -334,6 +336,8 @@ module gbk_mlse_tb
     byte             run_dec  [$];
     longint unsigned symbols;
     longint unsigned differ;
+    longint unsigned ties;
+    longint unsigned off_best;
     int unsigned     runs;
 
     // The first and last block of a run are left out, because the windowed
@@ -341,8 +345,10 @@ module gbk_mlse_tb
     function void close();
       if (!run_open) return;
       gbk_mlse_full_finish();
+      off_best += gbk_mlse_full_off_best();
       for (int i = EDGE; i < run_dec.size() - EDGE; i++) begin
         differ += gbk_mlse_full_dec(i) != run_dec[i];
+        ties += gbk_mlse_full_tied(i) != 0;
         symbols++;
       end
       runs++;
@@ -539,6 +545,15 @@ module gbk_mlse_tb
     $display("%s: windowed against full length, %0d of %0d symbols differ (%.3e) in %0d runs",
              NAME, window.differ, window.symbols,
              window.symbols > 0 ? real'(window.differ) / real'(window.symbols) : 0.0, window.runs);
+    $display("%s: full length, %0d symbols decided by a tie", NAME, window.ties);
+
+    // The traceback path of the full-length Viterbi must reach the least
+    // metric at every symbol, or the model's decisions cannot be trusted
+    if (window.off_best != 0) begin
+      $display("%s: the full-length traceback misses the least metric at %0d symbols", NAME,
+               window.off_best);
+      scoreboard.errors++;
+    end
     if (scoreboard.errors == 0 && scoreboard.words > 0) begin
       $display("TEST PASSED: %s checks=%0d", NAME, scoreboard.checks);
       $finish;
