@@ -2,7 +2,7 @@
 # mlse.mk : long MLSE error-rate measurements, outside make ci
 # =============================================================================
 
-.PHONY: mlse-ber
+.PHONY: mlse-ber mlse-window-short
 
 MLSE_DIR     := build/mlse
 MLSE_SYMBOLS ?= 1e7
@@ -32,3 +32,19 @@ mlse-ber:
 	    || rc=1; \
 	  cat $(MLSE_DIR)/ber_$$name.txt; \
 	done; exit $$rc
+
+# The model with warm-up and traceback cut to 2, 4 and 8 symbols, at alpha 0.5
+# and 2.0 LSB over 10^6 symbols. A measurement only: these runs are expected
+# to show truncation, and their exit status is not checked.
+MLSE_SHORT := 2 4 8
+
+mlse-window-short:
+	@mkdir -p $(MLSE_DIR)
+	@for span in $(MLSE_SHORT); do \
+	  gcc -std=c99 -O2 -Wall -Idv/model -DGBK_MLSE_WARMUP=$$span -DGBK_MLSE_TAIL=$$span \
+	    -o $(MLSE_DIR)/gbk_mlse_ber_w$$span dv/model/gbk_mlse_ber.c $(MLSE_MODEL) -lm || exit 1; \
+	  echo "==== warm-up and traceback of $$span symbols"; \
+	  $(MLSE_DIR)/gbk_mlse_ber_w$$span -n 1e6 -w 2.0 -A 0.5 -a 18 -j 0 -f dv/tests/cases/pulse_pr1_a05.txt \
+	    > $(MLSE_DIR)/short_w$$span.txt; \
+	  grep -E 'differ|tied' $(MLSE_DIR)/short_w$$span.txt || exit 1; \
+	done

@@ -19,8 +19,15 @@ extern "C" {
 #define GBK_MLSE_STATES  4
 #define GBK_MLSE_REFS    (GBK_MLSE_STATES * GBK_MLSE_STATES)
 #define GBK_MLSE_BLOCK   16
+
+// The design's window is 16 and 16. Shorter spans are for make
+// mlse-window-short only, which shows that the full-length check sees them.
+#ifndef GBK_MLSE_WARMUP
 #define GBK_MLSE_WARMUP  16
+#endif
+#ifndef GBK_MLSE_TAIL
 #define GBK_MLSE_TAIL    16
+#endif
 
 // -----------------------------------------------------------------------------
 // Arithmetic on arrays
