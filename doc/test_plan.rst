@@ -690,13 +690,27 @@ gbk_tb_mlse_reset_soft_s128       S=128               Soft reset, at the product
 ================================  ==================  ============================================  ======
 
 The window tests (``+WINDOW``) also take every output word's symbols, as
-level indices, and the model's FFE outputs of that word, run a full-length
-Viterbi with the same references and the same clamped squared-error metrics
-over the whole run, and compare. A window test fails when 1e-4 or more of
-the symbols differ, when fewer than 1e6 symbols were compared, when the
-output stream has a gap, or when the full-length Viterbi made no error, so
-that windowing was not exercised. It prints the count of differing symbols
-and the error rates of both detectors against the transmitted symbols.
+level indices, and the model's FFE outputs of that word, run the model's
+full-length Viterbi over the whole run, and compare. The full-length Viterbi
+is the full-length detector of the datasheet, section 13.3. It uses the same
+references and the same clamped squared-error metrics, keeps every forward
+metric and survivor, and decides each symbol by a backward pass with the tie
+rule of the windowed detector. The traceback from the best end state is kept
+beside the decisions, and its state must reach the least sum at every symbol,
+which checks the backward pass against an ordinary Viterbi. A window test
+fails when 1e-4 or more of the symbols differ, when fewer than 1e6 symbols
+were compared, when the output stream has a gap, when the traceback misses
+the least sum anywhere, or when the full-length Viterbi made no error, so that
+windowing was not exercised. It prints the count of differing symbols, the
+error rates of both detectors against the transmitted symbols, the symbols
+with a tie and the count that differ from the traceback path.
+
+A comparison with the traceback path alone is dominated by ties. At alpha
+0.5, about 2e-4 of the symbols have two states with the same least sum, and
+the traceback keeps the other path on half of them, whatever the window
+length. In gbk_tb_mlse_window_a05_n2_s128 (make test), 150 of 1,013,504
+symbols (1.48e-4) differ from the traceback path and none from the
+full-length decisions, so the traceback path alone would miss 1e-4 there.
 
 The MLSE unit bench ``gbk_mlse_tb`` in ``dv/unit/mlse/`` drives random FFE
 outputs, as channel samples, uniform or at the rails, with references from
@@ -709,8 +723,10 @@ each block decides by the sign of the sum of its window's samples (-1, 0 or
 +1), and a window one symbol too long or too short fails at once. The bench
 also runs a full-length Viterbi over every stretch of consecutive channel
 words with one set, leaving out the first and last 16 symbols of each
-stretch, and prints how often the windowed decisions differ from it. That figure is reported and is not a pass
-criterion. The runs are listed below.
+stretch, and prints how often the windowed decisions differ from it and
+how many symbols were decided by a tie. That figure is reported and is not a
+pass criterion, but a run fails when the traceback of any stretch misses the
+least sum at a symbol. The runs are listed below.
 
 ==============================  ======================  ============================================
 Test                            Build                   Content
@@ -726,10 +742,31 @@ D channel at alpha 0.3 with 2.0 LSB, and at alpha 0.5 with 1.8 and 2.0 LSB,
 over 10^7 symbols each. The floating-point
 receiver has the same tap counts and a full-length Viterbi in double
 precision with squared-error metrics. The fixed-point receiver is the model's
-FFE and windowed detector. A run fails when the floating-point receiver makes
+FFE and windowed detector, and the fixed-point full-length Viterbi is the
+one of the window tests. A run fails when the floating-point receiver makes
 fewer than 100 symbol errors, when the fixed-point bit error rate is more than
-twice the floating-point one, or when the windowed decisions differ from the
-fixed-point full-length Viterbi on 1e-4 or more of the symbols.
+twice the floating-point one, when the windowed decisions differ from the
+fixed-point full-length Viterbi on 1e-4 or more of the symbols, or when its
+traceback misses the least sum. Each run also prints the differing symbols by
+position in the block, the symbols with a tie and the count that differ from
+the traceback path. The figures of ``make mlse-ber`` are given below.
+
+=============  =========  ==================  =================  ==========  ==================
+Run            SER        Windowed against    Tied symbols       Against     BER ratio to
+                          full length                            traceback   floating point
+=============  =========  ==================  =================  ==========  ==================
+20db           3.33e-5    0 of 10^7           0                  0           1.177
+pr1_a03_n20    1.58e-3    0 of 10^7           28                 8           1.011
+pr1_a05_n18    2.47e-4    0 of 10^7           630                315         0.995
+pr1_a05_n20    1.03e-3    0 of 10^7           2,128              1,064       0.995
+=============  =========  ==================  =================  ==========  ==================
+
+``make mlse-window-short`` builds the model with shorter warm-up and
+traceback spans and runs alpha 0.5 at 2.0 LSB over 10^6 symbols, to show
+that the comparison sees truncation. It is a measurement without a pass
+criterion. Spans of 2 symbols give 288 differing symbols (2.9e-4), nearly
+all at positions 0 to 2 and 13 to 15 of the block, spans of 4 give 14, and
+spans of 8 give none.
 
 3.10 Clock recovery
 -------------------
