@@ -197,8 +197,10 @@ package gbk_test_mlse_pkg;
       longint full_errors;
       longint design_errors;
       longint count = window_dec.size();
+      int     off_best;
       window_on = 1'b0;
       gbk_mlse_full_finish();
+      off_best = gbk_mlse_full_off_best();
       for (int i = 0; i < count; i++) begin
         int full = gbk_mlse_full_dec(i);
         differ += full != window_dec[i];
@@ -212,13 +214,12 @@ package gbk_test_mlse_pkg;
       $display("window: full-length Viterbi %0d symbol errors (%.3e), design %0d (%.3e)",
                full_errors, count > 0 ? real'(full_errors) / real'(count) : 0.0, design_errors,
                count > 0 ? real'(design_errors) / real'(count) : 0.0);
-      $display("window: %0d symbols decided by a tie, %0d differ from the traceback path",
-               ties, differ_path);
+      $display("window: %0d symbols decided by a tie, %0d differ from the traceback path", ties,
+               differ_path);
       env.log.checks++;
-      if (gbk_mlse_full_off_best() != 0)
+      if (off_best != 0)
         env.log.error($sformatf(
-                      "window: the full-length traceback misses the least metric at %0d symbols",
-                      gbk_mlse_full_off_best()));
+                      "window: the traceback misses the least metric at %0d symbols", off_best));
       if (window_breaks != 0)
         env.log.error($sformatf("window: %0d gaps in the output stream", window_breaks));
       if (count < min_symbols)
