@@ -99,14 +99,23 @@ regexp {cells\s+(\d+)} $res -> cells
 regexp {area\s+([0-9.]+)} $res -> area
 regexp {worst slack\s+(\S+)} $res -> wns
 
+# Worst slack by the layout estimate at the SDC as written: the least of the
+# paths that report_estimate lists, or none.
+set fh [open $out/estimate.txt r]
+set est none
+foreach {all s} [regexp -all -inline {slack (-?[0-9.]+)} [read $fh]] {
+  if {$est eq "none" || $s < $est} { set est $s }
+}
+close $fh
+
 set sum [open $out/summary.txt w]
 puts $sum "top           $opt(top) ($opt(params))"
 puts $sum "cells         $cells"
 puts $sum "area_um2      $area"
 puts $sum "worst_slack   $wns ps (ideal clock, wires by fan-out, the SDC as written)"
+puts $sum "estimate      $est ps (layout estimate of wires, clock tree and port buffers, the SDC as written)"
 puts $sum "margin        $opt(margin) ps kept in hand while the netlist was built"
-puts $sum "note          gatesyn trades spare time for area, so small slacks are its aim;"
-puts $sum "              FLOW-040 (layout estimate) is the verdict, FLOW-041 the margin"
+puts $sum "note          FLOW-040 in the log is taken while the margin is in force"
 foreach u $opt(units) {
   set regs [get_cells -quiet "$u.*"]
   if {[llength $regs] == 0} {

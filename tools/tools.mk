@@ -142,8 +142,11 @@ synth:
 	  grep -h -E '\[FLOW-04[0-2]\]' $$log || true; \
 	  if grep -q 'SDC-00[26]' $$log; then \
 	    echo "synth $$build: FAILED: constraints that did not apply or ports left untimed (SDC-002/006)"; rc=1; fi; \
-	  if grep '\[FLOW-040\]' $$log | grep -q 'is missed'; then \
-	    echo "synth $$build: FAILED: the clock is missed by the layout estimate (FLOW-040)"; rc=1; fi; \
+	  est=$$(sed -n 's/^estimate *\(-\{0,1\}[0-9.]*\) ps.*/\1/p' $$dir/summary.txt); \
+	  if [ -z "$$est" ]; then \
+	    echo "synth $$build: FAILED: no layout estimate in $$dir/summary.txt"; rc=1; \
+	  elif awk -v e=$$est 'BEGIN { exit !(e < 0) }'; then \
+	    echo "synth $$build: FAILED: the layout estimate misses the clock by $$est ps"; rc=1; fi; \
 	  if grep -q '\[FLOW-042\]' $$log; then \
 	    echo "synth $$build: FAILED: FLOW-042, a path misses the clock by far and synthesis relaxed the whole clock"; rc=1; fi; \
 	  wns=$$(sed -n 's/^worst_slack *\(-\{0,1\}[0-9.]*\) ps.*/\1/p' $$dir/summary.txt); \
