@@ -42,6 +42,18 @@ set DATA_IN [delete_from_list [all_inputs -no_clocks] [get_ports i_rst_n]]
 set_input_delay -clock i_clk -max [expr {$IN_MAX_SHARE * $PERIOD}] $DATA_IN
 set_input_delay -clock i_clk -min $IN_MIN $DATA_IN
 
+# Inputs driven straight by registers of the same unit. When the MLSE block
+# is laid out as its own top, its products i_p2, i_p4, i_p8 and i_p8_late
+# come from output registers of the MLSE tree beside it, not from a
+# neighbouring block, so their budget is that register's clock-to-q (about
+# 135 ps at the slow corner) and a short wire, 10% of the period. At the top
+# level no port has these names and nothing changes.
+set REG_IN_MAX_SHARE 0.10
+set REG_IN [get_ports -quiet {i_p2* i_p4* i_p8*}]
+if {[llength $REG_IN] > 0} {
+  set_input_delay -clock i_clk -max [expr {$REG_IN_MAX_SHARE * $PERIOD}] $REG_IN
+}
+
 # Data outputs: every output (at the top level the trims, PI code, PCS
 # symbols, APB response and interrupt).
 set DATA_OUT [all_outputs]
