@@ -522,7 +522,7 @@ Addr     Register        Bits    Access  Reset        Field
 =======  ==============  ======  ======  ===========  ==============================================
 0x040    FFE_TAP[k]      7:0     RW      note 1       Tap k at 0x040 + 4k, k = 0..11
 0x070    FFE_CURSOR      3:0     RW      2            Main-cursor position P, range 0..11
-0x074    DFE_TAP         7:0     RW      0            DFE tap b
+0x074    DFE_TAP         7:0     RW      9            DFE tap b
 0x078    LEVELS          7:0     RW      0xA0         Level L0 (-96)
 0x078    LEVELS          15:8    RW      0xE0         Level L1 (-32)
 0x078    LEVELS          23:16   RW      0x20         Level L2 (32)
@@ -536,15 +536,20 @@ Addr     Register        Bits    Access  Reset        Field
 0x084    MODE            2       RW      0            THRESH_PROG, programmed thresholds
 0x0C0    ACT_FFE_TAP     7:0     RO      note 1       Active tap k at 0x0C0 + 4k
 0x0F0    ACT_FFE_CURSOR  3:0     RO      2            Active cursor
-0x0F4    ACT_DFE_TAP     7:0     RO      0            Active DFE tap
+0x0F4    ACT_DFE_TAP     7:0     RO      9            Active DFE tap
 0x0F8    ACT_LEVELS      31:0    RO      0x6020E0A0   Active levels
 0x0FC    ACT_THRESH      23:0    RO      0x4000C0     Active thresholds
 0x100    ACT_ALPHA       7:0     RO      0            Active alpha
 0x104    ACT_MODE        2:0     RO      0            Active mode bits
 =======  ==============  ======  ======  ===========  ==============================================
 
-Note 1: tap 2 resets to 0x40 (1.0) and every other tap to 0, so the reset set
-passes samples straight through with the main cursor at position 2.
+Note 1: tap 2 resets to 0x50 (1.25), taps 1 and 3 to 0xF8 (-0.125) and every
+other tap to 0. With DFE_TAP at 9 this is a starting equalizer for the 20 dB
+channel of the specification, on which it opens the eye at the slicers, so
+that the CDR can lock and decision-directed calibration and adaptation can
+start from reset (section 15). The main tap alone leaves that eye closed.
+On another channel, software commits its own starting set before it enables
+the loops.
 
 Note 2: MLSE_EN is read-only zero in a build without the MLSE. In the MLSE
 build it is read and written like the other MODE bits, in the shadow and in

@@ -138,8 +138,14 @@ package gbk_pkg;
   // ---------------------------------------------------------------------------
   // Reset values of the coefficient set
   // ---------------------------------------------------------------------------
+  // A starting equalizer for the 20 dB channel, not a pass-through: with the
+  // main tap alone the eye at the slicers is closed, and neither the CDR nor
+  // decision-directed calibration can start from reset.
   localparam cursor_t RESET_CURSOR = 4'd2;
-  localparam coef_t RESET_MAIN_TAP = 8'sd64;
+  localparam coef_t RESET_MAIN_TAP = 8'sd80;
+  localparam coef_t RESET_PRE_TAP = -8'sd8;
+  localparam coef_t RESET_POST_TAP = -8'sd8;
+  localparam coef_t RESET_DFE_TAP = 8'sd9;
   localparam coef_t RESET_LEVEL_0 = -8'sd96;
   localparam coef_t RESET_LEVEL_1 = -8'sd32;
   localparam coef_t RESET_LEVEL_2 = 8'sd32;
@@ -150,16 +156,19 @@ package gbk_pkg;
 
   function automatic coef_set_t reset_coef_set();
     coef_set_t set;
-    set                       = '0;
-    set.ffe_tap[RESET_CURSOR] = RESET_MAIN_TAP;
-    set.ffe_cursor            = RESET_CURSOR;
-    set.level[0]              = RESET_LEVEL_0;
-    set.level[1]              = RESET_LEVEL_1;
-    set.level[2]              = RESET_LEVEL_2;
-    set.level[3]              = RESET_LEVEL_3;
-    set.thresh[0]             = RESET_THRESH_0;
-    set.thresh[1]             = RESET_THRESH_1;
-    set.thresh[2]             = RESET_THRESH_2;
+    set                         = '0;
+    set.ffe_tap[RESET_CURSOR-1] = RESET_PRE_TAP;
+    set.ffe_tap[RESET_CURSOR]   = RESET_MAIN_TAP;
+    set.ffe_tap[RESET_CURSOR+1] = RESET_POST_TAP;
+    set.ffe_cursor              = RESET_CURSOR;
+    set.dfe_tap                 = RESET_DFE_TAP;
+    set.level[0]                = RESET_LEVEL_0;
+    set.level[1]                = RESET_LEVEL_1;
+    set.level[2]                = RESET_LEVEL_2;
+    set.level[3]                = RESET_LEVEL_3;
+    set.thresh[0]               = RESET_THRESH_0;
+    set.thresh[1]               = RESET_THRESH_1;
+    set.thresh[2]               = RESET_THRESH_2;
     return set;
   endfunction
 

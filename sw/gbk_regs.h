@@ -79,7 +79,8 @@
  * -------------------------------------------------------------------------- */
 #define GBK_FFE_TAPS                    12u
 #define GBK_FFE_TAP(k)                  (0x0040u + 4u * (unsigned)(k))
-#define GBK_FFE_TAP_RESET(k)            ((unsigned)(k) == 2u ? 0x00000040u : 0x00000000u)
+#define GBK_FFE_TAP_RESET(k)            ((unsigned)(k) == 2u ? 0x00000050u : \
+                                         (unsigned)(k) == 1u || (unsigned)(k) == 3u ? 0x000000F8u : 0x00000000u)
 #define GBK_FFE_TAP_TAP_SHIFT           0
 #define GBK_FFE_TAP_TAP_MASK            0x000000FFu
 
@@ -91,7 +92,7 @@
 #define GBK_FFE_CURSOR_P_MAX            11u
 
 #define GBK_DFE_TAP                     0x0074u
-#define GBK_DFE_TAP_RESET               0x00000000u
+#define GBK_DFE_TAP_RESET               0x00000009u
 #define GBK_DFE_TAP_TAP_SHIFT           0
 #define GBK_DFE_TAP_TAP_MASK            0x000000FFu
 

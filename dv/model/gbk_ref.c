@@ -114,8 +114,11 @@ static void reset_set(coef_set_t *s) {
   static const int level[LEVELS] = {-96, -32, 32, 96};
   static const int thresh[THRESHOLDS] = {-64, 0, 64};
   memset(s, 0, sizeof(*s));
-  s->tap[2] = 64;
+  s->tap[1] = -8;
+  s->tap[2] = 80;
+  s->tap[3] = -8;
   s->cursor = 2;
+  s->dfe_tap = 9;
   memcpy(s->level, level, sizeof(level));
   memcpy(s->thresh, thresh, sizeof(thresh));
 }

@@ -551,11 +551,13 @@ package gbk_test_pkg;
       bit mon = cfg.has_monitor != 0;
       value = 0;
       if (addr >= ADDR_FFE_TAP && addr < ADDR_FFE_TAP + 48 && addr[1:0] == 0) begin
-        value = addr == ADDR_FFE_TAP + 8 ? 32'h40 : 0;
+        value = addr == ADDR_FFE_TAP + 8 ? 32'h50 :
+                addr == ADDR_FFE_TAP + 4 || addr == ADDR_FFE_TAP + 12 ? 32'hF8 : 0;
         return 1;
       end
       if (addr >= ADDR_ACT_FFE_TAP && addr < ADDR_ACT_FFE_TAP + 48 && addr[1:0] == 0) begin
-        value = addr == ADDR_ACT_FFE_TAP + 8 ? 32'h40 : 0;
+        value = addr == ADDR_ACT_FFE_TAP + 8 ? 32'h50 :
+                addr == ADDR_ACT_FFE_TAP + 4 || addr == ADDR_ACT_FFE_TAP + 12 ? 32'hF8 : 0;
         return 1;
       end
       if (addr >= ADDR_TRIM && addr < ADDR_TRIM + 16'(4 * cfg.interleaves)) return 1;
@@ -574,6 +576,7 @@ package gbk_test_pkg;
         ADDR_ACT_FFE_CURSOR: value = 2;
         ADDR_ACT_LEVELS: value = 32'h6020_E0A0;
         ADDR_ACT_THRESH: value = 32'h0040_00C0;
+        ADDR_DFE_TAP, ADDR_ACT_DFE_TAP: value = 32'h09;
         ADDR_CAL_CTRL: value = 32'h10;
         ADDR_CAL_WINDOW: value = 32'h8C;
         ADDR_CAL_GAIN: value = 32'h333;
@@ -587,7 +590,7 @@ package gbk_test_pkg;
         ADDR_CLIP: value = 0;
         ADDR_CLIP + 16'd4: return cfg.interleaves > 32;
         ADDR_CTRL, ADDR_COMMIT, ADDR_SET_ID, ADDR_STATUS, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE,
-        ADDR_DFE_TAP, ADDR_ALPHA, ADDR_MODE, ADDR_ACT_DFE_TAP, ADDR_ACT_ALPHA, ADDR_ACT_MODE,
+        ADDR_ALPHA, ADDR_MODE, ADDR_ACT_ALPHA, ADDR_ACT_MODE,
         ADDR_CAL_STATUS, ADDR_PI_CODE, ADDR_CDR_PHASE, ADDR_CDR_FREQ, ADDR_CDR_STATUS,
         ADDR_ADAPT_STEP, ADDR_ADAPT_STATUS, ADDR_MON_MSE, ADDR_MON_STATUS, ADDR_MON_BITS_LO,
         ADDR_MON_BITS_HI, ADDR_MON_BERR_LO, ADDR_MON_BERR_HI, ADDR_MON_SERR_LO,
