@@ -113,7 +113,8 @@ SYNTH_BUILDS            ?= default no_mlse no_monitor
 SYNTH_PARAMS_default    := SYMBOLS=128,HAS_MLSE=1,HAS_MONITOR=1
 SYNTH_PARAMS_no_mlse    := SYMBOLS=128,HAS_MLSE=0,HAS_MONITOR=1
 SYNTH_PARAMS_no_monitor := SYMBOLS=128,HAS_MLSE=1,HAS_MONITOR=0
-SYNTH_UNITS    := u_align u_corr u_ffe u_dfe u_symout g_mlse.u_mlse u_coef u_regs u_cal_og \
+SYNTH_UNITS    := u_align u_corr u_ffe u_dfe u_symout g_mlse.u_mlse u_dec_y_delay g_mlse.u_dec_delay \
+                  u_coef u_regs u_cal_og \
                   u_cal_skew u_cdr u_adapt g_mon.u_mon u_seq
 SYNTH_DIR      := $(FLOW)/synth
 # ps that the netlist is built with in hand (GBK_SYNTH_MARGIN of the SDC).
