@@ -26,7 +26,13 @@ create_clock -name i_clk -period $PERIOD [get_ports i_clk]
 
 # Layout margin: synthesis keeps none of its own; 5% of the period covers
 # clock-tree skew and jitter that the estimate before placement leaves out.
-set_clock_uncertainty -setup [expr {0.05 * $PERIOD}] [get_clocks i_clk]
+# GBK_SYNTH_MARGIN (ps, from the environment, 0 when unset) adds to it while
+# full-width synthesis builds the netlist, which is then timed without it.
+# Synthesis spends every picosecond it is not told to keep on area, and two
+# runs of the same RTL differ by about 100 ps, so the netlist is built with
+# time in hand. Layout never sets it.
+set SYNTH_MARGIN [expr {[info exists ::env(GBK_SYNTH_MARGIN)] ? $::env(GBK_SYNTH_MARGIN) : 0}]
+set_clock_uncertainty -setup [expr {0.05 * $PERIOD + $SYNTH_MARGIN}] [get_clocks i_clk]
 
 # Data inputs: every input but the clock and the reset (at the top level the
 # ADC word and the APB request). The ports are taken by direction, not by
@@ -35,6 +41,18 @@ set_clock_uncertainty -setup [expr {0.05 * $PERIOD}] [get_clocks i_clk]
 set DATA_IN [delete_from_list [all_inputs -no_clocks] [get_ports i_rst_n]]
 set_input_delay -clock i_clk -max [expr {$IN_MAX_SHARE * $PERIOD}] $DATA_IN
 set_input_delay -clock i_clk -min $IN_MIN $DATA_IN
+
+# Inputs driven straight by registers of the same unit. When the MLSE block
+# is laid out as its own top, its products i_p2, i_p4, i_p8 and i_p8_late
+# come from output registers of the MLSE tree beside it, not from a
+# neighbouring block, so their budget is that register's clock-to-q (about
+# 135 ps at the slow corner) and a short wire, 10% of the period. At the top
+# level no port has these names and nothing changes.
+set REG_IN_MAX_SHARE 0.10
+set REG_IN [get_ports -quiet {i_p2* i_p4* i_p8*}]
+if {[llength $REG_IN] > 0} {
+  set_input_delay -clock i_clk -max [expr {$REG_IN_MAX_SHARE * $PERIOD}] $REG_IN
+}
 
 # Data outputs: every output (at the top level the trims, PI code, PCS
 # symbols, APB response and interrupt).
