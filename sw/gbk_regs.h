@@ -366,6 +366,29 @@
 #define GBK_ADAPT_SETTLE_WIN_LOG2_MIN   1u
 #define GBK_ADAPT_SETTLE_WIN_LOG2_MAX   12u
 
+/* Bursts and holds in tracking, one EN bit and one 4-bit field per loop */
+#define GBK_ADAPT_HOLDS                 0x03A0u
+#define GBK_ADAPT_HOLDS_RESET           0x0000000Fu
+#define GBK_ADAPT_HOLDS_EN_SHIFT        0
+#define GBK_ADAPT_HOLDS_EN_MASK         0x0000000Fu
+
+/* Burst of 2^BL updates */
+#define GBK_ADAPT_BURST                 0x03A4u
+#define GBK_ADAPT_BURST_RESET           0x00006666u
+#define GBK_ADAPT_BURST_BL_MASK         0x0000FFFFu
+
+/* Hold of 2^HL updates */
+#define GBK_ADAPT_HOLD                  0x03A8u
+#define GBK_ADAPT_HOLD_RESET            0x00008888u
+#define GBK_ADAPT_HOLD_HL_MASK          0x0000FFFFu
+
+#define GBK_ADAPT_PHASE                 0x03ACu
+#define GBK_ADAPT_PHASE_RESET           0x00000000u
+#define GBK_ADAPT_PHASE_BURST_SHIFT     0
+#define GBK_ADAPT_PHASE_BURST_MASK      0x0000000Fu
+#define GBK_ADAPT_PHASE_HOLD_SHIFT      4
+#define GBK_ADAPT_PHASE_HOLD_MASK       0x000000F0u
+
 /* -----------------------------------------------------------------------------
  * Link monitor, reads zero in a build without the monitor
  * -------------------------------------------------------------------------- */
