@@ -77,12 +77,13 @@ module gbk_adapt
   since_t since_r;
   logic   spaced;
   logic   capture;
+  logic   slot_r;
   logic   at_update;
 
   assign live      = i_cfg.en && !i_soft_rst;
   assign spaced    = since_r >= (since_t'(1) << i_cfg.n_log2);
   assign capture   = live && !busy_r && spaced && i_sample_valid;
-  assign at_update = busy_r && live && age_r == age_t'(UPDATE_AGE);
+  assign at_update = slot_r && live;
 
   // Leaving EN or entering soft reset abandons the word in flight
   always_ff @(posedge i_clk) begin
@@ -97,6 +98,15 @@ module gbk_adapt
       age_r  <= '0;
     end else if (busy_r) begin
       age_r <= age_r + age_t'(1);
+    end
+  end
+
+  // The capture reaches its update cycle next, unless it is abandoned there
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_r <= 1'b0;
+    end else begin
+      slot_r <= busy_r && live && age_r == age_t'(UPDATE_AGE - 1);
     end
   end
 
@@ -333,10 +343,9 @@ module gbk_adapt
   assign running[ADAPT_LOOP_LEVELS] = live && !i_cfg.frz_levels;
 
   // ---------------------------------------------------------------------------
-  // Freeze and step of each coefficient
+  // Freeze of each coefficient
   // ---------------------------------------------------------------------------
   logic    [COEFS-1:0] frozen;
-  step_t   [COEFS-1:0] step;
   cursor_t             cursor;
 
   assign cursor = word_set_r.cursor;
@@ -352,15 +361,16 @@ module gbk_adapt
     for (int i = 0; i < LEVELS; i++) begin
       frozen[LEVEL_FIRST+i] = i_cfg.frz_levels;
     end
-    for (int c = 0; c < COEFS; c++) begin
-      step[c] = tracking[loop_of(c)] ? i_cfg.track_step[loop_of(c)] : i_cfg.acq_step[loop_of(c)];
-    end
   end
 
   // ---------------------------------------------------------------------------
   // Settings and scaled sums, two cycles before the update
   // ---------------------------------------------------------------------------
+  // Each sum is scaled by both steps of its loop, and the gear picks one at
+  // the end, so that the gear's compare runs beside the shifts.
   logic                        at_settings;
+  step_sum_t [      COEFS-1:0] acq_sum;
+  step_sum_t [      COEFS-1:0] track_sum;
   step_sum_t [      COEFS-1:0] step_sum_r;
   logic      [      COEFS-1:0] frozen_r;
   logic                        floor_ok_r;
@@ -368,10 +378,17 @@ module gbk_adapt
 
   assign at_settings = busy_r && age_r == age_t'(SETTINGS_AGE);
 
+  always_comb begin
+    for (int c = 0; c < COEFS; c++) begin
+      acq_sum[c]   = shift_sum(sums.coef[c], i_cfg.acq_step[loop_of(c)]);
+      track_sum[c] = shift_sum(sums.coef[c], i_cfg.track_step[loop_of(c)]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (at_settings) begin
       for (int c = 0; c < COEFS; c++) begin
-        step_sum_r[c] <= shift_sum(sums.coef[c], step[c]);
+        step_sum_r[c] <= tracking[loop_of(c)] ? track_sum[c] : acq_sum[c];
       end
     end
   end
@@ -412,20 +429,31 @@ module gbk_adapt
     end
   end
 
-  coef_set_t             candidate_set_r;
-  frac_t     [COEFS-1:0] candidate_frac_r;
-  logic      [COEFS-1:0] changed_r;
-  logic      [COEFS-1:0] limit_r;
+  coef_set_t               candidate_set_r;
+  frac_t       [COEFS-1:0] candidate_frac_r;
+  group_mask_t             group_changed_r;
+  group_mask_t             group_limit_r;
+  group_mask_t             group_changed;
+  group_mask_t             group_limit;
 
+  always_comb begin
+    group_changed = '0;
+    group_limit   = '0;
+    for (int c = 0; c < COEFS; c++) begin
+      if (!frozen_r[c] && result[c].value != active_coefs[c]) group_changed[group_of(c)] = 1'b1;
+      if (!frozen_r[c] && result[c].limit) group_limit[group_of(c)] = 1'b1;
+    end
+  end
+
+  // The group flags are gathered here, so that the update cycle itself only
+  // gates them with the enable and the commits of that cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_soft_rst) begin
-      changed_r <= '0;
-      limit_r   <= '0;
+      group_changed_r <= '0;
+      group_limit_r   <= '0;
     end else if (at_candidate) begin
-      for (int c = 0; c < COEFS; c++) begin
-        changed_r[c] <= !frozen_r[c] && result[c].value != active_coefs[c];
-        limit_r[c]   <= !frozen_r[c] && result[c].limit;
-      end
+      group_changed_r <= group_changed;
+      group_limit_r   <= group_limit;
     end
   end
 
@@ -439,29 +467,88 @@ module gbk_adapt
   end
 
   // ---------------------------------------------------------------------------
-  // Update
+  // Bursts and holds
   // ---------------------------------------------------------------------------
-  logic        [COEFS-1:0] coef_live;
-  group_mask_t             changed_groups;
-  logic                    limit_event;
-  logic                    counted;
+  logic        [ADAPT_LOOPS-1:0] burst_counts;
+  logic        [ADAPT_LOOPS-1:0] held;
+  logic        [ADAPT_LOOPS-1:0] still;
+  coef_t       [      COEFS-1:0] held_codes;
+  group_mask_t                   held_changed;
+  logic        [ADAPT_LOOPS-1:0] in_burst;
+  logic        [ADAPT_LOOPS-1:0] in_hold;
+  logic                          counted;
+  group_mask_t                   group_live;
+
+  assign counted    = at_update && floor_ok_r;
+  assign group_live = counted ? ~stale : '0;
 
   always_comb begin
-    changed_groups = '0;
-    for (int c = 0; c < COEFS; c++) begin
-      coef_live[c] = at_update && floor_ok_r && !frozen_r[c] && !stale[group_of(c)];
-      if (coef_live[c] && changed_r[c]) begin
-        changed_groups[group_of(c)] = 1'b1;
-      end
+    for (int loop = 0; loop < ADAPT_LOOPS; loop++) begin
+      burst_counts[loop] = loop_run_r[loop] && group_live[group_of_loop(loop)];
     end
   end
 
-  assign limit_event   = |(coef_live & limit_r);
-  assign counted       = at_update && floor_ok_r;
+  gbk_adapt_burst u_burst (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_tracking    (tracking),
+      .i_commit      (commit_now),
+      .i_settings    (at_settings),
+      .i_enable      (i_cfg.holds_en),
+      .i_burst_log2  (i_cfg.burst_log2),
+      .i_hold_log2   (i_cfg.hold_log2),
+      .i_candidate   (at_candidate),
+      .i_codes       (candidate_coefs),
+      .i_active      (active_coefs),
+      .i_frozen      (frozen_r),
+      .i_counts      (burst_counts),
+      .o_held        (held),
+      .o_still       (still),
+      .o_held_codes  (held_codes),
+      .o_held_changed(held_changed),
+      .o_in_burst    (in_burst),
+      .o_in_hold     (in_hold)
+  );
 
-  assign o_update      = changed_groups != '0;
+  // ---------------------------------------------------------------------------
+  // Update
+  // ---------------------------------------------------------------------------
+  // Each group belongs to one loop, so a loop's burst or hold decides what its
+  // group writes
+  logic        [COEFS-1:0] coef_live;
+  logic        [COEFS-1:0] coef_held;
+  group_mask_t             group_held;
+  group_mask_t             group_still;
+  group_mask_t             changed_groups;
+  logic                    limit_event;
+  coef_t       [COEFS-1:0] update_coefs;
+
+  always_comb begin
+    group_held  = '0;
+    group_still = '0;
+    for (int loop = 0; loop < ADAPT_LOOPS; loop++) begin
+      group_held[group_of_loop(loop)]  = held[loop];
+      group_still[group_of_loop(loop)] = still[loop];
+    end
+  end
+
+  always_comb begin
+    update_coefs = coefs_of(candidate_set_r.ffe_tap, candidate_set_r.dfe_tap, candidate_set_r.alpha,
+                            candidate_set_r.level);
+    for (int c = 0; c < COEFS; c++) begin
+      coef_live[c] = group_live[group_of(c)] && !group_still[group_of(c)] && !frozen_r[c];
+      coef_held[c] = group_held[group_of(c)] && !frozen_r[c];
+      if (coef_held[c]) update_coefs[c] = held_codes[c];
+    end
+  end
+
+  assign changed_groups = group_live & ~group_still
+                        & ((group_held & held_changed) | (~group_held & group_changed_r));
+  assign limit_event = (group_live & ~group_still & group_limit_r) != '0;
+
+  assign o_update = changed_groups != '0;
   assign o_update_mask = changed_groups;
-  assign o_update_set  = candidate_set_r;
+  assign o_update_set = with_coefs(candidate_set_r, update_coefs);
 
   // ---------------------------------------------------------------------------
   // Fractions
@@ -474,7 +561,7 @@ module gbk_adapt
         if (commit_now[group_of(c)]) begin
           frac_r[c] <= FRAC_RESET;
         end else if (coef_live[c]) begin
-          frac_r[c] <= candidate_frac_r[c];
+          frac_r[c] <= coef_held[c] ? FRAC_RESET : candidate_frac_r[c];
         end
       end
     end
@@ -517,6 +604,8 @@ module gbk_adapt
   assign o_status.limit_reached = limit_event;
   assign o_status.settled       = settled;
   assign o_status.tracking      = tracking;
+  assign o_status.in_burst      = in_burst;
+  assign o_status.in_hold       = in_hold;
   assign o_active               = i_cfg.en && !i_cfg.frz_ffe && !i_soft_rst;
 
   // DFE decisions arrive again, selected, at symbol output's input
@@ -543,6 +632,10 @@ module gbk_adapt
   // One word in flight, updates only in the update cycle
   a_no_capture_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> !capture);
+
+  a_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    slot_r == (busy_r && age_r == age_t'(UPDATE_AGE)));
 
   a_update_in_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_update |-> at_update);
