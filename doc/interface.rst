@@ -1670,9 +1670,12 @@ detector.
 
 Loop ``l`` (numbered as in section 12.4) has the enable ADAPT_HOLDS.EN[l],
 the burst length ``2^BL`` updates and the hold length ``2^HL`` updates, with
-``BL`` and ``HL`` its fields of ADAPT_BURST and ADAPT_HOLD. These are read in
-cycle ``U-2``, like the steps. Each loop is in one of three phases: plain,
-burst and hold. A plain loop adapts as in section 12.3 alone.
+``BL`` and ``HL`` its fields of ADAPT_BURST and ADAPT_HOLD. The enable is
+read in cycle ``U-2``, like the steps. ``BL`` is read in cycle ``U-2`` of the
+first update of a burst and ``HL`` in cycle ``U-2`` of the burst's last
+update, and each is kept until its burst or hold ends, so a new length takes
+effect from the next burst or hold. Each loop is in one of three phases:
+plain, burst and hold. A plain loop adapts as in section 12.3 alone.
 
 A capture counts for the bursts and holds of a loop when it counts for the
 loop by section 12.4 (it reaches ``U`` with ``X >= ADAPT_FLOOR`` and the loop

@@ -116,6 +116,8 @@ typedef struct {
   // Tracking: phase and update count of each loop, burst sums of the codes
   int     phase[LOOPS];
   int     phase_count[LOOPS];
+  int     burst_log2[LOOPS];
+  int     hold_log2[LOOPS];
   int64_t burst_sum[COEFS];
 
   // Last delivered word's set, and counts for tests
@@ -363,23 +365,25 @@ static void loops_update(int merging) {
     ad.phase_count[l]++;
     if (ad.phase[l] == PHASE_HOLD) {
       ad.count[6]++;
-      if (ad.phase_count[l] >= (1 << field_of(ad.hold, l))) track_restart(l, PHASE_BURST);
+      if (ad.phase_count[l] >= (1 << ad.hold_log2[l])) track_restart(l, PHASE_BURST);
       continue;
     }
+
+    // Lengths taken at the first update of a burst and at its last
+    if (ad.phase_count[l] == 1) ad.burst_log2[l] = field_of(ad.burst, l);
     for (int i = 0; i < COEFS; i++) {
       if (loop_of(i) != l) continue;
       ad.burst_sum[i] += ad.write[i] ? ad.value[i] : *active_coef((coef_set_t *)active, i);
     }
-    if (ad.phase_count[l] < (1 << field_of(ad.burst, l))) continue;
-    {
-      int burst_log2 = field_of(ad.burst, l);
-      for (int i = 0; i < COEFS; i++) {
-        if (loop_of(i) != l || ad.frozen_now[i]) continue;
-        ad.write[i] = 1;
-        ad.value[i] = (int)asr(ad.burst_sum[i] + ((int64_t)1 << burst_log2 >> 1), burst_log2);
-        ad.new_fraction[i] = FRACTION_RESET;
-      }
+    if (ad.phase_count[l] < (1 << ad.burst_log2[l])) continue;
+    for (int i = 0; i < COEFS; i++) {
+      int shift = ad.burst_log2[l];
+      if (loop_of(i) != l || ad.frozen_now[i]) continue;
+      ad.write[i]        = 1;
+      ad.value[i]        = (int)asr(ad.burst_sum[i] + ((int64_t)1 << shift >> 1), shift);
+      ad.new_fraction[i] = FRACTION_RESET;
     }
+    ad.hold_log2[l] = field_of(ad.hold, l);
     track_restart(l, PHASE_HOLD);
     ad.count[5]++;
   }

@@ -785,13 +785,6 @@ package gbk_test_adapt_pkg;
         if (round % 2 == 0)
           expect_read(ADDR_ADAPT_CTRL, ADAPT_CTRL_RESET, "ADAPT_CTRL after hard reset");
         expect_read(ADDR_ADAPT_STEP, ADAPT_STEP_RESET, "ADAPT_STEP after hard reset");
-        expect_read(ADDR_ADAPT_TRACK, 0, "ADAPT_TRACK after hard reset");
-        expect_read(ADDR_ADAPT_GEAR, ADAPT_GEAR_RESET, "ADAPT_GEAR after hard reset");
-        expect_read(ADDR_ADAPT_SETTLE, ADAPT_SETTLE_RESET, "ADAPT_SETTLE after hard reset");
-        expect_read(HOLDS_ADDR, HOLDS_RESET, "ADAPT_HOLDS after hard reset");
-        expect_read(BURST_ADDR, BURST_RESET, "ADAPT_BURST after hard reset");
-        expect_read(HOLD_ADDR, HOLD_RESET, "ADAPT_HOLD after hard reset");
-        expect_read(PHASE_ADDR, 0, "ADAPT_PHASE after hard reset");
         // The reset floor is S/8, a count that every word width can reach
         expect_read(ADDR_ADAPT_FLOOR, 32'(cfg.symbols / 8), "ADAPT_FLOOR after hard reset");
         expect_read(ADDR_ADAPT_STATUS, 0, "ADAPT_STATUS after hard reset");
@@ -799,6 +792,14 @@ package gbk_test_adapt_pkg;
         expect_read(ADDR_ACT_FFE_TAP + 16'(4 * RESET_CURSOR), 32'(RESET_MAIN_TAP),
                     "ACT main tap after hard reset");
         expect_read(ADDR_ACT_LEVELS, 32'h6020E0A0, "ACT_LEVELS after hard reset");
+        expect_read(ADDR_ADAPT_TRACK, 0, "ADAPT_TRACK after hard reset");
+        expect_read(ADDR_ADAPT_GEAR, ADAPT_GEAR_RESET, "ADAPT_GEAR after hard reset");
+        expect_read(ADDR_ADAPT_SETTLE, ADAPT_SETTLE_RESET, "ADAPT_SETTLE after hard reset");
+        expect_read(HOLDS_ADDR, HOLDS_RESET, "ADAPT_HOLDS after hard reset");
+        expect_read(BURST_ADDR, BURST_RESET, "ADAPT_BURST after hard reset");
+        expect_read(HOLD_ADDR, HOLD_RESET, "ADAPT_HOLD after hard reset");
+        // Still in acquisition, so no loop is in a burst or hold yet
+        expect_read(PHASE_ADDR, 0, "ADAPT_PHASE after hard reset");
         write(ADDR_ADAPT_CTRL, ADAPT_CTRL_RESET);
         run_words(20 + $urandom_range(40));
       end
