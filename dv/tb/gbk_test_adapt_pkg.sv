@@ -292,18 +292,20 @@ package gbk_test_adapt_pkg;
 
       start_channel();
 
-      // MLSE detector on, alpha adapted from 0.25
-      if (mlse) begin
+      // Pass-through set, which the reset set no longer is, and with the
+      // MLSE detector on alpha adapted from 0.25
+      begin
         gbk_coef_set set = new();
         set.make_unit(RESET_CURSOR);
+        set.dfe_tap = 0;
         set.level   = '{-96, -32, 32, 96};
         set.thresh  = '{-64, 0, 64};
-        set.alpha   = 16;
-        set.mlse_en = 1'b1;
+        set.alpha   = mlse ? 16 : 0;
+        set.mlse_en = mlse;
         program_set(set, 5'h1F);
       end
 
-      // Reset coefficients first, for comparison
+      // Pass-through coefficients first, for comparison
       run_words(64);
       measure = 1'b1;
       run_words(cfg.words / 10);
@@ -330,7 +332,7 @@ package gbk_test_adapt_pkg;
                gbk_ref_adapt_count(COUNT_CAPTURES), gbk_ref_adapt_count(COUNT_UPDATES));
       $display("adapt: active set %s", coefs_text(value));
       $display(
-          "adapt: slicer SNR %.2f dB with the reset coefficients, %.2f dB adapted (%0d symbols)",
+          "adapt: slicer SNR %.2f dB with a unit main tap, %.2f dB adapted (%0d symbols)",
           start_snr, snr_db(), snr_symbols);
       $display("adapt: DUT symbol error rate %0d / %0d = %.3e", env.ser_errors, env.ser_symbols,
                env.ser_symbols > 0 ? real'(env.ser_errors) / real'(env.ser_symbols) : 0.0);
@@ -646,6 +648,11 @@ package gbk_test_adapt_pkg;
       int          reads = cfg.words / 100;
 
       start_channel();
+      set.make_unit(RESET_CURSOR);
+      set.dfe_tap = 0;
+      set.level   = '{-96, -32, 32, 96};
+      set.thresh  = '{-64, 0, 64};
+      program_set(set, 5'h07);
       write(ADDR_IRQ_ENABLE, 32'(1 << IRQ_ADAPT));
       set_adapt(ctrl_word(4, FRZ_PRE1 | FRZ_LEVELS), 32'h2225, (cfg.symbols - 1) / 2);
       drive_to(127, reads);
@@ -662,7 +669,8 @@ package gbk_test_adapt_pkg;
       write(ADDR_ADAPT_CTRL, 32'h0000_0040);
       set.make_unit(RESET_CURSOR);
       set.tap[RESET_CURSOR] = -64;
-      program_set(set, 5'h01);
+      set.dfe_tap = 0;
+      program_set(set, 5'h03);
       write(ADDR_ADAPT_STATUS, LIMIT_MASK);
       write(ADDR_ADAPT_CTRL, ctrl_word(4, FRZ_PRE1 | FRZ_LEVELS));
       drive_to(-128, reads);
