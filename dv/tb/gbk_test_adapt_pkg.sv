@@ -896,6 +896,58 @@ package gbk_test_adapt_pkg;
   endclass
 
   // ===========================================================================
+  // Every coefficient driven to both ends: uniform random codes give sums of
+  // random sign, and a step of 2^15 saturates every update
+  // ===========================================================================
+  class gbk_adapt_saturate_all_test extends gbk_adapt_test;
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      int        value   [COEFS];
+      bit        at_low  [COEFS];
+      bit        at_high [COEFS];
+      bit [31:0] data;
+      int        rounds = cfg.words / 40;
+      int        limits;
+
+      start_channel();
+      env.adc.source = SRC_UNIFORM;
+      write(ADDR_IRQ_ENABLE, 32'(1 << IRQ_ADAPT));
+      write(ADDR_ADAPT_TRACK, 32'h0000_FFFF);
+      write(BURST_ADDR, 32'h0000_2222);
+      write(HOLD_ADDR, 32'h0000_0000);
+      set_adapt(ctrl_word(3, 0), 32'h0000_FFFF, 1);
+
+      // Each round starts from a spread set, because a saturated set can
+      // leave words without transitions, which stops the loops
+      for (int round = 0; round < rounds; round++) begin
+        program_set(case_set(20), 5'h0F);
+        write(ADDR_ADAPT_STATUS, LIMIT_MASK);
+        run_words(2 * (cfg.latency + cfg.symbols / 16 + 8) + $urandom_range(8));
+        read_coefs(value);
+        foreach (value[i]) begin
+          if (value[i] == -128) at_low[i] = 1'b1;
+          if (value[i] == 127) at_high[i] = 1'b1;
+        end
+        read(ADDR_ADAPT_STATUS, data);
+        if ((data & LIMIT_MASK) != 0) limits++;
+      end
+      $display("adapt: LIMIT read 1 after %0d of %0d rounds", limits, rounds);
+      check(limits > rounds / 2, "ADAPT_STATUS.LIMIT set in half of the rounds or fewer");
+      for (int i = 0; i < COEFS; i++) begin
+        if (i == COEF_ALPHA && !cfg.has_mlse) continue;
+        check(at_low[i], $sformatf("coefficient %0d never read -128", i));
+        check(at_high[i], $sformatf("coefficient %0d never read 127", i));
+      end
+      read(ADDR_IRQ_STATUS, data);
+      check(data[IRQ_ADAPT], "IRQ_STATUS.ADAPT_SAT not set");
+      write(ADDR_IRQ_ENABLE, 32'h0);
+    endtask
+  endclass
+
+  // ===========================================================================
   // Bursts and holds with short lengths under commits, freezes, restarts and
   // resets; the scoreboard follows every word and read against the model
   // ===========================================================================
@@ -1120,6 +1172,7 @@ package gbk_test_adapt_pkg;
     gbk_adapt_reset_hard_test reset_hard;
     gbk_adapt_random_test     random;
     gbk_adapt_holds_test      holds;
+    gbk_adapt_saturate_all_test saturate_all;
     gbk_adapt_cdr_hold_test   cdr_hold;
     case (name)
       "adapt_channel": begin
@@ -1153,6 +1206,10 @@ package gbk_test_adapt_pkg;
       "adapt_random": begin
         random = new(env);
         return random;
+      end
+      "adapt_saturate_all": begin
+        saturate_all = new(env);
+        return saturate_all;
       end
       "adapt_holds": begin
         holds = new(env);
