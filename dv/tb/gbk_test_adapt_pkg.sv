@@ -1094,7 +1094,11 @@ package gbk_test_adapt_pkg;
       int     lost;
       longint cycles;
       bit     mlse = cfg.has_mlse;
+      int     period;
       if (!$value$plusargs("WINDOWS=%d", windows)) windows = 4;
+      // The acquisition gear moves the taps faster than the CDR tests assume,
+      // so the optimum is found again four times as often
+      if (!$value$plusargs("TAP_PERIOD=%d", period)) period = TAP_PERIOD / 4;
       setup_channel();
 
       foreach (points[i]) begin
@@ -1120,9 +1124,9 @@ package gbk_test_adapt_pkg;
           longint window_end = tick + WINDOW;
           string  name = $sformatf("window %0d at %s", w, what);
           start_measure();
-          while (tick + TAP_PERIOD <= window_end) begin
+          while (tick + period <= window_end) begin
             bit [31:0] cdr;
-            wait_ticks(TAP_PERIOD);
+            wait_ticks(period);
             follow_taps();
             read(ADDR_CDR_STATUS, cdr);
             if (!cdr[gbk_test_cdr_pkg::CDR_LOCKED_BIT]) lost++;
@@ -1152,7 +1156,7 @@ package gbk_test_adapt_pkg;
       env.log.checks++;
       if (lost != 0) env.log.error($sformatf("CDR_STATUS.LOCKED read 0 in %0d polls", lost));
       env.log.checks++;
-      if (cycles < longint'(windows) * 3 * (WINDOW - 2 * TAP_PERIOD))
+      if (cycles < longint'(windows) * 3 * (WINDOW - 2 * period))
         env.log.error($sformatf("only %0d locked cycles measured with adaptation on", cycles));
       $display("adapt: %0d locked cycles measured with adaptation on", cycles);
       report_symbols();
