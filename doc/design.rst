@@ -316,8 +316,9 @@ spans 2 and 4 make up about half of its registers.
 Adaptation works on one captured word at a time and returns at most one
 update of the active set per capture. ``gbk_adapt`` holds the capture
 registers, the schedule, the commit tracking and the integrators,
-``gbk_adapt_sums`` forms the error signs and block sums, and
-``gbk_adapt_gear`` keeps the gear and the settle window of each loop. The arithmetic is
+``gbk_adapt_sums`` forms the error signs and block sums,
+``gbk_adapt_gear`` keeps the gear and the settle window of each loop, and
+``gbk_adapt_burst`` the bursts and holds of tracking. The arithmetic is
 the one of the interface datasheet, section 12.
 
 7.1 Schedule
@@ -386,24 +387,39 @@ within the 17 cycles of the longest delay line even at one write per cycle,
 and the swap proof drives adaptation updates in every cycle beside the
 commits.
 
-7.4 Gears and settling
-----------------------
+7.4 Gears, settling, bursts and holds
+-------------------------------------
 
 ``gbk_adapt_gear`` holds the gear and the settle window of each of the four
 loops. A loop's gear is a 16-bit count of its acquisition updates, compared
-with ACQ_UPDATES in every cycle, so the step of an update is chosen in cycle
-``U-2`` by one compare and a 4-bit select in front of the scaling shift.
+with ACQ_UPDATES in every cycle. In cycle ``U-2`` every sum is scaled by both
+steps of its loop, and the gear selects one of the two results, so the
+compare runs beside the shifts instead of in front of them.
 Every cycle in which the loop is stopped or restarted clears its state,
 which returns it to acquisition without an edge detector, and the sequencer
 restarts a loop simply by freezing it for a cycle or more.
 
 In tracking, each of the 18 coefficients has a 20-bit window sum, which
-holds 4,096 sums of 128 exactly and saturates beyond. The sums are added in
-the update cycle from the held block sums of the capture. A window's verdict
-is the AND over the loop's coefficients of ``|A'| <= LIMIT``, one 20-bit add,
-an absolute value and a compare deep, so it fits in the update cycle beside
-the group gating. The window counts are 12 bits wide, because WIN_LOG2 is
-held to 12 by the register file.
+holds 4,096 sums of 128 exactly and saturates beyond. The block sums and
+freeze bits of a capture are held from cycle ``U-2``, and a window sum moves
+only in an update cycle, so ``A' = A + G`` and its magnitude are registered
+in cycle ``U-1`` from the value that ``A`` will hold in cycle ``U``. The update
+cycle then only compares the magnitudes with LIMIT and ANDs them over the
+loop. The window counts are 12 bits wide, because WIN_LOG2 is held to 12 by
+the register file.
+
+``gbk_adapt_burst`` keeps the burst and hold phase of each loop, its count
+of updates and a 23-bit sum of codes for each coefficient. The sum of a
+burst's last update is formed in cycle ``U-1``, beside the candidate values,
+and cycle ``U`` adds only the rounding and the shift by BL, so the held codes
+and their group flags come from registers through one adder and a shifter.
+Because each group of the active set belongs to exactly one loop, the loop's
+phase in cycle ``U`` chooses per group between the integrator's candidate,
+the held code and no write. The phase, the count and the settings read in
+cycle ``U-2`` are registers, so the choice adds no input to the update
+cycle's paths. A burst or hold ends at the first update whose count reaches
+``2^BL`` or ``2^HL``, so a field lowered in the middle of one ends it at once,
+and the held code is clamped to the code range for that case.
 
 A settle rule on the codes was rejected. With 14 coefficients adapting, a
 sign-sign update changes some code almost every time, so a rule that waits
