@@ -50,3 +50,18 @@ adapt-snr:
 	  [ "$$(cat $(ADAPT_DIR)/adapt_$$name.rc)" = 0 ] || { echo "adapt-snr: $$name missed"; rc=1; }; \
 	done; \
 	echo "adapt-snr: $$(( $$(date +%s) - start )) s"; exit $$rc
+
+# -----------------------------------------------------------------------------
+# Locked CDR with every loop adapting, four windows at each offset
+# -----------------------------------------------------------------------------
+.PHONY: adapt-cdr-hold
+
+ADAPT_CDR_LIST    := dv/tests/adapt_cdr_hold.txt
+ADAPT_CDR_TIMEOUT ?= 1800
+
+adapt-cdr-hold:
+	@mkdir -p $(ADAPT_DIR)
+	@rc=0; $(PYTHON) dv/run_tests.py --sim "$(SIM)" --list $(ADAPT_CDR_LIST) \
+	  --timeout $(ADAPT_CDR_TIMEOUT) --jobs 2 --logdir $(ADAPT_DIR) || rc=1; \
+	grep -H 'rms phase error\|locked cycles' $(ADAPT_DIR)/gbk_tb_adapt_cdr_hold_*.log \
+	  | sed 's|^$(ADAPT_DIR)/||' | tee $(ADAPT_DIR)/cdr_hold.txt; exit $$rc

@@ -1103,7 +1103,7 @@ package gbk_test_adapt_pkg;
 
       foreach (points[i]) begin
         bit          locked;
-        bit   [31:0] status, phase;
+        bit   [31:0] status, phase, value;
         string       what = $sformatf("%.0f ppm", points[i]);
 
         if (!load_case(cfg.case_file)) return;
@@ -1117,6 +1117,8 @@ package gbk_test_adapt_pkg;
           write(ADDR_MODE, MODE_MLSE);
           write(ADDR_COMMIT, 32'(1 << GROUP_MODE));
         end
+        if ($value$plusargs("ADAPT_STEP=%h", value)) write(ADDR_ADAPT_STEP, value);
+        if ($value$plusargs("ADAPT_GEAR=%d", value)) write(ADDR_ADAPT_GEAR, value);
         write(ADDR_ADAPT_CTRL, ADAPT_RUN);
 
         for (int w = 0; w < windows; w++) begin
