@@ -101,10 +101,18 @@ is a rule of the specification.
 No.   Failing case                                    Severity  Fix                                                Covering test or run
 ====  ==============================================  ========  =================================================  ===================================================
 12    With the CDR locked and adaptation running,     Serious   Tap P-1 is frozen by default while the CDR is      gbk_tb_adapt_freeze_s16 checks the FRZ_PRE1 rule.
-      LMS retunes the taps to cancel the ISI that               enabled (ADAPT_CTRL.FRZ_PRE1), and the detector    gbk_tb_cdr_adapt_phase_hold runs 240,000 locked
-      the Mueller-Muller detector steers by, so a               subtracts the DFE tap's contribution               cycles with adaptation on; 6 of its 12 windows
-      noise-driven phase shift is never restored.               (CDR_CTRL.DFE_SUB).                                exceed 1/64 UI rms (worst 1/55 UI), and it is
-                                                                                                                   listed.
+      LMS retunes the taps to cancel the ISI that               enabled (ADAPT_CTRL.FRZ_PRE1), and the detector    With bursts and holds (Interface Datasheet,
+      the Mueller-Muller detector steers by, so a               subtracts the DFE tap's contribution               section 12.5), gbk_tb_cdr_adapt_phase_hold (FFE and
+      noise-driven phase shift is never restored.               (CDR_CTRL.DFE_SUB).                                DFE adapting, 16 symbols) keeps all 12 windows
+                                                                                                                   below 1/64 UI rms (worst 1/82 UI).
+                                                                                                                   gbk_tb_adapt_cdr_hold_s16 adds level and alpha
+                                                                                                                   adaptation with the MLSE on: worst 1/76 UI, the
+                                                                                                                   lock never lost. At 128 symbols (make
+                                                                                                                   adapt-cdr-hold) the first window at +-300 ppm,
+                                                                                                                   which holds the acquisition gear, reaches 1/57 and
+                                                                                                                   1/54 UI, and the later windows stay between 1/68
+                                                                                                                   and 1/236 UI with no loss of lock; listed. With
+                                                                                                                   ACQ_UPDATES at 0 that first window is 1/70 UI.
 13    From 300 ppm with the frequency accumulator     Serious   A frequency search steps the accumulator through   gbk_tb_cdr_acquire_s16 (40 of 40 lock within 4,000
       at zero, the 13-cycle loop delay and the                  presets covering +-300 ppm, with a lock detector   cycles); gbk_tb_cdr_acquire_s128_1 and _2 miss at
       1 UI detector range make a proportional loop              and a dwell (CDR_CTRL.FSEARCH, CDR_LOCK).          -150 ppm and are listed. The bring-up tests run the
@@ -149,11 +157,15 @@ No.   Failing case                                    Severity  Fix             
       LMS keeps changing codes at any step, so                  drop, never from codes standing still.
       every phase timed out and the loops stayed
       at their acquisition steps.
-19    A coefficient whose optimum lies between two    Serious   A tracking mode chosen on the fixed-point model:   make adapt-snr with adaptation and the CDR running
-      codes toggles between them with a duty cycle              see the adaptation section of the design           through the whole run; the locked runs with
-      that encodes the optimum, at any step and                 document.                                          adaptation on.
-      with any hysteresis, which cost about 0.7 dB
-      of slicer SNR and moves the CDR's lock point.
+19    A coefficient whose optimum lies between two    Serious   A tracking mode chosen on the fixed-point model:   make adapt-snr with the reset gear, bursts and
+      codes toggles between them with a duty cycle              see the adaptation section of the design           holds, and the CDR loop closed through the scored
+      that encodes the optimum, at any step and                 document.                                          10^7 symbols: slicer SNR 0.28 dB below the
+      with any hysteresis, which cost about 0.7 dB                                                                 floating-point twin and BER 0.86 times the twin's
+      of slicer SNR and moves the CDR's lock point.                                                                (1.39 times with the PI code held at the twin's
+                                                                                                                   code), against 0.5 dB and 2; 1.05 dB without bursts
+                                                                                                                   and holds. gbk_tb_adapt_holds_s16 and _s128 check
+                                                                                                                   the bursts and holds word by word against the
+                                                                                                                   model.
 20    Decision-directed skew started after CDR lock   Serious   The skew phase enables the CDR with the reset      make cal-residual: residuals 65,536 cycles after
       and FFE adaptation reached 0.2 ps 30,000 to               taps and runs the decision-directed loop, which    the sequencer enables the offset loop, at 128
       45,000 cycles later, so counted from                      needs CDR lock only. The reset gain is the fast    symbols, from reset, at 0 and +-300 ppm.

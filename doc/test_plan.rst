@@ -1064,7 +1064,9 @@ gbk_tb_adapt_cdr_hold_s16    S=16                CDR locked at 0, +300 and -300 
                                                  taps in force (read back every 1,000 cycles),
                                                  with no slip, CDR_STATUS.LOCKED read 1 at every
                                                  poll and some loop in tracking at the end
-gbk_tb_adapt_cdr_hold_s128   S=128               As above                                           12
+gbk_tb_adapt_cdr_hold_s128   S=128               As above with one window at each point. The        12
+                                                 four-window runs at both widths are ``make
+                                                 adapt-cdr-hold``
 ===========================  ==================  ================================================  ======
 
 Three plusargs belong to these tests: +MLSE sets MODE.MLSE_EN in the channel
@@ -1093,8 +1095,11 @@ Slicer SNR, 1 + 0.5 D channel, MLSE on      5.66 dB at reset, 14.75 dB   gbk_tb_
                                             adapted, SER 2.4e-2
 Rms phase error, locked, every loop         worst 1/76 UI over 12        gbk_tb_adapt_cdr_hold_s16
 adapting, S=16                              windows, no loss of lock
-Rms phase error, locked, every loop         S128FIGURE                   gbk_tb_adapt_cdr_hold_s128
-adapting, S=128
+Rms phase error, locked, FFE and DFE        worst 1/82 UI over 12        gbk_tb_cdr_adapt_phase_hold
+adapting, S=16                              windows
+Rms phase error, locked, every loop         1/54 UI worst, in the first  make adapt-cdr-hold
+adapting, S=128                             window at -300 ppm; 1/68
+                                            after it, no loss of lock
 ==========================================  ===========================  =========================
 
 The adapted figures of the channel tests fell with the gear of the interface
