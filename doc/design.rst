@@ -466,9 +466,9 @@ place of the gear (8, 2, then 1 fraction LSB per unit of sum over 200,000
 cycles), with holds of 256 updates. Bursts of 16 updates spread from 0.22 to
 0.87 dB over five seeds, bursts of 64 from 0.29 to 0.53 dB over four, and a
 burst of 256 updates gave 0.61 dB on the seed where 64 gave 0.53 dB. The
-reset lengths of 64 and 256 updates were taken from this sweep. At the reset
-capture spacing they give a burst of 1,024 cycles every 5,120 cycles, so
-the CDR's phase detector sees moving taps for a fifth of the time.
+reset lengths of 64 and 256 updates were taken from this sweep. The CDR's
+phase detector therefore sees moving taps for a fifth of the updates, a
+burst of 1,024 cycles every 5,120 cycles with captures 16 cycles apart.
 
 The results of ``make adapt-snr`` with the reset settings and the CDR loop
 closed are given in the test plan, section 3.11.

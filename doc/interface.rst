@@ -1745,8 +1745,9 @@ capture abandoned by section 12.1 changes nothing.
 
 ADAPT_PHASE shows each loop's phase from the cycle after the one in which it
 changed. With the reset values every loop uses bursts and holds in tracking,
-with bursts of 64 updates and holds of 256 updates. At the reset capture
-spacing (N_LOG2 = 4) that is a burst of 1,024 cycles every 5,120 cycles.
+with bursts of 64 updates and holds of 256 updates. With captures 16 cycles
+apart (the reset N_LOG2 of 4, with a processing time ``D`` of at most 16
+cycles, section 12.1) that is a burst of 1,024 cycles every 5,120 cycles.
 
 13. MLSE
 ========
