@@ -1138,15 +1138,15 @@ BER at 1.4 LSB, PI code     7.25e-6 (145)         1.01e-5 (201)         Ratio 1.
 held
 ==========================  ====================  ====================  ===================
 
-With the loop closed the CDR settles a code or two from the twin's code
-(115 to 118 at 0.5 LSB, 116 to 123 at 1.4 LSB), and the twin's taps, fixed
-for its own code, then lose more than the adapted ones, which is why the
-adapted model beats the twin on BER there. The runs with the PI code held
-compare both receivers at the twin's phase. At 1.5 LSB the CDR's reset lock
-detector lets go of the lock, and the loop's frequency search then runs the
-phase away. Without bursts and holds the same program loses 1.05 dB (the
-design document, section on the tracking study). ``make adapt-snr`` took
-282 s of wall time on the shared machine, with two runs at a time.
+With the loop closed the CDR settles a code or two from the twin's code (115
+to 118 at 0.5 LSB, 116 to 123 at 1.4 LSB), and the twin's taps, fixed for its
+own code, then lose more than the adapted ones, which is why the adapted model
+beats the twin on BER there. The runs with the PI code held compare both
+receivers at the twin's phase. At 1.5 LSB the CDR's reset lock detector lets
+go of the lock, and the loop's frequency search then runs the phase away.
+Without bursts and holds the same program loses 1.05 dB (design document,
+section 7.5). ``make adapt-snr`` runs two programs at a time and took 282 s
+and 595 s of wall time in two runs on a shared machine.
 
 3.12 Link monitor
 -----------------
