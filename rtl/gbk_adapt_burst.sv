@@ -49,18 +49,18 @@ module gbk_adapt_burst
   // Settings of the capture in flight
   // ---------------------------------------------------------------------------
   logic   [ADAPT_LOOPS-1:0] enable_r;
-  shift_t [ADAPT_LOOPS-1:0] burst_log2_r;
-  shift_t [ADAPT_LOOPS-1:0] hold_log2_r;
+  shift_t [ADAPT_LOOPS-1:0] burst_read_r;
+  shift_t [ADAPT_LOOPS-1:0] hold_read_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       enable_r     <= '0;
-      burst_log2_r <= '0;
-      hold_log2_r  <= '0;
+      burst_read_r <= '0;
+      hold_read_r  <= '0;
     end else if (i_settings) begin
       enable_r     <= i_enable;
-      burst_log2_r <= i_burst_log2;
-      hold_log2_r  <= i_hold_log2;
+      burst_read_r <= i_burst_log2;
+      hold_read_r  <= i_hold_log2;
     end
   end
 
@@ -70,27 +70,49 @@ module gbk_adapt_burst
   phase_e       [ADAPT_LOOPS-1:0] phase_r;
   burst_count_t [ADAPT_LOOPS-1:0] count_r;
   burst_count_t [ADAPT_LOOPS-1:0] count_next;
+  shift_t       [ADAPT_LOOPS-1:0] burst_length_r;
+  shift_t       [ADAPT_LOOPS-1:0] hold_length_r;
+  shift_t       [ADAPT_LOOPS-1:0] burst_length;
+  logic         [ADAPT_LOOPS-1:0] first;
   logic         [ADAPT_LOOPS-1:0] burst_ends;
   logic         [ADAPT_LOOPS-1:0] hold_ends;
   logic         [ADAPT_LOOPS-1:0] restart;
   logic         [ADAPT_LOOPS-1:0] cleared_r;
 
-  // An update of a plain loop is the first of a burst
+  // An update of a plain loop is the first of a burst. A burst keeps the
+  // length read for its first update, and a hold the one read for the last
+  // update of its burst.
   always_comb begin
     for (int loop = 0; loop < ADAPT_LOOPS; loop++) begin
+      first[loop] = phase_r[loop] == PHASE_PLAIN
+                 || (phase_r[loop] == PHASE_BURST && count_r[loop] == '0);
+      burst_length[loop] = first[loop] ? burst_read_r[loop] : burst_length_r[loop];
       count_next[loop] = (phase_r[loop] == PHASE_PLAIN ? '0 : count_r[loop]) + burst_count_t'(1);
       burst_ends[loop] = phase_r[loop] != PHASE_HOLD
-                      && count_next[loop] >= burst_count_t'(1) << burst_log2_r[loop];
+                      && count_next[loop] == burst_count_t'(1) << burst_length[loop];
       hold_ends[loop] = phase_r[loop] == PHASE_HOLD
-                     && count_next[loop] >= burst_count_t'(1) << hold_log2_r[loop];
+                     && count_next[loop] == burst_count_t'(1) << hold_length_r[loop];
       restart[loop] = !i_tracking[loop] || i_commit[group_of_loop(loop)];
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    for (int loop = 0; loop < ADAPT_LOOPS; loop++) begin
+      if (!i_rst_n) begin
+        burst_length_r[loop] <= '0;
+        hold_length_r[loop]  <= '0;
+      end else if (i_counts[loop] && !restart[loop] && enable_r[loop]) begin
+        if (first[loop]) burst_length_r[loop] <= burst_read_r[loop];
+        if (burst_ends[loop]) hold_length_r[loop] <= hold_read_r[loop];
+      end
+    end
+  end
+
+  // A loop out of tracking in the update cycle updates as a plain one
   always_comb begin
     for (int loop = 0; loop < ADAPT_LOOPS; loop++) begin
-      o_held[loop]  = enable_r[loop] && burst_ends[loop];
-      o_still[loop] = enable_r[loop] && phase_r[loop] == PHASE_HOLD;
+      o_held[loop]  = i_tracking[loop] && enable_r[loop] && burst_ends[loop];
+      o_still[loop] = i_tracking[loop] && enable_r[loop] && phase_r[loop] == PHASE_HOLD;
     end
   end
 
@@ -189,22 +211,14 @@ module gbk_adapt_burst
   // ---------------------------------------------------------------------------
   // Held values
   // ---------------------------------------------------------------------------
-  // The mean code, rounded half up, lies within the code range whenever the
-  // burst has exactly 2^BL updates. A burst shortened by a smaller BL in
-  // flight ends with more, so the code is clamped.
-  localparam burst_sum_t CODE_LOW = burst_sum_t'(-(2 ** (COEF_BITS - 1)));
-  localparam burst_sum_t CODE_HIGH = burst_sum_t'(2 ** (COEF_BITS - 1) - 1);
-
+  // The mean code, rounded half up, of exactly 2^BL codes lies within the
+  // code range
   always_comb begin
     o_held_changed = '0;
     for (int c = 0; c < COEFS; c++) begin
       burst_sum_t rounded;
-      burst_sum_t mean;
-      rounded = total[c] + (burst_sum_t'(1) << burst_log2_r[loop_of(c)] >>> 1);
-      mean = rounded >>> burst_log2_r[loop_of(c)];
-      if (mean < CODE_LOW) mean = CODE_LOW;
-      if (mean > CODE_HIGH) mean = CODE_HIGH;
-      o_held_codes[c] = coef_t'(mean);
+      rounded = total[c] + (burst_sum_t'(1) << burst_length[loop_of(c)] >>> 1);
+      o_held_codes[c] = coef_t'(rounded >>> burst_length[loop_of(c)]);
       if (!i_frozen[c] && o_held_codes[c] != active_r[c]) begin
         o_held_changed[group_of_loop(loop_of(c))] = 1'b1;
       end
