@@ -417,9 +417,11 @@ Because each group of the active set belongs to exactly one loop, the loop's
 phase in cycle ``U`` chooses per group between the integrator's candidate,
 the held code and no write. The phase, the count and the settings read in
 cycle ``U-2`` are registers, so the choice adds no input to the update
-cycle's paths. A burst or hold ends at the first update whose count reaches
-``2^BL`` or ``2^HL``, so a field lowered in the middle of one ends it at once,
-and the held code is clamped to the code range for that case.
+cycle's paths, except for the gear's compare, which gates a burst's last
+update because a loop that leaves tracking in its update cycle updates as a
+plain one. The lengths are registered at a burst's first update and at its
+last, so a count never passes its end and the mean of exactly ``2^BL`` codes
+needs no clamp.
 
 A settle rule on the codes was rejected. With 14 coefficients adapting, a
 sign-sign update changes some code almost every time, so a rule that waits

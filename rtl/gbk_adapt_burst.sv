@@ -108,11 +108,12 @@ module gbk_adapt_burst
     end
   end
 
-  // A loop out of tracking in the update cycle updates as a plain one
+  // A burst ends only in tracking, while the phase of the update cycle alone
+  // decides a hold
   always_comb begin
     for (int loop = 0; loop < ADAPT_LOOPS; loop++) begin
       o_held[loop]  = i_tracking[loop] && enable_r[loop] && burst_ends[loop];
-      o_still[loop] = i_tracking[loop] && enable_r[loop] && phase_r[loop] == PHASE_HOLD;
+      o_still[loop] = enable_r[loop] && phase_r[loop] == PHASE_HOLD;
     end
   end
 
