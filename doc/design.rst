@@ -495,7 +495,9 @@ Cycle  Module              Work
 7      gbk_cdr_detect      Plain slices, tentative decisions, the terms of
                            each pair of symbols in carry-save form
 8      gbk_cdr_detect      Sum of the terms over the word
-9      gbk_cdr_loop        Phase step, frequency accumulator, lock detector
+9      gbk_cdr_loop        Gear, gain shifts of the proportional and
+                           integral terms, magnitude of the word sum
+10     gbk_cdr_loop        Phase step, frequency accumulator, lock detector
 =====  ==================  ===================================================
 
 9.1 Detector
@@ -541,12 +543,18 @@ sums ``P + f - C`` and ``P + f + C`` and the free phase ``phi + P + f`` are
 formed side by side from three-input adds, while ``phi + C`` and
 ``phi - C`` need only a constant. The signs of the first two select one of
 the three phases. The proportional and integral shifts are barrel shifts of
-the scaled sum by four-bit amounts.
+the scaled sum by four-bit amounts, and they are registered in a stage of
+their own, so the gear and the shift amounts never reach the phase adders in
+the same cycle. The clamp stays in the cycle of the phase update and takes
+the frequency accumulator of that cycle, so the step bound holds whatever the
+registered terms contain. The term registers are loaded with zero whenever
+the loop restarts, so the first update after an enable or a soft reset adds
+only the cleared accumulator.
 
 9.3 Acquisition
 ---------------
 
-With 13 cycles from a word to the first word that its PI code steers, a
+With 14 cycles from a word to the first word that its PI code steers, a
 proportional-integral loop cannot pull in 300 ppm from a zero frequency
 accumulator, and a strong integral path winds up while the phase swings
 through the detector's curve. The search therefore holds the accumulator

@@ -606,6 +606,7 @@ Addr     Register      Bits    Access  Reset    Field
 0x30C    CDR_FREQ      23:0    RO      0        Frequency accumulator, 2^-24 UI per cycle
 0x310    CDR_STATUS    0       RO      0        Locked
 0x310    CDR_STATUS    1       RO      0        Frequency search running
+0x310    CDR_STATUS    2       RO      0        SETTLED, tracking gains in force (section 11.5)
 0x310    CDR_STATUS    8       W1C     0        Frequency accumulator saturated, sticky
 0x314    CDR_LOCK      15:0    RW      0x0080   DWELL, lock detector window in cycles
 0x314    CDR_LOCK      23:16   RW      0xFF     LIMIT, lock detector limit on the word sum
@@ -1183,10 +1184,10 @@ any frequency offset within +-300 ppm.
 
 The table below gives the cycle, counted from the cycle ``t`` in which a word
 is on ``i_adc_data``, at which each stage of the loop registers its result.
-The sample-to-PI-code latency is 9 cycles against the limit of 10. A PI code
+The sample-to-PI-code latency is 10 cycles, which is the limit. A PI code
 reaches the samples PI_LATENCY = 4 cycles later (section 3.3), so a word
 offered in cycle ``t`` first steers the samples of the word offered in cycle
-``t + 13``.
+``t + 14``.
 
 =====  ==================================================================
 Cycle  Work
@@ -1194,7 +1195,8 @@ Cycle  Work
 6      FFE output ``y`` and the word's own slicer set enter the detector
 7      Tentative decisions and Mueller-Muller terms registered
 8      Sum of the terms over the word registered
-9      Phase register and frequency accumulator updated, new ``o_pi_code``
+9      Proportional and integral terms registered after their gain shifts
+10     Phase register and frequency accumulator updated, new ``o_pi_code``
 =====  ==================================================================
 
 In this section ``S`` is ``SYMBOLS``, ``C = max(1, S/16)`` is the step clamp
@@ -1205,9 +1207,11 @@ integer arithmetic, and ``>>>`` is the arithmetic shift right of section 3.1.
 11.2 Words seen by the loop
 ---------------------------
 
-A word offered in cycle ``t`` is used by the loop filter in cycle ``t + 8`` if
-it was offered with ``i_adc_valid`` high and neither reset is in force in any
-cycle from ``t`` to ``t + 7``. Every other cycle is a bubble for the loop
+A word offered in cycle ``t`` is used by the loop filter if it was offered
+with ``i_adc_valid`` high, neither reset is in force in any cycle from ``t``
+to ``t + 8``, and CDR_CTRL.EN is set in cycle ``t + 8``. Its gain terms are
+formed in cycle ``t + 8`` and its update of the phase register is made in
+cycle ``t + 9`` (section 11.4). Every other cycle is a bubble for the loop
 filter, including cycles whose word was discarded by a reset.
 
 The detector carries the FFE outputs ``y[-3]``, ``y[-2]`` and ``y[-1]`` from
@@ -1257,41 +1261,60 @@ does not push the phase. ``|e[n]|`` is at most 3072 and ``|E|`` at most
 
 The loop holds a 24-bit unsigned phase register ``phi`` in units of 2^-24 UI
 and a 24-bit signed frequency accumulator ``f`` in units of 2^-24 UI per cycle.
-One PI code is 2^17 units of ``phi``. The update below is made in every cycle
-``c`` in which CDR_CTRL.EN is set and no soft reset is in force. ``E`` is the
-sum registered for the word of cycle ``c - 8``, and the settings are the
-register values in cycle ``c``.
+One PI code is 2^17 units of ``phi``. The filter works in two cycles. In
+every cycle ``c`` it forms the gain terms below from the sum ``E`` registered
+for the word of cycle ``c - 8``, and registers them.
 
 .. code-block:: text
 
-   D      = E * 2^W                 if the word is used (section 11.2), otherwise 0
-   P      = (D * 2^8) >>> kp
-   I      = (D * 2^8) >>> ki
+   D(c)   = E * 2^W                 if the word is used (section 11.2), otherwise 0
+   P(c)   = (D(c) * 2^8) >>> kp
+   I(c)   = (D(c) * 2^8) >>> ki
+
+``kp`` and ``ki`` are set by the gear of section 11.5 from LOCKED, SETTLED,
+CDR_CTRL.GEAR_EN, KP_SHIFT and KI_SHIFT as they are in cycle ``c``.
+
+The update below is made in every cycle ``c`` in which CDR_CTRL.EN is set and
+no soft reset is in force. It takes ``D``, ``P`` and ``I`` registered in cycle
+``c - 1``, and ``phi``, ``f``, the state of section 11.5 and every register
+setting as they are in cycle ``c``.
+
+.. code-block:: text
+
+   D      = D(c - 1)
+   P      = P(c - 1)
+   I      = I(c - 1)
    s      = min(max(P + f, -C * 2^17), C * 2^17)
    phi'   = (phi + s) mod 2^24
    f'     = preset, f, or min(max(f + I, -2^23), 2^23 - 1)    (section 11.5)
 
-``kp`` and ``ki`` are set by the gear of section 11.5. In a slew cycle
-(section 11.5), ``P`` is replaced by ``-C * 2^17`` if ``f >= 0`` and by
-``C * 2^17`` otherwise, and ``s`` is formed as above. The step ``s`` is
-clamped to ``C`` codes, so the PI code moves by at most ``C`` codes (modulo
-128) from one cycle to the next, which gives 488 ppm of slew at every word
-width. The phase register wraps modulo 2^24, so the PI code wraps from 127 to
-0 and back. The frequency accumulator saturates and never wraps. A cycle in
-which ``f'`` is the integral update and ``f + I`` lies outside the range is a
-saturation event.
+In a slew cycle (section 11.5), ``P`` is replaced by ``-C * 2^17`` if
+``f >= 0`` and by ``C * 2^17`` otherwise, and ``s`` is formed as above. The
+lock detector of section 11.5 judges the word of ``D`` in the update of cycle
+``c``, with that word's count of ambiguous symbols. The step ``s`` is
+clamped to ``C`` codes in the cycle of the update, whatever the registered
+terms hold, so the PI code moves by at most ``C`` codes (modulo 128) from one
+cycle to the next, which gives 488 ppm of slew at every word width. The phase
+register wraps modulo 2^24, so the PI code wraps from 127 to 0 and back. The
+frequency accumulator saturates and never wraps. A cycle in which ``f'`` is
+the integral update and ``f + I`` lies outside the range is a saturation
+event. A write of KP_SHIFT, KI_SHIFT or GEAR_EN first reaches the terms formed
+in the cycle after the write completes, and the phase one cycle later.
 
 While CDR_CTRL.EN is set, ``o_pi_code`` is ``phi[23:17]``, and at the end of
 every such cycle the PI_CODE register takes the code that was on
 ``o_pi_code`` in that cycle. While CDR_CTRL.EN is clear, ``o_pi_code`` equals
 the PI_CODE register in the same cycle, and ``phi'`` is ``PI_CODE * 2^17``.
-Enabling the loop therefore starts from the current code, and disabling it
-leaves the code of the last enabled cycle on ``o_pi_code``, both without a
-jump. In a cycle with the soft reset in force and CDR_CTRL.EN set, ``phi``
-holds. ``f`` is the mean phase advance per cycle, so in lock
-``f = -ppm * 1e-6 * S * 2^24`` for a sampling clock whose phase drifts later
-by ``ppm`` (644,245 units at -300 ppm and ``S = 128``). Positive values move
-the sampling instant later.
+In a cycle with the soft reset in force and CDR_CTRL.EN set, ``phi`` holds.
+The terms registered in a cycle with CDR_CTRL.EN clear or either reset in
+force are zero (section 11.2), so the first update after the loop is enabled
+or after a soft reset adds only ``f``, which the acquisition start has
+cleared (section 11.5). Enabling the loop therefore starts from the current
+code, and disabling it leaves the code of the last enabled cycle on
+``o_pi_code``, both without a jump. ``f`` is the mean phase advance per
+cycle, so in lock ``f = -ppm * 1e-6 * S * 2^24`` for a sampling clock whose
+phase drifts later by ``ppm`` (644,245 units at -300 ppm and ``S = 128``).
+Positive values move the sampling instant later.
 
 11.5 Acquisition and lock
 -------------------------

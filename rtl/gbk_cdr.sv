@@ -55,6 +55,7 @@ module gbk_cdr
   phase_t phase;
   freq_t  freq;
   logic   locked;
+  logic   settled;
   logic   saturated;
 
   gbk_cdr_loop #(
@@ -70,6 +71,7 @@ module gbk_cdr
       .o_phase    (phase),
       .o_freq     (freq),
       .o_locked   (locked),
+      .o_settled  (settled),
       .o_saturated(saturated)
   );
 
@@ -85,7 +87,7 @@ module gbk_cdr
   assign o_status.locked         = locked;
   assign o_status.searching      = i_cfg.en && i_cfg.fsearch && !locked;
   assign o_status.freq_saturated = saturated;
-  assign o_status.settled        = 1'b0;
+  assign o_status.settled        = settled;
 
   logic unused_phase_fraction;
   assign unused_phase_fraction = ^phase[PHASE_BITS-STATUS_PHASE_BITS-1:0];

@@ -19,6 +19,7 @@ module gbk_cdr_loop
     output phase_t     o_phase,
     output freq_t      o_freq,
     output logic       o_locked,
+    output logic       o_settled,
     output logic       o_saturated
 );
 
@@ -276,6 +277,7 @@ module gbk_cdr_loop
   assign o_phase     = phase_r;
   assign o_freq      = freq_r;
   assign o_locked    = locked_r;
+  assign o_settled   = settled_r;
   assign o_saturated = saturated_r;
 
   // ---------------------------------------------------------------------------

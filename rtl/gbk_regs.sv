@@ -671,6 +671,7 @@ module gbk_regs
     contents[REG_CDR_FREQ][23:0] = cdr_status.freq;
     contents[REG_CDR_STATUS][0] = cdr_status.locked;
     contents[REG_CDR_STATUS][1] = cdr_status.searching;
+    contents[REG_CDR_STATUS][2] = cdr_status.settled;
     contents[REG_CDR_STATUS][CDR_SAT_BIT] = cdr_sat_r;
     contents[REG_ADAPT_STATUS][15:0] = adapt_status.updates;
     contents[REG_ADAPT_STATUS][ADAPT_LIMIT_BIT] = adapt_limit_r;
