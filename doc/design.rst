@@ -492,9 +492,9 @@ section 11, and the stages are listed below.
 =====  ==================  ===================================================
 Cycle  Module              Work
 =====  ==================  ===================================================
-7      gbk_cdr_detect      Plain slices, tentative decisions, the terms of
-                           each pair of symbols in carry-save form
-8      gbk_cdr_detect      Sum of the terms over the word
+7      gbk_cdr_detect      Plain slices, tentative decisions and ambiguous
+                           symbols
+8      gbk_cdr_detect      Terms of every symbol and their sum over the word
 9      gbk_cdr_loop        Gear, gain shifts of the proportional and
                            integral terms, magnitude of the word sum
 10     gbk_cdr_loop        Phase step, frequency accumulator, lock detector
@@ -505,28 +505,24 @@ Cycle  Module              Work
 
 Each symbol's tentative decision is taken by the speculative slicer that
 the plain slice of the previous output selects. Every output is compared
-with all twelve speculative thresholds, and tested against their
-ambiguity bands (section 9.3), while the level midpoints are formed and the
-plain slices taken, so the plain slice only steers four-way selects of
-finished results. The level midpoints are recovered from the speculative
-thresholds of slicers 1 and 2, whose sum is exactly twice the midpoint, so
-the CDR needs no copy of the slicer group beside the DFE set it already
-receives.
+with all twelve speculative thresholds, and tested against their ambiguity
+bands (section 9.3), beside its plain slice, so the plain slice only steers
+four-way selects of finished results. The plain slice compares ``2y + 1``
+with the sum of the speculative thresholds of slicers 1 and 2, which is the
+same as comparing ``y`` with their midpoint, so the CDR needs neither a copy
+of the slicer group nor the midpoint's add. Cycle 7 ends with the tentative
+decisions, because every threshold fans out to all symbols straight from the
+port. The outputs, the decisions and the DFE tap are registered with them.
 
 The term ``u[n] a[n-1] - u[n-1] a[n]`` is expanded into the sample products
 and a tap product, ``b (a[n-2] a[n] - a[n-1]^2)``. Every product is a
-sample or the DFE tap times a constant from a small set. The multiples
-``y``, ``3y`` and their negatives of every output, and ``b``, ``3b``,
-``9b`` and their negatives, are formed beside the slicing, so the tentative
-decisions only select them. The four addends of a term and those of its
-neighbour symbol are reduced to two carry-save rows at the 20-bit width of
-the word sum, and the register holds these rows, so cycle 7 has no
-carry-propagate add. Because the word sum fits 20 bits, cycle 8 adds the
-rows modulo 2^20 and gets the exact sum. The longest path of cycle 7 is a
-midpoint add, one comparison, two four-way selects and four levels of 3:2
-compressors, whatever the word width. The detector carries the last
-three outputs of the previous valid word and slices them again with the
-current word's set, so a word boundary needs no stored decisions.
+sample or the DFE tap times a constant from a small set. In cycle 8 the
+multiples ``y``, ``3y`` and their negatives of every output, and ``b``,
+``3b``, ``9b`` and their negatives, are formed, the registered decisions
+select four addends per symbol, and all addends of the word are summed at
+the 20-bit width of the word sum. The detector carries the last three
+outputs of the previous valid word and slices them again with the current
+word's set, so a word boundary needs no stored decisions.
 
 9.2 Loop filter
 ---------------

@@ -1193,8 +1193,8 @@ offered in cycle ``t`` first steers the samples of the word offered in cycle
 Cycle  Work
 =====  ==================================================================
 6      FFE output ``y`` and the word's own slicer set enter the detector
-7      Tentative decisions and Mueller-Muller terms registered
-8      Sum of the terms over the word registered
+7      Tentative decisions registered
+8      Mueller-Muller terms and their sum over the word registered
 9      Proportional and integral terms registered after their gain shifts
 10     Phase register and frequency accumulator updated, new ``o_pi_code``
 =====  ==================================================================

@@ -31,7 +31,7 @@ module gbk_cdr
   // Cycles 7 and 8: phase detector
   // ---------------------------------------------------------------------------
   logic       detect_valid;
-  detect_t    detect_sum;
+  sum_rows_t  detect_sum_rows;
   ambiguous_t detect_ambiguous;
 
   gbk_cdr_detect #(
@@ -45,12 +45,12 @@ module gbk_cdr
       .i_y        (i_y),
       .i_set      (i_set),
       .o_valid    (detect_valid),
-      .o_sum      (detect_sum),
+      .o_sum_rows (detect_sum_rows),
       .o_ambiguous(detect_ambiguous)
   );
 
   // ---------------------------------------------------------------------------
-  // Cycle 9: loop filter
+  // Cycles 9 and 10: loop filter
   // ---------------------------------------------------------------------------
   phase_t phase;
   freq_t  freq;
@@ -66,7 +66,7 @@ module gbk_cdr
       .i_soft_rst (i_soft_rst),
       .i_cfg      (i_cfg),
       .i_valid    (detect_valid),
-      .i_sum      (detect_sum),
+      .i_sum_rows (detect_sum_rows),
       .i_ambiguous(detect_ambiguous),
       .o_phase    (phase),
       .o_freq     (freq),

@@ -16,16 +16,17 @@ module gbk_cdr_detect
     input  sample_t    [SYMBOLS-1:0] i_y,
     input  dfe_set_t                 i_set,
     output logic                     o_valid,
-    output detect_t                  o_sum,
+    output sum_rows_t                o_sum_rows,
     output ambiguous_t               o_ambiguous
 );
 
   localparam int SPAN = SYMBOLS + HISTORY;
   localparam int COUNT_BITS = $clog2(SYMBOLS + 1);
   localparam int TERM_LIMIT = 3072;
-  localparam int PAIRS = SYMBOLS / 2;
   localparam int ADDENDS = 4;
-  localparam int PAIR_ROWS = 2 * ADDENDS;
+  localparam int FIRST_HELD = HISTORY - 2;
+  localparam int FIRST_OUTPUT = HISTORY - 1;
+  localparam int TRIPLE_BITS = SAMPLE_BITS + 2;
 
   logic clear;
 
@@ -77,18 +78,22 @@ module gbk_cdr_detect
     return decision[1] == decision[0];
   endfunction
 
-  thresh_t [THRESHOLDS-1:0] midpoint;
-
-  always_comb begin
+  // The plain slice compares 2y + 1 with the sum of the thresholds of slicers
+  // 1 and 2, which is y >= their midpoint without the midpoint's own add.
+  function automatic dec_t slice_plain(sample_t y, thresh_t [THRESHOLDS-1:0] lower,
+                                       thresh_t [THRESHOLDS-1:0] upper);
+    dec_t decision;
+    decision = '0;
     for (int i = 0; i < THRESHOLDS; i++) begin
-      midpoint[i] = thresh_t'((MID_BITS'(i_set.spec_thresh[1][i])
-                               + MID_BITS'(i_set.spec_thresh[2][i])) >>> 1);
+      decision = decision + dec_t'((MID_BITS + 1)'(signed'({y, 1'b1})) - (MID_BITS + 1)'(lower[i])
+                                   - (MID_BITS + 1)'(upper[i]) >= 0);
     end
-  end
+    return decision;
+  endfunction
 
-  // Every output is sliced against all four speculative slicers while the
-  // midpoints are formed, so the plain slice of the previous output only
-  // selects among finished decisions.
+  // Every output is sliced against all four speculative slicers beside its
+  // plain slice, so the plain slice of the previous output only selects among
+  // finished decisions.
   dec_t [SPAN-1:0]             plain;
   dec_t [SPAN-1:0][LEVELS-1:0] candidate;
   logic [SPAN-1:0][LEVELS-1:0] candidate_near;
@@ -96,7 +101,7 @@ module gbk_cdr_detect
 
   always_comb begin
     for (int k = 0; k < SPAN; k++) begin
-      plain[k] = slice(span[k], midpoint);
+      plain[k] = slice_plain(span[k], i_set.spec_thresh[1], i_set.spec_thresh[2]);
       for (int j = 0; j < LEVELS; j++) begin
         candidate[k][j]      = slice(span[k], i_set.spec_thresh[j]);
         candidate_near[k][j] = near(span[k], i_set.spec_thresh[j]);
@@ -108,85 +113,6 @@ module gbk_cdr_detect
     end
   end
 
-  // Multiples of each output and of the tap. The tap's are indexed by the
-  // sign of the product and by which of its two levels are outer ones.
-  localparam int TAP_SIGNS = 2;
-  localparam int TAP_OUTER_CASES = 4;
-
-  term_t [     SPAN-1:0][         LEVELS-1:0] sample_multiple;
-  term_t [TAP_SIGNS-1:0][TAP_OUTER_CASES-1:0] tap_multiple;
-
-  always_comb begin
-    term_t single;
-    term_t triple;
-    term_t nine;
-    for (int k = 0; k < SPAN; k++) begin
-      single                = term_t'(span[k]);
-      triple                = single + (single <<< 1);
-      sample_multiple[k][0] = -triple;
-      sample_multiple[k][1] = -single;
-      sample_multiple[k][2] = single;
-      sample_multiple[k][3] = triple;
-    end
-    single             = term_t'(i_set.dfe_tap);
-    triple             = single + (single <<< 1);
-    nine               = triple + (triple <<< 1);
-    tap_multiple[0][0] = single;
-    tap_multiple[0][1] = triple;
-    tap_multiple[0][2] = triple;
-    tap_multiple[0][3] = nine;
-    tap_multiple[1][0] = -single;
-    tap_multiple[1][1] = -triple;
-    tap_multiple[1][2] = -triple;
-    tap_multiple[1][3] = -nine;
-  end
-
-  // u[n] a[n-1] - u[n-1] a[n] with u[n] = y[n] - b a[n-1], expanded into
-  // y[n] a[n-1] - y[n-1] a[n] + b a[n-2] a[n] - b a[n-1]^2. Each product is
-  // picked from the multiples, and y a for the decision d is y (2d - 3), so
-  // -y a takes the inverted decision.
-  term_t [SYMBOLS-1:0][ADDENDS-1:0] addend;
-
-  always_comb begin
-    for (int n = 0; n < SYMBOLS; n++) begin
-      automatic int   k = n + HISTORY;
-      automatic logic negative;
-
-      negative     = tentative[k-2][1] ^ tentative[k][1];
-      addend[n][0] = sample_multiple[k][tentative[k-1]];
-      addend[n][1] = sample_multiple[k-1][~tentative[k]];
-      addend[n][2] = tap_multiple[negative][{is_outer(tentative[k-2]), is_outer(tentative[k])}];
-      addend[n][3] = tap_multiple[1][{2{is_outer(tentative[k-1])}}];
-      if (!i_dfe_sub) begin
-        addend[n][2] = '0;
-        addend[n][3] = '0;
-      end
-    end
-  end
-
-  // The terms of each pair of symbols are kept in carry-save form at the
-  // width of the word sum, because a carry-propagate add here would be the
-  // longest part of the cycle.
-  detect_t [PAIRS-1:0] pair_sum_nxt;
-  detect_t [PAIRS-1:0] pair_carry_nxt;
-
-  for (genvar pair = 0; pair < PAIRS; pair++) begin : g_pair
-    detect_t [PAIR_ROWS-1:0] row;
-
-    for (genvar k = 0; k < PAIR_ROWS; k++) begin : g_row
-      assign row[k] = detect_t'(addend[2*pair+k/ADDENDS][k%ADDENDS]);
-    end
-
-    gbk_csa_tree #(
-        .ROWS (PAIR_ROWS),
-        .WIDTH(DETECT_BITS)
-    ) u_tree (
-        .i_row  (row),
-        .o_sum  (pair_sum_nxt[pair]),
-        .o_carry(pair_carry_nxt[pair])
-    );
-  end
-
   logic [SYMBOLS-1:0] ambiguous_nxt;
 
   always_comb begin
@@ -196,15 +122,51 @@ module gbk_cdr_detect
     end
   end
 
-  detect_t [  PAIRS-1:0] pair_sum_r;
-  detect_t [  PAIRS-1:0] pair_carry_r;
-  logic    [SYMBOLS-1:0] ambiguous_r;
-  logic                  term_valid_r;
+  // Multiples of the tap, indexed by the sign of the product and by which of
+  // its two levels are outer ones. They are zero when the tap is not
+  // subtracted.
+  localparam int TAP_SIGNS = 2;
+  localparam int TAP_OUTER_CASES = 4;
+
+  term_t [TAP_SIGNS-1:0][TAP_OUTER_CASES-1:0] tap_multiple_nxt;
+
+  always_comb begin
+    term_t single;
+    term_t triple;
+    term_t nine;
+    single                 = i_dfe_sub ? term_t'(i_set.dfe_tap) : '0;
+    triple                 = single + (single <<< 1);
+    nine                   = triple + (triple <<< 1);
+    tap_multiple_nxt[0][0] = single;
+    tap_multiple_nxt[0][1] = triple;
+    tap_multiple_nxt[0][2] = triple;
+    tap_multiple_nxt[0][3] = nine;
+    tap_multiple_nxt[1][0] = -single;
+    tap_multiple_nxt[1][1] = -triple;
+    tap_multiple_nxt[1][2] = -triple;
+    tap_multiple_nxt[1][3] = -nine;
+  end
+
+  // The outputs, their triples, the decisions and the tap multiples go to
+  // cycle 8, which forms the terms. The thresholds fan out to every symbol
+  // from the port, so cycle 7 ends at the decisions.
+  typedef logic signed [TRIPLE_BITS-1:0] triple_t;
+
+  sample_t [    SPAN-1:FIRST_OUTPUT]                      held_y_r;
+  triple_t [    SPAN-1:FIRST_OUTPUT]                      held_triple_r;
+  dec_t    [    SPAN-1:FIRST_HELD  ]                      held_tentative_r;
+  term_t   [TAP_SIGNS-1:0]          [TAP_OUTER_CASES-1:0] tap_multiple_r;
+  logic    [ SYMBOLS-1:0]                                 ambiguous_r;
+  logic                                                   term_valid_r;
 
   always_ff @(posedge i_clk) begin
-    pair_sum_r   <= pair_sum_nxt;
-    pair_carry_r <= pair_carry_nxt;
-    ambiguous_r  <= ambiguous_nxt;
+    for (int k = FIRST_OUTPUT; k < SPAN; k++) begin
+      held_y_r[k]      <= span[k];
+      held_triple_r[k] <= triple_t'(span[k]) + (triple_t'(span[k]) <<< 1);
+    end
+    held_tentative_r <= tentative[SPAN-1:FIRST_HELD];
+    tap_multiple_r   <= tap_multiple_nxt;
+    ambiguous_r      <= ambiguous_nxt;
   end
 
   always_ff @(posedge i_clk) begin
@@ -216,19 +178,85 @@ module gbk_cdr_detect
   end
 
   // ---------------------------------------------------------------------------
-  // Cycle 8: sum over the word
+  // Cycle 8: terms and their sum over the word
   // ---------------------------------------------------------------------------
-  detect_t sum_nxt;
-  detect_t sum_r;
-  logic    sum_valid_r;
+  // u[n] a[n-1] - u[n-1] a[n] with u[n] = y[n] - b a[n-1], expanded into
+  // y[n] a[n-1] - y[n-1] a[n] + b a[n-2] a[n] - b a[n-1]^2. The tap products
+  // are picked from the multiples. A sample product is y or 3y, inverted
+  // bitwise when it is negative, and the ones that the inversions leave out
+  // are added once for the word (below).
+  function automatic term_t sample_product(sample_t y, triple_t triple, logic outer,
+                                           logic negative);
+    term_t magnitude;
+    magnitude = outer ? term_t'(triple) : term_t'(y);
+    return negative ? ~magnitude : magnitude;
+  endfunction
 
-  // The word sum fits the width, so the carry-save rows add modulo 2^20
+  term_t [SYMBOLS-1:0][ADDENDS-1:0] addend;
+
   always_comb begin
-    sum_nxt = '0;
-    for (int pair = 0; pair < PAIRS; pair++) begin
-      sum_nxt = sum_nxt + pair_sum_r[pair] + pair_carry_r[pair];
+    for (int n = 0; n < SYMBOLS; n++) begin
+      automatic int   k = n + HISTORY;
+      automatic logic negative;
+      automatic dec_t earlier = held_tentative_r[k-2];
+      automatic dec_t previous = held_tentative_r[k-1];
+      automatic dec_t current = held_tentative_r[k];
+
+      negative     = earlier[1] ^ current[1];
+      addend[n][0] = sample_product(held_y_r[k], held_triple_r[k], is_outer(previous), !previous[1]);
+      addend[n][1] = sample_product(held_y_r[k-1], held_triple_r[k-1], is_outer(current), current[1]);
+      addend[n][2] = tap_multiple_r[negative][{is_outer(earlier), is_outer(current)}];
+      addend[n][3] = tap_multiple_r[1][{2{is_outer(previous)}}];
     end
   end
+
+  // The first sample product of symbol n is negative when d[n-1] < 2 and the
+  // second when d[n] >= 2, so the ones left out by the inversions add up to
+  // S - d[-1][1] + d[S-1][1] over the word.
+  detect_t inverted_ones;
+
+  always_comb begin
+    case ({held_tentative_r[FIRST_OUTPUT][1], held_tentative_r[SPAN-1][1]})
+      2'b10:   inverted_ones = detect_t'(SYMBOLS - 1);
+      2'b01:   inverted_ones = detect_t'(SYMBOLS + 1);
+      default: inverted_ones = detect_t'(SYMBOLS);
+    endcase
+  end
+
+  // The word sum leaves as SUM_ROWS carry-save rows, one pair from each
+  // group of symbols, and the loop completes it in cycle 9, which has the time
+  // for the last compressors and the add. The word sum fits the width, so the
+  // rows add modulo 2^20 to the exact sum.
+  localparam int SUM_GROUPS = SUM_ROWS / 2;
+  localparam int GROUP_ROWS = SYMBOLS * ADDENDS / SUM_GROUPS;
+
+  sum_rows_t sum_rows_nxt;
+
+  for (genvar group = 0; group < SUM_GROUPS; group++) begin : g_group
+    localparam int ROWS = group == 0 ? GROUP_ROWS + 1 : GROUP_ROWS;
+
+    detect_t [ROWS-1:0] row;
+
+    for (genvar k = 0; k < GROUP_ROWS; k++) begin : g_row
+      assign row[k] = detect_t'(addend[(group*GROUP_ROWS+k)/ADDENDS][(group*GROUP_ROWS+k)%ADDENDS]);
+    end
+
+    if (group == 0) begin : g_ones
+      assign row[GROUP_ROWS] = inverted_ones;
+    end
+
+    gbk_csa_tree #(
+        .ROWS (ROWS),
+        .WIDTH(DETECT_BITS)
+    ) u_tree (
+        .i_row  (row),
+        .o_sum  (sum_rows_nxt[2*group]),
+        .o_carry(sum_rows_nxt[2*group+1])
+    );
+  end
+
+  sum_rows_t sum_rows_r;
+  logic      sum_valid_r;
 
   logic [COUNT_BITS-1:0] count_nxt;
   logic [COUNT_BITS-1:0] count_r;
@@ -241,8 +269,8 @@ module gbk_cdr_detect
   end
 
   always_ff @(posedge i_clk) begin
-    sum_r   <= sum_nxt;
-    count_r <= count_nxt;
+    sum_rows_r <= sum_rows_nxt;
+    count_r    <= count_nxt;
   end
 
   always_ff @(posedge i_clk) begin
@@ -254,7 +282,7 @@ module gbk_cdr_detect
   end
 
   assign o_valid = sum_valid_r;
-  assign o_sum = sum_r;
+  assign o_sum_rows = sum_rows_r;
   assign o_ambiguous = ambiguous_t'(count_r);
 
   logic unused_set_fields;
@@ -264,23 +292,21 @@ module gbk_cdr_detect
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  initial begin
-    assert (SYMBOLS % 2 == 0)
-    else $fatal(1, "the detector adds its terms in pairs of symbols");
-  end
-
-  function automatic logic pairs_in_range(detect_t [PAIRS-1:0] sums, detect_t [PAIRS-1:0] carries);
-    detect_t pair_total;
-    for (int pair = 0; pair < PAIRS; pair++) begin
-      pair_total = sums[pair] + carries[pair];
-      if (int'(pair_total) > 2 * TERM_LIMIT || int'(pair_total) < -2 * TERM_LIMIT) return 1'b0;
+  // Each term is its four addends and the ones of its inverted products
+  function automatic logic terms_in_range(term_t [SYMBOLS-1:0][ADDENDS-1:0] addends,
+                                          dec_t [SPAN-1:FIRST_HELD] decisions);
+    int term;
+    for (int n = 0; n < SYMBOLS; n++) begin
+      term = int'(!decisions[n+HISTORY-1][1]) + int'(decisions[n+HISTORY][1]);
+      for (int i = 0; i < ADDENDS; i++) term += int'(addends[n][i]);
+      if (term > TERM_LIMIT || term < -TERM_LIMIT) return 1'b0;
     end
     return 1'b1;
   endfunction
 
   a_term_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) term_valid_r |-> pairs_in_range(
-      pair_sum_r, pair_carry_r
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) term_valid_r |-> terms_in_range(
+      addend, held_tentative_r
   ));
 
   a_no_x_valid :
@@ -289,7 +315,9 @@ module gbk_cdr_detect
   ));
 
   a_sum_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sum_valid_r |-> !$isunknown(sum_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sum_valid_r |-> !$isunknown(
+      sum_rows_r
+  ));
 `endif
 
 endmodule

@@ -14,7 +14,7 @@ module gbk_cdr_loop
     input  logic       i_soft_rst,
     input  cdr_cfg_t   i_cfg,
     input  logic       i_valid,
-    input  detect_t    i_sum,
+    input  sum_rows_t  i_sum_rows,
     input  ambiguous_t i_ambiguous,
     output phase_t     o_phase,
     output freq_t      o_freq,
@@ -47,12 +47,24 @@ module gbk_cdr_loop
   count_t  bad_r;
 
   // ---------------------------------------------------------------------------
-  // Detector output and gear
+  // Cycle 9: gear and gain shifts
   // ---------------------------------------------------------------------------
+  // A word that meets a restart is dropped here, so the first update after an
+  // enable or a soft reset adds only the cleared frequency accumulator.
+  logic    used;
+  detect_t word_sum;
   detect_t detect;
   scaled_t scaled;
 
-  assign detect = i_valid ? i_sum <<< WORD_SHIFT : '0;
+  always_comb begin
+    word_sum = '0;
+    for (int row = 0; row < SUM_ROWS; row++) begin
+      word_sum = word_sum + i_sum_rows[row];
+    end
+  end
+
+  assign used   = i_valid && !restart;
+  assign detect = used ? word_sum <<< WORD_SHIFT : '0;
   assign scaled = scaled_t'(detect) <<< GAIN_BITS;
 
   function automatic shift_t drop(shift_t shift, shift_t amount);
@@ -60,30 +72,43 @@ module gbk_cdr_loop
   endfunction
 
   logic   acquiring;
-  logic   judging;
   shift_t kp;
   shift_t ki;
-  logic   integrate;
 
   assign acquiring = i_cfg.gear_en && !settled_r;
   assign kp        = acquiring ? drop(i_cfg.kp_shift, shift_t'(ACQ_KP_DROP)) : i_cfg.kp_shift;
   assign ki        = acquiring ? drop(i_cfg.ki_shift, shift_t'(ACQ_KI_DROP)) : i_cfg.ki_shift;
-  assign integrate = locked_r || !i_cfg.fsearch || judging;
 
-  step_t proportional;
-  step_t integral;
+  logic       [MAGNITUDE_BITS-1:0] magnitude_nxt;
+  ambiguous_t                      ambiguous_nxt;
 
-  // A slew replaces the proportional term by a full step against the preset,
-  // which moves the phase about half a UI away from a false lock point of the
-  // detector without leaving the step clamp.
-  step_t slew_step;
+  assign magnitude_nxt = MAGNITUDE_BITS'(detect < 0 ? -detect : detect);
+  assign ambiguous_nxt = used ? i_ambiguous << WORD_SHIFT : '0;
 
-  assign slew_step    = freq_r < 0 ? STEP_LIMIT : -STEP_LIMIT;
-  assign proportional = slew_r != '0 ? slew_step : step_t'(scaled) >>> kp;
-  assign integral     = step_t'(scaled) >>> ki;
+  logic                            used_r;
+  step_t                           proportional_r;
+  step_t                           integral_r;
+  logic       [MAGNITUDE_BITS-1:0] magnitude_r;
+  ambiguous_t                      ambiguous_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      used_r         <= 1'b0;
+      proportional_r <= '0;
+      integral_r     <= '0;
+      magnitude_r    <= '0;
+      ambiguous_r    <= '0;
+    end else begin
+      used_r         <= used;
+      proportional_r <= step_t'(scaled) >>> kp;
+      integral_r     <= step_t'(scaled) >>> ki;
+      magnitude_r    <= magnitude_nxt;
+      ambiguous_r    <= ambiguous_nxt;
+    end
+  end
 
   // ---------------------------------------------------------------------------
-  // Phase step
+  // Cycle 10: phase step
   // ---------------------------------------------------------------------------
   // The sum and both clamped alternatives are formed side by side and then
   // selected, to keep an add, a clamp and a second add out of one cycle.
@@ -92,32 +117,62 @@ module gbk_cdr_loop
   phase_t phase_free;
   phase_t phase_up;
   phase_t phase_down;
-  phase_t phase_step;
+  phase_t phase_tracked;
 
-  assign above      = proportional + step_t'(freq_r) - STEP_LIMIT;
-  assign below      = proportional + step_t'(freq_r) + STEP_LIMIT;
-  assign phase_free = phase_r + phase_t'(proportional) + phase_t'(freq_r);
+  assign above      = proportional_r + step_t'(freq_r) - STEP_LIMIT;
+  assign below      = proportional_r + step_t'(freq_r) + STEP_LIMIT;
+  assign phase_free = phase_r + phase_t'(proportional_r) + phase_t'(freq_r);
   assign phase_up   = phase_r + phase_t'(STEP_LIMIT);
   assign phase_down = phase_r - phase_t'(STEP_LIMIT);
 
   always_comb begin
     if (above > 0) begin
-      phase_step = phase_up;
+      phase_tracked = phase_up;
     end else if (below < 0) begin
-      phase_step = phase_down;
+      phase_tracked = phase_down;
     end else begin
-      phase_step = phase_free;
+      phase_tracked = phase_free;
     end
   end
 
+  // A slew replaces the proportional term by a full step against the preset,
+  // which moves the phase about half a UI away from a false lock point of the
+  // detector without leaving the step clamp. Its step is formed beside the
+  // tracking step and selected last. With the step against the sign of f,
+  // only one side of the clamp can apply.
+  localparam freq_t SLEW_CLAMP = freq_t'(2 * STEP_LIMIT);
+
+  phase_t slew_step;
+  phase_t phase_slewed_free;
+  phase_t phase_slewed;
+  phase_t phase_step;
+
+  assign slew_step         = freq_r < 0 ? phase_t'(STEP_LIMIT) : -phase_t'(STEP_LIMIT);
+  assign phase_slewed_free = phase_r + phase_t'(freq_r) + slew_step;
+
+  always_comb begin
+    if (freq_r > SLEW_CLAMP) begin
+      phase_slewed = phase_up;
+    end else if (freq_r < -SLEW_CLAMP) begin
+      phase_slewed = phase_down;
+    end else begin
+      phase_slewed = phase_slewed_free;
+    end
+  end
+
+  assign phase_step = slew_r != '0 ? phase_slewed : phase_tracked;
+
   // ---------------------------------------------------------------------------
-  // Frequency accumulator
+  // Cycle 10: frequency accumulator
   // ---------------------------------------------------------------------------
+  logic  judging;
+  logic  integrate;
   step_t freq_sum;
   freq_t freq_integrated;
   logic  freq_clamped;
 
-  assign freq_sum = step_t'(freq_r) + integral;
+  assign integrate = locked_r || !i_cfg.fsearch || judging;
+  assign freq_sum  = step_t'(freq_r) + integral_r;
 
   always_comb begin
     freq_clamped = 1'b1;
@@ -132,35 +187,50 @@ module gbk_cdr_loop
   end
 
   // ---------------------------------------------------------------------------
-  // Lock detector windows
+  // Cycle 10: lock detector windows
   // ---------------------------------------------------------------------------
-  count_t                          window_length;
-  logic                            window_end;
-  logic                            judged;
-  logic                            bad;
-  logic       [MAGNITUDE_BITS-1:0] magnitude;
-  logic       [    LIMIT_BITS-1:0] limit;
-  logic       [AMBIGUOUS_BITS-1:0] ambiguous_limit;
-  ambiguous_t                      ambiguous;
-  count_t                          judged_total;
-  count_t                          bad_total;
-  logic                            pass;
+  logic       [   LOCK_BITS:0] window_count;
+  logic                        window_end;
+  logic                        judged;
+  logic                        bad;
+  logic       [LIMIT_BITS-1:0] limit;
+  ambiguous_t                  ambiguous_limit;
+  count_t                      judged_total;
+  count_t                      bad_total;
+  count_t                      judged_more;
+  count_t                      bad_more;
+  logic                        pass_unjudged;
+  logic                        pass_good;
+  logic                        pass_bad;
+  logic                        pass;
 
-  assign window_length = i_cfg.lock_dwell > count_t'(DWELL_MIN) ? i_cfg.lock_dwell : count_t'(DWELL_MIN);
-  assign window_end = window_r >= window_length - 1'b1;
-  assign judging = window_r >= (window_length >> 1);
+  // The window length is max(DWELL, 16), and each comparison with it is split
+  // into one with DWELL and one with 16, so the setting meets only a
+  // comparator on its way to the state.
+  assign window_count = window_r + 1'b1;
+  assign window_end = window_count >= (LOCK_BITS + 1)'(i_cfg.lock_dwell) && window_count >= (LOCK_BITS + 1)'(DWELL_MIN);
+  assign judging = window_r >= (i_cfg.lock_dwell >> 1) && window_r >= count_t'(DWELL_MIN / 2);
   assign limit = i_cfg.lock_limit[LIMIT_BITS-1:0];
   assign ambiguous_limit = i_cfg.lock_limit[LIMIT_BITS+:AMBIGUOUS_BITS];
-  assign ambiguous = i_ambiguous << WORD_SHIFT;
-  assign magnitude = MAGNITUDE_BITS'(detect < 0 ? -detect : detect);
-  assign judged = i_valid && (locked_r || judging);
-  assign bad = judged && (magnitude >= (MAGNITUDE_BITS'(limit) << LIMIT_LSB) || ambiguous > ambiguous_limit);
+  assign judged = used_r && (locked_r || judging);
+  assign bad = judged && (magnitude_r >= (MAGNITUDE_BITS'(limit) << LIMIT_LSB) || ambiguous_r > ambiguous_limit);
 
   // Counts stay below the window length, but saturate all the same
   assign judged_total = &judged_r ? judged_r : judged_r + count_t'(judged);
   assign bad_total = &bad_r ? bad_r : bad_r + count_t'(bad);
-  assign pass          = judged_total != '0
-      && (RATIO_BITS'(bad_total) << BAD_RATIO_LOG2) <= RATIO_BITS'(judged_total);
+
+  // The verdict is formed for each outcome of this cycle's word and selected
+  // by it, to keep the limit comparisons apart from the count comparison.
+  function automatic logic ratio_ok(count_t bad_count, count_t judged_count);
+    return judged_count != '0 && (RATIO_BITS'(bad_count) << BAD_RATIO_LOG2) <= RATIO_BITS'(judged_count);
+  endfunction
+
+  assign judged_more   = &judged_r ? judged_r : judged_r + 1'b1;
+  assign bad_more      = &bad_r ? bad_r : bad_r + 1'b1;
+  assign pass_unjudged = ratio_ok(bad_r, judged_r);
+  assign pass_good     = ratio_ok(bad_r, judged_more);
+  assign pass_bad      = ratio_ok(bad_more, judged_more);
+  assign pass          = !judged ? pass_unjudged : bad ? pass_bad : pass_good;
 
   // ---------------------------------------------------------------------------
   // Frequency search

@@ -17,10 +17,14 @@ package gbk_cdr_pkg;
   localparam int MARGIN = 16;
   localparam int AMBIGUOUS_BITS = 8;
 
+  // The word sum leaves the detector as this many carry-save rows
+  localparam int SUM_ROWS = 8;
+
   typedef logic signed [LEVEL_BITS-1:0] level_t;
   typedef logic signed [TERM_BITS-1:0] term_t;
   typedef logic signed [DETECT_BITS-1:0] detect_t;
   typedef logic [AMBIGUOUS_BITS-1:0] ambiguous_t;
+  typedef detect_t [SUM_ROWS-1:0] sum_rows_t;
 
   // ---------------------------------------------------------------------------
   // Loop filter

@@ -62,11 +62,19 @@ module gbk_cdr_step_check
   // Previous cycle
   // ---------------------------------------------------------------------------
   logic     previous_rst_n_r;
+  logic     earlier_rst_n_r;
   pi_code_t previous_code_r;
+  logic     previous_restart_r;
+  logic     earlier_restart_r;
+  logic     previous_en_r;
 
   always_ff @(posedge i_clk) begin
-    previous_rst_n_r <= i_rst_n;
-    previous_code_r  <= pi_code;
+    previous_rst_n_r   <= i_rst_n;
+    earlier_rst_n_r    <= previous_rst_n_r;
+    previous_code_r    <= pi_code;
+    previous_restart_r <= !i_cfg.en || i_soft_rst;
+    earlier_restart_r  <= previous_restart_r;
+    previous_en_r      <= i_cfg.en;
   end
 
   // ---------------------------------------------------------------------------
@@ -81,6 +89,21 @@ module gbk_cdr_step_check
   always_comb begin
     if (started_r && previous_rst_n_r && i_rst_n && i_cfg.en) begin
       assert (step_ok);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // No move in the two cycles after a restart
+  // ---------------------------------------------------------------------------
+  // The first update after an enable or a soft reset adds the cleared
+  // frequency accumulator and a term register loaded with zero.
+  logic restart_quiet;
+
+  assign restart_quiet = previous_restart_r || (earlier_restart_r && previous_en_r);
+
+  always_comb begin
+    if (started_r && earlier_rst_n_r && previous_rst_n_r && i_rst_n && i_cfg.en && restart_quiet) begin
+      assert (pi_code == previous_code_r);
     end
   end
 
