@@ -131,7 +131,9 @@ static void reset_regs(void) {
   r->cal_gain    = 0x333;
   r->cal_floor   = 0x50006000;
   r->cdr_ctrl    = 0xA40E;
-  r->cdr_lock    = 0x07FF0080;
+  r->cdr_lock    = 0x02FF0080;
+  r->cdr_fd      = 0xC45;
+  r->cdr_settle  = 0x00800040;
   r->adapt_ctrl  = 0x640;
   r->adapt_floor = (uint32_t)gbk_m.symbols / 8;
   r->mon_ctrl    = 0xA00;
@@ -272,6 +274,8 @@ static int reg_read(unsigned a, uint32_t *v) {
     case 0x300: *v = r->cdr_ctrl; return 1;
     case 0x304: case 0x308: case 0x30C: case 0x310: *v = gbk_cdr_read(a); return 1;
     case 0x314: *v = r->cdr_lock; return 1;
+    case 0x318: *v = r->cdr_fd; return 1;
+    case 0x31C: *v = r->cdr_settle; return 1;
     case 0x380: *v = r->adapt_ctrl; return 1;
     case 0x384: *v = r->adapt_step; return 1;
     case 0x388: *v = r->adapt_floor; return 1;
@@ -392,6 +396,8 @@ static int reg_write(unsigned a, uint32_t wd, int strb, uint32_t *clip_clear,
       if ((mask & 0xFF) && !(r->cdr_ctrl & 1)) r->pi_code = (int)(wd & 0x7F);
       break;
     case 0x314: r->cdr_lock = merge(r->cdr_lock, wd, mask); break;
+    case 0x318: r->cdr_fd = merge(r->cdr_fd, wd, mask & 0xF7F); break;
+    case 0x31C: r->cdr_settle = merge(r->cdr_settle, wd, mask & 0x00FFFFFF); break;
     case 0x380: {
       uint32_t v = merge(r->adapt_ctrl, wd, mask & 0x3FF1);
       int n = clamp((int)((v >> 4) & 15), 3, 15);

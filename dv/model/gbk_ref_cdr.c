@@ -17,21 +17,25 @@
 #define CODE_SHIFT    17
 #define FREQ_MAX      ((1 << 23) - 1)
 #define FREQ_MIN      (-(1 << 23))
-#define PRESETS       11
+#define SUM_BITS      32
+#define STEPS_BITS    32
 #define DETECT_STAGE  6
 #define CARRY         3
 #define MIN_WINDOW    16
-#define AMBIG_SPAN    16
 #define SLEW_SPAN     64
+#define AMBIG_SPAN    16
 #define STATUS_SAT    0x100u
+#define STATUS_SLIP   0x200u
+#define STATUS_SUM    0x400u
+#define STATUS_STEPS  0x800u
+#define STATUS_STICKY (STATUS_SAT | STATUS_SLIP | STATUS_SUM | STATUS_STEPS)
 #define IRQ_CDR_SAT   0x008u
 
 #define CTRL_EN       0x1u
-#define CTRL_FSEARCH  0x2u
+#define CTRL_FD       0x2u
 #define CTRL_GEAR     0x4u
 #define CTRL_DFE_SUB  0x8u
 
-static const int preset_order[PRESETS] = {0, 1, -1, 2, -2, 3, -3, 4, -4, 5, -5};
 
 // -----------------------------------------------------------------------------
 // State
@@ -51,17 +55,37 @@ typedef struct {
 
   int      locked;
   int      settled;
-  int      preset;
-  int      second;
   int      slew_left;
+  int      slew_down;
   int      window_age;
   int      judged;
   int      bad;
+  int      large;
+  int64_t  window_sum;
+  int64_t  window_steps;
+  int64_t  mean_a;
+  int64_t  mean_d;
+  int64_t  mean_e;
+  int      last_valid;
+  int64_t  last_d;
+  int64_t  last_e;
+  int64_t  cross;
+  int      block_count;
+  int      block_ok;
+  int64_t  block_d;
+  int64_t  block_a;
+  int      slip_pending;
+  int      sum_sat_pending;
+  int      steps_sat_pending;
 
   int      sat_pending;
-  int      sat_raised;
+  uint32_t raised;
   uint32_t sticky;
   uint32_t irq_events;
+
+  int64_t  probe_sum;
+  int      probe_ambiguous;
+  int      probe_used;
 } cdr_t;
 
 static cdr_t cdr;
@@ -185,53 +209,124 @@ static void detector_clock(int in_reset) {
 }
 
 // -----------------------------------------------------------------------------
-// Loop filter and lock detector
+// Loop filter, frequency detector and lock detector
 // -----------------------------------------------------------------------------
 static void acquisition_start(void) {
-  cdr.locked     = 0;
-  cdr.settled    = 0;
-  cdr.preset     = 0;
-  cdr.second     = 0;
-  cdr.slew_left  = 0;
-  cdr.freq       = 0;
-  cdr.window_age = 0;
-  cdr.judged     = 0;
-  cdr.bad        = 0;
+  cdr.locked       = 0;
+  cdr.settled      = 0;
+  cdr.slew_left    = 0;
+  cdr.slew_down    = 1;
+  cdr.freq         = 0;
+  cdr.window_age   = 0;
+  cdr.judged       = 0;
+  cdr.bad          = 0;
+  cdr.large        = 0;
+  cdr.window_sum   = 0;
+  cdr.window_steps = 0;
+  cdr.mean_a       = 0;
+  cdr.mean_d       = 0;
+  cdr.mean_e       = 0;
+  cdr.last_valid   = 0;
+  cdr.last_d       = 0;
+  cdr.last_e       = 0;
+  cdr.cross        = 0;
+  cdr.block_count  = 0;
+  cdr.block_ok     = 1;
+  cdr.block_d      = 0;
+  cdr.block_a      = 0;
 }
 
-static int32_t preset_value(int index) {
-  return preset_order[index] * gbk_m.symbols * (1 << 10);
+static int64_t saturate(int64_t v, int bits, int *event) {
+  int64_t hi = ((int64_t)1 << (bits - 1)) - 1;
+  int64_t lo = -((int64_t)1 << (bits - 1));
+  if (v > hi || v < lo) *event = 1;
+  return clamp64(v, lo, hi);
+}
+
+// Floor of log2 of a positive value, 0 for 0
+static int leading_one(int64_t v) {
+  int n = 0;
+  while (v > 1) {
+    v >>= 1;
+    n++;
+  }
+  return n;
+}
+
+// Value scaled to about 16 to 32 times its ratio to the mean, in 8 bits
+static int normalize(int64_t v, int64_t mean) {
+  return (int)clamp64(asr(v * 16, leading_one(mean)), -127, 127);
+}
+
+// Blocks of 2^W loop cycles, 128 symbols at every width. A closing block
+// registers its cross product with the previous block for the next cycle's
+// frequency update, then updates the running means.
+static void frequency_detector(const stage_t *word, int mean_shift) {
+  int64_t d, a, e, dn, en;
+
+  cdr.cross = 0;
+  if (word->valid) {
+    cdr.block_d += word->sum;
+    cdr.block_a += word->ambiguous;
+  } else {
+    cdr.block_ok = 0;
+  }
+  if (++cdr.block_count < (1 << word_scale())) return;
+
+  d = cdr.block_d;
+  a = cdr.block_a;
+  if (cdr.block_ok) {
+    e  = a * 16 - cdr.mean_a;
+    dn = normalize(d, cdr.mean_d);
+    en = normalize(e, cdr.mean_e);
+    cdr.cross = cdr.last_valid ? cdr.last_d * en - dn * cdr.last_e : 0;
+    cdr.last_d = dn;
+    cdr.last_e = en;
+    cdr.mean_a += asr(a * 16 - cdr.mean_a, mean_shift);
+    cdr.mean_d += asr((d < 0 ? -d : d) - cdr.mean_d, mean_shift);
+    cdr.mean_e += asr((e < 0 ? -e : e) - cdr.mean_e, mean_shift);
+  }
+  cdr.last_valid = cdr.block_ok;
+  cdr.block_count = 0;
+  cdr.block_d = 0;
+  cdr.block_a = 0;
+  cdr.block_ok = 1;
 }
 
 static void loop_clock(const stage_t *word) {
   const regs_t *r = &gbk_m.r;
   int kp_reg = (int)((r->cdr_ctrl >> 8) & 15);
   int ki_reg = (int)((r->cdr_ctrl >> 12) & 15);
-  int fsearch = (r->cdr_ctrl & CTRL_FSEARCH) != 0;
+  int fd_en = (r->cdr_ctrl & CTRL_FD) != 0;
   int gear = (r->cdr_ctrl & CTRL_GEAR) != 0;
   int dwell = (int)(r->cdr_lock & 0xFFFF);
   int limit = (int)((r->cdr_lock >> 16) & 0xFF);
   int ambig = (int)((r->cdr_lock >> 24) & 0xFF);
+  int fd_shift = (int)(r->cdr_fd & 15);
+  int mean_shift = (int)((r->cdr_fd >> 4) & 7);
+  int ka = (int)((r->cdr_fd >> 8) & 15);
+  int64_t mean_limit = (int64_t)(r->cdr_settle & 0xFFFF);
+  int64_t slip_limit = (int64_t)((r->cdr_settle >> 16) & 0xFF) << 16;
   int window = dwell > MIN_WINDOW ? dwell : MIN_WINDOW;
   int64_t code_step = (int64_t)step_clamp() << CODE_SHIFT;
   int64_t d = word->valid ? word->sum * ((int64_t)1 << word_scale()) : 0;
   int kp = kp_reg, ki = ki_reg;
-  int settling = cdr.window_age < (window >> 1);
-  int integrate = !(fsearch && !cdr.locked && !cdr.settled && settling);
-  int slewing = cdr.slew_left > 0;
-  int64_t p, i, s, f_next;
+  int armed = fd_en && !cdr.locked;
+  int64_t p, i, fd, s, f_next;
   int window_end, passed = 0;
 
   if (gear && !cdr.settled) {
     kp = kp_reg - 1 < 0 ? 0 : kp_reg - 1;
     ki = ki_reg - 2 < 0 ? 0 : ki_reg - 2;
   }
+  // The armed detector brings its own gain and a weaker integral path
   p = asr(d * 256, kp);
-  i = asr(d * 256, ki);
+  i = asr(d * 256, armed ? ka : ki);
+  fd = armed ? asr(asr(cdr.cross * 256, fd_shift), word_scale()) : 0;
 
-  // Slew cycles of a second try push the phase against the preset
-  if (slewing) {
-    p = cdr.freq >= 0 ? -code_step : code_step;
+  // Slew cycles move the phase off a false lock point, in turn each way
+  if (cdr.slew_left > 0) {
+    p = cdr.slew_down ? -code_step : code_step;
     cdr.slew_left--;
   }
 
@@ -239,43 +334,52 @@ static void loop_clock(const stage_t *word) {
   s = clamp64(p + cdr.freq, -code_step, code_step);
   cdr.phase = (uint32_t)(((int64_t)cdr.phase + s) & PHASE_MASK);
 
-  // Lock detector
+  // Proportional steps of the window, for the slip check
+  cdr.window_steps = saturate(cdr.window_steps + clamp64(p, -code_step, code_step), STEPS_BITS,
+                              &cdr.steps_sat_pending);
+
+  // Lock detector, with the ambiguous count judged per 16 symbols
   if (word->valid && (cdr.locked || cdr.window_age >= (window >> 1))) {
     cdr.judged++;
-    if (d >= 8 * (int64_t)limit || -d >= 8 * (int64_t)limit ||
-        ((int64_t)word->ambiguous << word_scale()) > ambig)
-      cdr.bad++;
+    cdr.window_sum = saturate(cdr.window_sum + d, SUM_BITS, &cdr.sum_sat_pending);
+    int large = d >= 8 * (int64_t)limit || -d >= 8 * (int64_t)limit;
+    if (large || (int64_t)word->ambiguous * 16 > (int64_t)ambig * gbk_m.symbols) cdr.bad++;
+    if (large) cdr.large++;
   }
   window_end = cdr.window_age >= window - 1;
   if (window_end) passed = cdr.judged >= 1 && 8 * cdr.bad <= cdr.judged;
 
   // Frequency
-  f_next = cdr.freq;
-  if (window_end && !passed && fsearch) {
-    if (!cdr.second) {
-      cdr.second = 1;
-      cdr.slew_left = SLEW_SPAN / step_clamp();
-    } else {
-      cdr.second = 0;
-      cdr.preset = (cdr.preset + 1) % PRESETS;
-    }
-    f_next = preset_value(cdr.preset);
-  } else if (integrate) {
-    f_next = cdr.freq + i;
-    if (f_next > FREQ_MAX || f_next < FREQ_MIN) cdr.sat_pending = 1;
-    f_next = clamp64(f_next, FREQ_MIN, FREQ_MAX);
-  }
-  cdr.freq = (int32_t)f_next;
+  f_next = cdr.freq + i + fd;
+  if (f_next > FREQ_MAX || f_next < FREQ_MIN) cdr.sat_pending = 1;
+  cdr.freq = (int32_t)clamp64(f_next, FREQ_MIN, FREQ_MAX);
+
+  frequency_detector(word, mean_shift);
 
   // State at the end of a window
   if (window_end) {
-    if (passed && cdr.locked) cdr.settled = 1;
-    else if (passed) cdr.locked = 1;
-    else cdr.locked = cdr.settled = 0;
+    int64_t sum = cdr.window_sum < 0 ? -cdr.window_sum : cdr.window_sum;
+    int64_t steps = cdr.window_steps < 0 ? -cdr.window_steps : cdr.window_steps;
+    int slip = cdr.locked && steps >= slip_limit;
+    if (slip) cdr.slip_pending = 1;
+    if (!passed && !cdr.locked && 8 * cdr.large <= cdr.judged) {
+      cdr.slew_down = !cdr.slew_down;
+      cdr.slew_left = SLEW_SPAN / step_clamp();
+    }
+    if (!passed || slip) {
+      cdr.locked = cdr.settled = 0;
+    } else if (!cdr.locked) {
+      cdr.locked = 1;
+    } else if (sum <= mean_limit * cdr.judged) {
+      cdr.settled = 1;
+    }
     cdr.window_age = 0;
     cdr.judged = 0;
     cdr.bad = 0;
-  } else if (!slewing) {
+    cdr.large = 0;
+    cdr.window_sum = 0;
+    cdr.window_steps = 0;
+  } else {
     cdr.window_age++;
   }
 }
@@ -292,15 +396,17 @@ void gbk_cdr_clock(int hard, int soft) {
   const regs_t *r = &gbk_m.r;
   stage_t word = cdr.total;
 
-  // Saturation seen one cycle later
+  // Sticky events seen one cycle later
   cdr.irq_events = 0;
-  cdr.sat_raised = 0;
-  if (cdr.sat_pending) {
-    cdr.sticky |= STATUS_SAT;
-    cdr.irq_events |= IRQ_CDR_SAT;
-    cdr.sat_raised = 1;
-    cdr.sat_pending = 0;
-  }
+  cdr.raised = (cdr.sat_pending ? STATUS_SAT : 0) | (cdr.slip_pending ? STATUS_SLIP : 0) |
+               (cdr.sum_sat_pending ? STATUS_SUM : 0) | (cdr.steps_sat_pending ? STATUS_STEPS : 0);
+  cdr.sticky |= cdr.raised;
+  if (cdr.sat_pending) cdr.irq_events |= IRQ_CDR_SAT;
+  cdr.sat_pending = cdr.slip_pending = cdr.sum_sat_pending = cdr.steps_sat_pending = 0;
+
+  cdr.probe_used = word.valid;
+  cdr.probe_sum = word.valid ? word.sum * ((int64_t)1 << word_scale()) : 0;
+  cdr.probe_ambiguous = word.ambiguous;
 
   detector_clock(hard || soft);
 
@@ -331,17 +437,23 @@ uint32_t gbk_cdr_read(unsigned addr) {
     case 0x308: return (cdr.phase >> 8) & 0xFFFFu;
     case 0x30C: return (uint32_t)cdr.freq & 0xFFFFFFu;
     case 0x310:
-      return (uint32_t)cdr.locked |
-             (uint32_t)(enabled() && (r->cdr_ctrl & CTRL_FSEARCH) && !cdr.locked) << 1 |
+      return (uint32_t)cdr.locked | (uint32_t)cdr.settled << 2 |
+             (uint32_t)(enabled() && (r->cdr_ctrl & CTRL_FD) && !cdr.locked) << 1 |
              cdr.sticky;
     default: return 0;
   }
 }
 
 void gbk_cdr_status_clear(uint32_t bits) {
-  if (!cdr.sat_raised) cdr.sticky &= ~(bits & STATUS_SAT);
+  cdr.sticky &= ~(bits & STATUS_STICKY & ~cdr.raised);
 }
 
 uint32_t gbk_cdr_irq_events(void) {
   return cdr.irq_events;
+}
+
+void gbk_cdr_probe(long long *sum, int *ambiguous, int *used) {
+  *sum = cdr.probe_sum;
+  *ambiguous = cdr.probe_ambiguous;
+  *used = cdr.probe_used;
 }

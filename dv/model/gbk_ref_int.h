@@ -72,6 +72,8 @@ typedef struct {
   uint32_t cdr_ctrl;
   int      pi_code;
   uint32_t cdr_lock;
+  uint32_t cdr_fd;
+  uint32_t cdr_settle;
 
   uint32_t adapt_ctrl;
   uint32_t adapt_step;

@@ -1,0 +1,31 @@
+# =============================================================================
+# cdr.mk : CDR acquisition sweep on the reference model, outside make ci
+# =============================================================================
+
+.PHONY: cdr-sweep
+
+CDR_DIR   := build/cdr
+CDR_CASE  := dv/tests/cases/chan_20db_coef.txt
+CDR_MODEL := $(wildcard dv/model/gbk_ref*.c) dv/model/gbk_chan.c
+
+# Runs: name, then the options of the sweep program, comma separated. The
+# reset coefficient set is the one in force after reset, the case set is the
+# starting set that software commits before it enables the loop.
+CDR_RUNS := \
+  s128_reset:-S,128 \
+  s16_reset:-S,16 \
+  s128_case:-S,128,-C,$(CDR_CASE) \
+  s16_case:-S,16,-C,$(CDR_CASE)
+
+# Two runs at a time. Every run goes ahead, and the target fails if any
+# start of any run missed the lock budget.
+cdr-sweep:
+	@mkdir -p $(CDR_DIR)
+	gcc -std=c99 -D_DEFAULT_SOURCE -O2 -Wall -Idv/model -o $(CDR_DIR)/gbk_cdr_sweep \
+	  dv/model/gbk_cdr_sweep.c $(CDR_MODEL) -lm
+	@rc=0; for run in $(CDR_RUNS); do echo $$run; done | xargs -P 2 -I{} sh -c '\
+	  run={}; name=$${run%%:*}; options=$$(echo $${run#*:} | tr "," " "); \
+	  $(CDR_DIR)/gbk_cdr_sweep $$options > $(CDR_DIR)/sweep_$$name.txt' || rc=1; \
+	for run in $(CDR_RUNS); do name=$${run%%:*}; \
+	  echo "==== $$name"; grep -v " ppm: worst lock" $(CDR_DIR)/sweep_$$name.txt; \
+	done; exit $$rc

@@ -1,0 +1,466 @@
+// =============================================================================
+// gbk_cdr_sweep.c : CDR acquisition sweep over frequency and phase
+// =============================================================================
+
+#include <math.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "gbk_chan.h"
+#include "gbk_ref.h"
+#include "gbk_ref_cdr.h"
+#include "gbk_ref_int.h"
+
+#define ADDR_FFE_TAP     0x040
+#define ADDR_FFE_CURSOR  0x070
+#define ADDR_DFE_TAP     0x074
+#define ADDR_CDR_CTRL    0x300
+#define ADDR_PI_CODE     0x304
+#define CDR_EN           0x1u
+#define TAPS             12
+
+// Targets of the specification
+#define LOCK_BUDGET      4000
+#define RMS_LIMIT        (1.0 / 64.0)
+
+// Lock seen by the channel, as in the top-level tests: the first cycle of a
+// run of LOCK_HOLD cycles whose word-centre phase error stays within
+// LOCK_WINDOW of the optimum
+#define LOCK_WINDOW      (4.0 / 64.0)
+#define LOCK_HOLD        256
+#define TRACK_CYCLES     1024
+#define SETTLE           400
+#define RESET_CYCLES     2
+#define PHASES           8
+#define CURVE_POINTS     64
+
+static const double start_offset[PHASES] = {0.5, -0.4921875, -0.375, 0.375,
+                                            -0.125, 0.25, 0.0, -0.25};
+
+typedef struct {
+  const char *pulse;
+  const char *case_file;
+  int         symbols;
+  unsigned    seed;
+  double      amplitude;
+  double      noise;
+  double      jitter;
+  double      skew_ps;
+  int         ppm_min;
+  int         ppm_max;
+  int         ppm_step;
+  int         phase_only;
+  int         verbose;
+  int         trace;
+  int         curve_only;
+  int         writes;
+  unsigned    write_addr[8];
+  uint32_t    write_data[8];
+} options_t;
+
+typedef struct {
+  int    taps[TAPS];
+  int    cursor;
+  int    dfe;
+  int    from_case;
+  double optimum;
+} eq_t;
+
+typedef struct {
+  double start_error;
+  long   phase_lock;
+  long   status_lock;
+  double rms;
+  long   slips;
+  long   dropouts;
+} result_t;
+
+static options_t opt;
+static eq_t      eq;
+
+static void usage(void) {
+  fprintf(stderr,
+          "usage: gbk_cdr_sweep [-S SYMBOLS] [-f PULSE] [-C CASE] [-s SEED] [-k SKEW_PS]\n"
+          "                     [-m PPM_MIN] [-M PPM_MAX] [-t PPM_STEP] [-p PHASE] [-w ADDR=DATA]\n"
+          "                     [-v] [-T] [-x]\n"
+          "  Sweeps the CDR closed loop of the reference model over frequency\n"
+          "  offsets and eight starting phases with the reset registers and the\n"
+          "  reset coefficient set (-C takes the taps of a case file instead).\n"
+          "  -w writes a register (hexadecimal) after the reset, up to eight times.\n"
+          "  -x prints only the detector curve check. -T traces every cycle.\n");
+  exit(2);
+}
+
+static void parse(int argc, char **argv) {
+  opt.pulse      = "dv/tests/cases/pulse_20db.txt";
+  opt.case_file  = NULL;
+  opt.symbols    = 128;
+  opt.seed       = 1;
+  opt.amplitude  = GBK_CHAN_DEFAULT_AMPLITUDE;
+  opt.noise      = GBK_CHAN_DEFAULT_NOISE;
+  opt.jitter     = GBK_CHAN_DEFAULT_JITTER;
+  opt.skew_ps    = 2.0;
+  opt.ppm_min    = -300;
+  opt.ppm_max    = 300;
+  opt.ppm_step   = 10;
+  opt.phase_only = -1;
+
+  for (int i = 1; i < argc; i++) {
+    const char *arg = argv[i];
+    if (!strcmp(arg, "-v")) { opt.verbose = 1; continue; }
+    if (!strcmp(arg, "-T")) { opt.trace = 1; continue; }
+    if (!strcmp(arg, "-x")) { opt.curve_only = 1; continue; }
+    if (arg[0] != '-' || arg[1] == '\0' || arg[2] != '\0' || i + 1 >= argc) usage();
+    switch (arg[1]) {
+      case 'S': opt.symbols = atoi(argv[++i]); break;
+      case 'f': opt.pulse = argv[++i]; break;
+      case 'C': opt.case_file = argv[++i]; break;
+      case 's': opt.seed = (unsigned)strtoul(argv[++i], NULL, 0); break;
+      case 'k': opt.skew_ps = atof(argv[++i]); break;
+      case 'm': opt.ppm_min = atoi(argv[++i]); break;
+      case 'M': opt.ppm_max = atoi(argv[++i]); break;
+      case 't': opt.ppm_step = atoi(argv[++i]); break;
+      case 'p': opt.phase_only = atoi(argv[++i]); break;
+      case 'w':
+        if (opt.writes == 8 || sscanf(argv[++i], "%x=%x", &opt.write_addr[opt.writes],
+                                      &opt.write_data[opt.writes]) != 2)
+          usage();
+        opt.writes++;
+        break;
+      default: usage();
+    }
+  }
+  if (opt.symbols < 16 || opt.symbols > 128 || opt.symbols % 16 || opt.ppm_step <= 0) usage();
+}
+
+// -----------------------------------------------------------------------------
+// Coefficients and the optimum phase
+// -----------------------------------------------------------------------------
+static void reset_taps(void) {
+  memset(&eq, 0, sizeof eq);
+  eq.taps[2] = 64;
+  eq.cursor  = 2;
+}
+
+static void read_case(const char *path) {
+  FILE *file = fopen(path, "r");
+  char  line[256];
+  if (!file) {
+    fprintf(stderr, "gbk_cdr_sweep: cannot open %s\n", path);
+    exit(1);
+  }
+  memset(&eq, 0, sizeof eq);
+  eq.from_case = 1;
+  while (fgets(line, sizeof line, file)) {
+    int k, v;
+    if (sscanf(line, "tap %d %d", &k, &v) == 2 && k >= 0 && k < TAPS) eq.taps[k] = v;
+    else if (sscanf(line, "cursor %d", &v) == 1) eq.cursor = v;
+    else if (sscanf(line, "dfe %d", &v) == 1) eq.dfe = v;
+  }
+  fclose(file);
+}
+
+// Equalized response j symbols after the main cursor, in y units
+static double response(int j, double phase) {
+  double sum = 0.0;
+  for (int k = 0; k < TAPS; k++)
+    sum += eq.taps[k] / 64.0 * gbk_chan_pulse((double)(j + eq.cursor - k) + phase);
+  return 4.0 * opt.amplitude / 3.0 * sum;
+}
+
+static double balance(double phase) {
+  return response(1, phase) - eq.dfe - response(-1, phase);
+}
+
+// Zero of the Mueller-Muller balance that falls with a later phase, nearest
+// the pulse peak
+static int find_optimum(void) {
+  double best = 2.0;
+  double step = 1.0 / 512.0;
+  for (int point = -256; point < 256; point++) {
+    double low = point * step, high = low + step;
+    if (balance(low) > 0.0 && balance(high) <= 0.0) {
+      for (int n = 0; n < 40; n++) {
+        double middle = (low + high) / 2.0;
+        if (balance(middle) > 0.0) low = middle;
+        else high = middle;
+      }
+      if (fabs(low) < fabs(best)) best = low;
+    }
+  }
+  if (best > 1.0) return 0;
+  eq.optimum = best;
+  return 1;
+}
+
+static int freq_now(void) {
+  uint32_t f = gbk_cdr_read(0x30C) & 0xFFFFFFu;
+  return f & 0x800000u ? (int)f - (1 << 24) : (int)f;
+}
+
+static double fold(double phase) { return phase - floor(phase + 0.5); }
+
+// -----------------------------------------------------------------------------
+// Closed loop
+// -----------------------------------------------------------------------------
+static uint64_t rng_state;
+
+static double uniform(void) {
+  rng_state = rng_state * 6364136223846793005ULL + 1442695040888963407ULL;
+  return ((rng_state >> 11) + 0.5) / 9007199254740992.0;
+}
+
+static void cycle(int write, unsigned addr, uint32_t data) {
+  int interleaves = opt.symbols / 2;
+  gbk_chan_cycle(gbk_ref_pi_code());
+  for (int n = 0; n < opt.symbols; n++)
+    gbk_ref_set_adc_field(2 * (n % interleaves) + n / interleaves, gbk_chan_code(n));
+  if (write) gbk_ref_apb(1, (int)addr, data, 0xF);
+  gbk_ref_clock(1, 1);
+}
+
+// Block after a hard reset with the coefficients in force and the PI code
+// set, then the channel with random skew from its first cycle; returns the
+// mean skew in UI
+static void idle(int write, unsigned addr, uint32_t data) {
+  if (write) gbk_ref_apb(1, (int)addr, data, 0xF);
+  gbk_ref_clock(1, 0);
+}
+
+static double start_link(double ppm, unsigned seed, int code) {
+  double mean = 0.0;
+  int interleaves = opt.symbols / 2;
+
+  gbk_ref_init(opt.symbols, 1, 1);
+  for (int c = 0; c < RESET_CYCLES; c++) gbk_ref_clock(0, 0);
+
+  // Case taps take one write each and a commit of every group
+  if (eq.from_case) {
+    for (int k = 0; k < TAPS; k++) idle(1, ADDR_FFE_TAP + 4u * (unsigned)k, (uint32_t)eq.taps[k] & 0xFF);
+    idle(1, ADDR_FFE_CURSOR, (uint32_t)eq.cursor);
+    idle(1, ADDR_DFE_TAP, (uint32_t)eq.dfe & 0xFF);
+    idle(1, 0x00C, 0x1F);
+  }
+  for (int w = 0; w < opt.writes; w++) idle(1, opt.write_addr[w], opt.write_data[w]);
+  idle(1, ADDR_PI_CODE, (uint32_t)code);
+  idle(0, 0, 0);
+
+  gbk_chan_init(opt.symbols, opt.pulse, seed);
+  gbk_chan_config(opt.amplitude, opt.noise, opt.jitter, ppm, GBK_CHAN_DATA_PRBS31Q, 0);
+  rng_state = (uint64_t)seed * 0x9E3779B97F4A7C15ULL + 1;
+  for (int k = 0; k < interleaves; k++) {
+    double skew = opt.skew_ps * (2.0 * uniform() - 1.0);
+    gbk_chan_set_error(k, 0.0, 0.0, skew);
+    mean += skew;
+  }
+  return mean / interleaves / GBK_CHAN_UI_PS;
+}
+
+static int run_start(double ppm, int phase_index, unsigned seed, result_t *res) {
+  double drift = ppm * 1e-6 * opt.symbols;
+  double centre = ppm * 1e-6 * (opt.symbols - 1) / 2.0;
+  double skew = 0.0, unwrapped = 0.0, last = 0.0, sum_square = 0.0;
+  long enable = 1, inside = -1, end, c;
+  long measured = 0, slot = 0, from = 0;
+  int measuring = 0;
+  uint32_t ctrl;
+  int code;
+
+  // The skew is drawn again by start_link, from the same seed
+  rng_state = (uint64_t)seed * 0x9E3779B97F4A7C15ULL + 1;
+  for (int k = 0; k < opt.symbols / 2; k++) skew += opt.skew_ps * (2.0 * uniform() - 1.0);
+  skew = skew / (opt.symbols / 2) / GBK_CHAN_UI_PS;
+
+  // The channel's first cycle is the enable write, so the start code has
+  // one cycle of drift to the first loop cycle
+  code = (int)floor((eq.optimum + start_offset[phase_index] - skew - drift * enable) * 128.0 + 0.5) & 127;
+  start_link(ppm, seed, code);
+  ctrl = gbk_ref_reg_value(ADDR_CDR_CTRL) & ~CDR_EN;
+  cycle(1, ADDR_CDR_CTRL, ctrl | CDR_EN);
+
+  memset(res, 0, sizeof *res);
+  res->phase_lock = res->status_lock = -1;
+  end = enable + LOCK_BUDGET + LOCK_HOLD;
+
+  for (c = enable; c < end; c++) {
+    double phase, error;
+    cycle(0, 0, 0);
+    phase = gbk_chan_phase();
+    unwrapped = c == enable ? phase : unwrapped + fold(phase - last);
+    last = phase;
+    error = unwrapped + skew - eq.optimum + centre;
+    if (c == enable) res->start_error = fold(error);
+
+    if (gbk_cdr_locked()) {
+      if (res->status_lock < 0) res->status_lock = c - enable;
+    } else if (res->status_lock >= 0 && res->phase_lock >= 0) {
+      res->dropouts++;
+    }
+
+    if (opt.trace) {
+      long long d;
+      int a, used;
+      gbk_cdr_probe(&d, &a, &used);
+      printf("trace %ld code %d error %+.4f D %lld A %d status %03x freq %d\n", c - enable,
+             gbk_ref_pi_code(), error, d, a, gbk_cdr_read(0x310), freq_now());
+    }
+
+    if (res->phase_lock < 0) {
+      if (fabs(fold(error)) > LOCK_WINDOW) inside = -1;
+      else if (inside < 0) inside = c;
+      if (inside >= 0 && c - inside + 1 >= LOCK_HOLD) {
+        res->phase_lock = inside - enable;
+        slot = (long)floor(error + 0.5);
+      }
+    } else {
+      double locked_error = error - slot;
+      double word = drift / opt.symbols;
+      int n = opt.symbols - 1;
+      if (fabs(locked_error) > 0.5) {
+        res->slips++;
+        slot = (long)floor(error + 0.5);
+        locked_error = error - slot;
+      }
+
+      // Mean square over the word's symbols about the word centre, from
+      // SETTLE cycles after both locks
+      if (res->status_lock >= 0 && !measuring) {
+        measuring = 1;
+        end = c + SETTLE + TRACK_CYCLES;
+        from = c + SETTLE;
+      }
+      if (measuring && c >= from) {
+        sum_square += locked_error * locked_error + word * word * n * (n + 2) / 12.0;
+        measured++;
+      }
+    }
+  }
+  res->rms = measured ? sqrt(sum_square / measured) : 1.0;
+  return res->phase_lock >= 0 && res->phase_lock <= LOCK_BUDGET && res->status_lock >= 0 &&
+         res->status_lock <= LOCK_BUDGET && res->slips == 0;
+}
+
+// -----------------------------------------------------------------------------
+// Detector curve with the loop open
+// -----------------------------------------------------------------------------
+// Mean D and A (per 128 symbols) at 64 phases over one UI about the
+// optimum, E = A less its mean over the UI, and the winding number of (D, E)
+// about the origin
+static int curve_check(void) {
+  double d_mean[CURVE_POINTS], a_mean[CURVE_POINTS], a_all = 0.0, turns = 0.0;
+  double d_scale = 0.0, e_scale = 0.0, nearest = 1e9;
+  int words = 1024 * 128 / opt.symbols;
+  double skew = start_link(0.0, opt.seed, 0);
+
+  for (int i = 0; i < CURVE_POINTS; i++) {
+    double phase = eq.optimum - skew - 0.5 + (double)i / CURVE_POINTS;
+    int code = (int)floor(phase * 128.0 + 0.5) & 127;
+    long long sum = 0;
+    long amb = 0, used_words = 0;
+    cycle(1, ADDR_PI_CODE, (uint32_t)code);
+    for (int c = 0; c < 24; c++) cycle(0, 0, 0);
+    for (int c = 0; c < words; c++) {
+      long long d;
+      int a, used;
+      cycle(0, 0, 0);
+      gbk_cdr_probe(&d, &a, &used);
+      if (!used) continue;
+      sum += d;
+      amb += a * (128 / opt.symbols);
+      used_words++;
+    }
+    d_mean[i] = used_words ? (double)sum / used_words : 0.0;
+    a_mean[i] = used_words ? (double)amb / used_words : 0.0;
+    a_all += a_mean[i] / CURVE_POINTS;
+  }
+  for (int i = 0; i < CURVE_POINTS; i++) {
+    d_scale += fabs(d_mean[i]) / CURVE_POINTS;
+    e_scale += fabs(a_mean[i] - a_all) / CURVE_POINTS;
+  }
+  printf("detector curve, %d symbols, %s taps, loop open, %d words per point\n", opt.symbols,
+         eq.from_case ? "case" : "reset", words);
+  printf("  %-10s %10s %8s %8s\n", "UI", "mean D", "mean A", "E");
+  for (int i = 0; i < CURVE_POINTS; i++) {
+    int next = (i + 1) % CURVE_POINTS;
+    double e0 = a_mean[i] - a_all, e1 = a_mean[next] - a_all;
+    double a0 = atan2(e0 / e_scale, d_mean[i] / d_scale);
+    double a1 = atan2(e1 / e_scale, d_mean[next] / d_scale);
+    double r = hypot(e0 / e_scale, d_mean[i] / d_scale);
+    double step = a1 - a0;
+    if (step > M_PI) step -= 2 * M_PI;
+    if (step < -M_PI) step += 2 * M_PI;
+    turns += step / (2 * M_PI);
+    if (r < nearest) nearest = r;
+    if (i % 4 == 0)
+      printf("  %+10.4f %10.1f %8.2f %+8.2f\n", -0.5 + (double)i / CURVE_POINTS, d_mean[i],
+             a_mean[i], e0);
+  }
+  printf("  winding number %+.2f, nearest approach %.2f of the mean radius\n", turns, nearest);
+  if (fabs(fabs(turns) - 1.0) > 0.05) {
+    printf("  FAIL: the curve does not enclose the origin once\n");
+    return 0;
+  }
+  printf("  the curve encloses the origin once\n");
+  return 1;
+}
+
+// -----------------------------------------------------------------------------
+// Sweep
+// -----------------------------------------------------------------------------
+int main(int argc, char **argv) {
+  long worst = -1, starts = 0, misses = 0;
+  double worst_rms = 0.0;
+  int curve_ok;
+
+  parse(argc, argv);
+  gbk_chan_init(opt.symbols, opt.pulse, opt.seed);
+  if (opt.case_file) read_case(opt.case_file);
+  else reset_taps();
+  if (!find_optimum()) {
+    fprintf(stderr, "gbk_cdr_sweep: no stable zero of the Mueller-Muller balance\n");
+    return 1;
+  }
+  printf("CDR sweep, %d symbols, optimum phase %+.4f UI, skew +-%.1f ps uniform, uncalibrated\n",
+         opt.symbols, eq.optimum, opt.skew_ps);
+
+  curve_ok = curve_check();
+  if (opt.curve_only) return curve_ok ? 0 : 1;
+
+  for (int ppm = opt.ppm_min; ppm <= opt.ppm_max; ppm += opt.ppm_step) {
+    long point_worst = -1;
+    for (int p = 0; p < PHASES; p++) {
+      result_t res;
+      unsigned seed = opt.seed + 1000u * (unsigned)(ppm + 1000) + (unsigned)p;
+      long lock;
+      int ok;
+      if (opt.phase_only >= 0 && p != opt.phase_only) continue;
+      ok = run_start(ppm, p, seed, &res);
+      lock = res.phase_lock > res.status_lock ? res.phase_lock : res.status_lock;
+      if (res.phase_lock < 0 || res.status_lock < 0) lock = -1;
+      starts++;
+      if (!ok) {
+        misses++;
+        printf("MISS %+4d ppm phase %d: start %+.3f UI, phase lock %ld, status lock %ld, "
+               "slips %ld\n", ppm, p, res.start_error, res.phase_lock, res.status_lock,
+               res.slips);
+      } else {
+        if (lock > worst) worst = lock;
+        if (lock > point_worst) point_worst = lock;
+        if (res.rms > worst_rms) worst_rms = res.rms;
+      }
+      if (opt.verbose)
+        printf("  %+4d ppm phase %d: start %+.3f UI, phase lock %ld, status lock %ld, "
+               "rms %.4f UI, slips %ld, dropouts %ld\n", ppm, p, res.start_error,
+               res.phase_lock, res.status_lock, res.rms, res.slips, res.dropouts);
+    }
+    printf("%+4d ppm: worst lock %ld cycles\n", ppm, point_worst);
+    fflush(stdout);
+  }
+
+  printf("%ld starts at %d symbols, %ld over %d cycles, worst lock of the rest %ld cycles, "
+         "worst rms after lock %.4f UI (1/%.0f UI)\n", starts, opt.symbols, misses, LOCK_BUDGET,
+         worst, worst_rms, worst_rms > 0 ? 1.0 / worst_rms : 0.0);
+  return misses || !curve_ok ? 1 : 0;
+}
