@@ -596,7 +596,7 @@ The CDR registers are listed below.
 Addr     Register      Bits    Access  Reset    Field
 =======  ============  ======  ======  =======  =================================================
 0x300    CDR_CTRL      0       RW      0        EN, CDR loop drives the PI code
-0x300    CDR_CTRL      1       RW      1        FSEARCH, frequency search during acquisition
+0x300    CDR_CTRL      1       RW      1        FD_EN, rotational frequency detector during acquisition
 0x300    CDR_CTRL      2       RW      1        GEAR_EN, gear shifting
 0x300    CDR_CTRL      3       RW      1        DFE_SUB, subtract the DFE tap in the detector
 0x300    CDR_CTRL      11:8    RW      4        KP_SHIFT, proportional gain 2^-n
@@ -605,11 +605,20 @@ Addr     Register      Bits    Access  Reset    Field
 0x308    CDR_PHASE     15:0    RO      0        Phase register bits 23:8, code in bits 15:9
 0x30C    CDR_FREQ      23:0    RO      0        Frequency accumulator, 2^-24 UI per cycle
 0x310    CDR_STATUS    0       RO      0        Locked
-0x310    CDR_STATUS    1       RO      0        Frequency search running
+0x310    CDR_STATUS    1       RO      0        Frequency detector armed
+0x310    CDR_STATUS    2       RO      0        Settled, tracking gains in force
 0x310    CDR_STATUS    8       W1C     0        Frequency accumulator saturated, sticky
+0x310    CDR_STATUS    9       W1C     0        Slip after lock, sticky
+0x310    CDR_STATUS    10      W1C     0        Window sum saturated, sticky
+0x310    CDR_STATUS    11      W1C     0        Window step sum saturated, sticky
 0x314    CDR_LOCK      15:0    RW      0x0080   DWELL, lock detector window in cycles
 0x314    CDR_LOCK      23:16   RW      0xFF     LIMIT, lock detector limit on the word sum
-0x314    CDR_LOCK      31:24   RW      0x07     AMBIG, lock detector limit on ambiguous symbols
+0x314    CDR_LOCK      31:24   RW      0x02     AMBIG, limit on ambiguous symbols per 16 symbols
+0x318    CDR_FD        3:0     RW      5        FD_SHIFT, frequency detector gain 2^-n
+0x318    CDR_FD        6:4     RW      4        MEAN_SHIFT, running means over 2^n blocks
+0x318    CDR_FD        11:8    RW      12       KA_SHIFT, integral gain 2^-n while armed
+0x31C    CDR_SETTLE    15:0    RW      0x0040   MEAN_LIMIT, settle limit on the mean word sum
+0x31C    CDR_SETTLE    23:16   RW      0x80     SLIP, slip limit on the window step sum, 2^16 units
 =======  ============  ======  ======  =======  =================================================
 
 8.6 Adaptation
@@ -1177,8 +1186,8 @@ The CDR recovers the sampling phase from the FFE output of every word and
 drives ``o_pi_code``. A Mueller-Muller phase detector works on tentative
 decisions that the CDR forms itself, because the DFE decisions arrive too late
 for the loop. A proportional-integral loop filter with a frequency accumulator
-updates a phase register whose top seven bits are the PI code. A frequency
-search over presets and a lock detector bring the loop in from any phase and
+updates a phase register whose top seven bits are the PI code. A rotational
+frequency detector and a lock detector bring the loop in from any phase and
 any frequency offset within +-300 ppm.
 
 The table below gives the cycle, counted from the cycle ``t`` in which a word
@@ -1267,18 +1276,19 @@ register values in cycle ``c``.
    D      = E * 2^W                 if the word is used (section 11.2), otherwise 0
    P      = (D * 2^8) >>> kp
    I      = (D * 2^8) >>> ki
+   F      = ((X * 2^8) >>> FD_SHIFT) >>> W      if the detector is armed, otherwise 0
    s      = min(max(P + f, -C * 2^17), C * 2^17)
    phi'   = (phi + s) mod 2^24
-   f'     = preset, f, or min(max(f + I, -2^23), 2^23 - 1)    (section 11.5)
+   f'     = min(max(f + I + F, -2^23), 2^23 - 1)
 
-``kp`` and ``ki`` are set by the gear of section 11.5. In a slew cycle
-(section 11.5), ``P`` is replaced by ``-C * 2^17`` if ``f >= 0`` and by
-``C * 2^17`` otherwise, and ``s`` is formed as above. The step ``s`` is
-clamped to ``C`` codes, so the PI code moves by at most ``C`` codes (modulo
-128) from one cycle to the next, which gives 488 ppm of slew at every word
-width. The phase register wraps modulo 2^24, so the PI code wraps from 127 to
-0 and back. The frequency accumulator saturates and never wraps. A cycle in
-which ``f'`` is the integral update and ``f + I`` lies outside the range is a
+``kp`` and ``ki`` are set by the gear of section 11.5, and ``X`` is the cross
+product of the frequency detector registered at the end of cycle ``c - 1``
+(section 11.5). In a slew cycle (section 11.5), ``P`` is replaced by
+``C * 2^17`` or ``-C * 2^17``, and ``s`` is formed as above. The step ``s`` is clamped to ``C`` codes, so the PI code moves
+by at most ``C`` codes (modulo 128) from one cycle to the next, which gives
+488 ppm of slew at every word width. The phase register wraps modulo 2^24, so
+the PI code wraps from 127 to 0 and back. The frequency accumulator saturates
+and never wraps. A cycle in which ``f + I + F`` lies outside the range is a
 saturation event.
 
 While CDR_CTRL.EN is set, ``o_pi_code`` is ``phi[23:17]``, and at the end of
@@ -1296,75 +1306,136 @@ the sampling instant later.
 11.5 Acquisition and lock
 -------------------------
 
-The lock detector works in windows of ``L = max(DWELL, 16)`` cycles, where
-DWELL is CDR_LOCK[15:0]. A window starts with the loop's acquisition start,
-and the next one starts in the cycle after a window ends. A cycle ``c`` is the
-``w``-th of its window, counting from 0, where slew cycles (below) are not
-counted and ``w`` stays 0 through them. A used word (section 11.2) is judged
-in cycle ``c`` when the loop is locked, or when ``w >= L >>> 1``, so an
-unlocked window spends its first half settling. A judged word is bad when
-``|D| >= 8 * LIMIT`` or ``A * 2^W > AMBIG``, where LIMIT is CDR_LOCK[23:16],
-AMBIG is CDR_LOCK[31:24] and ``A`` is the word's count of ambiguous symbols
-(section 11.3). The second test catches a false lock point of the detector,
-where the word sums are small but the eye is closed. The window ends in the
-cycle with ``w >= L - 1``, and it passes if it judged at least one word and
-``8 * bad <= judged``, counting the words of that cycle.
+The loop keeps two state bits, LOCKED and SETTLED. While LOCKED is clear and
+CDR_CTRL.FD_EN is set, the rotational frequency detector is armed and pulls
+the frequency accumulator towards the offset. The lock detector sets LOCKED,
+which disarms the frequency detector, and later SETTLED, which steps the phase
+loop down to its tracking gains. A failing window or a slip clears both bits
+and so arms the detector again, from the frequency in hand.
 
-The loop keeps two state bits, LOCKED and SETTLED. The table below gives the
-gear that they select. A shift below zero is taken as zero. With
-CDR_CTRL.GEAR_EN clear, ``kp`` is KP_SHIFT and ``ki`` is KI_SHIFT in every
-state, and only the integration column applies.
+The gains in force are listed in the table below. A shift below zero is taken
+as zero. With CDR_CTRL.GEAR_EN clear, ``kp`` is KP_SHIFT in every state and
+``ki`` is KI_SHIFT in every state in which the detector is disarmed.
 
-=========  =======  =======  ============  ============  ====================================
-LOCKED     SETTLED  FSEARCH  kp            ki            Integration (``f' = f + I``)
-=========  =======  =======  ============  ============  ====================================
-0          0        1        KP_SHIFT - 1  KI_SHIFT - 2  On while ``w >= L >>> 1``, else off
-0          0        0        KP_SHIFT - 1  KI_SHIFT - 2  On
-1          0        either   KP_SHIFT - 1  KI_SHIFT - 2  On
-1          1        either   KP_SHIFT      KI_SHIFT      On
-=========  =======  =======  ============  ============  ====================================
+=========  =======  ======  ============  ============  =========================
+LOCKED     SETTLED  FD_EN   kp            ki            Frequency detector
+=========  =======  ======  ============  ============  =========================
+0          0        1       KP_SHIFT - 1  KA_SHIFT      Armed
+0          0        0       KP_SHIFT - 1  KI_SHIFT - 2  Disarmed
+1          0        either  KP_SHIFT - 1  KI_SHIFT - 2  Disarmed
+1          1        either  KP_SHIFT      KI_SHIFT      Disarmed
+=========  =======  ======  ============  ============  =========================
 
-At the end of a window the state changes as listed below.
+**Frequency detector.** While the phase slips, the detector sum and the
+number of ambiguous symbols turn once around their means for every UI of
+slip, in a direction set by the sign of the frequency error. The detector
+takes the cross product of consecutive blocks of 128 symbols, normalized by
+running means with shifts, and the loop adds it to ``f`` through ``F``
+(section 11.4). A block is ``2^W`` consecutive cycles of the loop filter, so
+it holds 128 symbols at every word width. Blocks are counted from the
+acquisition start, in every cycle in which the update of section 11.4 is
+made. In each such cycle ``c`` the detector takes the word used by the loop
+filter in that cycle, with its sum ``E`` and ambiguous count ``A`` (section
+11.3), and the running means as they stand at the start of the cycle:
 
-==========  ==========  ========================================================
-Window      LOCKED      Result
-==========  ==========  ========================================================
-Passes      0           LOCKED set, SETTLED stays clear
-Passes      1           SETTLED set
-Fails       0 or 1      LOCKED and SETTLED clear. With FSEARCH set, the search
-                        takes its next try (below) and loads ``f`` in place of
-                        the update
-==========  ==========  ========================================================
+.. code-block:: text
 
-The presets are taken in the order ``k = 0, 1, -1, 2, -2, 3, -3, 4, -4, 5,
--5`` and then from the start again, and preset ``k`` is ``f = k * S * 2^10``,
-which is ``k`` times 61.04 ppm. Each preset has two tries of one window each.
-The search keeps a bit SECOND, clear at acquisition start. At a failing
-window end with FSEARCH set and SECOND clear, SECOND is set, ``f`` is loaded
-with the same preset again, and the next ``floor(64 / C)`` cycles are slew
-cycles (section 11.4), which move the phase by about half a UI. At a failing
-window end with FSEARCH set and SECOND set, SECOND is cleared and the next
-preset is loaded. Eleven presets span +-305 ppm, and with the reset DWELL of
-128 cycles a full pass takes at least 2,816 cycles. A failing window after
-lock is a loss of lock, and the search then goes on by the same rule. A
-preset is loaded only at the end of a failing window with FSEARCH set, so
-clearing FSEARCH lets the integral path carry on from wherever ``f`` stands.
+   G     = sum of E over the words of the block            raw sums, no 2^W
+   H     = sum of A over the words of the block            0..128
+   Z     = 16 * H - MA
+   n(v, m) = min(max((16 * v) >>> lz(m), -127), 127)       lz(m) = floor(log2 m), 0 for m = 0
+   Gn    = n(G, MG),  Zn = n(Z, MZ)
+   X     = Gp * Zn - Gn * Zp      if this block and the block before it are good, otherwise 0
+   MA'   = MA + ((16 * H - MA) >>> MEAN_SHIFT)
+   MG'   = MG + ((|G| - MG) >>> MEAN_SHIFT)
+   MZ'   = MZ + ((|Z| - MZ) >>> MEAN_SHIFT)
+   Gp'   = Gn,  Zp' = Zn
 
-The acquisition start is the state after hard reset, and the state in the cycle
-after any cycle in which CDR_CTRL.EN is clear or the soft reset is in force:
-LOCKED, SETTLED and SECOND clear, no slew cycles left, the first preset
-(``f = 0``), and a new window with no judged words. A soft reset therefore
-clears the frequency accumulator and restarts the search, and keeps the
-phase register, so the PI code does not jump.
+A block is good when the loop filter used a word (section 11.2) in every one
+of its cycles. ``G``, ``H``, ``X``, the means and ``Gp``, ``Zp`` are formed in
+the block's last cycle, and only for a good block are the means, ``Gp`` and
+``Zp`` updated. The detector records whether the block before was good. ``X``
+is registered at the end of the block's last cycle and is zero at the end of
+every other cycle, so ``F`` applies once per block, in the cycle after the
+block ends. ``|X|`` is at most 32,258. The means stay within the range of
+their inputs (0 to 2,048 for MA and MZ, 0 to 393,216 for MG) because each step
+moves them by a floor of a part of the distance to the input, so they need no
+saturation. The detector is fed in every cycle of the update, armed or not, so
+its means are current when a slip arms it.
+
+**Lock detector.** The lock detector works in windows of
+``L = max(DWELL, 16)`` cycles, where DWELL is CDR_LOCK[15:0]. A window starts
+with the acquisition start, and the next one starts in the cycle after a
+window ends. A cycle ``c`` is the ``w``-th of its window, counting from 0. A
+used word is judged in cycle ``c`` when LOCKED is set, or when
+``w >= L >>> 1``, so an unlocked window spends its first half settling. A
+judged word is bad when ``|D| >= 8 * LIMIT`` or ``16 * A > AMBIG * S``, where
+LIMIT is CDR_LOCK[23:16] and AMBIG is CDR_LOCK[31:24]. The second test judges
+the ambiguous symbols per 16 symbols at every word width, and it catches a
+false lock point of the detector, where the word sums are small but the eye
+is closed. Each window keeps two sums, cleared when it starts:
+
+.. code-block:: text
+
+   SUM'   = sat32(SUM + D)                       for every judged word
+   STEPS' = sat32(STEPS + min(max(P, -C * 2^17), C * 2^17))     in every cycle of the window
+
+where ``sat32`` clamps to -2^31..2^31-1. A cycle in which either sum leaves
+that range is a saturation event of that sum.
+
+The window ends in the cycle with ``w >= L - 1``. It passes if it judged at
+least one word and ``8 * bad <= judged``, counting the words of that cycle.
+Of the bad words, those with ``|D| >= 8 * LIMIT`` are also counted as large.
+It holds a slip if LOCKED is set and ``|STEPS'| >= SLIP * 2^16``, where SLIP is
+CDR_SETTLE[23:16]. At the end of the window the state changes as listed below,
+in order of precedence, with MEAN_LIMIT taken from CDR_SETTLE[15:0].
+
+=====================================================  ==========================
+Window                                                 Result
+=====================================================  ==========================
+Fails, or holds a slip                                 LOCKED and SETTLED clear
+Passes with LOCKED clear                               LOCKED set
+Passes with LOCKED set and ``|SUM'| <= MEAN_LIMIT *    SETTLED set
+judged``
+Passes otherwise                                       No change
+=====================================================  ==========================
+
+The window's judged, bad and large counts and both sums are cleared for the
+next window.
+
+A window that fails or holds a slip after lock is a loss of lock, which arms
+the frequency detector again and keeps ``f``, so acquisition restarts from the
+frequency in hand. The slip test uses the proportional steps because a slip
+moves the phase by a whole UI against the frequency accumulator. The settle
+test keeps the acquisition gains until the windowed mean of ``D`` is near
+zero, which is when the integral path has taken up the frequency offset.
+
+A window that fails with LOCKED clear and ``8 * large <= judged`` failed on
+ambiguous symbols with small word sums, which marks a false lock point of the
+detector. The ``floor(64 / C)`` cycles after its end are slew cycles, which
+move the phase by half a UI at every word width. The first slew after an
+acquisition start is positive (``P = C * 2^17``), and each later one takes
+the other sign. A slew that starts while another runs replaces it. Slew
+cycles are ordinary cycles of their window in every other respect.
+
+The acquisition start is the state after hard reset, and the state in the
+cycle after any cycle in which CDR_CTRL.EN is clear or the soft reset is in
+force: LOCKED and SETTLED clear, ``f = 0``, no slew cycles left and the next
+slew positive, a new window with no judged words and both sums zero, a new
+block with zero sums, the block before marked not good, and ``Gp``, ``Zp``,
+``X``, MA, MG and MZ zero. A soft reset therefore clears the frequency
+accumulator and restarts acquisition, and keeps the phase register, so the
+PI code does not jump.
 
 11.6 Bubbles
 ------------
 
 For a bubble ``D`` is 0, so the detector term and the integral update are
-zero and ``f`` holds, but ``s`` still adds ``f`` to the phase register. The
-phase therefore keeps tracking the frequency offset through a gap in valid
-words. A bubble is never judged by the lock detector, and the window counts
-cycles, not words.
+zero, but ``s`` still adds ``f`` to the phase register. The phase therefore
+keeps tracking the frequency offset through a gap in valid words. A bubble is
+never judged by the lock detector, and the window counts cycles, not words.
+A bubble makes its block, and the cross product of the next block, zero for
+the frequency detector. It does not stop a block from ending on time.
 
 11.7 Registers and status
 -------------------------
@@ -1378,22 +1449,42 @@ Field             Value
 CDR_PHASE         ``phi[23:8]``, so the PI code is in bits 15:9
 CDR_FREQ          ``f``, 24-bit two's complement
 CDR_STATUS.0      LOCKED, also STATUS.3
-CDR_STATUS.1      CDR_CTRL.EN and CDR_CTRL.FSEARCH set and LOCKED clear
+CDR_STATUS.1      CDR_CTRL.EN and CDR_CTRL.FD_EN set and LOCKED clear
+CDR_STATUS.2      SETTLED
 CDR_STATUS.8      Sticky saturation of ``f``, write one to clear
+CDR_STATUS.9      Sticky slip, set by a window that holds a slip
+CDR_STATUS.10     Sticky saturation of SUM
+CDR_STATUS.11     Sticky saturation of STEPS
 PI_CODE           The live code while CDR_CTRL.EN is set (section 7.2)
 ================  ==============================================================
 
 The loop state follows section 11.5 in every cycle, so in the first cycle
-with CDR_CTRL.EN clear, CDR_PHASE, CDR_FREQ and LOCKED still show the values
-of the last enabled cycle's update. From the next cycle on, CDR_PHASE reads
-the previous cycle's PI_CODE in bits 15:9 and zeros below, CDR_FREQ reads zero
-and LOCKED is clear. CDR_STATUS.0 and STATUS.3 read LOCKED as it is, without
-regard to CDR_CTRL.EN. The FFE output of a valid word whose neighbour is a
-bubble is used as it is (section 3.2). A saturation event in cycle ``c`` sets
-CDR_STATUS.8 and IRQ_STATUS.CDR_SAT at the end of cycle ``c + 1``. Hard reset
-clears ``phi``, ``f`` and every state bit. The settings KP_SHIFT, KI_SHIFT,
-GEAR_EN, FSEARCH and CDR_LOCK take effect in the cycle after their write
-completes.
+with CDR_CTRL.EN clear, CDR_PHASE, CDR_FREQ, LOCKED and SETTLED still show the
+values of the last enabled cycle's update. From the next cycle on, CDR_PHASE
+reads the previous cycle's PI_CODE in bits 15:9 and zeros below, CDR_FREQ reads
+zero, and LOCKED and SETTLED are clear. CDR_STATUS.0 and STATUS.3 read LOCKED
+as it is, without regard to CDR_CTRL.EN. The FFE output of a valid word whose
+neighbour is a bubble is used as it is (section 3.2).
+
+An event of CDR_STATUS bits 8 to 11 in cycle ``c`` sets its bit at the end of
+cycle ``c + 1``, and a write of one to clear the bit in cycle ``c + 1`` leaves
+it set. A saturation of ``f`` also sets IRQ_STATUS.CDR_SAT at the end of cycle
+``c + 1``. A slip event is the end of a window that holds a slip. Hard reset
+clears ``phi``, ``f``, every state bit and every sticky bit. The settings
+KP_SHIFT, KI_SHIFT, GEAR_EN, FD_EN, CDR_LOCK, CDR_FD and CDR_SETTLE take
+effect in the cycle after their write completes.
+
+**Reset values.** The reset values of CDR_CTRL, CDR_LOCK, CDR_FD and
+CDR_SETTLE are those with which the acquisition sweep (``make cdr-sweep``) was
+run at 16 and 128 symbols per word, on the 20 dB channel with +-2 ps of
+uniform per-interleave skew left uncalibrated, from eight starting phases at
+every 10 ppm from -300 to +300 ppm. With the channel case's starting
+coefficients the loop locked within the 4,000-cycle budget from every start
+at both widths. With the reset coefficient set the eye of the 20 dB channel
+is closed at every phase (about 45 % of the symbols lie within 16 of a
+threshold) and the detector sum has three stable zeros in one UI, so the loop
+does not lock to the Mueller-Muller optimum and LOCKED stays clear. Software
+commits a starting coefficient set before it enables the loop.
 
 12. Adaptation
 ==============
