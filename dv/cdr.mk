@@ -29,3 +29,19 @@ cdr-sweep:
 	for run in $(CDR_RUNS); do name=$${run%%:*}; \
 	  echo "==== $$name"; grep -v " ppm: worst lock" $(CDR_DIR)/sweep_$$name.txt; \
 	done; exit $$rc
+
+# -----------------------------------------------------------------------------
+# Acquisitions at 128 symbols left out of make test
+# -----------------------------------------------------------------------------
+.PHONY: cdr-acquire
+
+CDR_ACQ_LIST    := dv/tests/cdr_acquire.txt
+CDR_ACQ_JOBS    ?= 2
+CDR_ACQ_TIMEOUT ?= 3600
+
+cdr-acquire:
+	@mkdir -p $(CDR_DIR)/acquire
+	@rc=0; $(PYTHON) dv/run_tests.py --sim "$(SIM)" --list $(CDR_ACQ_LIST) \
+	  --timeout $(CDR_ACQ_TIMEOUT) --jobs $(CDR_ACQ_JOBS) --logdir $(CDR_DIR)/acquire || rc=1; \
+	grep -H -e '^cdr: .*locked after' -e '^cdr: .*no lock' -e '^cdr: [0-9]* acquisitions' \
+	  -e '^TEST' $(CDR_DIR)/acquire/*.log | sed 's|^$(CDR_DIR)/acquire/||'; exit $$rc
