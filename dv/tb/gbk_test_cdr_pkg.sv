@@ -29,9 +29,12 @@ package gbk_test_cdr_pkg;
   localparam int CDR_CTRL_RESET = 32'h0000_A40E;
   localparam int CDR_LOCKED_BIT = 0;
 
-  localparam int PPM_POINTS = 5;
+  // The last point is drawn from the seed
+  localparam int PPM_POINTS = 10;
   localparam int PHASE_POINTS = 8;
-  localparam real PPM_LIST[PPM_POINTS] = '{-300.0, -150.0, 0.0, 150.0, 300.0};
+  localparam real PPM_LIST[PPM_POINTS-1] = '{
+      0.0, 75.0, -75.0, 150.0, -150.0, 210.0, -210.0, 300.0, -300.0
+  };
   localparam real PHASE_LIST[PHASE_POINTS] = '{
       0.5,
       -0.4921875,
@@ -544,22 +547,28 @@ package gbk_test_cdr_pkg;
       super.new(env);
     endfunction
 
+    // POINT_MASK selects frequency points by bit, so that the acquisitions
+    // can be split between runs with all eight phases at each point
     task body();
-      int  part;
+      int  mask;
       int  count;
       real worst_start;
       int  only;
-      if (!$value$plusargs("PART=%d", part)) part = 0;
+      real points[PPM_POINTS];
+      if (!$value$plusargs("POINT_MASK=%h", mask)) mask = (1 << PPM_POINTS) - 1;
       if (!$value$plusargs("ONLY=%d", only)) only = -1;
+      foreach (PPM_LIST[p]) points[p] = PPM_LIST[p];
+      points[PPM_POINTS-1] = real'($urandom_range(600)) - 300.0;
+      $display("cdr: offset drawn from the seed %.0f ppm", points[PPM_POINTS-1]);
       setup_channel();
       for (int p = 0; p < PPM_POINTS; p++) begin
         for (int q = 0; q < PHASE_POINTS; q++) begin
           int  index = p * PHASE_POINTS + q;
           bit  locked;
           real start_error;
-          if (part != 0 && index % 2 != part - 1) continue;
+          if (!mask[p]) continue;
           if (only >= 0 && index != only) continue;
-          acquire(PPM_LIST[p], PHASE_LIST[q], index % 3 != 1, $sformatf("acquisition %0d", index),
+          acquire(points[p], PHASE_LIST[q], index % 3 != 1, $sformatf("acquisition %0d", index),
                   locked, start_error);
           if (magnitude(start_error) > worst_start) worst_start = magnitude(start_error);
           if (locked) hold(SETTLE, $sformatf("acquisition %0d after lock", index), 0.0);
@@ -569,7 +578,7 @@ package gbk_test_cdr_pkg;
       $display("cdr: %0d acquisitions, largest start error %.3f UI, longest lock %0d cycles",
                count, worst_start, longest_lock);
       env.log.checks++;
-      if (worst_start < 0.45)
+      if (only < 0 && worst_start < 0.45)
         env.log.error($sformatf(
                       "no acquisition started near half a UI off (largest %.3f UI)", worst_start));
       report_symbols();
@@ -765,7 +774,11 @@ package gbk_test_cdr_pkg;
         hard_reset("hard reset while locked");
         program_case();
         lock_for_test(-150.0, 1'b0, "-150 ppm, after the hard reset", locked);
-        if (locked) hold(SETTLE, "after the hard reset", 0.0);
+        if (locked) begin
+          hold(SETTLE, "after the hard reset", 0.0);
+          soft_reset(-150.0, "soft reset at -150 ppm");
+          hold(SETTLE, "after the soft reset at -150 ppm", 0.0);
+        end
       end
       report_symbols();
     endtask

@@ -579,7 +579,9 @@ package gbk_test_pkg;
         ADDR_CAL_GAIN: value = 32'h333;
         ADDR_CAL_FLOOR: value = 32'h5000_6000;
         ADDR_CDR_CTRL: value = 32'hA40E;
-        ADDR_CDR_LOCK: value = 32'h07FF_0080;
+        ADDR_CDR_LOCK: value = 32'h02FF_0080;
+        16'h0318: value = 32'h0000_0C45;
+        16'h031C: value = 32'h0080_0040;
         ADDR_ADAPT_CTRL: value = 32'h640;
         ADDR_ADAPT_FLOOR: value = 32'(cfg.symbols / 8);
         ADDR_MON_CTRL: value = mon ? 32'hA00 : 0;
@@ -645,7 +647,7 @@ package gbk_test_pkg;
           16'h01FC,
           16'h0214,
           16'h02FC,
-          16'h0318,
+          16'h0320,
           16'h037C,
           16'h0390,
           16'h03FC,
