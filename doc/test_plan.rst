@@ -776,9 +776,9 @@ back by a slow ramp before the next. The code moves after each step word are
 signed against the step and averaged over the steps, and the latency is the
 first cycle whose mean move exceeds 0.25 codes and five standard errors of the
 moves of the locked loop before the steps. During the steps CDR_LOCK holds
-its highest limits and CDR_CTRL.FSEARCH is clear, so that a step neither
-drops the lock nor reloads the frequency accumulator. An early step of that size takes the loop out of the
-detector's range, so the steps are late ones.
+its highest limits and CDR_CTRL.FD_EN is clear, so that a step neither drops
+the lock nor arms the frequency detector. An early step of that size takes the
+loop out of the detector's range, so the steps are late ones.
 
 With adaptation running, the taps in force move and the optimum moves with
 them. The long locked run therefore reads the twelve ACT_FFE_TAP registers and
@@ -798,14 +798,19 @@ cycles, try 0.375 and then 0.125 UI, and only the last failure is an error.
 ==============================  ======================  ============================================
 Test                            Build                   Content
 ==============================  ======================  ============================================
-gbk_tb_cdr_acquire_s16          S=16                    40 acquisitions: eight start phases (0.5,
+gbk_tb_cdr_acquire_s16          S=16                    80 acquisitions: eight start phases (0.5,
                                                         -0.49, +-0.375, -0.125, 0.25, 0 and -0.25 UI
-                                                        from the optimum) at each of -300, -150, 0,
-                                                        +150 and +300 ppm, lock within 4,000 cycles,
-                                                        LOCKED read 1, 400 locked cycles without a
-                                                        slip
-gbk_tb_cdr_acquire_s128_1       S=128                   The even-numbered 20 of those acquisitions
-gbk_tb_cdr_acquire_s128_2       S=128                   The odd-numbered 20
+                                                        from the optimum) at each of 0, +-75, +-150,
+                                                        +-210 and +-300 ppm and one offset drawn
+                                                        from the seed within +-300 ppm, lock within
+                                                        4,000 cycles, LOCKED read 1, 400 locked
+                                                        cycles without a slip
+gbk_tb_cdr_acquire_s128_1       S=128                   The 24 of those acquisitions at -150 and
+                                                        +300 ppm and at the drawn offset
+gbk_tb_cdr_acquire_s128_2       S=128                   make cdr-acquire: the 32 at 0, +-75 and
+                                                        +150 ppm
+gbk_tb_cdr_acquire_s128_3       S=128                   make cdr-acquire: the 24 at +-210 and
+                                                        -300 ppm
 gbk_tb_cdr_track_s16            S=16                    Locked at 0, +300 and -300 ppm for 20,000
                                                         cycles each, rms phase error below 1/64 UI,
                                                         no slip, at least 10 PI code wraps at
@@ -819,10 +824,12 @@ gbk_tb_cdr_events_s16           S=16                    Locked at +300 and at -3
                                                         0 ppm: PI code held through it, CDR_FREQ
                                                         zero, an access in the first cycle after
                                                         it, relock within 4,000 cycles, at 0 ppm on
-                                                        the same symbol. Hard reset while locked,
-                                                        an access in the first cycle after it,
-                                                        reset values of CDR_CTRL, PI_CODE, CDR_FREQ
-                                                        and CDR_STATUS, then a new acquisition
+                                                        the same symbol. Hard reset while locked at
+                                                        -150 ppm, an access in the first cycle
+                                                        after it, reset values of CDR_CTRL,
+                                                        PI_CODE, CDR_FREQ and CDR_STATUS, a new
+                                                        acquisition, then a soft reset and relock
+                                                        at -150 ppm
 gbk_tb_cdr_events_s128          S=128                   As above, at the product width
 gbk_tb_cdr_latency_s16          S=16                    64 phase steps, sample-to-PI-code latency
                                                         within 10 cycles
@@ -844,7 +851,9 @@ The plusargs of these tests are listed below.
 ======================  ===========  ===================================================
 Plusarg                 Default      Meaning
 ======================  ===========  ===================================================
-+PART=<1|2>             all          Even or odd half of the 40 acquisitions
++POINT_MASK=<hex>       3FF          Frequency points of the acquisitions, bit n for
+                                     point n of 0, +75, -75, +150, -150, +210, -210,
+                                     +300, -300 and the drawn offset
 +ONLY=<n>               all          Acquisition n alone
 +HOLD=<n>               20000        Locked cycles measured per frequency offset
 +FIRST_POINT=<n>        0            Tracking from offset n of 0, +300 and -300 ppm
@@ -868,7 +877,7 @@ Row    Case                                Tests
 12     Phase held within 1/64 UI rms with  gbk_tb_cdr_adapt_phase_hold
        FFE and DFE adaptation running
 13     Pull-in from +-300 ppm and any      gbk_tb_cdr_acquire_s16, gbk_tb_cdr_acquire_s128_1,
-       phase within 4,000 cycles           gbk_tb_cdr_acquire_s128_2
+       phase within 4,000 cycles           make cdr-acquire, make cdr-sweep
 17     20 invalid words at 300 ppm, no     gbk_tb_cdr_events_s16, gbk_tb_cdr_events_s128
        slip
 =====  ==================================  =================================================
@@ -897,6 +906,32 @@ Rms phase error with adaptation, worst   1/55 UI (S=16),       gbk_tb_cdr_adapt_
 window of 20,000 cycles                  6 of 12 windows
                                          above 1/64 UI
 =======================================  ====================  ====================================
+
+The acquisition sweep (``make cdr-sweep``, outside make ci) runs the CDR of
+the reference model in closed loop with the channel model, with no RTL, over
+every 10 ppm from -300 to +300 ppm and the eight start phases above, at 16
+and at 128 symbols per word. Each start is a hard reset with the reset
+registers, +-2 ps of uniform per-interleave skew left uncalibrated, the start
+code in PI_CODE and then CDR_CTRL.EN set. Lock is judged as in the tests
+above, and a start misses if either lock comes after 4,000 cycles or a slip
+follows. The rms error is taken over 1,024 cycles from 400 cycles after both
+locks. The sweep runs once with the reset coefficient set and once with the
+channel case's set, and it first prints the loop-open curve of the mean
+detector sum ``D`` and the centred mean ambiguous count over one UI with its
+winding number about the origin. It fails if any start misses or the curve
+does not wind once. Its figures are listed below.
+
+==================================  ==========================  ==========================
+Result                              Case coefficients           Reset coefficients
+==================================  ==========================  ==========================
+Starts locked in 4,000 cycles       488 of 488 (S=16),          0 of 488 (S=16),
+                                    488 of 488 (S=128)          0 of 488 (S=128)
+Longest lock                        2,815 cycles (S=16),        none
+                                    2,559 cycles (S=128)
+Worst rms error after lock          1/66 UI (S=16),             none
+                                    1/76 UI (S=128)
+Curve winding number                -1 (S=16 and S=128)         -3 (S=16), FAIL
+==================================  ==========================  ==========================
 
 With adaptation running, the window figures range from 1/91 to 1/55 UI, with
 no slip and no symbol error. The adapted taps dither by one or two LSB around
