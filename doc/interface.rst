@@ -605,8 +605,8 @@ Addr     Register      Bits    Access  Reset    Field
 0x308    CDR_PHASE     15:0    RO      0        Phase register bits 23:8, code in bits 15:9
 0x30C    CDR_FREQ      23:0    RO      0        Frequency accumulator, 2^-24 UI per cycle
 0x310    CDR_STATUS    0       RO      0        Locked
-0x310    CDR_STATUS    1       RO      0        Frequency detector armed
-0x310    CDR_STATUS    2       RO      0        Settled, tracking gains in force
+0x310    CDR_STATUS    1       RO      0        Frequency detector armed (section 11.5)
+0x310    CDR_STATUS    2       RO      0        SETTLED, tracking gains in force (section 11.5)
 0x310    CDR_STATUS    8       W1C     0        Frequency accumulator saturated, sticky
 0x310    CDR_STATUS    9       W1C     0        Slip after lock, sticky
 0x310    CDR_STATUS    10      W1C     0        Window sum saturated, sticky
@@ -1192,10 +1192,10 @@ any frequency offset within +-300 ppm.
 
 The table below gives the cycle, counted from the cycle ``t`` in which a word
 is on ``i_adc_data``, at which each stage of the loop registers its result.
-The sample-to-PI-code latency is 9 cycles against the limit of 10. A PI code
+The sample-to-PI-code latency is 10 cycles, which is the limit. A PI code
 reaches the samples PI_LATENCY = 4 cycles later (section 3.3), so a word
 offered in cycle ``t`` first steers the samples of the word offered in cycle
-``t + 13``.
+``t + 14``.
 
 =====  ==================================================================
 Cycle  Work
@@ -1203,7 +1203,8 @@ Cycle  Work
 6      FFE output ``y`` and the word's own slicer set enter the detector
 7      Tentative decisions and Mueller-Muller terms registered
 8      Sum of the terms over the word registered
-9      Phase register and frequency accumulator updated, new ``o_pi_code``
+9      Proportional and integral terms registered after their gain shifts
+10     Phase register and frequency accumulator updated, new ``o_pi_code``
 =====  ==================================================================
 
 In this section ``S`` is ``SYMBOLS``, ``C = max(1, S/16)`` is the step clamp
@@ -1214,9 +1215,11 @@ integer arithmetic, and ``>>>`` is the arithmetic shift right of section 3.1.
 11.2 Words seen by the loop
 ---------------------------
 
-A word offered in cycle ``t`` is used by the loop filter in cycle ``t + 8`` if
-it was offered with ``i_adc_valid`` high and neither reset is in force in any
-cycle from ``t`` to ``t + 7``. Every other cycle is a bubble for the loop
+A word offered in cycle ``t`` is used by the loop filter if it was offered
+with ``i_adc_valid`` high, neither reset is in force in any cycle from ``t``
+to ``t + 8``, and CDR_CTRL.EN is set in cycle ``t + 8``. Its gain terms are
+formed in cycle ``t + 8`` and its update of the phase register is made in
+cycle ``t + 9`` (section 11.4). Every other cycle is a bubble for the loop
 filter, including cycles whose word was discarded by a reset.
 
 The detector carries the FFE outputs ``y[-3]``, ``y[-2]`` and ``y[-1]`` from
@@ -1266,42 +1269,64 @@ does not push the phase. ``|e[n]|`` is at most 3072 and ``|E|`` at most
 
 The loop holds a 24-bit unsigned phase register ``phi`` in units of 2^-24 UI
 and a 24-bit signed frequency accumulator ``f`` in units of 2^-24 UI per cycle.
-One PI code is 2^17 units of ``phi``. The update below is made in every cycle
-``c`` in which CDR_CTRL.EN is set and no soft reset is in force. ``E`` is the
-sum registered for the word of cycle ``c - 8``, and the settings are the
-register values in cycle ``c``.
+One PI code is 2^17 units of ``phi``. The filter works in two cycles. In
+every cycle ``c`` it forms the gain terms below from the sum ``E`` registered
+for the word of cycle ``c - 8``, and registers them.
 
 .. code-block:: text
 
-   D      = E * 2^W                 if the word is used (section 11.2), otherwise 0
-   P      = (D * 2^8) >>> kp
-   I      = (D * 2^8) >>> ki
+   D(c)   = E * 2^W                 if the word is used (section 11.2), otherwise 0
+   P(c)   = (D(c) * 2^8) >>> kp
+   I(c)   = (D(c) * 2^8) >>> ki
+
+``kp`` and ``ki`` are set by the gear of section 11.5 from LOCKED, SETTLED,
+CDR_CTRL.GEAR_EN, CDR_CTRL.FD_EN, KP_SHIFT, KI_SHIFT and KA_SHIFT as they are
+in cycle ``c``.
+
+The update below is made in every cycle ``c`` in which CDR_CTRL.EN is set and
+no soft reset is in force. It takes ``D``, ``P`` and ``I`` registered in cycle
+``c - 1``, and ``phi``, ``f``, the state of section 11.5 and every register
+setting as they are in cycle ``c``.
+
+.. code-block:: text
+
+   D      = D(c - 1)
+   P      = P(c - 1)
+   I      = I(c - 1)
    F      = ((X * 2^8) >>> FD_SHIFT) >>> W      if the detector is armed, otherwise 0
    s      = min(max(P + f, -C * 2^17), C * 2^17)
    phi'   = (phi + s) mod 2^24
    f'     = min(max(f + I + F, -2^23), 2^23 - 1)
 
-``kp`` and ``ki`` are set by the gear of section 11.5, and ``X`` is the cross
-product of the frequency detector registered at the end of cycle ``c - 1``
-(section 11.5). In a slew cycle (section 11.5), ``P`` is replaced by
-``C * 2^17`` or ``-C * 2^17``, and ``s`` is formed as above. The step ``s`` is clamped to ``C`` codes, so the PI code moves
-by at most ``C`` codes (modulo 128) from one cycle to the next, which gives
-488 ppm of slew at every word width. The phase register wraps modulo 2^24, so
-the PI code wraps from 127 to 0 and back. The frequency accumulator saturates
-and never wraps. A cycle in which ``f + I + F`` lies outside the range is a
-saturation event.
+``X`` is the cross product of the frequency detector registered at the end of
+cycle ``c - 1``, and the detector is armed when it is in cycle ``c`` (section
+11.5). In a slew cycle (section 11.5), ``P`` is replaced by ``C * 2^17`` or
+``-C * 2^17``, and ``s`` is formed as above. The lock detector and the
+frequency detector of section 11.5 take the word of ``D`` in the update of
+cycle ``c``, with that word's count of ambiguous symbols. The step ``s`` is
+clamped to ``C`` codes in the cycle of the update, whatever the registered
+terms hold, so the PI code moves by at most ``C`` codes (modulo 128) from one
+cycle to the next, which gives 488 ppm of slew at every word width. The phase
+register wraps modulo 2^24, so the PI code wraps from 127 to 0 and back. The
+frequency accumulator saturates and never wraps. A cycle in which
+``f + I + F`` lies outside the range is a saturation event. A write of
+KP_SHIFT, KI_SHIFT, KA_SHIFT or GEAR_EN first reaches the terms formed in the
+cycle after the write completes, and the phase one cycle later.
 
 While CDR_CTRL.EN is set, ``o_pi_code`` is ``phi[23:17]``, and at the end of
 every such cycle the PI_CODE register takes the code that was on
 ``o_pi_code`` in that cycle. While CDR_CTRL.EN is clear, ``o_pi_code`` equals
 the PI_CODE register in the same cycle, and ``phi'`` is ``PI_CODE * 2^17``.
-Enabling the loop therefore starts from the current code, and disabling it
-leaves the code of the last enabled cycle on ``o_pi_code``, both without a
-jump. In a cycle with the soft reset in force and CDR_CTRL.EN set, ``phi``
-holds. ``f`` is the mean phase advance per cycle, so in lock
-``f = -ppm * 1e-6 * S * 2^24`` for a sampling clock whose phase drifts later
-by ``ppm`` (644,245 units at -300 ppm and ``S = 128``). Positive values move
-the sampling instant later.
+In a cycle with the soft reset in force and CDR_CTRL.EN set, ``phi`` holds.
+The terms registered in a cycle with CDR_CTRL.EN clear or either reset in
+force are zero (section 11.2), so the first update after the loop is enabled
+or after a soft reset adds only ``f``, which the acquisition start has
+cleared (section 11.5). Enabling the loop therefore starts from the current
+code, and disabling it leaves the code of the last enabled cycle on
+``o_pi_code``, both without a jump. ``f`` is the mean phase advance per
+cycle, so in lock ``f = -ppm * 1e-6 * S * 2^24`` for a sampling clock whose
+phase drifts later by ``ppm`` (644,245 units at -300 ppm and ``S = 128``).
+Positive values move the sampling instant later.
 
 11.5 Acquisition and lock
 -------------------------
@@ -1334,9 +1359,10 @@ running means with shifts, and the loop adds it to ``f`` through ``F``
 (section 11.4). A block is ``2^W`` consecutive cycles of the loop filter, so
 it holds 128 symbols at every word width. Blocks are counted from the
 acquisition start, in every cycle in which the update of section 11.4 is
-made. In each such cycle ``c`` the detector takes the word used by the loop
-filter in that cycle, with its sum ``E`` and ambiguous count ``A`` (section
-11.3), and the running means as they stand at the start of the cycle:
+made. In each such cycle ``c`` the detector takes the word of the update
+(the word whose ``D`` was registered in cycle ``c - 1``), with its sum ``E``
+and ambiguous count ``A`` (section 11.3), and the running means as they stand
+at the start of the cycle:
 
 .. code-block:: text
 
@@ -1351,8 +1377,8 @@ filter in that cycle, with its sum ``E`` and ambiguous count ``A`` (section
    MZ'   = MZ + ((|Z| - MZ) >>> MEAN_SHIFT)
    Gp'   = Gn,  Zp' = Zn
 
-A block is good when the loop filter used a word (section 11.2) in every one
-of its cycles. ``G``, ``H``, ``X``, the means and ``Gp``, ``Zp`` are formed in
+A block is good when the update of every one of its cycles took a used word
+(section 11.2). ``G``, ``H``, ``X``, the means and ``Gp``, ``Zp`` are formed in
 the block's last cycle, and only for a good block are the means, ``Gp`` and
 ``Zp`` updated. The detector records whether the block before was good. ``X``
 is registered at the end of the block's last cycle and is zero at the end of
@@ -1366,9 +1392,11 @@ its means are current when a slip arms it.
 **Lock detector.** The lock detector works in windows of
 ``L = max(DWELL, 16)`` cycles, where DWELL is CDR_LOCK[15:0]. A window starts
 with the acquisition start, and the next one starts in the cycle after a
-window ends. A cycle ``c`` is the ``w``-th of its window, counting from 0. A
-used word is judged in cycle ``c`` when LOCKED is set, or when
-``w >= L >>> 1``, so an unlocked window spends its first half settling. A
+window ends. Windows count the cycles in which the update of section 11.4 is
+made, and a cycle ``c`` is the ``w``-th of its window, counting from 0. The
+word of the update of cycle ``c``, if it is used, is judged when LOCKED is
+set, or when ``w >= L >>> 1``, so an unlocked window spends its first half
+settling. A
 judged word is bad when ``|D| >= 8 * LIMIT`` or ``16 * A > AMBIG * S``, where
 LIMIT is CDR_LOCK[23:16] and AMBIG is CDR_LOCK[31:24]. The second test judges
 the ambiguous symbols per 16 symbols at every word width, and it catches a
