@@ -46,12 +46,23 @@ typedef struct {
   int     ambiguous;
 } stage_t;
 
+// Gain terms of a word, registered for the next cycle's update
+typedef struct {
+  int     valid;
+  int64_t d;
+  int64_t p;
+  int64_t i;
+  int64_t sum;
+  int     ambiguous;
+} term_t;
+
 typedef struct {
   uint32_t phase;
   int32_t  freq;
   int      carry[CARRY];
   stage_t  terms;
   stage_t  total;
+  term_t   term;
 
   int      locked;
   int      settled;
@@ -261,7 +272,7 @@ static int normalize(int64_t v, int64_t mean) {
 // Blocks of 2^W loop cycles, 128 symbols at every width. A closing block
 // registers its cross product with the previous block for the next cycle's
 // frequency update, then updates the running means.
-static void frequency_detector(const stage_t *word, int mean_shift) {
+static void frequency_detector(const term_t *word, int mean_shift) {
   int64_t d, a, e, dn, en;
 
   cdr.cross = 0;
@@ -293,35 +304,55 @@ static void frequency_detector(const stage_t *word, int mean_shift) {
   cdr.block_ok = 1;
 }
 
-static void loop_clock(const stage_t *word) {
+// Gain terms of the word whose sum is registered this cycle, with the gear
+// and settings of this cycle; zero with the loop off or a reset in force
+static term_t gain_terms(const stage_t *word, int in_reset) {
   const regs_t *r = &gbk_m.r;
   int kp_reg = (int)((r->cdr_ctrl >> 8) & 15);
   int ki_reg = (int)((r->cdr_ctrl >> 12) & 15);
+  int ka = (int)((r->cdr_fd >> 8) & 15);
   int fd_en = (r->cdr_ctrl & CTRL_FD) != 0;
   int gear = (r->cdr_ctrl & CTRL_GEAR) != 0;
+  int kp = kp_reg, ki = ki_reg;
+  term_t t;
+
+  memset(&t, 0, sizeof t);
+  if (!word->valid || in_reset || !enabled()) return t;
+  if (gear && !cdr.settled) {
+    kp = kp_reg - 1 < 0 ? 0 : kp_reg - 1;
+    ki = ki_reg - 2 < 0 ? 0 : ki_reg - 2;
+  }
+
+  // The armed detector brings a weaker integral path
+  if (fd_en && !cdr.locked) ki = ka;
+  t.valid = 1;
+  t.sum = word->sum;
+  t.ambiguous = word->ambiguous;
+  t.d = word->sum * ((int64_t)1 << word_scale());
+  t.p = asr(t.d * 256, kp);
+  t.i = asr(t.d * 256, ki);
+  return t;
+}
+
+static void loop_clock(const term_t *word) {
+  const regs_t *r = &gbk_m.r;
+  int fd_en = (r->cdr_ctrl & CTRL_FD) != 0;
   int dwell = (int)(r->cdr_lock & 0xFFFF);
   int limit = (int)((r->cdr_lock >> 16) & 0xFF);
   int ambig = (int)((r->cdr_lock >> 24) & 0xFF);
   int fd_shift = (int)(r->cdr_fd & 15);
   int mean_shift = (int)((r->cdr_fd >> 4) & 7);
-  int ka = (int)((r->cdr_fd >> 8) & 15);
   int64_t mean_limit = (int64_t)(r->cdr_settle & 0xFFFF);
   int64_t slip_limit = (int64_t)((r->cdr_settle >> 16) & 0xFF) << 16;
   int window = dwell > MIN_WINDOW ? dwell : MIN_WINDOW;
   int64_t code_step = (int64_t)step_clamp() << CODE_SHIFT;
-  int64_t d = word->valid ? word->sum * ((int64_t)1 << word_scale()) : 0;
-  int kp = kp_reg, ki = ki_reg;
+  int64_t d = word->d;
+  int64_t p = word->p;
+  int64_t i = word->i;
   int armed = fd_en && !cdr.locked;
-  int64_t p, i, fd, s, f_next;
+  int64_t fd, s, f_next;
   int window_end, passed = 0;
 
-  if (gear && !cdr.settled) {
-    kp = kp_reg - 1 < 0 ? 0 : kp_reg - 1;
-    ki = ki_reg - 2 < 0 ? 0 : ki_reg - 2;
-  }
-  // The armed detector brings its own gain and a weaker integral path
-  p = asr(d * 256, kp);
-  i = asr(d * 256, armed ? ka : ki);
   fd = armed ? asr(asr(cdr.cross * 256, fd_shift), word_scale()) : 0;
 
   // Slew cycles move the phase off a false lock point, in turn each way
@@ -395,6 +426,7 @@ void gbk_cdr_reset(void) {
 void gbk_cdr_clock(int hard, int soft) {
   const regs_t *r = &gbk_m.r;
   stage_t word = cdr.total;
+  term_t term;
 
   // Sticky events seen one cycle later
   cdr.irq_events = 0;
@@ -404,9 +436,12 @@ void gbk_cdr_clock(int hard, int soft) {
   if (cdr.sat_pending) cdr.irq_events |= IRQ_CDR_SAT;
   cdr.sat_pending = cdr.slip_pending = cdr.sum_sat_pending = cdr.steps_sat_pending = 0;
 
-  cdr.probe_used = word.valid;
-  cdr.probe_sum = word.valid ? word.sum * ((int64_t)1 << word_scale()) : 0;
-  cdr.probe_ambiguous = word.ambiguous;
+  // Terms of this cycle from the state at its start, update from the terms
+  // of the cycle before
+  term = gain_terms(&word, hard || soft);
+  cdr.probe_used = cdr.term.valid;
+  cdr.probe_sum = cdr.term.d;
+  cdr.probe_ambiguous = cdr.term.ambiguous;
 
   detector_clock(hard || soft);
 
@@ -418,8 +453,9 @@ void gbk_cdr_clock(int hard, int soft) {
     // the enable holds the code of the last enabled cycle
     gbk_m.r.pi_code = (int)(cdr.phase >> CODE_SHIFT);
     if (soft) acquisition_start();
-    else loop_clock(&word);
+    else loop_clock(&cdr.term);
   }
+  cdr.term = term;
 }
 
 int gbk_cdr_pi_code(void) {
