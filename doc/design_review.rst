@@ -105,12 +105,13 @@ No.   Failing case                                    Severity  Fix             
       the Mueller-Muller detector steers by, so a               subtracts the DFE tap's contribution               cycles with adaptation on; 6 of its 12 windows
       noise-driven phase shift is never restored.               (CDR_CTRL.DFE_SUB).                                exceed 1/64 UI rms (worst 1/55 UI), and it is
                                                                                                                    listed.
-13    From 300 ppm with the frequency accumulator     Serious   A frequency search steps the accumulator through   gbk_tb_cdr_acquire_s16 (40 of 40 lock within 4,000
-      at zero, the 13-cycle loop delay and the                  presets covering +-300 ppm, with a lock detector   cycles); gbk_tb_cdr_acquire_s128_1 and _2 miss at
-      1 UI detector range make a proportional loop              and a dwell (CDR_CTRL.FSEARCH, CDR_LOCK).          -150 ppm and are listed. The bring-up tests run the
-      slip cycles and never lock.                                                                                  CDR phase after calibration, and at 128 symbols it
-                                                                                                                   misses 4,000 cycles at +300, -150 and -210 ppm
-                                                                                                                   (listed).
+13    From 300 ppm with the frequency accumulator     Serious   A frequency search steps the accumulator through   make cdr-sweep (model in closed loop, every 10 ppm,
+      at zero, the 13-cycle loop delay and the                  presets covering +-300 ppm, with a lock detector   eight phases, +-2 ps skew): with the case's
+      1 UI detector range make a proportional loop              and a dwell (CDR_CTRL.FSEARCH, CDR_LOCK).          coefficients 488 of 488 starts lock within 4,000
+      slip cycles and never lock.                                                                                  cycles at 16 and at 128 symbols; with the reset
+                                                                                                                   coefficients none lock (closed eye, listed).
+                                                                                                                   gbk_tb_cdr_acquire_s16, _s128_1 and make
+                                                                                                                   cdr-acquire hold the RTL to the same rules.
 14    A long run beginning 70 % into a window         Serious   A window is also discarded when any sub-window     gbk_tb_cal_long_run_s16: runs of one level that
       passes a half-count floor, and its 6 LSB mean             falls below the sub-window floor (CAL_WINDOW,      start at several points inside a window leave every
       moves every offset by 0.75 LSB.                           CAL_FLOOR).                                        trim and residue unchanged.
