@@ -926,11 +926,13 @@ Result                              Case coefficients           Reset coefficien
 ==================================  ==========================  ==========================
 Starts locked in 4,000 cycles       488 of 488 (S=16),          0 of 488 (S=16),
                                     488 of 488 (S=128)          0 of 488 (S=128)
-Longest lock                        2,815 cycles (S=16),        none
-                                    2,559 cycles (S=128)
-Worst rms error after lock          1/66 UI (S=16),             none
-                                    1/76 UI (S=128)
-Curve winding number                -1 (S=16 and S=128)         -3 (S=16), FAIL
+Longest lock                        2,175 cycles (S=16),        none
+                                    2,700 cycles (S=128)
+Worst rms error after lock          1/67 UI (S=16),             none
+                                    1/77 UI (S=128)
+Curve winding number                -1 (S=16 and S=128)         -1 (S=128), passing within
+                                                                0.13 of the mean radius of
+                                                                the origin; -3 (S=16), FAIL
 ==================================  ==========================  ==========================
 
 With adaptation running, the window figures range from 1/91 to 1/55 UI, with

@@ -398,7 +398,7 @@ static int curve_check(void) {
              a_mean[i], e0);
   }
   printf("  winding number %+.2f, nearest approach %.2f of the mean radius\n", turns, nearest);
-  if (fabs(fabs(turns) - 1.0) > 0.05) {
+  if (!(fabs(fabs(turns) - 1.0) <= 0.05)) {
     printf("  FAIL: the curve does not enclose the origin once\n");
     return 0;
   }

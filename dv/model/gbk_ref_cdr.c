@@ -439,9 +439,9 @@ void gbk_cdr_clock(int hard, int soft) {
   // Terms of this cycle from the state at its start, update from the terms
   // of the cycle before
   term = gain_terms(&word, hard || soft);
-  cdr.probe_used = cdr.term.valid;
-  cdr.probe_sum = cdr.term.d;
-  cdr.probe_ambiguous = cdr.term.ambiguous;
+  cdr.probe_used = word.valid;
+  cdr.probe_sum = word.valid ? word.sum * ((int64_t)1 << word_scale()) : 0;
+  cdr.probe_ambiguous = word.ambiguous;
 
   detector_clock(hard || soft);
 

@@ -41,8 +41,9 @@ void gbk_cdr_status_clear(uint32_t bits);
 // IRQ_STATUS bits raised at the edge just closed
 uint32_t gbk_cdr_irq_events(void);
 
-// Detector outputs of the word the loop filter took at the edge just closed:
-// the scaled sum D, the ambiguous count A and whether the word was used
+// Detector outputs of the word whose sum was registered for the edge just
+// closed, whether or not the loop is on: the scaled sum D, the ambiguous
+// count A and whether the word came through without a reset
 void gbk_cdr_probe(long long *sum, int *ambiguous, int *used);
 
 #ifdef __cplusplus
