@@ -1443,9 +1443,9 @@ moves the phase by a whole UI against the frequency accumulator. The settle
 test keeps the acquisition gains until the windowed mean of ``D`` is near
 zero, which is when the integral path has taken up the frequency offset.
 
-A window that fails with LOCKED clear and ``8 * large <= judged`` failed on
-ambiguous symbols with small word sums, which marks a false lock point of the
-detector. The ``floor(64 / C)`` cycles after its end are slew cycles, which
+A window that fails while the frequency detector is armed and with
+``8 * large <= judged`` failed on ambiguous symbols with small word sums, which
+marks a false lock point of the detector. The ``floor(64 / C)`` cycles after its end are slew cycles, which
 move the phase by half a UI at every word width. The first slew after an
 acquisition start is positive (``P = C * 2^17``), and each later one takes
 the other sign. A slew that starts while another runs replaces it. Slew

@@ -393,7 +393,7 @@ static void loop_clock(const term_t *word) {
     int64_t steps = cdr.window_steps < 0 ? -cdr.window_steps : cdr.window_steps;
     int slip = cdr.locked && steps >= slip_limit;
     if (slip) cdr.slip_pending = 1;
-    if (!passed && !cdr.locked && 8 * cdr.large <= cdr.judged) {
+    if (!passed && armed && 8 * cdr.large <= cdr.judged) {
       cdr.slew_down = !cdr.slew_down;
       cdr.slew_left = SLEW_SPAN / step_clamp();
     }
