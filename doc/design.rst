@@ -552,46 +552,40 @@ only the cleared accumulator.
 
 With 14 cycles from a word to the first word that its PI code steers, a
 proportional-integral loop cannot pull in 300 ppm from a zero frequency
-accumulator, and a strong integral path winds up while the phase swings
-through the detector's curve. The search therefore holds the accumulator
-at each preset and runs the loop on the proportional path alone, with the
-gain one step higher, for the first half of a lock detector window. The
-integral path joins in the second half, which is judged, so that the
-residual of the preset does not leave a static phase error that the limit
-on ``|D|`` would count. The acquisition gear stays until a second window
-passes after lock, and the tracking gains take over then.
+accumulator on the phase detector alone. While the loop is unlocked, the
+rotational frequency detector of ``gbk_cdr_fd`` feeds the accumulator
+instead. It sums the word sums and the ambiguous counts over blocks of 128
+symbols, normalizes both by running means, and adds the cross product of
+consecutive blocks to the accumulator once per block. The normalization
+takes the position of the leading one of each mean and shifts the scaled
+block value by it, so the detector has no divider. The block sums, the
+leading-one shifts, the two 8-bit products and the means all come from
+registers in cycle 10, and the product is registered and applied to the
+accumulator in the next update.
 
-The Mueller-Muller curve of an equalized PAM4 channel can have a second
-stable point roughly a third of a UI from the true one, where the eye is
-closed. The word sum there is small, so a limit on ``|D|`` alone passes it.
-The lock detector therefore also counts, per word, the symbols that lie
-within 16 of the threshold of the slicer that the previous tentative
-decision selects. At the true point almost none do, and at the false point a
-large share of the word does, at every word width. A preset whose first try
-fails gets a second try that starts with a slew of about half a UI against
-the preset, because the search otherwise tends to settle into the same
-false point at the same preset on every pass. The slew replaces the
-proportional term by a full clamped step, so it never exceeds the step
-clamp.
-
-At 128 symbols per word one preset step is one PI code per cycle. An offset
-midway between two presets (for example -150 ppm on the 20 dB channel)
-leaves half a code per cycle for the proportional path to hold in the
-settling half, which the weak side of the detector curve cannot do, so
-those acquisitions miss the 4,000-cycle budget in gbk_tb_cdr_acquire_s128_1
-and _2. At 16 symbols per word a preset step is an eighth of a code per
-cycle and every acquisition of gbk_tb_cdr_acquire_s16 locks in time.
+The lock detector judges windows as before, with the ambiguous test scaled
+per 16 symbols. Each window also sums the judged word sums and the clamped
+proportional steps in saturating 32-bit registers. The first sum steps the
+gear down once the mean word sum is near zero, and the second finds a slip
+after lock. A window that fails unlocked with few large word sums sits at a
+false lock point of the detector, where the eye is closed, and starts a slew
+of half a UI, with the sign alternating from one slew to the next. The slew
+replaces the proportional term by a full clamped step, so it never exceeds
+the step clamp. The settle test multiplies MEAN_LIMIT by the judged count
+of the window, a 16-bit product that is the longest setting path of the
+lock detector.
 
 9.4 Proof and assertions
 ------------------------
 
 ``formal/cdr_step`` proves by k-induction at 8 symbols per word that the
 PI code moves by at most one code between two cycles in which the loop is
-enabled, taking the wrap into account (``make formal``). The same property
-runs as a concurrent assertion inside ``gbk_cdr`` at every width with that
-width's clamp. ``gbk_cdr_loop`` also asserts that the preset index stays in
-range, that SETTLED implies LOCKED and that the lock detector's counts stay
-within the window.
+enabled, taking the wrap into account, and that it holds in the first two
+updates after a restart (``make formal``). The step property also runs as a
+concurrent assertion inside ``gbk_cdr`` at every width with that width's
+clamp. ``gbk_cdr_loop`` also asserts that SETTLED implies LOCKED and that
+the lock detector's counts stay within the window, and ``gbk_cdr_fd`` that
+its means and cross product stay within their ranges.
 
 10. Link monitor
 ================

@@ -16,6 +16,7 @@ rtl/gbk_mlse_block.sv
 rtl/gbk_mlse.sv
 rtl/gbk_cdr_pkg.sv
 rtl/gbk_cdr_detect.sv
+rtl/gbk_cdr_fd.sv
 rtl/gbk_cdr_loop.sv
 rtl/gbk_cdr.sv
 rtl/gbk_cal_pkg.sv

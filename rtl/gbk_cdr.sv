@@ -21,7 +21,8 @@ module gbk_cdr
     input dfe_set_t               i_set,
 
     output pi_code_t    o_pi_code,
-    output cdr_status_t o_status
+    output cdr_status_t o_status,
+    output cdr_events_t o_events
 );
 
   localparam int STEP_CODES = step_codes(SYMBOLS);
@@ -72,7 +73,8 @@ module gbk_cdr
       .o_freq     (freq),
       .o_locked   (locked),
       .o_settled  (settled),
-      .o_saturated(saturated)
+      .o_saturated(saturated),
+      .o_events   (o_events)
   );
 
   // ---------------------------------------------------------------------------
@@ -85,7 +87,7 @@ module gbk_cdr
   assign o_status.phase          = phase[PHASE_BITS-1-:STATUS_PHASE_BITS];
   assign o_status.freq           = freq;
   assign o_status.locked         = locked;
-  assign o_status.searching      = i_cfg.en && i_cfg.fsearch && !locked;
+  assign o_status.searching      = i_cfg.en && i_cfg.fd_en && !locked;
   assign o_status.freq_saturated = saturated;
   assign o_status.settled        = settled;
 

@@ -1,5 +1,5 @@
 // =============================================================================
-// gbk_cdr_loop.sv : CDR loop filter, lock detector and frequency search
+// gbk_cdr_loop.sv : CDR loop filter, gear and lock detector
 // =============================================================================
 
 module gbk_cdr_loop
@@ -9,42 +9,54 @@ module gbk_cdr_loop
 #(
     parameter int SYMBOLS = 128
 ) (
-    input  logic       i_clk,
-    input  logic       i_rst_n,
-    input  logic       i_soft_rst,
-    input  cdr_cfg_t   i_cfg,
-    input  logic       i_valid,
-    input  sum_rows_t  i_sum_rows,
-    input  ambiguous_t i_ambiguous,
-    output phase_t     o_phase,
-    output freq_t      o_freq,
-    output logic       o_locked,
-    output logic       o_settled,
-    output logic       o_saturated
+    input  logic        i_clk,
+    input  logic        i_rst_n,
+    input  logic        i_soft_rst,
+    input  cdr_cfg_t    i_cfg,
+    input  logic        i_valid,
+    input  sum_rows_t   i_sum_rows,
+    input  ambiguous_t  i_ambiguous,
+    output phase_t      o_phase,
+    output freq_t       o_freq,
+    output logic        o_locked,
+    output logic        o_settled,
+    output logic        o_saturated,
+    output cdr_events_t o_events
 );
 
   localparam int WORD_SHIFT = word_shift(SYMBOLS);
+  localparam int SYMBOLS_LOG2 = $clog2(SYMBOLS);
   localparam step_t STEP_LIMIT = step_t'(step_codes(SYMBOLS)) <<< CODE_LSB;
   localparam int MAGNITUDE_BITS = DETECT_BITS - 1;
   localparam int SLEW_CYCLES = SLEW_CODES / step_codes(SYMBOLS);
   localparam int SLEW_BITS = $clog2(SLEW_CYCLES + 1);
   localparam int RATIO_BITS = LOCK_BITS + BAD_RATIO_LOG2;
+  localparam int AMBIGUOUS_TEST_BITS = AMBIGUOUS_BITS + SYMBOLS_LOG2 + 1;
+  localparam int SETTLE_BITS = WINDOW_SUM_BITS + 1;
+  localparam int FD_BITS = CROSS_BITS + GAIN_BITS;
 
   // The loop restarts its acquisition whenever it is off or in soft reset
   logic restart;
 
   assign restart = !i_cfg.en || i_soft_rst;
 
-  phase_t  phase_r;
-  freq_t   freq_r;
-  logic    locked_r;
-  logic    settled_r;
-  preset_t preset_r;
-  logic    second_r;
+  phase_t               phase_r;
+  freq_t                freq_r;
+  logic                 locked_r;
+  logic                 settled_r;
   logic [SLEW_BITS-1:0] slew_r;
-  count_t  window_r;
-  count_t  judged_r;
-  count_t  bad_r;
+  logic                 slew_up_r;
+  logic                 next_slew_up_r;
+  count_t               window_r;
+  count_t               judged_r;
+  count_t               bad_r;
+  count_t               large_r;
+  window_sum_t          sum_r;
+  window_sum_t          steps_r;
+
+  logic                 armed;
+
+  assign armed = !locked_r && i_cfg.fd_en;
 
   // ---------------------------------------------------------------------------
   // Cycle 9: gear and gain shifts
@@ -77,15 +89,25 @@ module gbk_cdr_loop
 
   assign acquiring = i_cfg.gear_en && !settled_r;
   assign kp        = acquiring ? drop(i_cfg.kp_shift, shift_t'(ACQ_KP_DROP)) : i_cfg.kp_shift;
-  assign ki        = acquiring ? drop(i_cfg.ki_shift, shift_t'(ACQ_KI_DROP)) : i_cfg.ki_shift;
+
+  always_comb begin
+    if (armed) begin
+      ki = i_cfg.ka_shift;
+    end else if (acquiring) begin
+      ki = drop(i_cfg.ki_shift, shift_t'(ACQ_KI_DROP));
+    end else begin
+      ki = i_cfg.ki_shift;
+    end
+  end
 
   logic       [MAGNITUDE_BITS-1:0] magnitude_nxt;
   ambiguous_t                      ambiguous_nxt;
 
   assign magnitude_nxt = MAGNITUDE_BITS'(detect < 0 ? -detect : detect);
-  assign ambiguous_nxt = used ? i_ambiguous << WORD_SHIFT : '0;
+  assign ambiguous_nxt = used ? i_ambiguous : '0;
 
   logic                            used_r;
+  detect_t                         detect_r;
   step_t                           proportional_r;
   step_t                           integral_r;
   logic       [MAGNITUDE_BITS-1:0] magnitude_r;
@@ -94,12 +116,14 @@ module gbk_cdr_loop
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       used_r         <= 1'b0;
+      detect_r       <= '0;
       proportional_r <= '0;
       integral_r     <= '0;
       magnitude_r    <= '0;
       ambiguous_r    <= '0;
     end else begin
       used_r         <= used;
+      detect_r       <= detect;
       proportional_r <= step_t'(scaled) >>> kp;
       integral_r     <= step_t'(scaled) >>> ki;
       magnitude_r    <= magnitude_nxt;
@@ -135,44 +159,64 @@ module gbk_cdr_loop
     end
   end
 
-  // A slew replaces the proportional term by a full step against the preset,
-  // which moves the phase about half a UI away from a false lock point of the
-  // detector without leaving the step clamp. Its step is formed beside the
-  // tracking step and selected last. With the step against the sign of f,
-  // only one side of the clamp can apply.
-  localparam freq_t SLEW_CLAMP = freq_t'(2 * STEP_LIMIT);
-
-  phase_t slew_step;
+  // A slew replaces the proportional term by a full step, which moves the
+  // phase half a UI away from a false lock point of the detector without
+  // leaving the step clamp. Its step is formed beside the tracking step and
+  // selected last.
+  step_t  slew_step;
+  step_t  slew_above;
+  step_t  slew_below;
   phase_t phase_slewed_free;
   phase_t phase_slewed;
   phase_t phase_step;
+  logic   slewing;
 
-  assign slew_step         = freq_r < 0 ? phase_t'(STEP_LIMIT) : -phase_t'(STEP_LIMIT);
-  assign phase_slewed_free = phase_r + phase_t'(freq_r) + slew_step;
+  assign slewing           = slew_r != '0;
+  assign slew_step         = slew_up_r ? STEP_LIMIT : -STEP_LIMIT;
+  assign slew_above        = step_t'(freq_r) + slew_step - STEP_LIMIT;
+  assign slew_below        = step_t'(freq_r) + slew_step + STEP_LIMIT;
+  assign phase_slewed_free = phase_r + phase_t'(freq_r) + phase_t'(slew_step);
 
   always_comb begin
-    if (freq_r > SLEW_CLAMP) begin
+    if (slew_above > 0) begin
       phase_slewed = phase_up;
-    end else if (freq_r < -SLEW_CLAMP) begin
+    end else if (slew_below < 0) begin
       phase_slewed = phase_down;
     end else begin
       phase_slewed = phase_slewed_free;
     end
   end
 
-  assign phase_step = slew_r != '0 ? phase_slewed : phase_tracked;
+  assign phase_step = slewing ? phase_slewed : phase_tracked;
 
   // ---------------------------------------------------------------------------
-  // Cycle 10: frequency accumulator
+  // Cycle 10: frequency detector and accumulator
   // ---------------------------------------------------------------------------
-  logic  judging;
-  logic  integrate;
-  step_t freq_sum;
-  freq_t freq_integrated;
-  logic  freq_clamped;
+  cross_t cross_product;
 
-  assign integrate = locked_r || !i_cfg.fsearch || judging;
-  assign freq_sum  = step_t'(freq_r) + integral_r;
+  gbk_cdr_fd #(
+      .SYMBOLS(SYMBOLS)
+  ) u_fd (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_restart   (restart),
+      .i_used      (used_r),
+      .i_detect    (detect_r),
+      .i_ambiguous (ambiguous_r),
+      .i_mean_shift(i_cfg.mean_shift),
+      .o_cross     (cross_product)
+  );
+
+  // Both shifts of the detector term are floors, so they are taken as one
+  logic signed [FD_BITS-1:0] fd_shifted;
+  logic signed [FD_BITS-1:0] fd_term;
+  step_t                     freq_sum;
+  freq_t                     freq_integrated;
+  logic                      freq_clamped;
+
+  assign fd_shifted = (FD_BITS'(cross_product) <<< GAIN_BITS) >>> (i_cfg.fd_shift + 5'(WORD_SHIFT));
+  assign fd_term    = armed ? fd_shifted : '0;
+  assign freq_sum = step_t'(freq_r) + integral_r + step_t'(fd_term);
 
   always_comb begin
     freq_clamped = 1'b1;
@@ -191,12 +235,16 @@ module gbk_cdr_loop
   // ---------------------------------------------------------------------------
   logic       [   LOCK_BITS:0] window_count;
   logic                        window_end;
+  logic                        judging;
   logic                        judged;
+  logic                        large_sum;
+  logic                        crowded;
   logic                        bad;
   logic       [LIMIT_BITS-1:0] limit;
   ambiguous_t                  ambiguous_limit;
   count_t                      judged_total;
   count_t                      bad_total;
+  count_t                      large_total;
   count_t                      judged_more;
   count_t                      bad_more;
   logic                        pass_unjudged;
@@ -213,11 +261,15 @@ module gbk_cdr_loop
   assign limit = i_cfg.lock_limit[LIMIT_BITS-1:0];
   assign ambiguous_limit = i_cfg.lock_limit[LIMIT_BITS+:AMBIGUOUS_BITS];
   assign judged = used_r && (locked_r || judging);
-  assign bad = judged && (magnitude_r >= (MAGNITUDE_BITS'(limit) << LIMIT_LSB) || ambiguous_r > ambiguous_limit);
+  assign large_sum = magnitude_r >= (MAGNITUDE_BITS'(limit) << LIMIT_LSB);
+  assign crowded = (AMBIGUOUS_TEST_BITS'(ambiguous_r) << 4)
+      > AMBIGUOUS_TEST_BITS'(ambiguous_limit) * AMBIGUOUS_TEST_BITS'(SYMBOLS);
+  assign bad = judged && (large_sum || crowded);
 
   // Counts stay below the window length, but saturate all the same
   assign judged_total = &judged_r ? judged_r : judged_r + count_t'(judged);
   assign bad_total = &bad_r ? bad_r : bad_r + count_t'(bad);
+  assign large_total = &large_r ? large_r : large_r + count_t'(judged && large_sum);
 
   // The verdict is formed for each outcome of this cycle's word and selected
   // by it, to keep the limit comparisons apart from the count comparison.
@@ -233,110 +285,178 @@ module gbk_cdr_loop
   assign pass          = !judged ? pass_unjudged : bad ? pass_bad : pass_good;
 
   // ---------------------------------------------------------------------------
-  // Frequency search
+  // Cycle 10: window sums, settle and slip tests
   // ---------------------------------------------------------------------------
-  preset_t preset_next;
-  freq_t   preset_value;
-  freq_t   preset_current;
+  function automatic window_sum_t add_saturated(window_sum_t sum, window_sum_t addend,
+                                                output logic saturated);
+    logic signed [WINDOW_SUM_BITS:0] total;
+    total     = (WINDOW_SUM_BITS + 1)'(sum) + (WINDOW_SUM_BITS + 1)'(addend);
+    saturated = total > (WINDOW_SUM_BITS + 1)'(WINDOW_SUM_MAX) || total < (WINDOW_SUM_BITS + 1)'(WINDOW_SUM_MIN);
+    if (total > (WINDOW_SUM_BITS + 1)'(WINDOW_SUM_MAX)) return WINDOW_SUM_MAX;
+    if (total < (WINDOW_SUM_BITS + 1)'(WINDOW_SUM_MIN)) return WINDOW_SUM_MIN;
+    return window_sum_t'(total);
+  endfunction
 
-  assign preset_next = preset_r == preset_t'(PRESETS - 1) ? '0 : preset_r + 1'b1;
-  assign preset_value = freq_t'(preset_multiple(preset_next) * SYMBOLS * (1 << PRESET_STEP_LOG2));
-  assign preset_current = freq_t'(preset_multiple(preset_r) * SYMBOLS * (1 << PRESET_STEP_LOG2));
+  step_t                           proportional;
+  step_t                           proportional_step;
+  window_sum_t                     sum_total;
+  window_sum_t                     steps_total;
+  logic                            sum_clamped;
+  logic                            steps_clamped;
+  logic        [SETTLE_BITS-1:0]   sum_magnitude;
+  logic        [SETTLE_BITS-1:0]   steps_magnitude;
+  logic        [SETTLE_BITS-1:0]   settle_limit;
+  logic                            settle;
+  logic                            slip;
+
+  assign proportional = slewing ? slew_step : proportional_r;
+
+  always_comb begin
+    if (proportional > STEP_LIMIT) begin
+      proportional_step = STEP_LIMIT;
+    end else if (proportional < -STEP_LIMIT) begin
+      proportional_step = -STEP_LIMIT;
+    end else begin
+      proportional_step = proportional;
+    end
+  end
+
+  always_comb begin
+    sum_total   = add_saturated(sum_r, window_sum_t'(detect_r), sum_clamped);
+    steps_total = add_saturated(steps_r, window_sum_t'(proportional_step), steps_clamped);
+    if (!judged) begin
+      sum_total   = sum_r;
+      sum_clamped = 1'b0;
+    end
+  end
+
+  assign sum_magnitude   = sum_total < 0 ? -SETTLE_BITS'(sum_total) : SETTLE_BITS'(sum_total);
+  assign steps_magnitude = steps_total < 0 ? -SETTLE_BITS'(steps_total) : SETTLE_BITS'(steps_total);
+  assign settle_limit    = SETTLE_BITS'(i_cfg.mean_limit) * SETTLE_BITS'(judged_total);
+  assign settle          = sum_magnitude <= settle_limit;
+  assign slip            = locked_r && steps_magnitude >= (SETTLE_BITS'(i_cfg.slip) << SLIP_LSB);
+
+  // A window that fails unlocked on ambiguous symbols rather than on large_sum
+  // sums sits at a false lock point and starts a slew
+  logic false_lock;
+
+  assign false_lock = (RATIO_BITS'(large_total) << BAD_RATIO_LOG2) <= RATIO_BITS'(judged_total);
 
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  phase_t  phase_nxt;
-  freq_t   freq_nxt;
-  logic    locked_nxt;
-  logic    settled_nxt;
-  preset_t preset_nxt;
-  count_t  window_nxt;
-  count_t  judged_nxt;
-  count_t  bad_nxt;
-  logic    saturated_nxt;
-  logic    second_nxt;
+  phase_t               phase_nxt;
+  freq_t                freq_nxt;
+  logic                 locked_nxt;
+  logic                 settled_nxt;
+  count_t               window_nxt;
+  count_t               judged_nxt;
+  count_t               bad_nxt;
+  count_t               large_nxt;
+  window_sum_t          sum_nxt;
+  window_sum_t          steps_nxt;
   logic [SLEW_BITS-1:0] slew_nxt;
+  logic                 slew_up_nxt;
+  logic                 next_slew_up_nxt;
+  logic                 saturated_nxt;
+  cdr_events_t          events_nxt;
 
   always_comb begin
-    phase_nxt     = phase_step;
-    freq_nxt      = integrate ? freq_integrated : freq_r;
-    locked_nxt    = locked_r;
-    settled_nxt   = settled_r;
-    preset_nxt    = preset_r;
-    window_nxt    = slew_r != '0 ? window_r : window_r + 1'b1;
-    judged_nxt    = judged_total;
-    bad_nxt       = bad_total;
-    saturated_nxt = integrate && freq_clamped;
-    second_nxt    = second_r;
-    slew_nxt      = slew_r != '0 ? slew_r - 1'b1 : '0;
+    phase_nxt                  = phase_step;
+    freq_nxt                   = freq_integrated;
+    locked_nxt                 = locked_r;
+    settled_nxt                = settled_r;
+    window_nxt                 = window_r + 1'b1;
+    judged_nxt                 = judged_total;
+    bad_nxt                    = bad_total;
+    large_nxt                  = large_total;
+    sum_nxt                    = sum_total;
+    steps_nxt                  = steps_total;
+    slew_nxt                   = slewing ? slew_r - 1'b1 : '0;
+    slew_up_nxt                = slew_up_r;
+    next_slew_up_nxt           = next_slew_up_r;
+    saturated_nxt              = freq_clamped;
+    events_nxt.slip            = window_end && slip;
+    events_nxt.sum_saturated   = sum_clamped;
+    events_nxt.steps_saturated = steps_clamped;
 
     if (window_end) begin
       window_nxt = '0;
       judged_nxt = '0;
       bad_nxt    = '0;
-      if (pass) begin
-        locked_nxt  = 1'b1;
-        settled_nxt = locked_r;
-      end else begin
+      large_nxt  = '0;
+      sum_nxt    = '0;
+      steps_nxt  = '0;
+      if (!pass || slip) begin
         locked_nxt  = 1'b0;
         settled_nxt = 1'b0;
-        if (i_cfg.fsearch) begin
-          if (second_r) begin
-            preset_nxt = preset_next;
-            freq_nxt   = preset_value;
-          end else begin
-            freq_nxt = preset_current;
-            slew_nxt = SLEW_BITS'(SLEW_CYCLES);
-          end
-          second_nxt    = !second_r;
-          saturated_nxt = 1'b0;
-        end
+      end else if (!locked_r) begin
+        locked_nxt = 1'b1;
+      end else if (settle) begin
+        settled_nxt = 1'b1;
+      end
+      if (!pass && !locked_r && false_lock) begin
+        slew_nxt         = SLEW_BITS'(SLEW_CYCLES);
+        slew_up_nxt      = next_slew_up_r;
+        next_slew_up_nxt = !next_slew_up_r;
       end
     end
 
     if (restart) begin
-      phase_nxt     = i_cfg.en ? phase_r : phase_t'(i_cfg.pi_code) << CODE_LSB;
-      freq_nxt      = '0;
-      locked_nxt    = 1'b0;
-      settled_nxt   = 1'b0;
-      preset_nxt    = '0;
-      window_nxt    = '0;
-      judged_nxt    = '0;
-      bad_nxt       = '0;
-      saturated_nxt = 1'b0;
-      second_nxt    = 1'b0;
-      slew_nxt      = '0;
+      phase_nxt        = i_cfg.en ? phase_r : phase_t'(i_cfg.pi_code) << CODE_LSB;
+      freq_nxt         = '0;
+      locked_nxt       = 1'b0;
+      settled_nxt      = 1'b0;
+      window_nxt       = '0;
+      judged_nxt       = '0;
+      bad_nxt          = '0;
+      large_nxt        = '0;
+      sum_nxt          = '0;
+      steps_nxt        = '0;
+      slew_nxt         = '0;
+      slew_up_nxt      = 1'b1;
+      next_slew_up_nxt = 1'b1;
+      saturated_nxt    = 1'b0;
+      events_nxt       = '0;
     end
   end
 
-  logic saturated_r;
+  logic        saturated_r;
+  cdr_events_t events_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      phase_r     <= '0;
-      freq_r      <= '0;
-      locked_r    <= 1'b0;
-      settled_r   <= 1'b0;
-      preset_r    <= '0;
-      second_r    <= 1'b0;
-      slew_r      <= '0;
-      window_r    <= '0;
-      judged_r    <= '0;
-      bad_r       <= '0;
-      saturated_r <= 1'b0;
+      phase_r        <= '0;
+      freq_r         <= '0;
+      locked_r       <= 1'b0;
+      settled_r      <= 1'b0;
+      slew_r         <= '0;
+      slew_up_r      <= 1'b1;
+      next_slew_up_r <= 1'b1;
+      window_r       <= '0;
+      judged_r       <= '0;
+      bad_r          <= '0;
+      large_r        <= '0;
+      sum_r          <= '0;
+      steps_r        <= '0;
+      saturated_r    <= 1'b0;
+      events_r       <= '0;
     end else begin
-      phase_r     <= phase_nxt;
-      freq_r      <= freq_nxt;
-      locked_r    <= locked_nxt;
-      settled_r   <= settled_nxt;
-      preset_r    <= preset_nxt;
-      second_r    <= second_nxt;
-      slew_r      <= slew_nxt;
+      phase_r        <= phase_nxt;
+      freq_r         <= freq_nxt;
+      locked_r       <= locked_nxt;
+      settled_r      <= settled_nxt;
+      slew_r         <= slew_nxt;
+      slew_up_r      <= slew_up_nxt;
+      next_slew_up_r <= next_slew_up_nxt;
       window_r    <= window_nxt;
-      judged_r    <= judged_nxt;
-      bad_r       <= bad_nxt;
-      saturated_r <= saturated_nxt;
+      judged_r       <= judged_nxt;
+      bad_r          <= bad_nxt;
+      large_r        <= large_nxt;
+      sum_r          <= sum_nxt;
+      steps_r        <= steps_nxt;
+      saturated_r    <= saturated_nxt;
+      events_r       <= events_nxt;
     end
   end
 
@@ -349,23 +469,22 @@ module gbk_cdr_loop
   assign o_locked    = locked_r;
   assign o_settled   = settled_r;
   assign o_saturated = saturated_r;
+  assign o_events    = events_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_preset_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) preset_r < preset_t'(PRESETS));
-
   a_settled_locked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) settled_r |-> locked_r);
 
-  a_bad_judged :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_r <= judged_r && judged_r <= window_r);
+  a_counts_judged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_r <= judged_r && large_r <= bad_r
+      && judged_r <= window_r);
 
   a_no_x_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {phase_r, freq_r, locked_r, settled_r, preset_r, window_r, saturated_r}
+      {phase_r, freq_r, locked_r, settled_r, slew_r, window_r, sum_r, steps_r, saturated_r}
   ));
 `endif
 

@@ -1,5 +1,5 @@
 // =============================================================================
-// gbk_cdr_pkg.sv : CDR widths, gains and frequency presets
+// gbk_cdr_pkg.sv : CDR widths, gains and detector constants
 // =============================================================================
 
 package gbk_cdr_pkg;
@@ -46,7 +46,21 @@ package gbk_cdr_pkg;
   localparam freq_t FREQ_MIN = freq_t'(-(1 << (CDR_FREQ_BITS - 1)));
 
   // ---------------------------------------------------------------------------
-  // Lock detector and frequency search
+  // Frequency detector
+  // ---------------------------------------------------------------------------
+  localparam int EYE_BITS = 12;
+  localparam int SUM_MEAN_BITS = 19;
+  localparam int NORMAL_BITS = 8;
+  localparam int CROSS_BITS = 17;
+  localparam int CROSS_MAX = 32258;
+
+  typedef logic signed [NORMAL_BITS-1:0] normal_t;
+  typedef logic signed [CROSS_BITS-1:0] cross_t;
+
+  localparam normal_t NORMAL_MAX = normal_t'(127);
+
+  // ---------------------------------------------------------------------------
+  // Lock detector
   // ---------------------------------------------------------------------------
   localparam int LOCK_BITS = 16;
   localparam int DWELL_MIN = 16;
@@ -54,19 +68,14 @@ package gbk_cdr_pkg;
   localparam int LIMIT_BITS = 8;
   localparam int SLEW_CODES = 64;
   localparam int BAD_RATIO_LOG2 = 3;
-  localparam int PRESETS = 11;
-  localparam int PRESET_BITS = 4;
-  localparam int PRESET_STEP_LOG2 = 10;
+  localparam int WINDOW_SUM_BITS = 32;
+  localparam int SLIP_LSB = 16;
 
   typedef logic [LOCK_BITS-1:0] count_t;
-  typedef logic [PRESET_BITS-1:0] preset_t;
+  typedef logic signed [WINDOW_SUM_BITS-1:0] window_sum_t;
 
-  // Presets are taken 0, +1, -1, +2, -2 and so on
-  function automatic int preset_multiple(preset_t index);
-    int half;
-    half = (int'(index) + 1) / 2;
-    return index[0] ? half : -half;
-  endfunction
+  localparam window_sum_t WINDOW_SUM_MAX = window_sum_t'(32'h7FFF_FFFF);
+  localparam window_sum_t WINDOW_SUM_MIN = window_sum_t'(32'h8000_0000);
 
   // Largest W with symbols * 2^W <= 128, so sums read alike at every width
   function automatic int word_shift(int symbols);

@@ -224,6 +224,8 @@ package gbk_pkg;
   localparam logic [15:0] ADDR_CDR_FREQ = 16'h030C;
   localparam logic [15:0] ADDR_CDR_STATUS = 16'h0310;
   localparam logic [15:0] ADDR_CDR_LOCK = 16'h0314;
+  localparam logic [15:0] ADDR_CDR_FD = 16'h0318;
+  localparam logic [15:0] ADDR_CDR_SETTLE = 16'h031C;
 
   // Adaptation
   localparam logic [15:0] ADDR_ADAPT_CTRL = 16'h0380;

@@ -65,6 +65,7 @@ module gbk_regs
     output seq_cfg_t      o_seq_cfg,
     input  cal_status_t   i_cal_status,
     input  cdr_status_t   i_cdr_status,
+    input  cdr_events_t   i_cdr_events,
     input  adapt_status_t i_adapt_status,
     input  mon_status_t   i_mon_status,
     input  seq_status_t   i_seq_status,
@@ -273,7 +274,7 @@ module gbk_regs
     o_cal_cfg.sub_floor = cal_floor[31:16];
 
     o_cdr_cfg.en = cdr_ctrl[CDR_EN_BIT];
-    o_cdr_cfg.fsearch = cdr_ctrl[1];
+    o_cdr_cfg.fd_en = cdr_ctrl[1];
     o_cdr_cfg.gear_en = cdr_ctrl[2];
     o_cdr_cfg.dfe_sub = cdr_ctrl[3];
     o_cdr_cfg.kp_shift = cdr_ctrl[11:8];
@@ -281,6 +282,11 @@ module gbk_regs
     o_cdr_cfg.pi_code = cfg_r[CFG_PI_CODE][PI_BITS-1:0];
     o_cdr_cfg.lock_dwell = cdr_lock[15:0];
     o_cdr_cfg.lock_limit = cdr_lock[31:16];
+    o_cdr_cfg.fd_shift = cfg_r[CFG_CDR_FD][3:0];
+    o_cdr_cfg.mean_shift = cfg_r[CFG_CDR_FD][6:4];
+    o_cdr_cfg.ka_shift = cfg_r[CFG_CDR_FD][11:8];
+    o_cdr_cfg.mean_limit = cfg_r[CFG_CDR_SETTLE][15:0];
+    o_cdr_cfg.slip = cfg_r[CFG_CDR_SETTLE][23:16];
 
     o_adapt_cfg.en = adapt_ctrl[ADAPT_EN_BIT];
     o_adapt_cfg.n_log2 = adapt_ctrl[N_LOG2_LSB+:LOG2_BITS];
@@ -559,6 +565,9 @@ module gbk_regs
   logic [ IRQ_CAUSES-1:0] irq_clear;
   logic [  CAL_LOOPS-1:0] cal_sat_r;
   logic                   cdr_sat_r;
+  logic                   cdr_slip_r;
+  logic                   cdr_sum_sat_r;
+  logic                   cdr_steps_sat_r;
   logic                   adapt_limit_r;
 
   always_comb begin
@@ -590,6 +599,9 @@ module gbk_regs
       irq_status_r  <= '0;
       cal_sat_r     <= '0;
       cdr_sat_r     <= 1'b0;
+      cdr_slip_r      <= 1'b0;
+      cdr_sum_sat_r   <= 1'b0;
+      cdr_steps_sat_r <= 1'b0;
       adapt_limit_r <= 1'b0;
     end else begin
       clip_r <= (clip_r & ~clip_clear) | i_clip;
@@ -599,6 +611,12 @@ module gbk_regs
                      | cal_status.saturated;
       cdr_sat_r     <= (cdr_sat_r && !(write_id == REG_CDR_STATUS && clear[CDR_SAT_BIT]))
                      || cdr_status.freq_saturated;
+      cdr_slip_r <= (cdr_slip_r && !(write_id == REG_CDR_STATUS && clear[CDR_SLIP_BIT]))
+                  || i_cdr_events.slip;
+      cdr_sum_sat_r <= (cdr_sum_sat_r && !(write_id == REG_CDR_STATUS && clear[CDR_SUM_SAT_BIT]))
+                     || i_cdr_events.sum_saturated;
+      cdr_steps_sat_r <= (cdr_steps_sat_r && !(write_id == REG_CDR_STATUS && clear[CDR_STEPS_SAT_BIT]))
+                       || i_cdr_events.steps_saturated;
       adapt_limit_r <= (adapt_limit_r && !(write_id == REG_ADAPT_STATUS && clear[ADAPT_LIMIT_BIT]))
                      || adapt_status.limit_reached;
     end
@@ -673,6 +691,9 @@ module gbk_regs
     contents[REG_CDR_STATUS][1] = cdr_status.searching;
     contents[REG_CDR_STATUS][2] = cdr_status.settled;
     contents[REG_CDR_STATUS][CDR_SAT_BIT] = cdr_sat_r;
+    contents[REG_CDR_STATUS][CDR_SLIP_BIT] = cdr_slip_r;
+    contents[REG_CDR_STATUS][CDR_SUM_SAT_BIT] = cdr_sum_sat_r;
+    contents[REG_CDR_STATUS][CDR_STEPS_SAT_BIT] = cdr_steps_sat_r;
     contents[REG_ADAPT_STATUS][15:0] = adapt_status.updates;
     contents[REG_ADAPT_STATUS][ADAPT_LIMIT_BIT] = adapt_limit_r;
 

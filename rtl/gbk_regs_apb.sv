@@ -113,6 +113,8 @@ module gbk_regs_apb
       ADDR_CDR_FREQ:       return '{REG_CDR_FREQ, '0};
       ADDR_CDR_STATUS:     return '{REG_CDR_STATUS, '0};
       ADDR_CDR_LOCK:       return '{REG_CFG, REG_INDEX_BITS'(CFG_CDR_LOCK)};
+      ADDR_CDR_FD:         return '{REG_CFG, REG_INDEX_BITS'(CFG_CDR_FD)};
+      ADDR_CDR_SETTLE:     return '{REG_CFG, REG_INDEX_BITS'(CFG_CDR_SETTLE)};
       ADDR_ADAPT_CTRL:     return '{REG_CFG, REG_INDEX_BITS'(CFG_ADAPT_CTRL)};
       ADDR_ADAPT_STEP:     return '{REG_CFG, REG_INDEX_BITS'(CFG_ADAPT_STEP)};
       ADDR_ADAPT_FLOOR:    return '{REG_CFG, REG_INDEX_BITS'(CFG_ADAPT_FLOOR)};
@@ -189,6 +191,8 @@ module gbk_regs_apb
     hits.cfg[CFG_CAL_FLOOR]   = at(addr, ADDR_CAL_FLOOR);
     hits.cfg[CFG_CDR_CTRL]    = at(addr, ADDR_CDR_CTRL);
     hits.cfg[CFG_CDR_LOCK]    = at(addr, ADDR_CDR_LOCK);
+    hits.cfg[CFG_CDR_FD]      = at(addr, ADDR_CDR_FD);
+    hits.cfg[CFG_CDR_SETTLE]  = at(addr, ADDR_CDR_SETTLE);
     hits.cfg[CFG_ADAPT_CTRL]  = at(addr, ADDR_ADAPT_CTRL);
     hits.cfg[CFG_ADAPT_STEP]  = at(addr, ADDR_ADAPT_STEP);
     hits.cfg[CFG_ADAPT_FLOOR] = at(addr, ADDR_ADAPT_FLOOR);

@@ -105,6 +105,9 @@ package gbk_regs_pkg;
   localparam int CAL_LOOPS = 3;
   localparam int CAL_SAT_LSB = 8;
   localparam int CDR_SAT_BIT = 8;
+  localparam int CDR_SLIP_BIT = 9;
+  localparam int CDR_SUM_SAT_BIT = 10;
+  localparam int CDR_STEPS_SAT_BIT = 11;
   localparam int ADAPT_LIMIT_BIT = 16;
   localparam int SEQ_DONE_LSB = 8;
   localparam int SEQ_TIMEOUT_LSB = 16;
@@ -131,7 +134,9 @@ package gbk_regs_pkg;
   localparam int CFG_MON_LOL = 13;
   localparam int CFG_SEQ_CTRL = 14;
   localparam int CFG_SEQ_TIMEOUT = 15;
-  localparam int CFG_REGS = CFG_SEQ_TIMEOUT + SEQ_PHASES;
+  localparam int CFG_CDR_FD = CFG_SEQ_TIMEOUT + SEQ_PHASES;
+  localparam int CFG_CDR_SETTLE = CFG_CDR_FD + 1;
+  localparam int CFG_REGS = CFG_CDR_SETTLE + 1;
 
   typedef logic [APB_DATA_BITS-1:0] word_t;
 
@@ -157,7 +162,9 @@ package gbk_regs_pkg;
       CFG_CAL_GAIN:    return '{bits: 32'h0000_0FFF, reset: 32'h0000_0333};
       CFG_CAL_FLOOR:   return '{bits: 32'hFFFF_FFFF, reset: 32'h5000_6000};
       CFG_CDR_CTRL:    return '{bits: 32'h0000_FF0F, reset: 32'h0000_A40E};
-      CFG_CDR_LOCK:    return '{bits: 32'hFFFF_FFFF, reset: 32'h07FF_0080};
+      CFG_CDR_LOCK:    return '{bits: 32'hFFFF_FFFF, reset: 32'h02FF_0080};
+      CFG_CDR_FD:      return '{bits: 32'h0000_0F7F, reset: 32'h0000_0C45};
+      CFG_CDR_SETTLE:  return '{bits: 32'h00FF_FFFF, reset: 32'h0080_0040};
       CFG_ADAPT_CTRL:  return '{bits: 32'h0000_3FF1, reset: 32'h0000_0640};
       CFG_ADAPT_STEP:  return '{bits: 32'h0000_FFFF, reset: 32'h0000_0000};
       CFG_ADAPT_FLOOR: return '{bits: 32'h0000_00FF, reset: adapt_floor_reset(symbols)};
@@ -231,7 +238,7 @@ package gbk_regs_pkg;
 
   typedef struct packed {
     logic        en;
-    logic        fsearch;
+    logic        fd_en;
     logic        gear_en;
     logic        dfe_sub;
     shift_t      kp_shift;
@@ -239,6 +246,11 @@ package gbk_regs_pkg;
     pi_code_t    pi_code;
     logic [15:0] lock_dwell;
     logic [15:0] lock_limit;
+    shift_t      fd_shift;
+    logic [2:0]  mean_shift;
+    shift_t      ka_shift;
+    logic [15:0] mean_limit;
+    logic [7:0]  slip;
   } cdr_cfg_t;
 
   typedef struct packed {
@@ -316,6 +328,13 @@ package gbk_regs_pkg;
     logic        freq_saturated;
     logic        settled;
   } cdr_status_t;
+
+  // Events of the sticky CDR status bits, one cycle each
+  typedef struct packed {
+    logic slip;
+    logic sum_saturated;
+    logic steps_saturated;
+  } cdr_events_t;
 
   typedef struct packed {
     logic [15:0]            updates;

@@ -79,6 +79,7 @@ module gbk_top
   seq_cfg_t                        seq_cfg;
   cal_status_t                     cal_status;
   cdr_status_t                     cdr_status;
+  cdr_events_t                     cdr_events;
   adapt_status_t                   adapt_status;
   mon_status_t                     mon_status;
   seq_status_t                     seq_status;
@@ -130,6 +131,7 @@ module gbk_top
       .o_seq_cfg         (seq_cfg),
       .i_cal_status      (cal_status),
       .i_cdr_status      (cdr_status),
+      .i_cdr_events      (cdr_events),
       .i_adapt_status    (adapt_status),
       .i_mon_status      (mon_status),
       .i_seq_status      (seq_status),
@@ -432,7 +434,8 @@ module gbk_top
       .i_y       (ffe_y),
       .i_set     (dfe_set),
       .o_pi_code (pi_code),
-      .o_status  (cdr_status)
+      .o_status  (cdr_status),
+      .o_events  (cdr_events)
   );
 
   // ---------------------------------------------------------------------------

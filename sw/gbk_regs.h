@@ -231,8 +231,8 @@
 #define GBK_CDR_CTRL_RESET              0x0000A40Eu
 #define GBK_CDR_CTRL_EN_SHIFT           0
 #define GBK_CDR_CTRL_EN_MASK            0x00000001u
-#define GBK_CDR_CTRL_FSEARCH_SHIFT      1
-#define GBK_CDR_CTRL_FSEARCH_MASK       0x00000002u
+#define GBK_CDR_CTRL_FD_EN_SHIFT        1
+#define GBK_CDR_CTRL_FD_EN_MASK         0x00000002u
 #define GBK_CDR_CTRL_GEAR_EN_SHIFT      2
 #define GBK_CDR_CTRL_GEAR_EN_MASK       0x00000004u
 #define GBK_CDR_CTRL_DFE_SUB_SHIFT      3
@@ -257,26 +257,48 @@
 #define GBK_CDR_FREQ_FREQ_SHIFT         0
 #define GBK_CDR_FREQ_FREQ_MASK          0x00FFFFFFu
 
-/* FREQ_SAT is sticky, write one to clear */
+/* Bits 8 to 11 are sticky, write one to clear */
 #define GBK_CDR_STATUS                  0x0310u
 #define GBK_CDR_STATUS_RESET            0x00000000u
 #define GBK_CDR_STATUS_LOCKED_SHIFT     0
 #define GBK_CDR_STATUS_LOCKED_MASK      0x00000001u
-#define GBK_CDR_STATUS_FSEARCH_SHIFT    1
-#define GBK_CDR_STATUS_FSEARCH_MASK     0x00000002u
+#define GBK_CDR_STATUS_FD_ARMED_SHIFT   1
+#define GBK_CDR_STATUS_FD_ARMED_MASK    0x00000002u
 #define GBK_CDR_STATUS_SETTLED_SHIFT    2
 #define GBK_CDR_STATUS_SETTLED_MASK     0x00000004u
 #define GBK_CDR_STATUS_FREQ_SAT_SHIFT   8
 #define GBK_CDR_STATUS_FREQ_SAT_MASK    0x00000100u
+#define GBK_CDR_STATUS_SLIP_SHIFT       9
+#define GBK_CDR_STATUS_SLIP_MASK        0x00000200u
+#define GBK_CDR_STATUS_SUM_SAT_SHIFT    10
+#define GBK_CDR_STATUS_SUM_SAT_MASK     0x00000400u
+#define GBK_CDR_STATUS_STEPS_SAT_SHIFT  11
+#define GBK_CDR_STATUS_STEPS_SAT_MASK   0x00000800u
 
 #define GBK_CDR_LOCK                    0x0314u
-#define GBK_CDR_LOCK_RESET              0x07FF0080u
+#define GBK_CDR_LOCK_RESET              0x02FF0080u
 #define GBK_CDR_LOCK_DWELL_SHIFT        0
 #define GBK_CDR_LOCK_DWELL_MASK         0x0000FFFFu
 #define GBK_CDR_LOCK_LIMIT_SHIFT        16
 #define GBK_CDR_LOCK_LIMIT_MASK         0x00FF0000u
 #define GBK_CDR_LOCK_AMBIG_SHIFT        24
 #define GBK_CDR_LOCK_AMBIG_MASK         0xFF000000u
+
+#define GBK_CDR_FD                      0x0318u
+#define GBK_CDR_FD_RESET                0x00000C45u
+#define GBK_CDR_FD_FD_SHIFT_SHIFT       0
+#define GBK_CDR_FD_FD_SHIFT_MASK        0x0000000Fu
+#define GBK_CDR_FD_MEAN_SHIFT_SHIFT     4
+#define GBK_CDR_FD_MEAN_SHIFT_MASK      0x00000070u
+#define GBK_CDR_FD_KA_SHIFT_SHIFT       8
+#define GBK_CDR_FD_KA_SHIFT_MASK        0x00000F00u
+
+#define GBK_CDR_SETTLE                  0x031Cu
+#define GBK_CDR_SETTLE_RESET            0x00800040u
+#define GBK_CDR_SETTLE_MEAN_LIMIT_SHIFT 0
+#define GBK_CDR_SETTLE_MEAN_LIMIT_MASK  0x0000FFFFu
+#define GBK_CDR_SETTLE_SLIP_SHIFT       16
+#define GBK_CDR_SETTLE_SLIP_MASK        0x00FF0000u
 
 /* -----------------------------------------------------------------------------
  * Adaptation

@@ -14,7 +14,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS gbk_pkg.sv gbk_regs_pkg.sv gbk_cdr_pkg.sv gbk_csa_tree.sv gbk_cdr_detect.sv gbk_cdr_loop.sv gbk_cdr.sv gbk_cdr_step_check.sv --top gbk_cdr_step_check
+read_slang -D SYNTHESIS gbk_pkg.sv gbk_regs_pkg.sv gbk_cdr_pkg.sv gbk_csa_tree.sv gbk_cdr_detect.sv gbk_cdr_fd.sv gbk_cdr_loop.sv gbk_cdr.sv gbk_cdr_step_check.sv --top gbk_cdr_step_check
 prep -top gbk_cdr_step_check
 
 [files]
@@ -23,6 +23,7 @@ rtl/gbk_regs_pkg.sv
 rtl/gbk_cdr_pkg.sv
 rtl/gbk_csa_tree.sv
 rtl/gbk_cdr_detect.sv
+rtl/gbk_cdr_fd.sv
 rtl/gbk_cdr_loop.sv
 rtl/gbk_cdr.sv
 formal/cdr_step/gbk_cdr_step_check.sv

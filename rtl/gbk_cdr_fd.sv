@@ -1,0 +1,179 @@
+// =============================================================================
+// gbk_cdr_fd.sv : CDR rotational frequency detector
+// =============================================================================
+
+module gbk_cdr_fd
+  import gbk_pkg::*;
+  import gbk_cdr_pkg::*;
+#(
+    parameter int SYMBOLS = 128
+) (
+    input  logic                i_clk,
+    input  logic                i_rst_n,
+    input  logic                i_restart,
+    input  logic                i_used,
+    input  detect_t             i_detect,
+    input  ambiguous_t          i_ambiguous,
+    input  logic       [   2:0] i_mean_shift,
+    output cross_t              o_cross
+);
+
+  localparam int WORD_SHIFT = word_shift(SYMBOLS);
+  localparam int BLOCK_BITS = WORD_SHIFT > 0 ? WORD_SHIFT : 1;
+  localparam int SCALED_SUM_BITS = DETECT_BITS + 4;
+  localparam int SCALED_EYE_BITS = EYE_BITS + 4;
+
+  // ---------------------------------------------------------------------------
+  // Block sums
+  // ---------------------------------------------------------------------------
+  // A block is 2^W updates, so it holds 128 symbols at every word width. The
+  // word's own sum and count close the block in its last cycle.
+  logic    [BLOCK_BITS-1:0] block_r;
+  detect_t                  block_sum_r;
+  logic    [ EYE_BITS-1:0]  block_count_r;
+  logic                     block_good_r;
+  logic                     previous_good_r;
+
+  logic                     block_last;
+  detect_t                  word_sum;
+  detect_t                  block_sum;
+  logic    [ EYE_BITS-1:0]  block_count;
+  logic                     block_good;
+
+  assign block_last  = WORD_SHIFT == 0 || block_r == BLOCK_BITS'((1 << WORD_SHIFT) - 1);
+  assign word_sum    = i_detect >>> WORD_SHIFT;
+  assign block_sum   = block_sum_r + word_sum;
+  assign block_count = EYE_BITS'(block_count_r) + EYE_BITS'(i_ambiguous);
+  assign block_good  = block_good_r && i_used;
+
+  // ---------------------------------------------------------------------------
+  // Normalization by leading-one shifts
+  // ---------------------------------------------------------------------------
+  logic [SUM_MEAN_BITS-1:0] sum_mean_r;
+  logic [EYE_BITS-1:0]      eye_mean_r;
+  logic [EYE_BITS-1:0]      spread_mean_r;
+  normal_t                  sum_previous_r;
+  normal_t                  spread_previous_r;
+
+  function automatic logic [4:0] leading_one(logic [SUM_MEAN_BITS-1:0] value);
+    logic [4:0] position;
+    position = '0;
+    for (int bit_index = 0; bit_index < SUM_MEAN_BITS; bit_index++) begin
+      if (value[bit_index]) position = 5'(bit_index);
+    end
+    return position;
+  endfunction
+
+  function automatic normal_t clamp_normal(logic signed [SCALED_SUM_BITS-1:0] value);
+    if (value > SCALED_SUM_BITS'(NORMAL_MAX)) return NORMAL_MAX;
+    if (value < -SCALED_SUM_BITS'(NORMAL_MAX)) return -NORMAL_MAX;
+    return normal_t'(value);
+  endfunction
+
+  // Eye metric: the block's ambiguous count against its running mean
+  logic signed [EYE_BITS:0] spread;
+  logic        [EYE_BITS-1:0] eye;
+
+  assign eye    = block_count << 4;
+  assign spread = $signed({1'b0, eye}) - $signed({1'b0, eye_mean_r});
+
+  logic signed [SCALED_SUM_BITS-1:0] sum_scaled;
+  logic signed [SCALED_EYE_BITS:0]   spread_scaled;
+  normal_t                           sum_normal;
+  normal_t                           spread_normal;
+
+  assign sum_scaled    = (SCALED_SUM_BITS'(block_sum) <<< 4) >>> leading_one(sum_mean_r);
+  assign spread_scaled = ((SCALED_EYE_BITS + 1)'(spread) <<< 4)
+      >>> leading_one(SUM_MEAN_BITS'(spread_mean_r));
+  assign sum_normal    = clamp_normal(sum_scaled);
+  assign spread_normal = clamp_normal(SCALED_SUM_BITS'(spread_scaled));
+
+  // ---------------------------------------------------------------------------
+  // Cross product and running means
+  // ---------------------------------------------------------------------------
+  cross_t cross_product;
+
+  assign cross_product = previous_good_r && block_good
+      ? cross_t'(sum_previous_r) * cross_t'(spread_normal)
+        - cross_t'(sum_normal) * cross_t'(spread_previous_r)
+      : '0;
+
+  // Each mean moves by a floor of part of its distance to the input, so it
+  // stays within the input's range and needs no saturation.
+  logic signed [SUM_MEAN_BITS:0]    sum_distance;
+  logic signed [EYE_BITS:0]         eye_distance;
+  logic signed [EYE_BITS+1:0]       spread_distance;
+  logic        [SUM_MEAN_BITS-1:0]  sum_magnitude;
+  logic        [EYE_BITS-1:0]       spread_magnitude;
+
+  assign sum_magnitude    = SUM_MEAN_BITS'(block_sum < 0 ? -block_sum : block_sum);
+  assign spread_magnitude = EYE_BITS'(spread < 0 ? -spread : spread);
+  assign sum_distance     = $signed({1'b0, sum_magnitude}) - $signed({1'b0, sum_mean_r});
+  assign eye_distance     = spread;
+  assign spread_distance  = $signed({2'b0, spread_magnitude}) - $signed({2'b0, spread_mean_r});
+
+  logic [SUM_MEAN_BITS-1:0] sum_mean_next;
+  logic [EYE_BITS-1:0]      eye_mean_next;
+  logic [EYE_BITS-1:0]      spread_mean_next;
+
+  assign sum_mean_next    = SUM_MEAN_BITS'($signed({1'b0, sum_mean_r}) + (sum_distance >>> i_mean_shift));
+  assign eye_mean_next    = EYE_BITS'($signed({1'b0, eye_mean_r}) + (eye_distance >>> i_mean_shift));
+  assign spread_mean_next = EYE_BITS'($signed({2'b0, spread_mean_r}) + (spread_distance >>> i_mean_shift));
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  cross_t cross_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      block_r           <= '0;
+      block_sum_r       <= '0;
+      block_count_r     <= '0;
+      block_good_r      <= 1'b1;
+      previous_good_r   <= 1'b0;
+      sum_mean_r        <= '0;
+      eye_mean_r        <= '0;
+      spread_mean_r     <= '0;
+      sum_previous_r    <= '0;
+      spread_previous_r <= '0;
+      cross_r           <= '0;
+    end else if (block_last) begin
+      block_r         <= '0;
+      block_sum_r     <= '0;
+      block_count_r   <= '0;
+      block_good_r    <= 1'b1;
+      previous_good_r <= block_good;
+      cross_r         <= cross_product;
+      if (block_good) begin
+        sum_mean_r        <= sum_mean_next;
+        eye_mean_r        <= eye_mean_next;
+        spread_mean_r     <= spread_mean_next;
+        sum_previous_r    <= sum_normal;
+        spread_previous_r <= spread_normal;
+      end
+    end else begin
+      block_r       <= block_r + 1'b1;
+      block_sum_r   <= block_sum;
+      block_count_r <= block_count;
+      block_good_r  <= block_good;
+      cross_r       <= '0;
+    end
+  end
+
+  assign o_cross = cross_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_means_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) eye_mean_r <= EYE_BITS'(2048)
+      && spread_mean_r <= EYE_BITS'(2048) && sum_mean_r <= SUM_MEAN_BITS'(393216));
+
+  a_cross_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cross_r <= cross_t'(CROSS_MAX)
+      && cross_r >= -cross_t'(CROSS_MAX));
+`endif
+
+endmodule
