@@ -1418,7 +1418,6 @@ that range is a saturation event of that sum.
 
 The window ends in the cycle with ``w >= L - 1``. It passes if it judged at
 least one word and ``8 * bad <= judged``, counting the words of that cycle.
-Of the bad words, those with ``|D| >= 8 * LIMIT`` are also counted as large.
 It holds a slip if LOCKED is set and ``|STEPS'| >= SLIP * 2^16``, where SLIP is
 CDR_SETTLE[23:16]. At the end of the window the state changes as listed below,
 in order of precedence, with MEAN_LIMIT taken from CDR_SETTLE[15:0].
@@ -1433,8 +1432,8 @@ judged``
 Passes otherwise                                       No change
 =====================================================  ==========================
 
-The window's judged, bad and large counts and both sums are cleared for the
-next window.
+The window's judged and bad counts and both sums are cleared for the next
+window.
 
 A window that fails or holds a slip after lock is a loss of lock, which arms
 the frequency detector again and keeps ``f``, so acquisition restarts from the
@@ -1444,7 +1443,7 @@ test keeps the acquisition gains until the windowed mean of ``D`` is near
 zero, which is when the integral path has taken up the frequency offset.
 
 A window that fails while the frequency detector is armed and with
-``8 * large <= judged`` failed on ambiguous symbols with small word sums, which
+``|SUM'| <= LIMIT * judged`` has a small mean word sum but a closed eye, which
 marks a false lock point of the detector. The ``floor(64 / C)`` cycles after its end are slew cycles, which
 move the phase by half a UI at every word width. The first slew after an
 acquisition start is positive (``P = C * 2^17``), and each later one takes

@@ -10,12 +10,15 @@ CDR_MODEL := $(wildcard dv/model/gbk_ref*.c) dv/model/gbk_chan.c
 
 # Runs: name, then the options of the sweep program, comma separated. The
 # reset coefficient set is the one in force after reset, the case set is the
-# starting set that software commits before it enables the loop.
+# starting set that software commits before it enables the loop. The case
+# set also runs without skew, where the detector has a stronger false point.
 CDR_RUNS := \
   s128_reset:-S,128 \
   s16_reset:-S,16 \
   s128_case:-S,128,-C,$(CDR_CASE) \
-  s16_case:-S,16,-C,$(CDR_CASE)
+  s16_case:-S,16,-C,$(CDR_CASE) \
+  s128_case_noskew:-S,128,-k,0,-C,$(CDR_CASE) \
+  s16_case_noskew:-S,16,-k,0,-C,$(CDR_CASE)
 
 # Two runs at a time. Every run goes ahead, and the target fails if any
 # start of any run missed the lock budget.

@@ -71,7 +71,6 @@ typedef struct {
   int      window_age;
   int      judged;
   int      bad;
-  int      large;
   int64_t  window_sum;
   int64_t  window_steps;
   int64_t  mean_a;
@@ -231,7 +230,6 @@ static void acquisition_start(void) {
   cdr.window_age   = 0;
   cdr.judged       = 0;
   cdr.bad          = 0;
-  cdr.large        = 0;
   cdr.window_sum   = 0;
   cdr.window_steps = 0;
   cdr.mean_a       = 0;
@@ -373,9 +371,9 @@ static void loop_clock(const term_t *word) {
   if (word->valid && (cdr.locked || cdr.window_age >= (window >> 1))) {
     cdr.judged++;
     cdr.window_sum = saturate(cdr.window_sum + d, SUM_BITS, &cdr.sum_sat_pending);
-    int large = d >= 8 * (int64_t)limit || -d >= 8 * (int64_t)limit;
-    if (large || (int64_t)word->ambiguous * 16 > (int64_t)ambig * gbk_m.symbols) cdr.bad++;
-    if (large) cdr.large++;
+    if (d >= 8 * (int64_t)limit || -d >= 8 * (int64_t)limit ||
+        (int64_t)word->ambiguous * 16 > (int64_t)ambig * gbk_m.symbols)
+      cdr.bad++;
   }
   window_end = cdr.window_age >= window - 1;
   if (window_end) passed = cdr.judged >= 1 && 8 * cdr.bad <= cdr.judged;
@@ -393,7 +391,7 @@ static void loop_clock(const term_t *word) {
     int64_t steps = cdr.window_steps < 0 ? -cdr.window_steps : cdr.window_steps;
     int slip = cdr.locked && steps >= slip_limit;
     if (slip) cdr.slip_pending = 1;
-    if (!passed && armed && 8 * cdr.large <= cdr.judged) {
+    if (!passed && armed && sum <= (int64_t)limit * cdr.judged) {
       cdr.slew_down = !cdr.slew_down;
       cdr.slew_left = SLEW_SPAN / step_clamp();
     }
@@ -407,7 +405,6 @@ static void loop_clock(const term_t *word) {
     cdr.window_age = 0;
     cdr.judged = 0;
     cdr.bad = 0;
-    cdr.large = 0;
     cdr.window_sum = 0;
     cdr.window_steps = 0;
   } else {
