@@ -336,8 +336,8 @@ module gbk_cdr_loop
   assign settle          = sum_magnitude <= settle_limit;
   assign slip            = locked_r && steps_magnitude >= (SETTLE_BITS'(i_cfg.slip) << SLIP_LSB);
 
-  // A window that fails unlocked on ambiguous symbols rather than on large_sum
-  // sums sits at a false lock point and starts a slew
+  // A window that fails on ambiguous symbols rather than on large sums sits
+  // at a false lock point, and while the detector is armed it starts a slew
   logic false_lock;
 
   assign false_lock = (RATIO_BITS'(large_total) << BAD_RATIO_LOG2) <= RATIO_BITS'(judged_total);
@@ -395,7 +395,7 @@ module gbk_cdr_loop
       end else if (settle) begin
         settled_nxt = 1'b1;
       end
-      if (!pass && !locked_r && false_lock) begin
+      if (!pass && armed && false_lock) begin
         slew_nxt         = SLEW_BITS'(SLEW_CYCLES);
         slew_up_nxt      = next_slew_up_r;
         next_slew_up_nxt = !next_slew_up_r;
