@@ -330,10 +330,19 @@ module gbk_cdr_loop
     end
   end
 
+  // The settle limit is MEAN_LIMIT times the window's judged count. The
+  // product is taken over the count before this cycle's word, and the word's
+  // own share of the limit is taken off the sum beside the multiplier.
+  logic [SETTLE_BITS:0] sum_beyond;
+  logic                 counted;
+
   assign sum_magnitude   = sum_total < 0 ? -SETTLE_BITS'(sum_total) : SETTLE_BITS'(sum_total);
   assign steps_magnitude = steps_total < 0 ? -SETTLE_BITS'(steps_total) : SETTLE_BITS'(steps_total);
-  assign settle_limit    = SETTLE_BITS'(i_cfg.mean_limit) * SETTLE_BITS'(judged_total);
-  assign settle          = sum_magnitude <= settle_limit;
+  assign counted         = judged && !(&judged_r);
+  assign sum_beyond      = counted ? (SETTLE_BITS + 1)'(sum_magnitude) - (SETTLE_BITS + 1)'(i_cfg.mean_limit)
+                                   : (SETTLE_BITS + 1)'(sum_magnitude);
+  assign settle_limit    = SETTLE_BITS'(i_cfg.mean_limit) * SETTLE_BITS'(judged_r);
+  assign settle          = $signed(sum_beyond) <= $signed({1'b0, settle_limit});
   assign slip            = locked_r && steps_magnitude >= (SETTLE_BITS'(i_cfg.slip) << SLIP_LSB);
 
   // A window that fails on ambiguous symbols rather than on large sums sits
