@@ -330,14 +330,23 @@ module gbk_cdr_loop
     end
   end
 
+  // The settle limit is MEAN_LIMIT times the window's judged count. The
+  // product is taken over the count before this cycle's word, and the word's
+  // own share of the limit is taken off the sum beside the multiplier.
+  logic [SETTLE_BITS:0] sum_beyond;
+  logic                 counted;
+
   assign sum_magnitude   = sum_total < 0 ? -SETTLE_BITS'(sum_total) : SETTLE_BITS'(sum_total);
   assign steps_magnitude = steps_total < 0 ? -SETTLE_BITS'(steps_total) : SETTLE_BITS'(steps_total);
-  assign settle_limit    = SETTLE_BITS'(i_cfg.mean_limit) * SETTLE_BITS'(judged_total);
-  assign settle          = sum_magnitude <= settle_limit;
+  assign counted         = judged && !(&judged_r);
+  assign sum_beyond      = counted ? (SETTLE_BITS + 1)'(sum_magnitude) - (SETTLE_BITS + 1)'(i_cfg.mean_limit)
+                                   : (SETTLE_BITS + 1)'(sum_magnitude);
+  assign settle_limit    = SETTLE_BITS'(i_cfg.mean_limit) * SETTLE_BITS'(judged_r);
+  assign settle          = $signed(sum_beyond) <= $signed({1'b0, settle_limit});
   assign slip            = locked_r && steps_magnitude >= (SETTLE_BITS'(i_cfg.slip) << SLIP_LSB);
 
-  // A window that fails unlocked on ambiguous symbols rather than on large_sum
-  // sums sits at a false lock point and starts a slew
+  // A window that fails on ambiguous symbols rather than on large sums sits
+  // at a false lock point, and while the detector is armed it starts a slew
   logic false_lock;
 
   assign false_lock = (RATIO_BITS'(large_total) << BAD_RATIO_LOG2) <= RATIO_BITS'(judged_total);
@@ -395,7 +404,7 @@ module gbk_cdr_loop
       end else if (settle) begin
         settled_nxt = 1'b1;
       end
-      if (!pass && !locked_r && false_lock) begin
+      if (!pass && armed && false_lock) begin
         slew_nxt         = SLEW_BITS'(SLEW_CYCLES);
         slew_up_nxt      = next_slew_up_r;
         next_slew_up_nxt = !next_slew_up_r;
