@@ -567,13 +567,15 @@ The lock detector judges windows as before, with the ambiguous test scaled
 per 16 symbols. Each window also sums the judged word sums and the clamped
 proportional steps in saturating 32-bit registers. The first sum steps the
 gear down once the mean word sum is near zero, and the second finds a slip
-after lock. A window that fails unlocked with few large word sums sits at a
-false lock point of the detector, where the eye is closed, and starts a slew
-of half a UI, with the sign alternating from one slew to the next. The slew
+after lock. A window that fails with a small mean word sum while the
+frequency detector is armed sits at a false lock point of the detector, where
+the eye is closed, and starts a slew of half a UI, with the sign alternating
+from one slew to the next. The slew
 replaces the proportional term by a full clamped step, so it never exceeds
-the step clamp. The settle test multiplies MEAN_LIMIT by the judged count
-of the window, a 16-bit product that is the longest setting path of the
-lock detector.
+the step clamp. The settle and slew tests multiply MEAN_LIMIT and LIMIT by
+the judged count of the window before the current word, and take the word's
+own share of the limit off the sum beside the multiplier. These products are
+the longest setting paths of the lock detector.
 
 9.4 Proof and assertions
 ------------------------

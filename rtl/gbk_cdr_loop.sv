@@ -50,7 +50,6 @@ module gbk_cdr_loop
   count_t               window_r;
   count_t               judged_r;
   count_t               bad_r;
-  count_t               large_r;
   window_sum_t          sum_r;
   window_sum_t          steps_r;
 
@@ -244,7 +243,6 @@ module gbk_cdr_loop
   ambiguous_t                  ambiguous_limit;
   count_t                      judged_total;
   count_t                      bad_total;
-  count_t                      large_total;
   count_t                      judged_more;
   count_t                      bad_more;
   logic                        pass_unjudged;
@@ -269,7 +267,6 @@ module gbk_cdr_loop
   // Counts stay below the window length, but saturate all the same
   assign judged_total = &judged_r ? judged_r : judged_r + count_t'(judged);
   assign bad_total = &bad_r ? bad_r : bad_r + count_t'(bad);
-  assign large_total = &large_r ? large_r : large_r + count_t'(judged && large_sum);
 
   // The verdict is formed for each outcome of this cycle's word and selected
   // by it, to keep the limit comparisons apart from the count comparison.
@@ -345,11 +342,17 @@ module gbk_cdr_loop
   assign settle          = $signed(sum_beyond) <= $signed({1'b0, settle_limit});
   assign slip            = locked_r && steps_magnitude >= (SETTLE_BITS'(i_cfg.slip) << SLIP_LSB);
 
-  // A window that fails on ambiguous symbols rather than on large sums sits
-  // at a false lock point, and while the detector is armed it starts a slew
-  logic false_lock;
+  // A window that fails with a small mean word sum sits at a false lock
+  // point, where the eye is closed, and while the detector is armed it starts
+  // a slew. The limit is LIMIT times the judged count, taken as above.
+  logic [SETTLE_BITS:0]   sum_over_limit;
+  logic [SETTLE_BITS-1:0] false_limit;
+  logic                   false_lock;
 
-  assign false_lock = (RATIO_BITS'(large_total) << BAD_RATIO_LOG2) <= RATIO_BITS'(judged_total);
+  assign sum_over_limit = counted ? (SETTLE_BITS + 1)'(sum_magnitude) - (SETTLE_BITS + 1)'(limit)
+                                  : (SETTLE_BITS + 1)'(sum_magnitude);
+  assign false_limit    = SETTLE_BITS'(limit) * SETTLE_BITS'(judged_r);
+  assign false_lock     = $signed(sum_over_limit) <= $signed({1'b0, false_limit});
 
   // ---------------------------------------------------------------------------
   // State
@@ -361,7 +364,6 @@ module gbk_cdr_loop
   count_t               window_nxt;
   count_t               judged_nxt;
   count_t               bad_nxt;
-  count_t               large_nxt;
   window_sum_t          sum_nxt;
   window_sum_t          steps_nxt;
   logic [SLEW_BITS-1:0] slew_nxt;
@@ -378,7 +380,6 @@ module gbk_cdr_loop
     window_nxt                 = window_r + 1'b1;
     judged_nxt                 = judged_total;
     bad_nxt                    = bad_total;
-    large_nxt                  = large_total;
     sum_nxt                    = sum_total;
     steps_nxt                  = steps_total;
     slew_nxt                   = slewing ? slew_r - 1'b1 : '0;
@@ -393,7 +394,6 @@ module gbk_cdr_loop
       window_nxt = '0;
       judged_nxt = '0;
       bad_nxt    = '0;
-      large_nxt  = '0;
       sum_nxt    = '0;
       steps_nxt  = '0;
       if (!pass || slip) begin
@@ -419,7 +419,6 @@ module gbk_cdr_loop
       window_nxt       = '0;
       judged_nxt       = '0;
       bad_nxt          = '0;
-      large_nxt        = '0;
       sum_nxt          = '0;
       steps_nxt        = '0;
       slew_nxt         = '0;
@@ -445,7 +444,6 @@ module gbk_cdr_loop
       window_r       <= '0;
       judged_r       <= '0;
       bad_r          <= '0;
-      large_r        <= '0;
       sum_r          <= '0;
       steps_r        <= '0;
       saturated_r    <= 1'b0;
@@ -461,7 +459,6 @@ module gbk_cdr_loop
       window_r    <= window_nxt;
       judged_r       <= judged_nxt;
       bad_r          <= bad_nxt;
-      large_r        <= large_nxt;
       sum_r          <= sum_nxt;
       steps_r        <= steps_nxt;
       saturated_r    <= saturated_nxt;
@@ -488,8 +485,7 @@ module gbk_cdr_loop
   assert property (@(posedge i_clk) disable iff (!i_rst_n) settled_r |-> locked_r);
 
   a_counts_judged :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_r <= judged_r && large_r <= bad_r
-      && judged_r <= window_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_r <= judged_r && judged_r <= window_r);
 
   a_no_x_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
