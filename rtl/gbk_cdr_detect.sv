@@ -152,12 +152,12 @@ module gbk_cdr_detect
   // from the port, so cycle 7 ends at the decisions.
   typedef logic signed [TRIPLE_BITS-1:0] triple_t;
 
-  sample_t [    SPAN-1:FIRST_OUTPUT]                      held_y_r;
-  triple_t [    SPAN-1:FIRST_OUTPUT]                      held_triple_r;
-  dec_t    [    SPAN-1:FIRST_HELD  ]                      held_tentative_r;
-  term_t   [TAP_SIGNS-1:0]          [TAP_OUTER_CASES-1:0] tap_multiple_r;
-  logic    [ SYMBOLS-1:0]                                 ambiguous_r;
-  logic                                                   term_valid_r;
+  sample_t [SPAN-1:FIRST_OUTPUT]                      held_y_r;
+  triple_t [SPAN-1:FIRST_OUTPUT]                      held_triple_r;
+  dec_t    [  SPAN-1:FIRST_HELD]                      held_tentative_r;
+  term_t   [      TAP_SIGNS-1:0][TAP_OUTER_CASES-1:0] tap_multiple_r;
+  logic    [        SYMBOLS-1:0]                      ambiguous_r;
+  logic                                               term_valid_r;
 
   always_ff @(posedge i_clk) begin
     for (int k = FIRST_OUTPUT; k < SPAN; k++) begin
@@ -202,9 +202,11 @@ module gbk_cdr_detect
       automatic dec_t previous = held_tentative_r[k-1];
       automatic dec_t current = held_tentative_r[k];
 
-      negative     = earlier[1] ^ current[1];
-      addend[n][0] = sample_product(held_y_r[k], held_triple_r[k], is_outer(previous), !previous[1]);
-      addend[n][1] = sample_product(held_y_r[k-1], held_triple_r[k-1], is_outer(current), current[1]);
+      negative = earlier[1] ^ current[1];
+      addend[n][0] =
+          sample_product(held_y_r[k], held_triple_r[k], is_outer(previous), !previous[1]);
+      addend[n][1] =
+          sample_product(held_y_r[k-1], held_triple_r[k-1], is_outer(current), current[1]);
       addend[n][2] = tap_multiple_r[negative][{is_outer(earlier), is_outer(current)}];
       addend[n][3] = tap_multiple_r[1][{2{is_outer(previous)}}];
     end
@@ -216,7 +218,9 @@ module gbk_cdr_detect
   detect_t inverted_ones;
 
   always_comb begin
-    case ({held_tentative_r[FIRST_OUTPUT][1], held_tentative_r[SPAN-1][1]})
+    case ({
+      held_tentative_r[FIRST_OUTPUT][1], held_tentative_r[SPAN-1][1]
+    })
       2'b10:   inverted_ones = detect_t'(SYMBOLS - 1);
       2'b01:   inverted_ones = detect_t'(SYMBOLS + 1);
       default: inverted_ones = detect_t'(SYMBOLS);
@@ -255,11 +259,11 @@ module gbk_cdr_detect
     );
   end
 
-  sum_rows_t sum_rows_r;
-  logic      sum_valid_r;
+  sum_rows_t                  sum_rows_r;
+  logic                       sum_valid_r;
 
-  logic [COUNT_BITS-1:0] count_nxt;
-  logic [COUNT_BITS-1:0] count_r;
+  logic      [COUNT_BITS-1:0] count_nxt;
+  logic      [COUNT_BITS-1:0] count_r;
 
   always_comb begin
     count_nxt = '0;
@@ -315,9 +319,7 @@ module gbk_cdr_detect
   ));
 
   a_sum_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sum_valid_r |-> !$isunknown(
-      sum_rows_r
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sum_valid_r |-> !$isunknown(sum_rows_r));
 `endif
 
 endmodule

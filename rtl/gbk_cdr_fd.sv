@@ -8,14 +8,14 @@ module gbk_cdr_fd
 #(
     parameter int SYMBOLS = 128
 ) (
-    input  logic                i_clk,
-    input  logic                i_rst_n,
-    input  logic                i_restart,
-    input  logic                i_used,
-    input  detect_t             i_detect,
-    input  ambiguous_t          i_ambiguous,
-    input  logic       [   2:0] i_mean_shift,
-    output cross_t              o_cross
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_restart,
+    input  logic             i_used,
+    input  detect_t          i_detect,
+    input  ambiguous_t       i_ambiguous,
+    input  logic       [2:0] i_mean_shift,
+    output cross_t           o_cross
 );
 
   localparam int WORD_SHIFT = word_shift(SYMBOLS);
@@ -30,14 +30,14 @@ module gbk_cdr_fd
   // word's own sum and count close the block in its last cycle.
   logic    [BLOCK_BITS-1:0] block_r;
   detect_t                  block_sum_r;
-  logic    [ EYE_BITS-1:0]  block_count_r;
+  logic    [  EYE_BITS-1:0] block_count_r;
   logic                     block_good_r;
   logic                     previous_good_r;
 
   logic                     block_last;
   detect_t                  word_sum;
   detect_t                  block_sum;
-  logic    [ EYE_BITS-1:0]  block_count;
+  logic    [  EYE_BITS-1:0] block_count;
   logic                     block_good;
 
   assign block_last  = WORD_SHIFT == 0 || block_r == BLOCK_BITS'((1 << WORD_SHIFT) - 1);
@@ -49,11 +49,11 @@ module gbk_cdr_fd
   // ---------------------------------------------------------------------------
   // Normalization by leading-one shifts
   // ---------------------------------------------------------------------------
-  logic [SUM_MEAN_BITS-1:0] sum_mean_r;
-  logic [EYE_BITS-1:0]      eye_mean_r;
-  logic [EYE_BITS-1:0]      spread_mean_r;
-  normal_t                  sum_previous_r;
-  normal_t                  spread_previous_r;
+  logic    [SUM_MEAN_BITS-1:0] sum_mean_r;
+  logic    [     EYE_BITS-1:0] eye_mean_r;
+  logic    [     EYE_BITS-1:0] spread_mean_r;
+  normal_t                     sum_previous_r;
+  normal_t                     spread_previous_r;
 
   function automatic logic [4:0] leading_one(logic [SUM_MEAN_BITS-1:0] value);
     logic [4:0] position;
@@ -71,21 +71,22 @@ module gbk_cdr_fd
   endfunction
 
   // Eye metric: the block's ambiguous count against its running mean
-  logic signed [EYE_BITS:0] spread;
+  logic signed [  EYE_BITS:0] spread;
   logic        [EYE_BITS-1:0] eye;
 
   assign eye    = block_count << 4;
   assign spread = $signed({1'b0, eye}) - $signed({1'b0, eye_mean_r});
 
   logic signed [SCALED_SUM_BITS-1:0] sum_scaled;
-  logic signed [SCALED_EYE_BITS:0]   spread_scaled;
+  logic signed [  SCALED_EYE_BITS:0] spread_scaled;
   normal_t                           sum_normal;
   normal_t                           spread_normal;
 
-  assign sum_scaled    = (SCALED_SUM_BITS'(block_sum) <<< 4) >>> leading_one(sum_mean_r);
-  assign spread_scaled = ((SCALED_EYE_BITS + 1)'(spread) <<< 4)
-      >>> leading_one(SUM_MEAN_BITS'(spread_mean_r));
-  assign sum_normal    = clamp_normal(sum_scaled);
+  assign sum_scaled = (SCALED_SUM_BITS'(block_sum) <<< 4) >>> leading_one(sum_mean_r);
+  assign spread_scaled = ((SCALED_EYE_BITS + 1)'(spread) <<< 4) >>> leading_one(
+      SUM_MEAN_BITS'(spread_mean_r)
+  );
+  assign sum_normal = clamp_normal(sum_scaled);
   assign spread_normal = clamp_normal(SCALED_SUM_BITS'(spread_scaled));
 
   // ---------------------------------------------------------------------------
@@ -100,11 +101,11 @@ module gbk_cdr_fd
 
   // Each mean moves by a floor of part of its distance to the input, so it
   // stays within the input's range and needs no saturation.
-  logic signed [SUM_MEAN_BITS:0]    sum_distance;
-  logic signed [EYE_BITS:0]         eye_distance;
-  logic signed [EYE_BITS+1:0]       spread_distance;
-  logic        [SUM_MEAN_BITS-1:0]  sum_magnitude;
-  logic        [EYE_BITS-1:0]       spread_magnitude;
+  logic signed [  SUM_MEAN_BITS:0] sum_distance;
+  logic signed [       EYE_BITS:0] eye_distance;
+  logic signed [     EYE_BITS+1:0] spread_distance;
+  logic        [SUM_MEAN_BITS-1:0] sum_magnitude;
+  logic        [     EYE_BITS-1:0] spread_magnitude;
 
   assign sum_magnitude    = SUM_MEAN_BITS'(block_sum < 0 ? -block_sum : block_sum);
   assign spread_magnitude = EYE_BITS'(spread < 0 ? -spread : spread);
@@ -113,12 +114,16 @@ module gbk_cdr_fd
   assign spread_distance  = $signed({2'b0, spread_magnitude}) - $signed({2'b0, spread_mean_r});
 
   logic [SUM_MEAN_BITS-1:0] sum_mean_next;
-  logic [EYE_BITS-1:0]      eye_mean_next;
-  logic [EYE_BITS-1:0]      spread_mean_next;
+  logic [     EYE_BITS-1:0] eye_mean_next;
+  logic [     EYE_BITS-1:0] spread_mean_next;
 
-  assign sum_mean_next    = SUM_MEAN_BITS'($signed({1'b0, sum_mean_r}) + (sum_distance >>> i_mean_shift));
-  assign eye_mean_next    = EYE_BITS'($signed({1'b0, eye_mean_r}) + (eye_distance >>> i_mean_shift));
-  assign spread_mean_next = EYE_BITS'($signed({2'b0, spread_mean_r}) + (spread_distance >>> i_mean_shift));
+  assign sum_mean_next = SUM_MEAN_BITS'($signed(
+      {1'b0, sum_mean_r}
+  ) + (sum_distance >>> i_mean_shift));
+  assign eye_mean_next = EYE_BITS'($signed({1'b0, eye_mean_r}) + (eye_distance >>> i_mean_shift));
+  assign spread_mean_next = EYE_BITS'($signed(
+      {2'b0, spread_mean_r}
+  ) + (spread_distance >>> i_mean_shift));
 
   // ---------------------------------------------------------------------------
   // State

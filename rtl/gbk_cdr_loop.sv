@@ -40,20 +40,20 @@ module gbk_cdr_loop
 
   assign restart = !i_cfg.en || i_soft_rst;
 
-  phase_t               phase_r;
-  freq_t                freq_r;
-  logic                 locked_r;
-  logic                 settled_r;
-  logic [SLEW_BITS-1:0] slew_r;
-  logic                 slew_up_r;
-  logic                 next_slew_up_r;
-  count_t               window_r;
-  count_t               judged_r;
-  count_t               bad_r;
-  window_sum_t          sum_r;
-  window_sum_t          steps_r;
+  phase_t                      phase_r;
+  freq_t                       freq_r;
+  logic                        locked_r;
+  logic                        settled_r;
+  logic        [SLEW_BITS-1:0] slew_r;
+  logic                        slew_up_r;
+  logic                        next_slew_up_r;
+  count_t                      window_r;
+  count_t                      judged_r;
+  count_t                      bad_r;
+  window_sum_t                 sum_r;
+  window_sum_t                 steps_r;
 
-  logic                 armed;
+  logic                        armed;
 
   assign armed = !locked_r && i_cfg.fd_en;
 
@@ -214,7 +214,7 @@ module gbk_cdr_loop
   logic                      freq_clamped;
 
   assign fd_shifted = (FD_BITS'(cross_product) <<< GAIN_BITS) >>> (i_cfg.fd_shift + 5'(WORD_SHIFT));
-  assign fd_term    = armed ? fd_shifted : '0;
+  assign fd_term = armed ? fd_shifted : '0;
   assign freq_sum = step_t'(freq_r) + integral_r + step_t'(fd_term);
 
   always_comb begin
@@ -287,24 +287,24 @@ module gbk_cdr_loop
   function automatic window_sum_t add_saturated(window_sum_t sum, window_sum_t addend,
                                                 output logic saturated);
     logic signed [WINDOW_SUM_BITS:0] total;
-    total     = (WINDOW_SUM_BITS + 1)'(sum) + (WINDOW_SUM_BITS + 1)'(addend);
+    total = (WINDOW_SUM_BITS + 1)'(sum) + (WINDOW_SUM_BITS + 1)'(addend);
     saturated = total > (WINDOW_SUM_BITS + 1)'(WINDOW_SUM_MAX) || total < (WINDOW_SUM_BITS + 1)'(WINDOW_SUM_MIN);
     if (total > (WINDOW_SUM_BITS + 1)'(WINDOW_SUM_MAX)) return WINDOW_SUM_MAX;
     if (total < (WINDOW_SUM_BITS + 1)'(WINDOW_SUM_MIN)) return WINDOW_SUM_MIN;
     return window_sum_t'(total);
   endfunction
 
-  step_t                           proportional;
-  step_t                           proportional_step;
-  window_sum_t                     sum_total;
-  window_sum_t                     steps_total;
-  logic                            sum_clamped;
-  logic                            steps_clamped;
-  logic        [SETTLE_BITS-1:0]   sum_magnitude;
-  logic        [SETTLE_BITS-1:0]   steps_magnitude;
-  logic        [SETTLE_BITS-1:0]   settle_limit;
-  logic                            settle;
-  logic                            slip;
+  step_t                         proportional;
+  step_t                         proportional_step;
+  window_sum_t                   sum_total;
+  window_sum_t                   steps_total;
+  logic                          sum_clamped;
+  logic                          steps_clamped;
+  logic        [SETTLE_BITS-1:0] sum_magnitude;
+  logic        [SETTLE_BITS-1:0] steps_magnitude;
+  logic        [SETTLE_BITS-1:0] settle_limit;
+  logic                          settle;
+  logic                          slip;
 
   assign proportional = slewing ? slew_step : proportional_r;
 
@@ -333,44 +333,44 @@ module gbk_cdr_loop
   logic [SETTLE_BITS:0] sum_beyond;
   logic                 counted;
 
-  assign sum_magnitude   = sum_total < 0 ? -SETTLE_BITS'(sum_total) : SETTLE_BITS'(sum_total);
+  assign sum_magnitude = sum_total < 0 ? -SETTLE_BITS'(sum_total) : SETTLE_BITS'(sum_total);
   assign steps_magnitude = steps_total < 0 ? -SETTLE_BITS'(steps_total) : SETTLE_BITS'(steps_total);
-  assign counted         = judged && !(&judged_r);
+  assign counted = judged && !(&judged_r);
   assign sum_beyond      = counted ? (SETTLE_BITS + 1)'(sum_magnitude) - (SETTLE_BITS + 1)'(i_cfg.mean_limit)
                                    : (SETTLE_BITS + 1)'(sum_magnitude);
-  assign settle_limit    = SETTLE_BITS'(i_cfg.mean_limit) * SETTLE_BITS'(judged_r);
-  assign settle          = $signed(sum_beyond) <= $signed({1'b0, settle_limit});
-  assign slip            = locked_r && steps_magnitude >= (SETTLE_BITS'(i_cfg.slip) << SLIP_LSB);
+  assign settle_limit = SETTLE_BITS'(i_cfg.mean_limit) * SETTLE_BITS'(judged_r);
+  assign settle = $signed(sum_beyond) <= $signed({1'b0, settle_limit});
+  assign slip = locked_r && steps_magnitude >= (SETTLE_BITS'(i_cfg.slip) << SLIP_LSB);
 
   // A window that fails with a small mean word sum sits at a false lock
   // point, where the eye is closed, and while the detector is armed it starts
   // a slew. The limit is LIMIT times the judged count, taken as above.
-  logic [SETTLE_BITS:0]   sum_over_limit;
+  logic [  SETTLE_BITS:0] sum_over_limit;
   logic [SETTLE_BITS-1:0] false_limit;
   logic                   false_lock;
 
   assign sum_over_limit = counted ? (SETTLE_BITS + 1)'(sum_magnitude) - (SETTLE_BITS + 1)'(limit)
                                   : (SETTLE_BITS + 1)'(sum_magnitude);
-  assign false_limit    = SETTLE_BITS'(limit) * SETTLE_BITS'(judged_r);
-  assign false_lock     = $signed(sum_over_limit) <= $signed({1'b0, false_limit});
+  assign false_limit = SETTLE_BITS'(limit) * SETTLE_BITS'(judged_r);
+  assign false_lock = $signed(sum_over_limit) <= $signed({1'b0, false_limit});
 
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  phase_t               phase_nxt;
-  freq_t                freq_nxt;
-  logic                 locked_nxt;
-  logic                 settled_nxt;
-  count_t               window_nxt;
-  count_t               judged_nxt;
-  count_t               bad_nxt;
-  window_sum_t          sum_nxt;
-  window_sum_t          steps_nxt;
-  logic [SLEW_BITS-1:0] slew_nxt;
-  logic                 slew_up_nxt;
-  logic                 next_slew_up_nxt;
-  logic                 saturated_nxt;
-  cdr_events_t          events_nxt;
+  phase_t                      phase_nxt;
+  freq_t                       freq_nxt;
+  logic                        locked_nxt;
+  logic                        settled_nxt;
+  count_t                      window_nxt;
+  count_t                      judged_nxt;
+  count_t                      bad_nxt;
+  window_sum_t                 sum_nxt;
+  window_sum_t                 steps_nxt;
+  logic        [SLEW_BITS-1:0] slew_nxt;
+  logic                        slew_up_nxt;
+  logic                        next_slew_up_nxt;
+  logic                        saturated_nxt;
+  cdr_events_t                 events_nxt;
 
   always_comb begin
     phase_nxt                  = phase_step;
@@ -432,6 +432,7 @@ module gbk_cdr_loop
   logic        saturated_r;
   cdr_events_t events_r;
 
+  // Loop state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       phase_r        <= '0;
@@ -441,12 +442,6 @@ module gbk_cdr_loop
       slew_r         <= '0;
       slew_up_r      <= 1'b1;
       next_slew_up_r <= 1'b1;
-      window_r       <= '0;
-      judged_r       <= '0;
-      bad_r          <= '0;
-      sum_r          <= '0;
-      steps_r        <= '0;
-      saturated_r    <= 1'b0;
       events_r       <= '0;
     end else begin
       phase_r        <= phase_nxt;
@@ -456,13 +451,26 @@ module gbk_cdr_loop
       slew_r         <= slew_nxt;
       slew_up_r      <= slew_up_nxt;
       next_slew_up_r <= next_slew_up_nxt;
-      window_r    <= window_nxt;
-      judged_r       <= judged_nxt;
-      bad_r          <= bad_nxt;
-      sum_r          <= sum_nxt;
-      steps_r        <= steps_nxt;
-      saturated_r    <= saturated_nxt;
       events_r       <= events_nxt;
+    end
+  end
+
+  // Window counts and sums
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_r    <= '0;
+      judged_r    <= '0;
+      bad_r       <= '0;
+      sum_r       <= '0;
+      steps_r     <= '0;
+      saturated_r <= 1'b0;
+    end else begin
+      window_r    <= window_nxt;
+      judged_r    <= judged_nxt;
+      bad_r       <= bad_nxt;
+      sum_r       <= sum_nxt;
+      steps_r     <= steps_nxt;
+      saturated_r <= saturated_nxt;
     end
   end
 

@@ -599,9 +599,6 @@ module gbk_regs
       irq_status_r  <= '0;
       cal_sat_r     <= '0;
       cdr_sat_r     <= 1'b0;
-      cdr_slip_r      <= 1'b0;
-      cdr_sum_sat_r   <= 1'b0;
-      cdr_steps_sat_r <= 1'b0;
       adapt_limit_r <= 1'b0;
     end else begin
       clip_r <= (clip_r & ~clip_clear) | i_clip;
@@ -611,14 +608,24 @@ module gbk_regs
                      | cal_status.saturated;
       cdr_sat_r     <= (cdr_sat_r && !(write_id == REG_CDR_STATUS && clear[CDR_SAT_BIT]))
                      || cdr_status.freq_saturated;
-      cdr_slip_r <= (cdr_slip_r && !(write_id == REG_CDR_STATUS && clear[CDR_SLIP_BIT]))
-                  || i_cdr_events.slip;
-      cdr_sum_sat_r <= (cdr_sum_sat_r && !(write_id == REG_CDR_STATUS && clear[CDR_SUM_SAT_BIT]))
-                     || i_cdr_events.sum_saturated;
-      cdr_steps_sat_r <= (cdr_steps_sat_r && !(write_id == REG_CDR_STATUS && clear[CDR_STEPS_SAT_BIT]))
-                       || i_cdr_events.steps_saturated;
       adapt_limit_r <= (adapt_limit_r && !(write_id == REG_ADAPT_STATUS && clear[ADAPT_LIMIT_BIT]))
                      || adapt_status.limit_reached;
+    end
+  end
+
+  // CDR slip and window sum saturation, sticky
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cdr_slip_r      <= 1'b0;
+      cdr_sum_sat_r   <= 1'b0;
+      cdr_steps_sat_r <= 1'b0;
+    end else begin
+      cdr_slip_r <= (cdr_slip_r && !(write_id == REG_CDR_STATUS && clear[CDR_SLIP_BIT]))
+          || i_cdr_events.slip;
+      cdr_sum_sat_r <= (cdr_sum_sat_r && !(write_id == REG_CDR_STATUS && clear[CDR_SUM_SAT_BIT]))
+          || i_cdr_events.sum_saturated;
+      cdr_steps_sat_r <= (cdr_steps_sat_r && !(write_id == REG_CDR_STATUS && clear[CDR_STEPS_SAT_BIT]))
+          || i_cdr_events.steps_saturated;
     end
   end
 
