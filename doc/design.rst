@@ -498,6 +498,7 @@ Cycle  Module              Work
 9      gbk_cdr_loop        Gear, gain shifts of the proportional and
                            integral terms, magnitude of the word sum
 10     gbk_cdr_loop        Phase step, frequency accumulator, lock detector
+10     gbk_cdr_fd          Block sums, normalized cross product and means
 =====  ==================  ===================================================
 
 9.1 Detector
@@ -561,7 +562,9 @@ takes the position of the leading one of each mean and shifts the scaled
 block value by it, so the detector has no divider. The block sums, the
 leading-one shifts, the two 8-bit products and the means all come from
 registers in cycle 10, and the product is registered and applied to the
-accumulator in the next update.
+accumulator in the next update. The means are formed for all eight values of
+MEAN_SHIFT and the setting selects one, so the setting meets only a
+multiplexer.
 
 The lock detector judges windows as before, with the ambiguous test scaled
 per 16 symbols. Each window also sums the judged word sums and the clamped

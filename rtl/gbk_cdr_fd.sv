@@ -43,7 +43,7 @@ module gbk_cdr_fd
   assign block_last  = WORD_SHIFT == 0 || block_r == BLOCK_BITS'((1 << WORD_SHIFT) - 1);
   assign word_sum    = i_detect >>> WORD_SHIFT;
   assign block_sum   = block_sum_r + word_sum;
-  assign block_count = EYE_BITS'(block_count_r) + EYE_BITS'(i_ambiguous);
+  assign block_count = block_count_r + EYE_BITS'(i_ambiguous);
   assign block_good  = block_good_r && i_used;
 
   // ---------------------------------------------------------------------------
@@ -113,17 +113,31 @@ module gbk_cdr_fd
   assign eye_distance     = spread;
   assign spread_distance  = $signed({2'b0, spread_magnitude}) - $signed({2'b0, spread_mean_r});
 
+  // The means are formed for every MEAN_SHIFT and the setting selects one, so
+  // it meets only a multiplexer on its way to the registers.
+  localparam int MEAN_SHIFTS = 8;
+
+  logic [SUM_MEAN_BITS-1:0] sum_mean_by_shift   [MEAN_SHIFTS];
+  logic [     EYE_BITS-1:0] eye_mean_by_shift   [MEAN_SHIFTS];
+  logic [     EYE_BITS-1:0] spread_mean_by_shift[MEAN_SHIFTS];
+
+  always_comb begin
+    for (int shift = 0; shift < MEAN_SHIFTS; shift++) begin
+      sum_mean_by_shift[shift] =
+          SUM_MEAN_BITS'($signed({1'b0, sum_mean_r}) + (sum_distance >>> shift));
+      eye_mean_by_shift[shift] = EYE_BITS'($signed({1'b0, eye_mean_r}) + (eye_distance >>> shift));
+      spread_mean_by_shift[shift] =
+          EYE_BITS'($signed({2'b0, spread_mean_r}) + (spread_distance >>> shift));
+    end
+  end
+
   logic [SUM_MEAN_BITS-1:0] sum_mean_next;
   logic [     EYE_BITS-1:0] eye_mean_next;
   logic [     EYE_BITS-1:0] spread_mean_next;
 
-  assign sum_mean_next = SUM_MEAN_BITS'($signed(
-      {1'b0, sum_mean_r}
-  ) + (sum_distance >>> i_mean_shift));
-  assign eye_mean_next = EYE_BITS'($signed({1'b0, eye_mean_r}) + (eye_distance >>> i_mean_shift));
-  assign spread_mean_next = EYE_BITS'($signed(
-      {2'b0, spread_mean_r}
-  ) + (spread_distance >>> i_mean_shift));
+  assign sum_mean_next    = sum_mean_by_shift[i_mean_shift];
+  assign eye_mean_next    = eye_mean_by_shift[i_mean_shift];
+  assign spread_mean_next = spread_mean_by_shift[i_mean_shift];
 
   // ---------------------------------------------------------------------------
   // State
