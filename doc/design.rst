@@ -513,15 +513,19 @@ with the sum of the speculative thresholds of slicers 1 and 2, which is the
 same as comparing ``y`` with their midpoint, so the CDR needs neither a copy
 of the slicer group nor the midpoint's add. Cycle 7 ends with the tentative
 decisions, because every threshold fans out to all symbols straight from the
-port. The outputs, the decisions and the DFE tap are registered with them.
+port. The outputs and their triples, the multiples of the DFE tap and each
+symbol's own selects, decoded from the decisions, are registered with them,
+so that no decision fans out across the word in cycle 8.
 
 The term ``u[n] a[n-1] - u[n-1] a[n]`` is expanded into the sample products
 and a tap product, ``b (a[n-2] a[n] - a[n-1]^2)``. Every product is a
 sample or the DFE tap times a constant from a small set. In cycle 8 the
-multiples ``y``, ``3y`` and their negatives of every output, and ``b``,
-``3b``, ``9b`` and their negatives, are formed, the registered decisions
-select four addends per symbol, and all addends of the word are summed at
-the 20-bit width of the word sum. The detector carries the last three
+registered selects pick four addends per symbol: ``y`` or ``3y`` for each
+sample product, inverted bitwise where the product is negative, and two of
+``b``, ``3b``, ``9b`` and their negatives. The ones that the inversions leave
+out add up to ``S - d[-1][1] + d[S-1][1]`` over the word and enter as one
+more row. All rows of the word are reduced to eight carry-save rows at the
+20-bit width of the word sum, and the loop adds them in cycle 9. The detector carries the last three
 outputs of the previous valid word and slices them again with the current
 word's set, so a word boundary needs no stored decisions.
 

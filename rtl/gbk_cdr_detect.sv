@@ -24,7 +24,6 @@ module gbk_cdr_detect
   localparam int COUNT_BITS = $clog2(SYMBOLS + 1);
   localparam int TERM_LIMIT = 3072;
   localparam int ADDENDS = 4;
-  localparam int FIRST_HELD = HISTORY - 2;
   localparam int FIRST_OUTPUT = HISTORY - 1;
   localparam int TRIPLE_BITS = SAMPLE_BITS + 2;
 
@@ -147,14 +146,50 @@ module gbk_cdr_detect
     tap_multiple_nxt[1][3] = -nine;
   end
 
-  // The outputs, their triples, the decisions and the tap multiples go to
-  // cycle 8, which forms the terms. The thresholds fan out to every symbol
-  // from the port, so cycle 7 ends at the decisions.
+  // The outputs, their triples, the tap multiples and each symbol's own
+  // selects go to cycle 8, which forms the terms. The thresholds fan out to
+  // every symbol from the port, so cycle 7 ends at the decisions, and the
+  // selects are decoded there so that no decision fans out across the word in
+  // cycle 8.
   typedef logic signed [TRIPLE_BITS-1:0] triple_t;
+
+  // Tap product b a[n-2] a[n], one-hot over +b, +3b, +9b, -b, -3b and -9b
+  localparam int TAP_CHOICES = 6;
+
+  typedef struct packed {
+    logic                   first_outer;
+    logic                   first_negative;
+    logic                   second_outer;
+    logic                   second_negative;
+    logic [TAP_CHOICES-1:0] tap;
+  } select_t;
+
+  function automatic select_t decode(dec_t earlier, dec_t previous, dec_t current);
+    select_t       select;
+    logic    [1:0] outer_count;
+    logic          negative;
+    select.first_outer                 = is_outer(previous);
+    select.first_negative              = !previous[1];
+    select.second_outer                = is_outer(current);
+    select.second_negative             = current[1];
+    negative                           = earlier[1] ^ current[1];
+    outer_count                        = 2'(is_outer(earlier)) + 2'(is_outer(current));
+    select.tap                         = '0;
+    select.tap[3*negative+outer_count] = 1'b1;
+    return select;
+  endfunction
+
+  select_t [SYMBOLS-1:0] select_nxt;
+
+  always_comb begin
+    for (int n = 0; n < SYMBOLS; n++) begin
+      select_nxt[n] = decode(tentative[n+HISTORY-2], tentative[n+HISTORY-1], tentative[n+HISTORY]);
+    end
+  end
 
   sample_t [SPAN-1:FIRST_OUTPUT]                      held_y_r;
   triple_t [SPAN-1:FIRST_OUTPUT]                      held_triple_r;
-  dec_t    [  SPAN-1:FIRST_HELD]                      held_tentative_r;
+  select_t [        SYMBOLS-1:0]                      select_r;
   term_t   [      TAP_SIGNS-1:0][TAP_OUTER_CASES-1:0] tap_multiple_r;
   logic    [        SYMBOLS-1:0]                      ambiguous_r;
   logic                                               term_valid_r;
@@ -164,9 +199,9 @@ module gbk_cdr_detect
       held_y_r[k]      <= span[k];
       held_triple_r[k] <= triple_t'(span[k]) + (triple_t'(span[k]) <<< 1);
     end
-    held_tentative_r <= tentative[SPAN-1:FIRST_HELD];
-    tap_multiple_r   <= tap_multiple_nxt;
-    ambiguous_r      <= ambiguous_nxt;
+    select_r       <= select_nxt;
+    tap_multiple_r <= tap_multiple_nxt;
+    ambiguous_r    <= ambiguous_nxt;
   end
 
   always_ff @(posedge i_clk) begin
@@ -192,37 +227,41 @@ module gbk_cdr_detect
     return negative ? ~magnitude : magnitude;
   endfunction
 
+  function automatic term_t tap_product(logic [TAP_CHOICES-1:0] choice,
+                                        term_t [TAP_SIGNS-1:0][TAP_OUTER_CASES-1:0] multiple);
+    return ({TERM_BITS{choice[0]}} & multiple[0][0]) | ({TERM_BITS{choice[1]}} & multiple[0][1])
+        | ({TERM_BITS{choice[2]}} & multiple[0][3]) | ({TERM_BITS{choice[3]}} & multiple[1][0])
+        | ({TERM_BITS{choice[4]}} & multiple[1][1]) | ({TERM_BITS{choice[5]}} & multiple[1][3]);
+  endfunction
+
   term_t [SYMBOLS-1:0][ADDENDS-1:0] addend;
 
   always_comb begin
     for (int n = 0; n < SYMBOLS; n++) begin
-      automatic int   k = n + HISTORY;
-      automatic logic negative;
-      automatic dec_t earlier = held_tentative_r[k-2];
-      automatic dec_t previous = held_tentative_r[k-1];
-      automatic dec_t current = held_tentative_r[k];
+      automatic int k = n + HISTORY;
+      automatic select_t select = select_r[n];
 
-      negative = earlier[1] ^ current[1];
       addend[n][0] =
-          sample_product(held_y_r[k], held_triple_r[k], is_outer(previous), !previous[1]);
-      addend[n][1] =
-          sample_product(held_y_r[k-1], held_triple_r[k-1], is_outer(current), current[1]);
-      addend[n][2] = tap_multiple_r[negative][{is_outer(earlier), is_outer(current)}];
-      addend[n][3] = tap_multiple_r[1][{2{is_outer(previous)}}];
+          sample_product(held_y_r[k], held_triple_r[k], select.first_outer, select.first_negative);
+      addend[n][1] = sample_product(held_y_r[k-1], held_triple_r[k-1], select.second_outer,
+                                    select.second_negative);
+      addend[n][2] = tap_product(select.tap, tap_multiple_r);
+      addend[n][3] = tap_multiple_r[1][{2{select.first_outer}}];
     end
   end
 
   // The first sample product of symbol n is negative when d[n-1] < 2 and the
   // second when d[n] >= 2, so the ones left out by the inversions add up to
-  // S - d[-1][1] + d[S-1][1] over the word.
+  // S - d[-1][1] + d[S-1][1] over the word, where d[-1][1] is the inverse of
+  // the first symbol's first sign.
   detect_t inverted_ones;
 
   always_comb begin
     case ({
-      held_tentative_r[FIRST_OUTPUT][1], held_tentative_r[SPAN-1][1]
+      select_r[0].first_negative, select_r[SYMBOLS-1].second_negative
     })
-      2'b10:   inverted_ones = detect_t'(SYMBOLS - 1);
-      2'b01:   inverted_ones = detect_t'(SYMBOLS + 1);
+      2'b00:   inverted_ones = detect_t'(SYMBOLS - 1);
+      2'b11:   inverted_ones = detect_t'(SYMBOLS + 1);
       default: inverted_ones = detect_t'(SYMBOLS);
     endcase
   end
@@ -298,10 +337,10 @@ module gbk_cdr_detect
 `ifndef SYNTHESIS
   // Each term is its four addends and the ones of its inverted products
   function automatic logic terms_in_range(term_t [SYMBOLS-1:0][ADDENDS-1:0] addends,
-                                          dec_t [SPAN-1:FIRST_HELD] decisions);
+                                          select_t [SYMBOLS-1:0] selects);
     int term;
     for (int n = 0; n < SYMBOLS; n++) begin
-      term = int'(!decisions[n+HISTORY-1][1]) + int'(decisions[n+HISTORY][1]);
+      term = int'(selects[n].first_negative) + int'(selects[n].second_negative);
       for (int i = 0; i < ADDENDS; i++) term += int'(addends[n][i]);
       if (term > TERM_LIMIT || term < -TERM_LIMIT) return 1'b0;
     end
@@ -310,7 +349,7 @@ module gbk_cdr_detect
 
   a_term_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) term_valid_r |-> terms_in_range(
-      addend, held_tentative_r
+      addend, select_r
   ));
 
   a_no_x_valid :
