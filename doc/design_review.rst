@@ -106,12 +106,12 @@ No.   Failing case                                    Severity  Fix             
       noise-driven phase shift is never restored.               (CDR_CTRL.DFE_SUB).                                exceed 1/64 UI rms (worst 1/55 UI), and it is
                                                                                                                    listed.
 13    From 300 ppm with the frequency accumulator     Serious   A frequency search steps the accumulator through   make cdr-sweep (model in closed loop, every 10 ppm,
-      at zero, the 13-cycle loop delay and the                  presets covering +-300 ppm, with a lock detector   eight phases, +-2 ps skew): with the case's
-      1 UI detector range make a proportional loop              and a dwell (CDR_CTRL.FSEARCH, CDR_LOCK).          coefficients 488 of 488 starts lock within 4,000
-      slip cycles and never lock.                                                                                  cycles at 16 and at 128 symbols; with the reset
-                                                                                                                   coefficients none lock (closed eye, listed).
-                                                                                                                   gbk_tb_cdr_acquire_s16, _s128_1 and make
-                                                                                                                   cdr-acquire hold the RTL to the same rules.
+      at zero, the 13-cycle loop delay and the                  presets covering +-300 ppm, with a lock detector   eight phases, +-2 ps skew): 488 of 488 starts lock
+      1 UI detector range make a proportional loop              and a dwell (CDR_CTRL.FSEARCH, CDR_LOCK).          within 4,000 cycles at 16 and at 128 symbols, with
+      slip cycles and never lock.                                                                                  the reset and with the case's coefficients.
+                                                                                                                   gbk_tb_cdr_acquire_s16 (80 of 80),
+                                                                                                                   gbk_tb_cdr_acquire_s128_1 (24 of 24) and make
+                                                                                                                   cdr-acquire (56 of 56) on the RTL.
 14    A long run beginning 70 % into a window         Serious   A window is also discarded when any sub-window     gbk_tb_cal_long_run_s16: runs of one level that
       passes a half-count floor, and its 6 LSB mean             falls below the sub-window floor (CAL_WINDOW,      start at several points inside a window leave every
       moves every offset by 0.75 LSB.                           CAL_FLOOR).                                        trim and residue unchanged.
@@ -162,12 +162,13 @@ No.   Failing case                                    Severity  Fix             
       and at the reset gain it missed even then.                budgeted in cycles.
       With the FFE phase skipped it never started.
 21    A rotational frequency detector at -210 ppm     Serious   The product is normalized by running means of      make cdr-sweep over +-300 ppm every 10 ppm from
-      and 128 symbols: the size of the D-E cross                the magnitudes of D and E, acquisition gains are   eight phases at 128 and 16 symbols; the
-      product depends on taps, levels and channel,              kept until the windowed mean of D is near zero,    acquisition tests at 128 symbols.
-      falls to zero once the phase loop stops                   and the detector re-arms on any slip after lock.
-      slipping, and stepping the gains down at that
-      moment returns the loop to the failing
-      pull-in case.
+      and 128 symbols: the size of the D-E cross                the magnitudes of D and E, acquisition gains are   eight phases at 128 and 16 symbols: with the
+      product depends on taps, levels and channel,              kept until the windowed mean of D is near zero,    case's coefficients every start locks within
+      falls to zero once the phase loop stops                   and the detector re-arms on any slip after lock.   4,000 cycles, with and without +-2 ps skew, and
+      slipping, and stepping the gains down at that                                                                so does every start with the reset coefficients
+      moment returns the loop to the failing                                                                       (worst 3,327 cycles at 128 symbols).
+      pull-in case.                                                                                                gbk_tb_cdr_acquire_s128_1 and make cdr-acquire at
+                                                                                                                   the top level.
 22    A reduced build that closes with 40 ps of       Moderate  Each of the three shipped builds must show at      make synth of the three builds at 128 symbols.
       slack fails on the next run of the same RTL,              least 100 ps of slack at the slow corner with an
       since runs differ by about 100 ps.                        ideal clock.

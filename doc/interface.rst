@@ -1508,17 +1508,16 @@ effect in the cycle after their write completes.
 
 **Reset values.** The reset values of CDR_CTRL, CDR_LOCK, CDR_FD and
 CDR_SETTLE are those with which the acquisition sweep (``make cdr-sweep``) was
-run at 16 and 128 symbols per word, on the 20 dB channel with +-2 ps of
-uniform per-interleave skew left uncalibrated, from eight starting phases at
-every 10 ppm from -300 to +300 ppm. With the channel case's starting
-coefficients the loop locked within the 4,000-cycle budget from all 488 starts
-at each width, in at most 2,700 cycles at 128 symbols and 2,175 cycles at 16.
-With the reset coefficient set the eye of the 20 dB channel is closed at every
-phase (45 % to 48 % of the symbols lie within 16 of a threshold), the mean
-detector sum has three falling zeros in one UI, and the curve of the two
-detector means passes within 0.13 of its mean radius of the origin, so the
-loop locks from none of the starts and LOCKED stays clear. Software commits a starting coefficient set
-before it enables the loop.
+run at 16 and 128 symbols per word on the 20 dB channel, from eight starting
+phases at every 10 ppm from -300 to +300 ppm, with +-2 ps of uniform
+per-interleave skew left uncalibrated. The loop locked within the 4,000-cycle
+budget from every one of the 488 starts at each width, both with the reset
+coefficient set and with the channel case's starting set, and with the case's
+set also without skew. With the reset set the slicer levels do not match the
+unequalized channel, so tentative decision errors move the detector's zero
+about 0.2 UI earlier than the zero of the ideal Mueller-Muller balance. The
+loop locks to the detector's own zero, where the fewest symbols are
+ambiguous.
 
 12. Adaptation
 ==============

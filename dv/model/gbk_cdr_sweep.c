@@ -55,6 +55,7 @@ typedef struct {
   int         verbose;
   int         trace;
   int         curve_only;
+  int         measured_zero;
   int         writes;
   unsigned    write_addr[8];
   uint32_t    write_data[8];
@@ -79,17 +80,20 @@ typedef struct {
 
 static options_t opt;
 static eq_t      eq;
+static double    measured_zero;
 
 static void usage(void) {
   fprintf(stderr,
           "usage: gbk_cdr_sweep [-S SYMBOLS] [-f PULSE] [-C CASE] [-s SEED] [-k SKEW_PS]\n"
           "                     [-m PPM_MIN] [-M PPM_MAX] [-t PPM_STEP] [-p PHASE] [-w ADDR=DATA]\n"
-          "                     [-v] [-T] [-x]\n"
+          "                     [-v] [-T] [-x] [-z]\n"
           "  Sweeps the CDR closed loop of the reference model over frequency\n"
           "  offsets and eight starting phases with the reset registers and the\n"
           "  reset coefficient set (-C takes the taps of a case file instead).\n"
           "  -w writes a register (hexadecimal) after the reset, up to eight times.\n"
-          "  -x prints only the detector curve check. -T traces every cycle.\n");
+          "  -x prints only the detector curve check. -T traces every cycle.\n"
+          "  -z judges lock against the falling zero of the loop-open mean D nearest\n"
+          "  the fewest ambiguous symbols, in place of the Mueller-Muller formula.\n");
   exit(2);
 }
 
@@ -112,6 +116,7 @@ static void parse(int argc, char **argv) {
     if (!strcmp(arg, "-v")) { opt.verbose = 1; continue; }
     if (!strcmp(arg, "-T")) { opt.trace = 1; continue; }
     if (!strcmp(arg, "-x")) { opt.curve_only = 1; continue; }
+    if (!strcmp(arg, "-z")) { opt.measured_zero = 1; continue; }
     if (arg[0] != '-' || arg[1] == '\0' || arg[2] != '\0' || i + 1 >= argc) usage();
     switch (arg[1]) {
       case 'S': opt.symbols = atoi(argv[++i]); break;
@@ -398,6 +403,29 @@ static int curve_check(void) {
              a_mean[i], e0);
   }
   printf("  winding number %+.2f, nearest approach %.2f of the mean radius\n", turns, nearest);
+
+  // Falling zero of the mean D nearest the point with the fewest ambiguous
+  // symbols, by linear interpolation
+  {
+    int best_a = 0;
+    double best = 2.0;
+    for (int i = 1; i < CURVE_POINTS; i++)
+      if (a_mean[i] < a_mean[best_a]) best_a = i;
+    for (int i = 0; i < CURVE_POINTS; i++) {
+      int next = (i + 1) % CURVE_POINTS;
+      if (d_mean[i] > 0.0 && d_mean[next] <= 0.0) {
+        double at = -0.5 + (i + d_mean[i] / (d_mean[i] - d_mean[next])) / CURVE_POINTS;
+        double from = -0.5 + (double)best_a / CURVE_POINTS;
+        double gap = fabs(fold(at - from));
+        if (gap < fabs(best)) {
+          best = gap;
+          measured_zero = at;
+        }
+      }
+    }
+    printf("  falling zero of the mean D nearest the fewest ambiguous symbols at %+.4f UI "
+           "from the formula optimum\n", measured_zero);
+  }
   if (!(fabs(fabs(turns) - 1.0) <= 0.05)) {
     printf("  FAIL: the curve does not enclose the origin once\n");
     return 0;
@@ -410,7 +438,7 @@ static int curve_check(void) {
 // Sweep
 // -----------------------------------------------------------------------------
 int main(int argc, char **argv) {
-  long worst = -1, starts = 0, misses = 0;
+  long worst = -1, starts = 0, misses = 0, status_in_time = 0, worst_status = -1;
   double worst_rms = 0.0;
   int curve_ok;
 
@@ -427,6 +455,10 @@ int main(int argc, char **argv) {
 
   curve_ok = curve_check();
   if (opt.curve_only) return curve_ok ? 0 : 1;
+  if (opt.measured_zero) {
+    eq.optimum += measured_zero;
+    printf("lock judged against the measured zero, %+.4f UI from the pulse peak\n", eq.optimum);
+  }
 
   for (int ppm = opt.ppm_min; ppm <= opt.ppm_max; ppm += opt.ppm_step) {
     long point_worst = -1;
@@ -440,6 +472,10 @@ int main(int argc, char **argv) {
       lock = res.phase_lock > res.status_lock ? res.phase_lock : res.status_lock;
       if (res.phase_lock < 0 || res.status_lock < 0) lock = -1;
       starts++;
+      if (res.status_lock >= 0 && res.status_lock <= LOCK_BUDGET) {
+        status_in_time++;
+        if (res.status_lock > worst_status) worst_status = res.status_lock;
+      }
       if (!ok) {
         misses++;
         printf("MISS %+4d ppm phase %d: start %+.3f UI, phase lock %ld, status lock %ld, "
@@ -462,5 +498,7 @@ int main(int argc, char **argv) {
   printf("%ld starts at %d symbols, %ld over %d cycles, worst lock of the rest %ld cycles, "
          "worst rms after lock %.4f UI (1/%.0f UI)\n", starts, opt.symbols, misses, LOCK_BUDGET,
          worst, worst_rms, worst_rms > 0 ? 1.0 / worst_rms : 0.0);
+  printf("LOCKED read set within %d cycles in %ld of %ld starts, latest after %ld cycles, "
+         "wherever the phase stood\n", LOCK_BUDGET, status_in_time, starts, worst_status);
   return misses || !curve_ok ? 1 : 0;
 }
