@@ -582,10 +582,13 @@ section 11, and the stages are listed below.
 =====  ==================  ===================================================
 Cycle  Module              Work
 =====  ==================  ===================================================
-7      gbk_cdr_detect      Plain slices, tentative decisions, the terms of
-                           each pair of symbols in carry-save form
-8      gbk_cdr_detect      Sum of the terms over the word
-9      gbk_cdr_loop        Phase step, frequency accumulator, lock detector
+7      gbk_cdr_detect      Plain slices, tentative decisions and ambiguous
+                           symbols
+8      gbk_cdr_detect      Terms of every symbol and their sum over the word
+9      gbk_cdr_loop        Gear, gain shifts of the proportional and
+                           integral terms, magnitude of the word sum
+10     gbk_cdr_loop        Phase step, frequency accumulator, lock detector
+10     gbk_cdr_fd          Block sums, normalized cross product and means
 =====  ==================  ===================================================
 
 9.1 Detector
@@ -593,28 +596,28 @@ Cycle  Module              Work
 
 Each symbol's tentative decision is taken by the speculative slicer that
 the plain slice of the previous output selects. Every output is compared
-with all twelve speculative thresholds, and tested against their
-ambiguity bands (section 9.3), while the level midpoints are formed and the
-plain slices taken, so the plain slice only steers four-way selects of
-finished results. The level midpoints are recovered from the speculative
-thresholds of slicers 1 and 2, whose sum is exactly twice the midpoint, so
-the CDR needs no copy of the slicer group beside the DFE set it already
-receives.
+with all twelve speculative thresholds, and tested against their ambiguity
+bands (section 9.3), beside its plain slice, so the plain slice only steers
+four-way selects of finished results. The plain slice compares ``2y + 1``
+with the sum of the speculative thresholds of slicers 1 and 2, which is the
+same as comparing ``y`` with their midpoint, so the CDR needs neither a copy
+of the slicer group nor the midpoint's add. Cycle 7 ends with the tentative
+decisions, because every threshold fans out to all symbols straight from the
+port. The outputs and their triples, the multiples of the DFE tap and each
+symbol's own selects, decoded from the decisions, are registered with them,
+so that no decision fans out across the word in cycle 8.
 
 The term ``u[n] a[n-1] - u[n-1] a[n]`` is expanded into the sample products
 and a tap product, ``b (a[n-2] a[n] - a[n-1]^2)``. Every product is a
-sample or the DFE tap times a constant from a small set. The multiples
-``y``, ``3y`` and their negatives of every output, and ``b``, ``3b``,
-``9b`` and their negatives, are formed beside the slicing, so the tentative
-decisions only select them. The four addends of a term and those of its
-neighbour symbol are reduced to two carry-save rows at the 20-bit width of
-the word sum, and the register holds these rows, so cycle 7 has no
-carry-propagate add. Because the word sum fits 20 bits, cycle 8 adds the
-rows modulo 2^20 and gets the exact sum. The longest path of cycle 7 is a
-midpoint add, one comparison, two four-way selects and four levels of 3:2
-compressors, whatever the word width. The detector carries the last
-three outputs of the previous valid word and slices them again with the
-current word's set, so a word boundary needs no stored decisions.
+sample or the DFE tap times a constant from a small set. In cycle 8 the
+registered selects pick four addends per symbol: ``y`` or ``3y`` for each
+sample product, inverted bitwise where the product is negative, and two of
+``b``, ``3b``, ``9b`` and their negatives. The ones that the inversions leave
+out add up to ``S - d[-1][1] + d[S-1][1]`` over the word and enter as one
+more row. All rows of the word are reduced to eight carry-save rows at the
+20-bit width of the word sum, and the loop adds them in cycle 9. The detector carries the last three
+outputs of the previous valid word and slices them again with the current
+word's set, so a word boundary needs no stored decisions.
 
 9.2 Loop filter
 ---------------
@@ -631,53 +634,57 @@ sums ``P + f - C`` and ``P + f + C`` and the free phase ``phi + P + f`` are
 formed side by side from three-input adds, while ``phi + C`` and
 ``phi - C`` need only a constant. The signs of the first two select one of
 the three phases. The proportional and integral shifts are barrel shifts of
-the scaled sum by four-bit amounts.
+the scaled sum by four-bit amounts, and they are registered in a stage of
+their own, so the gear and the shift amounts never reach the phase adders in
+the same cycle. The clamp stays in the cycle of the phase update and takes
+the frequency accumulator of that cycle, so the step bound holds whatever the
+registered terms contain. The term registers are loaded with zero whenever
+the loop restarts, so the first update after an enable or a soft reset adds
+only the cleared accumulator.
 
 9.3 Acquisition
 ---------------
 
-With 13 cycles from a word to the first word that its PI code steers, a
+With 14 cycles from a word to the first word that its PI code steers, a
 proportional-integral loop cannot pull in 300 ppm from a zero frequency
-accumulator, and a strong integral path winds up while the phase swings
-through the detector's curve. The search therefore holds the accumulator
-at each preset and runs the loop on the proportional path alone, with the
-gain one step higher, for the first half of a lock detector window. The
-integral path joins in the second half, which is judged, so that the
-residual of the preset does not leave a static phase error that the limit
-on ``|D|`` would count. The acquisition gear stays until a second window
-passes after lock, and the tracking gains take over then.
+accumulator on the phase detector alone. While the loop is unlocked, the
+rotational frequency detector of ``gbk_cdr_fd`` feeds the accumulator
+instead. It sums the word sums and the ambiguous counts over blocks of 128
+symbols, normalizes both by running means, and adds the cross product of
+consecutive blocks to the accumulator once per block. The normalization
+takes the position of the leading one of each mean and shifts the scaled
+block value by it, so the detector has no divider. The block sums, the
+leading-one shifts, the two 8-bit products and the means all come from
+registers in cycle 10, and the product is registered and applied to the
+accumulator in the next update. The means are formed for all eight values of
+MEAN_SHIFT and the setting selects one, so the setting meets only a
+multiplexer.
 
-The Mueller-Muller curve of an equalized PAM4 channel can have a second
-stable point roughly a third of a UI from the true one, where the eye is
-closed. The word sum there is small, so a limit on ``|D|`` alone passes it.
-The lock detector therefore also counts, per word, the symbols that lie
-within 16 of the threshold of the slicer that the previous tentative
-decision selects. At the true point almost none do, and at the false point a
-large share of the word does, at every word width. A preset whose first try
-fails gets a second try that starts with a slew of about half a UI against
-the preset, because the search otherwise tends to settle into the same
-false point at the same preset on every pass. The slew replaces the
-proportional term by a full clamped step, so it never exceeds the step
-clamp.
-
-At 128 symbols per word one preset step is one PI code per cycle. An offset
-midway between two presets (for example -150 ppm on the 20 dB channel)
-leaves half a code per cycle for the proportional path to hold in the
-settling half, which the weak side of the detector curve cannot do, so
-those acquisitions miss the 4,000-cycle budget in gbk_tb_cdr_acquire_s128_1
-and _2. At 16 symbols per word a preset step is an eighth of a code per
-cycle and every acquisition of gbk_tb_cdr_acquire_s16 locks in time.
+The lock detector judges windows as before, with the ambiguous test scaled
+per 16 symbols. Each window also sums the judged word sums and the clamped
+proportional steps in saturating 32-bit registers. The first sum steps the
+gear down once the mean word sum is near zero, and the second finds a slip
+after lock. A window that fails with a small mean word sum while the
+frequency detector is armed sits at a false lock point of the detector, where
+the eye is closed, and starts a slew of half a UI, with the sign alternating
+from one slew to the next. The slew
+replaces the proportional term by a full clamped step, so it never exceeds
+the step clamp. The settle and slew tests multiply MEAN_LIMIT and LIMIT by
+the judged count of the window before the current word, and take the word's
+own share of the limit off the sum beside the multiplier. These products are
+the longest setting paths of the lock detector.
 
 9.4 Proof and assertions
 ------------------------
 
 ``formal/cdr_step`` proves by k-induction at 8 symbols per word that the
 PI code moves by at most one code between two cycles in which the loop is
-enabled, taking the wrap into account (``make formal``). The same property
-runs as a concurrent assertion inside ``gbk_cdr`` at every width with that
-width's clamp. ``gbk_cdr_loop`` also asserts that the preset index stays in
-range, that SETTLED implies LOCKED and that the lock detector's counts stay
-within the window.
+enabled, taking the wrap into account, and that it holds in the first two
+updates after a restart (``make formal``). The step property also runs as a
+concurrent assertion inside ``gbk_cdr`` at every width with that width's
+clamp. ``gbk_cdr_loop`` also asserts that SETTLED implies LOCKED and that
+the lock detector's counts stay within the window, and ``gbk_cdr_fd`` that
+its means and cross product stay within their ranges.
 
 10. Link monitor
 ================

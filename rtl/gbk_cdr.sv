@@ -21,7 +21,8 @@ module gbk_cdr
     input dfe_set_t               i_set,
 
     output pi_code_t    o_pi_code,
-    output cdr_status_t o_status
+    output cdr_status_t o_status,
+    output cdr_events_t o_events
 );
 
   localparam int STEP_CODES = step_codes(SYMBOLS);
@@ -31,7 +32,7 @@ module gbk_cdr
   // Cycles 7 and 8: phase detector
   // ---------------------------------------------------------------------------
   logic       detect_valid;
-  detect_t    detect_sum;
+  sum_rows_t  detect_sum_rows;
   ambiguous_t detect_ambiguous;
 
   gbk_cdr_detect #(
@@ -45,16 +46,17 @@ module gbk_cdr
       .i_y        (i_y),
       .i_set      (i_set),
       .o_valid    (detect_valid),
-      .o_sum      (detect_sum),
+      .o_sum_rows (detect_sum_rows),
       .o_ambiguous(detect_ambiguous)
   );
 
   // ---------------------------------------------------------------------------
-  // Cycle 9: loop filter
+  // Cycles 9 and 10: loop filter
   // ---------------------------------------------------------------------------
   phase_t phase;
   freq_t  freq;
   logic   locked;
+  logic   settled;
   logic   saturated;
 
   gbk_cdr_loop #(
@@ -65,12 +67,14 @@ module gbk_cdr
       .i_soft_rst (i_soft_rst),
       .i_cfg      (i_cfg),
       .i_valid    (detect_valid),
-      .i_sum      (detect_sum),
+      .i_sum_rows (detect_sum_rows),
       .i_ambiguous(detect_ambiguous),
       .o_phase    (phase),
       .o_freq     (freq),
       .o_locked   (locked),
-      .o_saturated(saturated)
+      .o_settled  (settled),
+      .o_saturated(saturated),
+      .o_events   (o_events)
   );
 
   // ---------------------------------------------------------------------------
@@ -83,9 +87,9 @@ module gbk_cdr
   assign o_status.phase          = phase[PHASE_BITS-1-:STATUS_PHASE_BITS];
   assign o_status.freq           = freq;
   assign o_status.locked         = locked;
-  assign o_status.searching      = i_cfg.en && i_cfg.fsearch && !locked;
+  assign o_status.searching      = i_cfg.en && i_cfg.fd_en && !locked;
   assign o_status.freq_saturated = saturated;
-  assign o_status.settled        = 1'b0;
+  assign o_status.settled        = settled;
 
   logic unused_phase_fraction;
   assign unused_phase_fraction = ^phase[PHASE_BITS-STATUS_PHASE_BITS-1:0];

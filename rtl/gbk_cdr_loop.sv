@@ -1,5 +1,5 @@
 // =============================================================================
-// gbk_cdr_loop.sv : CDR loop filter, lock detector and frequency search
+// gbk_cdr_loop.sv : CDR loop filter, gear and lock detector
 // =============================================================================
 
 module gbk_cdr_loop
@@ -9,49 +9,73 @@ module gbk_cdr_loop
 #(
     parameter int SYMBOLS = 128
 ) (
-    input  logic       i_clk,
-    input  logic       i_rst_n,
-    input  logic       i_soft_rst,
-    input  cdr_cfg_t   i_cfg,
-    input  logic       i_valid,
-    input  detect_t    i_sum,
-    input  ambiguous_t i_ambiguous,
-    output phase_t     o_phase,
-    output freq_t      o_freq,
-    output logic       o_locked,
-    output logic       o_saturated
+    input  logic        i_clk,
+    input  logic        i_rst_n,
+    input  logic        i_soft_rst,
+    input  cdr_cfg_t    i_cfg,
+    input  logic        i_valid,
+    input  sum_rows_t   i_sum_rows,
+    input  ambiguous_t  i_ambiguous,
+    output phase_t      o_phase,
+    output freq_t       o_freq,
+    output logic        o_locked,
+    output logic        o_settled,
+    output logic        o_saturated,
+    output cdr_events_t o_events
 );
 
   localparam int WORD_SHIFT = word_shift(SYMBOLS);
+  localparam int SYMBOLS_LOG2 = $clog2(SYMBOLS);
   localparam step_t STEP_LIMIT = step_t'(step_codes(SYMBOLS)) <<< CODE_LSB;
   localparam int MAGNITUDE_BITS = DETECT_BITS - 1;
   localparam int SLEW_CYCLES = SLEW_CODES / step_codes(SYMBOLS);
   localparam int SLEW_BITS = $clog2(SLEW_CYCLES + 1);
   localparam int RATIO_BITS = LOCK_BITS + BAD_RATIO_LOG2;
+  localparam int AMBIGUOUS_TEST_BITS = AMBIGUOUS_BITS + SYMBOLS_LOG2 + 1;
+  localparam int SETTLE_BITS = WINDOW_SUM_BITS + 1;
+  localparam int FD_BITS = CROSS_BITS + GAIN_BITS;
 
   // The loop restarts its acquisition whenever it is off or in soft reset
   logic restart;
 
   assign restart = !i_cfg.en || i_soft_rst;
 
-  phase_t  phase_r;
-  freq_t   freq_r;
-  logic    locked_r;
-  logic    settled_r;
-  preset_t preset_r;
-  logic    second_r;
-  logic [SLEW_BITS-1:0] slew_r;
-  count_t  window_r;
-  count_t  judged_r;
-  count_t  bad_r;
+  phase_t                      phase_r;
+  freq_t                       freq_r;
+  logic                        locked_r;
+  logic                        settled_r;
+  logic        [SLEW_BITS-1:0] slew_r;
+  logic                        slew_up_r;
+  logic                        next_slew_up_r;
+  count_t                      window_r;
+  count_t                      judged_r;
+  count_t                      bad_r;
+  window_sum_t                 sum_r;
+  window_sum_t                 steps_r;
+
+  logic                        armed;
+
+  assign armed = !locked_r && i_cfg.fd_en;
 
   // ---------------------------------------------------------------------------
-  // Detector output and gear
+  // Cycle 9: gear and gain shifts
   // ---------------------------------------------------------------------------
+  // A word that meets a restart is dropped here, so the first update after an
+  // enable or a soft reset adds only the cleared frequency accumulator.
+  logic    used;
+  detect_t word_sum;
   detect_t detect;
   scaled_t scaled;
 
-  assign detect = i_valid ? i_sum <<< WORD_SHIFT : '0;
+  always_comb begin
+    word_sum = '0;
+    for (int row = 0; row < SUM_ROWS; row++) begin
+      word_sum = word_sum + i_sum_rows[row];
+    end
+  end
+
+  assign used   = i_valid && !restart;
+  assign detect = used ? word_sum <<< WORD_SHIFT : '0;
   assign scaled = scaled_t'(detect) <<< GAIN_BITS;
 
   function automatic shift_t drop(shift_t shift, shift_t amount);
@@ -59,30 +83,55 @@ module gbk_cdr_loop
   endfunction
 
   logic   acquiring;
-  logic   judging;
   shift_t kp;
   shift_t ki;
-  logic   integrate;
 
   assign acquiring = i_cfg.gear_en && !settled_r;
   assign kp        = acquiring ? drop(i_cfg.kp_shift, shift_t'(ACQ_KP_DROP)) : i_cfg.kp_shift;
-  assign ki        = acquiring ? drop(i_cfg.ki_shift, shift_t'(ACQ_KI_DROP)) : i_cfg.ki_shift;
-  assign integrate = locked_r || !i_cfg.fsearch || judging;
 
-  step_t proportional;
-  step_t integral;
+  always_comb begin
+    if (armed) begin
+      ki = i_cfg.ka_shift;
+    end else if (acquiring) begin
+      ki = drop(i_cfg.ki_shift, shift_t'(ACQ_KI_DROP));
+    end else begin
+      ki = i_cfg.ki_shift;
+    end
+  end
 
-  // A slew replaces the proportional term by a full step against the preset,
-  // which moves the phase about half a UI away from a false lock point of the
-  // detector without leaving the step clamp.
-  step_t slew_step;
+  logic       [MAGNITUDE_BITS-1:0] magnitude_nxt;
+  ambiguous_t                      ambiguous_nxt;
 
-  assign slew_step    = freq_r < 0 ? STEP_LIMIT : -STEP_LIMIT;
-  assign proportional = slew_r != '0 ? slew_step : step_t'(scaled) >>> kp;
-  assign integral     = step_t'(scaled) >>> ki;
+  assign magnitude_nxt = MAGNITUDE_BITS'(detect < 0 ? -detect : detect);
+  assign ambiguous_nxt = used ? i_ambiguous : '0;
+
+  logic                            used_r;
+  detect_t                         detect_r;
+  step_t                           proportional_r;
+  step_t                           integral_r;
+  logic       [MAGNITUDE_BITS-1:0] magnitude_r;
+  ambiguous_t                      ambiguous_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      used_r         <= 1'b0;
+      detect_r       <= '0;
+      proportional_r <= '0;
+      integral_r     <= '0;
+      magnitude_r    <= '0;
+      ambiguous_r    <= '0;
+    end else begin
+      used_r         <= used;
+      detect_r       <= detect;
+      proportional_r <= step_t'(scaled) >>> kp;
+      integral_r     <= step_t'(scaled) >>> ki;
+      magnitude_r    <= magnitude_nxt;
+      ambiguous_r    <= ambiguous_nxt;
+    end
+  end
 
   // ---------------------------------------------------------------------------
-  // Phase step
+  // Cycle 10: phase step
   // ---------------------------------------------------------------------------
   // The sum and both clamped alternatives are formed side by side and then
   // selected, to keep an add, a clamp and a second add out of one cycle.
@@ -91,32 +140,82 @@ module gbk_cdr_loop
   phase_t phase_free;
   phase_t phase_up;
   phase_t phase_down;
-  phase_t phase_step;
+  phase_t phase_tracked;
 
-  assign above      = proportional + step_t'(freq_r) - STEP_LIMIT;
-  assign below      = proportional + step_t'(freq_r) + STEP_LIMIT;
-  assign phase_free = phase_r + phase_t'(proportional) + phase_t'(freq_r);
+  assign above      = proportional_r + step_t'(freq_r) - STEP_LIMIT;
+  assign below      = proportional_r + step_t'(freq_r) + STEP_LIMIT;
+  assign phase_free = phase_r + phase_t'(proportional_r) + phase_t'(freq_r);
   assign phase_up   = phase_r + phase_t'(STEP_LIMIT);
   assign phase_down = phase_r - phase_t'(STEP_LIMIT);
 
   always_comb begin
     if (above > 0) begin
-      phase_step = phase_up;
+      phase_tracked = phase_up;
     end else if (below < 0) begin
-      phase_step = phase_down;
+      phase_tracked = phase_down;
     end else begin
-      phase_step = phase_free;
+      phase_tracked = phase_free;
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Frequency accumulator
-  // ---------------------------------------------------------------------------
-  step_t freq_sum;
-  freq_t freq_integrated;
-  logic  freq_clamped;
+  // A slew replaces the proportional term by a full step, which moves the
+  // phase half a UI away from a false lock point of the detector without
+  // leaving the step clamp. Its step is formed beside the tracking step and
+  // selected last.
+  step_t  slew_step;
+  step_t  slew_above;
+  step_t  slew_below;
+  phase_t phase_slewed_free;
+  phase_t phase_slewed;
+  phase_t phase_step;
+  logic   slewing;
 
-  assign freq_sum = step_t'(freq_r) + integral;
+  assign slewing           = slew_r != '0;
+  assign slew_step         = slew_up_r ? STEP_LIMIT : -STEP_LIMIT;
+  assign slew_above        = step_t'(freq_r) + slew_step - STEP_LIMIT;
+  assign slew_below        = step_t'(freq_r) + slew_step + STEP_LIMIT;
+  assign phase_slewed_free = phase_r + phase_t'(freq_r) + phase_t'(slew_step);
+
+  always_comb begin
+    if (slew_above > 0) begin
+      phase_slewed = phase_up;
+    end else if (slew_below < 0) begin
+      phase_slewed = phase_down;
+    end else begin
+      phase_slewed = phase_slewed_free;
+    end
+  end
+
+  assign phase_step = slewing ? phase_slewed : phase_tracked;
+
+  // ---------------------------------------------------------------------------
+  // Cycle 10: frequency detector and accumulator
+  // ---------------------------------------------------------------------------
+  cross_t cross_product;
+
+  gbk_cdr_fd #(
+      .SYMBOLS(SYMBOLS)
+  ) u_fd (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_restart   (restart),
+      .i_used      (used_r),
+      .i_detect    (detect_r),
+      .i_ambiguous (ambiguous_r),
+      .i_mean_shift(i_cfg.mean_shift),
+      .o_cross     (cross_product)
+  );
+
+  // Both shifts of the detector term are floors, so they are taken as one
+  logic signed [FD_BITS-1:0] fd_shifted;
+  logic signed [FD_BITS-1:0] fd_term;
+  step_t                     freq_sum;
+  freq_t                     freq_integrated;
+  logic                      freq_clamped;
+
+  assign fd_shifted = (FD_BITS'(cross_product) <<< GAIN_BITS) >>> (i_cfg.fd_shift + 5'(WORD_SHIFT));
+  assign fd_term = armed ? fd_shifted : '0;
+  assign freq_sum = step_t'(freq_r) + integral_r + step_t'(fd_term);
 
   always_comb begin
     freq_clamped = 1'b1;
@@ -131,140 +230,246 @@ module gbk_cdr_loop
   end
 
   // ---------------------------------------------------------------------------
-  // Lock detector windows
+  // Cycle 10: lock detector windows
   // ---------------------------------------------------------------------------
-  count_t                          window_length;
-  logic                            window_end;
-  logic                            judged;
-  logic                            bad;
-  logic       [MAGNITUDE_BITS-1:0] magnitude;
-  logic       [    LIMIT_BITS-1:0] limit;
-  logic       [AMBIGUOUS_BITS-1:0] ambiguous_limit;
-  ambiguous_t                      ambiguous;
-  count_t                          judged_total;
-  count_t                          bad_total;
-  logic                            pass;
+  logic       [   LOCK_BITS:0] window_count;
+  logic                        window_end;
+  logic                        judging;
+  logic                        judged;
+  logic                        large_sum;
+  logic                        crowded;
+  logic                        bad;
+  logic       [LIMIT_BITS-1:0] limit;
+  ambiguous_t                  ambiguous_limit;
+  count_t                      judged_total;
+  count_t                      bad_total;
+  count_t                      judged_more;
+  count_t                      bad_more;
+  logic                        pass_unjudged;
+  logic                        pass_good;
+  logic                        pass_bad;
+  logic                        pass;
 
-  assign window_length = i_cfg.lock_dwell > count_t'(DWELL_MIN) ? i_cfg.lock_dwell : count_t'(DWELL_MIN);
-  assign window_end = window_r >= window_length - 1'b1;
-  assign judging = window_r >= (window_length >> 1);
+  // The window length is max(DWELL, 16), and each comparison with it is split
+  // into one with DWELL and one with 16, so the setting meets only a
+  // comparator on its way to the state.
+  assign window_count = window_r + 1'b1;
+  assign window_end = window_count >= (LOCK_BITS + 1)'(i_cfg.lock_dwell) && window_count >= (LOCK_BITS + 1)'(DWELL_MIN);
+  assign judging = window_r >= (i_cfg.lock_dwell >> 1) && window_r >= count_t'(DWELL_MIN / 2);
   assign limit = i_cfg.lock_limit[LIMIT_BITS-1:0];
   assign ambiguous_limit = i_cfg.lock_limit[LIMIT_BITS+:AMBIGUOUS_BITS];
-  assign ambiguous = i_ambiguous << WORD_SHIFT;
-  assign magnitude = MAGNITUDE_BITS'(detect < 0 ? -detect : detect);
-  assign judged = i_valid && (locked_r || judging);
-  assign bad = judged && (magnitude >= (MAGNITUDE_BITS'(limit) << LIMIT_LSB) || ambiguous > ambiguous_limit);
+  assign judged = used_r && (locked_r || judging);
+  assign large_sum = magnitude_r >= (MAGNITUDE_BITS'(limit) << LIMIT_LSB);
+  assign crowded = (AMBIGUOUS_TEST_BITS'(ambiguous_r) << 4)
+      > AMBIGUOUS_TEST_BITS'(ambiguous_limit) * AMBIGUOUS_TEST_BITS'(SYMBOLS);
+  assign bad = judged && (large_sum || crowded);
 
   // Counts stay below the window length, but saturate all the same
   assign judged_total = &judged_r ? judged_r : judged_r + count_t'(judged);
   assign bad_total = &bad_r ? bad_r : bad_r + count_t'(bad);
-  assign pass          = judged_total != '0
-      && (RATIO_BITS'(bad_total) << BAD_RATIO_LOG2) <= RATIO_BITS'(judged_total);
+
+  // The verdict is formed for each outcome of this cycle's word and selected
+  // by it, to keep the limit comparisons apart from the count comparison.
+  function automatic logic ratio_ok(count_t bad_count, count_t judged_count);
+    return judged_count != '0 && (RATIO_BITS'(bad_count) << BAD_RATIO_LOG2) <= RATIO_BITS'(judged_count);
+  endfunction
+
+  assign judged_more   = &judged_r ? judged_r : judged_r + 1'b1;
+  assign bad_more      = &bad_r ? bad_r : bad_r + 1'b1;
+  assign pass_unjudged = ratio_ok(bad_r, judged_r);
+  assign pass_good     = ratio_ok(bad_r, judged_more);
+  assign pass_bad      = ratio_ok(bad_more, judged_more);
+  assign pass          = !judged ? pass_unjudged : bad ? pass_bad : pass_good;
 
   // ---------------------------------------------------------------------------
-  // Frequency search
+  // Cycle 10: window sums, settle and slip tests
   // ---------------------------------------------------------------------------
-  preset_t preset_next;
-  freq_t   preset_value;
-  freq_t   preset_current;
+  function automatic window_sum_t add_saturated(window_sum_t sum, window_sum_t addend,
+                                                output logic saturated);
+    logic signed [WINDOW_SUM_BITS:0] total;
+    total = (WINDOW_SUM_BITS + 1)'(sum) + (WINDOW_SUM_BITS + 1)'(addend);
+    saturated = total > (WINDOW_SUM_BITS + 1)'(WINDOW_SUM_MAX) || total < (WINDOW_SUM_BITS + 1)'(WINDOW_SUM_MIN);
+    if (total > (WINDOW_SUM_BITS + 1)'(WINDOW_SUM_MAX)) return WINDOW_SUM_MAX;
+    if (total < (WINDOW_SUM_BITS + 1)'(WINDOW_SUM_MIN)) return WINDOW_SUM_MIN;
+    return window_sum_t'(total);
+  endfunction
 
-  assign preset_next = preset_r == preset_t'(PRESETS - 1) ? '0 : preset_r + 1'b1;
-  assign preset_value = freq_t'(preset_multiple(preset_next) * SYMBOLS * (1 << PRESET_STEP_LOG2));
-  assign preset_current = freq_t'(preset_multiple(preset_r) * SYMBOLS * (1 << PRESET_STEP_LOG2));
+  step_t                         proportional;
+  step_t                         proportional_step;
+  window_sum_t                   sum_total;
+  window_sum_t                   steps_total;
+  logic                          sum_clamped;
+  logic                          steps_clamped;
+  logic        [SETTLE_BITS-1:0] sum_magnitude;
+  logic        [SETTLE_BITS-1:0] steps_magnitude;
+  logic        [SETTLE_BITS-1:0] settle_limit;
+  logic                          settle;
+  logic                          slip;
+
+  assign proportional = slewing ? slew_step : proportional_r;
+
+  always_comb begin
+    if (proportional > STEP_LIMIT) begin
+      proportional_step = STEP_LIMIT;
+    end else if (proportional < -STEP_LIMIT) begin
+      proportional_step = -STEP_LIMIT;
+    end else begin
+      proportional_step = proportional;
+    end
+  end
+
+  always_comb begin
+    sum_total   = add_saturated(sum_r, window_sum_t'(detect_r), sum_clamped);
+    steps_total = add_saturated(steps_r, window_sum_t'(proportional_step), steps_clamped);
+    if (!judged) begin
+      sum_total   = sum_r;
+      sum_clamped = 1'b0;
+    end
+  end
+
+  // The settle limit is MEAN_LIMIT times the window's judged count. The
+  // product is taken over the count before this cycle's word, and the word's
+  // own share of the limit is taken off the sum beside the multiplier.
+  logic [SETTLE_BITS:0] sum_beyond;
+  logic                 counted;
+
+  assign sum_magnitude = sum_total < 0 ? -SETTLE_BITS'(sum_total) : SETTLE_BITS'(sum_total);
+  assign steps_magnitude = steps_total < 0 ? -SETTLE_BITS'(steps_total) : SETTLE_BITS'(steps_total);
+  assign counted = judged && !(&judged_r);
+  assign sum_beyond      = counted ? (SETTLE_BITS + 1)'(sum_magnitude) - (SETTLE_BITS + 1)'(i_cfg.mean_limit)
+                                   : (SETTLE_BITS + 1)'(sum_magnitude);
+  assign settle_limit = SETTLE_BITS'(i_cfg.mean_limit) * SETTLE_BITS'(judged_r);
+  assign settle = $signed(sum_beyond) <= $signed({1'b0, settle_limit});
+  assign slip = locked_r && steps_magnitude >= (SETTLE_BITS'(i_cfg.slip) << SLIP_LSB);
+
+  // A window that fails with a small mean word sum sits at a false lock
+  // point, where the eye is closed, and while the detector is armed it starts
+  // a slew. The limit is LIMIT times the judged count, taken as above.
+  logic [  SETTLE_BITS:0] sum_over_limit;
+  logic [SETTLE_BITS-1:0] false_limit;
+  logic                   false_lock;
+
+  assign sum_over_limit = counted ? (SETTLE_BITS + 1)'(sum_magnitude) - (SETTLE_BITS + 1)'(limit)
+                                  : (SETTLE_BITS + 1)'(sum_magnitude);
+  assign false_limit = SETTLE_BITS'(limit) * SETTLE_BITS'(judged_r);
+  assign false_lock = $signed(sum_over_limit) <= $signed({1'b0, false_limit});
 
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  phase_t  phase_nxt;
-  freq_t   freq_nxt;
-  logic    locked_nxt;
-  logic    settled_nxt;
-  preset_t preset_nxt;
-  count_t  window_nxt;
-  count_t  judged_nxt;
-  count_t  bad_nxt;
-  logic    saturated_nxt;
-  logic    second_nxt;
-  logic [SLEW_BITS-1:0] slew_nxt;
+  phase_t                      phase_nxt;
+  freq_t                       freq_nxt;
+  logic                        locked_nxt;
+  logic                        settled_nxt;
+  count_t                      window_nxt;
+  count_t                      judged_nxt;
+  count_t                      bad_nxt;
+  window_sum_t                 sum_nxt;
+  window_sum_t                 steps_nxt;
+  logic        [SLEW_BITS-1:0] slew_nxt;
+  logic                        slew_up_nxt;
+  logic                        next_slew_up_nxt;
+  logic                        saturated_nxt;
+  cdr_events_t                 events_nxt;
 
   always_comb begin
-    phase_nxt     = phase_step;
-    freq_nxt      = integrate ? freq_integrated : freq_r;
-    locked_nxt    = locked_r;
-    settled_nxt   = settled_r;
-    preset_nxt    = preset_r;
-    window_nxt    = slew_r != '0 ? window_r : window_r + 1'b1;
-    judged_nxt    = judged_total;
-    bad_nxt       = bad_total;
-    saturated_nxt = integrate && freq_clamped;
-    second_nxt    = second_r;
-    slew_nxt      = slew_r != '0 ? slew_r - 1'b1 : '0;
+    phase_nxt                  = phase_step;
+    freq_nxt                   = freq_integrated;
+    locked_nxt                 = locked_r;
+    settled_nxt                = settled_r;
+    window_nxt                 = window_r + 1'b1;
+    judged_nxt                 = judged_total;
+    bad_nxt                    = bad_total;
+    sum_nxt                    = sum_total;
+    steps_nxt                  = steps_total;
+    slew_nxt                   = slewing ? slew_r - 1'b1 : '0;
+    slew_up_nxt                = slew_up_r;
+    next_slew_up_nxt           = next_slew_up_r;
+    saturated_nxt              = freq_clamped;
+    events_nxt.slip            = window_end && slip;
+    events_nxt.sum_saturated   = sum_clamped;
+    events_nxt.steps_saturated = steps_clamped;
 
     if (window_end) begin
       window_nxt = '0;
       judged_nxt = '0;
       bad_nxt    = '0;
-      if (pass) begin
-        locked_nxt  = 1'b1;
-        settled_nxt = locked_r;
-      end else begin
+      sum_nxt    = '0;
+      steps_nxt  = '0;
+      if (!pass || slip) begin
         locked_nxt  = 1'b0;
         settled_nxt = 1'b0;
-        if (i_cfg.fsearch) begin
-          if (second_r) begin
-            preset_nxt = preset_next;
-            freq_nxt   = preset_value;
-          end else begin
-            freq_nxt = preset_current;
-            slew_nxt = SLEW_BITS'(SLEW_CYCLES);
-          end
-          second_nxt    = !second_r;
-          saturated_nxt = 1'b0;
-        end
+      end else if (!locked_r) begin
+        locked_nxt = 1'b1;
+      end else if (settle) begin
+        settled_nxt = 1'b1;
+      end
+      if (!pass && armed && false_lock) begin
+        slew_nxt         = SLEW_BITS'(SLEW_CYCLES);
+        slew_up_nxt      = next_slew_up_r;
+        next_slew_up_nxt = !next_slew_up_r;
       end
     end
 
     if (restart) begin
-      phase_nxt     = i_cfg.en ? phase_r : phase_t'(i_cfg.pi_code) << CODE_LSB;
-      freq_nxt      = '0;
-      locked_nxt    = 1'b0;
-      settled_nxt   = 1'b0;
-      preset_nxt    = '0;
-      window_nxt    = '0;
-      judged_nxt    = '0;
-      bad_nxt       = '0;
-      saturated_nxt = 1'b0;
-      second_nxt    = 1'b0;
-      slew_nxt      = '0;
+      phase_nxt        = i_cfg.en ? phase_r : phase_t'(i_cfg.pi_code) << CODE_LSB;
+      freq_nxt         = '0;
+      locked_nxt       = 1'b0;
+      settled_nxt      = 1'b0;
+      window_nxt       = '0;
+      judged_nxt       = '0;
+      bad_nxt          = '0;
+      sum_nxt          = '0;
+      steps_nxt        = '0;
+      slew_nxt         = '0;
+      slew_up_nxt      = 1'b1;
+      next_slew_up_nxt = 1'b1;
+      saturated_nxt    = 1'b0;
+      events_nxt       = '0;
     end
   end
 
-  logic saturated_r;
+  logic        saturated_r;
+  cdr_events_t events_r;
 
+  // Loop state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      phase_r     <= '0;
-      freq_r      <= '0;
-      locked_r    <= 1'b0;
-      settled_r   <= 1'b0;
-      preset_r    <= '0;
-      second_r    <= 1'b0;
-      slew_r      <= '0;
+      phase_r        <= '0;
+      freq_r         <= '0;
+      locked_r       <= 1'b0;
+      settled_r      <= 1'b0;
+      slew_r         <= '0;
+      slew_up_r      <= 1'b1;
+      next_slew_up_r <= 1'b1;
+      events_r       <= '0;
+    end else begin
+      phase_r        <= phase_nxt;
+      freq_r         <= freq_nxt;
+      locked_r       <= locked_nxt;
+      settled_r      <= settled_nxt;
+      slew_r         <= slew_nxt;
+      slew_up_r      <= slew_up_nxt;
+      next_slew_up_r <= next_slew_up_nxt;
+      events_r       <= events_nxt;
+    end
+  end
+
+  // Window counts and sums
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       window_r    <= '0;
       judged_r    <= '0;
       bad_r       <= '0;
+      sum_r       <= '0;
+      steps_r     <= '0;
       saturated_r <= 1'b0;
     end else begin
-      phase_r     <= phase_nxt;
-      freq_r      <= freq_nxt;
-      locked_r    <= locked_nxt;
-      settled_r   <= settled_nxt;
-      preset_r    <= preset_nxt;
-      second_r    <= second_nxt;
-      slew_r      <= slew_nxt;
       window_r    <= window_nxt;
       judged_r    <= judged_nxt;
       bad_r       <= bad_nxt;
+      sum_r       <= sum_nxt;
+      steps_r     <= steps_nxt;
       saturated_r <= saturated_nxt;
     end
   end
@@ -276,24 +481,23 @@ module gbk_cdr_loop
   assign o_phase     = phase_r;
   assign o_freq      = freq_r;
   assign o_locked    = locked_r;
+  assign o_settled   = settled_r;
   assign o_saturated = saturated_r;
+  assign o_events    = events_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_preset_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) preset_r < preset_t'(PRESETS));
-
   a_settled_locked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) settled_r |-> locked_r);
 
-  a_bad_judged :
+  a_counts_judged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_r <= judged_r && judged_r <= window_r);
 
   a_no_x_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {phase_r, freq_r, locked_r, settled_r, preset_r, window_r, saturated_r}
+      {phase_r, freq_r, locked_r, settled_r, slew_r, window_r, sum_r, steps_r, saturated_r}
   ));
 `endif
 
