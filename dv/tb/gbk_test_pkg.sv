@@ -585,8 +585,16 @@ package gbk_test_pkg;
         ADDR_CDR_LOCK: value = 32'h02FF_0080;
         16'h0318: value = 32'h0000_0C45;
         16'h031C: value = 32'h0080_0040;
+        ADDR_CDR_FD: value = 32'h0C45;
+        ADDR_CDR_SETTLE: value = 32'h0080_0040;
         ADDR_ADAPT_CTRL: value = 32'h640;
+        ADDR_ADAPT_STEP: value = 32'h2222;
         ADDR_ADAPT_FLOOR: value = 32'(cfg.symbols / 8);
+        ADDR_ADAPT_GEAR: value = 32'h0100;
+        ADDR_ADAPT_SETTLE: value = 32'h0007_0200;
+        ADDR_ADAPT_HOLDS: value = 32'hF;
+        ADDR_ADAPT_BURST: value = 32'h6666;
+        ADDR_ADAPT_HOLD: value = 32'h8888;
         ADDR_MON_CTRL: value = mon ? 32'hA00 : 0;
         ADDR_MON_LOL: value = mon ? 32'hFFFF_FFFF : 0;
         ADDR_CLIP: value = 0;
@@ -594,7 +602,7 @@ package gbk_test_pkg;
         ADDR_CTRL, ADDR_COMMIT, ADDR_SET_ID, ADDR_STATUS, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE,
         ADDR_ALPHA, ADDR_MODE, ADDR_ACT_ALPHA, ADDR_ACT_MODE,
         ADDR_CAL_STATUS, ADDR_PI_CODE, ADDR_CDR_PHASE, ADDR_CDR_FREQ, ADDR_CDR_STATUS,
-        ADDR_ADAPT_STEP, ADDR_ADAPT_STATUS, ADDR_MON_MSE, ADDR_MON_STATUS, ADDR_MON_BITS_LO,
+        ADDR_ADAPT_STATUS, ADDR_ADAPT_TRACK, ADDR_ADAPT_PHASE, ADDR_MON_MSE, ADDR_MON_STATUS, ADDR_MON_BITS_LO,
         ADDR_MON_BITS_HI, ADDR_MON_BERR_LO, ADDR_MON_BERR_HI, ADDR_MON_SERR_LO,
         ADDR_MON_SERR_HI, ADDR_SEQ_CTRL, ADDR_SEQ_STATUS:
         value = 0;
