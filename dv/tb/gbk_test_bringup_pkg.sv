@@ -16,29 +16,34 @@ package gbk_test_bringup_pkg;
   localparam int LOCK_BUDGET = 4000;
   localparam int STATUS_POLL = 6;
   localparam int SYNC_READS = 200;
+  localparam int CAL_TARGET_CYCLES = 65536;
+  localparam real UI_PS = 1e12 / 53.125e9;
 
   // A CLEAR write completing in cycle t keeps the checked words of cycles t-2
   // on, and a SNAPSHOT write completing in cycle t holds those up to t-3
   localparam int CLEAR_LAG = 2;
   localparam int SNAPSHOT_LAG = 3;
-  localparam real SER_LIMIT = 1e-4;
-  localparam int SEQ_TIMEOUT_RESET = 32'h0001_0000;
-  localparam bit [31:0] CDR_LOCK_RESET = 32'h07FF_0080;
 
-  // With the reset AMBIG of 7 a single ambiguous symbol makes a bad word at
-  // 16 symbols, and the sub-ADC skew left after the skew phase can then hold
-  // the lock detector off past the budget. AMBIG is compared with A * 2^W, so
-  // 15 allows the same share of a word at every width.
-  localparam int AMBIG_SETTING = 15;
+  // START completing in cycle t begins phase 0 at the end of t, its enable is
+  // driven in t+1 and stored at the end of that cycle
+  localparam int OFFSET_ENABLE_LAG = 2;
+
+  // The common sampling phase stays inside +-0.35 UI, so that the CDR's
+  // optimum near -0.1 UI is reached without the testbench's symbol alignment
+  // moving by one
+  localparam real PHASE_SPAN_UI = 0.35;
 
   localparam int SEQ_CDR = 3;
   localparam int SEQ_MLSE = 6;
   localparam int SEQ_BUSY_BIT = 3;
   localparam int SEQ_DONE_BIT = 4;
+  localparam int STATUS_SOFT_BIT = 0;
   localparam int STATUS_BUSY_BIT = 1;
   localparam int STATUS_DONE_BIT = 2;
   localparam int STATUS_LOCKED_BIT = 3;
+  localparam int CAL_OFS_SAT_BIT = 8;
   localparam bit [31:0] SEQ_START = 32'h1;
+  localparam int SEQ_TIMEOUT_RESET = 32'h0001_0000;
 
   localparam string PHASE_NAMES[SEQ_PHASES] = '{
       "offset  ",
@@ -51,29 +56,29 @@ package gbk_test_bringup_pkg;
   };
 
   // ===========================================================================
-  // Bring-up: software configures, starts the sequencer and polls
+  // Bring-up: the block from reset, with only START written
   // ===========================================================================
-  // The random phase between the far end and the sampling clock is set by a
-  // random PI_CODE written before START. The channel model's phase is the PI
-  // code plus the frequency ramp, so this is the same as a random channel
-  // phase, and the transmitted symbols stay aligned for the error count.
+  // The testbench sets up the channel: the 20 dB pulse, PRBS31Q, the
+  // frequency offset, the sub-ADC errors and a common sampling phase. Every
+  // register keeps its reset value, software writes SEQ_CTRL.START and from
+  // then on only reads until the sequence ends.
   class gbk_bringup_test extends gbk_mon_base;
     real                ppm;
-    bit                 mlse;
+    real                phase_ui;
     int                 count_words;
-    int                 start_code;
-    int                 ambig;
     gbk_cal_test        errors;
 
     // Sequence as seen by the status polls
     longint             start_cycle;
     longint             end_cycle;
     longint             first_seen      [SEQ_PHASES];
+    longint             last_before     [SEQ_PHASES];
     bit          [31:0] final_status;
     longint             lock_cycle;
+    int                 phase_seen;
 
     // Cycles whose word was a bubble
-    bit                 bubble[longint];
+    bit                 bubble          [   longint];
 
     function new(gbk_env env);
       super.new(env);
@@ -95,25 +100,32 @@ package gbk_test_bringup_pkg;
     endfunction
 
     virtual function void configure();
+      string pattern;
       if (!$value$plusargs("PPM=%f", ppm)) ppm = 0.0;
       if (!$value$plusargs("COUNT_WORDS=%d", count_words)) count_words = 2000;
-      if (!$value$plusargs("AMBIG=%d", ambig)) ambig = AMBIG_SETTING;
       if (!$value$plusargs("GAP_PCT=%d", env.adc.gap_pct)) env.adc.gap_pct = 2;
-      mlse            = $test$plusargs("MLSE");
+      if (!$value$plusargs("PATTERN=%s", pattern)) pattern = "random";
       env.adc.gap_max = 3;
-      errors.pattern  = "random";
+      errors.pattern  = pattern;
       lock_cycle      = -1;
+      phase_seen      = -1;
       foreach (first_seen[p]) first_seen[p] = -1;
+      foreach (last_before[p]) last_before[p] = -1;
     endfunction
 
     // -------------------------------------------------------------------------
-    // Channel with sub-ADC errors and a frequency offset
+    // Channel with sub-ADC errors, a frequency offset and a random phase
     // -------------------------------------------------------------------------
+    // The phase between the far end and the sampling clock is given to every
+    // sub-ADC as a common delay. The residuals take skew against interleave
+    // 0, so the common part drops out of them.
     task start_link();
       if (!load_case(cfg.case_file)) return;
       gbk_chan_init(cfg.symbols, cfg.pulse_file, cfg.seed);
       gbk_chan_config(amplitude, noise, jitter, ppm, CHAN_PRBS31Q, 0);
       errors.draw_errors();
+      phase_ui = gbk_cal_test::uniform(PHASE_SPAN_UI);
+      apply_errors();
       env.adc.source     = SRC_CHANNEL;
       env.ser_skip_until = 64'h7FFF_FFFF_FFFF_FFFF;
       env.track_tx       = 1'b1;
@@ -122,36 +134,14 @@ package gbk_test_bringup_pkg;
         count_loop();
         watch_bubbles();
       join_none
+      $display("bringup: channel at %.0f ppm, common sampling phase %.3f UI", ppm, phase_ui);
     endtask
 
-    // -------------------------------------------------------------------------
-    // Software configuration ahead of START
-    // -------------------------------------------------------------------------
-    task configure_block();
-      gbk_coef_set set = new();
-
-      // Starting set of the receiver, from the channel case
-      set.cursor = cursor;
-      foreach (taps[k]) set.tap[k] = taps[k];
-      set.dfe_tap     = dfe_tap;
-      set.level       = '{-96, -32, 32, 96};
-      set.thresh      = '{-64, 0, 64};
-      set.alpha       = mlse ? 2 * dfe_tap : 0;
-      set.precode     = 1'b0;
-      set.thresh_prog = 1'b0;
-      set.mlse_en     = mlse;
-      program_set(set, 5'h1F);
-
-      start_code = $urandom_range(127);
-      write(ADDR_PI_CODE, 32'(start_code));
-
-      // A word of S symbols has at most S-1 transitions, so the floor is
-      // lowered to half of that at every width
-      write(ADDR_ADAPT_FLOOR, 32'((cfg.symbols - 1) / 2));
-      write(ADDR_SEQ_TIMEOUT + 16'(4 * SEQ_CDR), LOCK_BUDGET);
-      write(ADDR_CDR_LOCK, {8'(ambig), CDR_LOCK_RESET[23:0]});
-      write(ADDR_IRQ_ENABLE, 32'(1 << IRQ_SEQ_TIMEOUT | 1 << IRQ_SEQ_DONE));
-    endtask
+    function void apply_errors();
+      for (int k = 0; k < cfg.interleaves; k++)
+      gbk_chan_set_error(k, errors.offset_lsb[k], errors.gain_frac[k],
+                         errors.skew_ps[k] + phase_ui * UI_PS);
+    endfunction
 
     // -------------------------------------------------------------------------
     // Sequence
@@ -165,52 +155,57 @@ package gbk_test_bringup_pkg;
     endtask
 
     function longint sequence_limit();
-      longint total = LOCK_BUDGET;
-      for (int p = 0; p < SEQ_PHASES; p++) if (p != SEQ_CDR) total += SEQ_TIMEOUT_RESET;
-      return total + 1000;
+      return longint'(SEQ_PHASES) * SEQ_TIMEOUT_RESET + 1000;
     endfunction
 
-    task run_sequence();
-      gbk_apb_item        item;
-      bit          [31:0] status;
-      longint             cycle;
-      int                 phase = -1;
-
-      item = env.apb.post(1'b1, ADDR_SEQ_CTRL, SEQ_START, 4'hF, 0);
+    task write_start();
+      gbk_apb_item item = env.apb.post(1'b1, ADDR_SEQ_CTRL, SEQ_START, 4'hF, 0);
       env.apb.wait_done(item);
       start_cycle = item.done_cycle;
-      $display("bringup: START at cycle %0d, PI code %0d, channel phase %.3f UI", start_cycle,
-               start_code, gbk_chan_phase());
+      $display("bringup: START at cycle %0d, channel phase %.3f UI", start_cycle, gbk_chan_phase());
+    endtask
 
+    // One read of SEQ_STATUS, and of STATUS from the CDR phase on; returns
+    // the status and whether the sequencer is still busy
+    task poll_sequence(output bit [31:0] status, output bit busy);
+      longint cycle;
+      poll(ADDR_SEQ_STATUS, status, cycle);
+      for (int p = phase_seen + 1; p <= int'(status[2:0]); p++) first_seen[p] = cycle;
+      for (int p = int'(status[2:0]) + 1; p < SEQ_PHASES; p++) last_before[p] = cycle;
+      if (int'(status[2:0]) > phase_seen) phase_seen = int'(status[2:0]);
+      if (phase_seen >= SEQ_CDR && lock_cycle < 0) begin
+        bit [31:0] top_status;
+        longint    top_cycle;
+        poll(ADDR_STATUS, top_status, top_cycle);
+        if (top_status[STATUS_LOCKED_BIT]) lock_cycle = top_cycle;
+      end
+      end_cycle    = cycle;
+      final_status = status;
+      busy         = status[SEQ_BUSY_BIT];
+    endtask
+
+    task run_sequence();
+      bit [31:0] status;
+      bit        busy;
+      write_start();
       forever begin
-        poll(ADDR_SEQ_STATUS, status, cycle);
-        for (int p = phase + 1; p <= int'(status[2:0]); p++) first_seen[p] = cycle;
-        if (int'(status[2:0]) > phase) phase = int'(status[2:0]);
-        if (phase >= SEQ_CDR && lock_cycle < 0) begin
-          bit [31:0] top_status;
-          longint    top_cycle;
-          poll(ADDR_STATUS, top_status, top_cycle);
-          if (top_status[STATUS_LOCKED_BIT]) lock_cycle = top_cycle;
-        end
-        if (!status[SEQ_BUSY_BIT]) break;
-        if (cycle - start_cycle > sequence_limit()) begin
+        poll_sequence(status, busy);
+        if (!busy) break;
+        if (end_cycle - start_cycle > sequence_limit()) begin
           env.log.error($sformatf(
                         "sequencer busy %0d cycles after START, in phase %0d",
-                        cycle - start_cycle,
+                        end_cycle - start_cycle,
                         status[2:0]
                         ));
           break;
         end
         env.wait_cycles(STATUS_POLL);
       end
-      end_cycle    = cycle;
-      final_status = status;
     endtask
 
     // Each phase from the first read that showed it to the first read of the
     // next, so every figure is within one poll period and a read
     function void report_phases();
-      longint total;
       for (int p = 0; p < SEQ_PHASES; p++) begin
         longint from = p == 0 ? start_cycle : first_seen[p];
         longint to = p == SEQ_PHASES - 1 ? end_cycle : first_seen[p+1];
@@ -223,14 +218,18 @@ package gbk_test_bringup_pkg;
         $display("bringup: phase %0d %s %6d cycles, %s", p, PHASE_NAMES[p], to - from, result);
       end
       if (lock_cycle >= 0)
-        $display(
-            "bringup: STATUS.3 (CDR locked) first read 1 %0d cycles after the CDR phase began",
-            lock_cycle - first_seen[SEQ_CDR]
-        );
+        $display("bringup: STATUS.3 (CDR locked) first read 1 at most %0d cycles into the CDR phase",
+                 lock_wait());
       else $display("bringup: STATUS.3 (CDR locked) never read 1 during the sequence");
-      total = end_cycle - start_cycle;
-      $display("bringup: START to DONE %0d cycles, phases to within %0d cycles", total,
-               STATUS_POLL + 6);
+      $display("bringup: START to DONE %0d cycles, phases to within %0d cycles",
+               end_cycle - start_cycle, STATUS_POLL + 6);
+    endfunction
+
+    // From the last read before the CDR phase, so the figure is an upper
+    // bound on the cycles from its enable to its lock
+    function longint lock_wait();
+      longint from = last_before[SEQ_CDR] >= 0 ? last_before[SEQ_CDR] : start_cycle;
+      return lock_cycle - from;
     endfunction
 
     // Datasheet values at the end of a completed sequence
@@ -254,6 +253,14 @@ package gbk_test_bringup_pkg;
         env.log.error($sformatf(
                       "SEQ_STATUS %h: phases timed out %b", final_status, final_status[22:16]));
 
+      env.log.checks++;
+      if (lock_cycle < 0 || lock_wait() > LOCK_BUDGET)
+        env.log.error($sformatf(
+                      "CDR not locked within %0d cycles of its phase (%0d)",
+                      LOCK_BUDGET,
+                      lock_cycle < 0 ? -1 : lock_wait()
+                      ));
+
       read(ADDR_STATUS, value);
       env.log.checks++;
       if (value[STATUS_BUSY_BIT] || !value[STATUS_DONE_BIT] || !value[STATUS_LOCKED_BIT])
@@ -272,41 +279,59 @@ package gbk_test_bringup_pkg;
     endtask
 
     // -------------------------------------------------------------------------
-    // PRBS checker against the testbench's own count
+    // Traffic after the sequence
     // -------------------------------------------------------------------------
-    task check_prbs();
-      longint        done;
-      longint        from;
-      longint        to;
-      longint        bits;
-      longint        berr;
-      longint        serr;
-      longint        exp_bits;
-      longint        exp_berr;
-      longint        exp_serr;
-      longint        clear_symbols;
-      longint        clear_errors;
-      real           ratio;
+    // The PRBS checker against the testbench's own count, or the testbench's
+    // count alone in a build without the monitor
+    task check_traffic();
+      longint from;
+      longint to;
+      longint bits;
+      longint berr;
+      longint serr;
+      longint exp_bits;
+      longint exp_berr;
+      longint exp_serr;
+      longint clear_symbols;
+      longint clear_errors;
       bit     [31:0] status;
 
-      ctrl_write(mon_ctrl(1'b1, 1'b1, 6, 2), done);
-      wait_sync(SYNC_READS);
-      ctrl_write(mon_ctrl(1'b1, 1'b1, 6, 2) | MON_SNAPSHOT | MON_CLEAR, from, 0);
-      run_words(count_words);
-      ctrl_write(mon_ctrl(1'b1, 1'b1, 6, 2) | MON_SNAPSHOT, to, 0);
-      read_snapshot(bits, berr, serr);
+      if (cfg.has_monitor) begin
+        ctrl_write(mon_ctrl(1'b1, 1'b1, 6, 2), from);
+        wait_sync(SYNC_READS);
+        ctrl_write(mon_ctrl(1'b1, 1'b1, 6, 2) | MON_SNAPSHOT | MON_CLEAR, from, 0);
+        run_words(count_words);
+        ctrl_write(mon_ctrl(1'b1, 1'b1, 6, 2) | MON_SNAPSHOT, to, 0);
+        read_snapshot(bits, berr, serr);
+      end else begin
+        from = env.cycle;
+        run_words(count_words);
+        to = env.cycle;
+      end
       sum_range(from - CLEAR_LAG, to - SNAPSHOT_LAG, exp_bits, exp_berr, exp_serr);
       clear_range(from - CLEAR_LAG, to - SNAPSHOT_LAG, clear_symbols, clear_errors);
-      ratio = clear_symbols > 0 ? real'(clear_errors) / real'(clear_symbols) : 1.0;
-      $display("bringup: counted from CLEAR in cycle %0d to SNAPSHOT in cycle %0d", from, to);
-      $display("bringup: PRBS checker %0d bits, %0d bit errors, %0d symbol errors", bits, berr,
-               serr);
+      $display("bringup: counted from cycle %0d to cycle %0d", from, to);
+      if (cfg.has_monitor)
+        $display("bringup: PRBS checker %0d bits, %0d bit errors, %0d symbol errors", bits, berr,
+                 serr);
       $display("bringup: testbench count %0d bits, %0d bit errors, %0d symbol errors", exp_bits,
                exp_berr, exp_serr);
-      $display("bringup: words clear of bubbles %0d symbol errors in %0d symbols, SER %.2e",
-               clear_errors, clear_symbols, ratio);
+      $display("bringup: words clear of bubbles %0d symbol errors in %0d symbols", clear_errors,
+               clear_symbols);
 
-      env.log.checks += 4;
+      env.log.checks += 2;
+      if (exp_bits < longint'(count_words) * cfg.symbols)
+        env.log.error($sformatf("only %0d bits counted over %0d words", exp_bits, count_words));
+      if (clear_errors != 0)
+        env.log.error($sformatf(
+                      "%0d symbol errors in %0d symbols of words clear of bubbles",
+                      clear_errors,
+                      clear_symbols
+                      ));
+      report_error_words(from - CLEAR_LAG, to - SNAPSHOT_LAG);
+      if (!cfg.has_monitor) return;
+
+      env.log.checks++;
       if (bits != exp_bits || berr != exp_berr || serr != exp_serr)
         env.log.error($sformatf(
                       "MON_BITS %0d, MON_BERR %0d, MON_SERR %0d against the testbench's %0d %0d %0d",
@@ -317,13 +342,6 @@ package gbk_test_bringup_pkg;
                       exp_berr,
                       exp_serr
                       ));
-      if (exp_bits < longint'(count_words) * cfg.symbols)
-        env.log.error($sformatf("only %0d bits counted over %0d words", exp_bits, count_words));
-      if (!(ratio < SER_LIMIT))
-        env.log.error(
-            $sformatf(
-            "symbol error ratio %.2e in words clear of bubbles, limit %.0e", ratio, SER_LIMIT));
-      report_error_words(from - CLEAR_LAG, to - SNAPSHOT_LAG);
       read(ADDR_MON_STATUS, status);
       env.log.checks++;
       if (!status[0]) env.log.error("PRBS checker lost synchronization");
@@ -332,7 +350,7 @@ package gbk_test_bringup_pkg;
 
     // A word next to a bubble is equalized with zeros in place of its
     // neighbour, so its edge symbols can fail on a clean channel. The error
-    // ratio of the link is taken over the other words.
+    // count of the link is taken over the other words.
     function void clear_range(longint first, longint last, output longint symbols,
                               output longint symbol_errors);
       symbols       = 0;
@@ -359,19 +377,18 @@ package gbk_test_bringup_pkg;
     // -------------------------------------------------------------------------
     // Test
     // -------------------------------------------------------------------------
-    task body();
-      residual_t start_residual;
-      residual_t final_residual;
-
+    task begin_run();
       start_link();
-      configure_block();
       run_words(64);
       errors.take_snapshot("start");
-      start_residual = errors.residual();
-      errors.report("at START", start_residual);
-      $display("bringup: %.0f ppm, MLSE_EN %0d, ADAPT_FLOOR %0d, CDR phase timeout %0d, AMBIG %0d",
-               ppm, mlse, (cfg.symbols - 1) / 2, LOCK_BUDGET, ambig);
+      errors.start_residual = errors.residual();
+      errors.report("at START", errors.start_residual);
+    endtask
 
+    task body();
+      residual_t final_residual;
+
+      begin_run();
       run_sequence();
       report_phases();
       check_sequence();
@@ -379,14 +396,331 @@ package gbk_test_bringup_pkg;
       errors.take_snapshot("end");
       final_residual = errors.residual();
       errors.report("after bring-up", final_residual);
-      errors.check_below("offset residual against half its start", final_residual.offset_lsb,
-                         0.5 * start_residual.offset_lsb);
-      errors.check_below("gain residual against half its start", final_residual.gain_pct,
-                         0.5 * start_residual.gain_pct);
 
-      check_prbs();
+      check_traffic();
       $display("bringup: scoreboard %0d symbol mismatches against the model over %0d words",
                env.sb.symbol_errors, env.sb.words_compared);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Calibration residuals counted from the offset loop's enable
+  // ===========================================================================
+  // Bring-up from reset as above. The residuals are taken 65,536 cycles
+  // after the first cycle in which CAL_CTRL.OFS_EN is set, whatever phase the
+  // sequencer is in by then, and checked against the calibration targets.
+  class gbk_cal_reset_residual_test extends gbk_bringup_test;
+    localparam int PROGRESS_CYCLES = 8192;
+    localparam int POLL_CYCLES = 64;
+
+    longint cal_cycles;
+
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      if (!$value$plusargs("CAL_CYCLES=%d", cal_cycles)) cal_cycles = CAL_TARGET_CYCLES;
+    endfunction
+
+    // Skew against interleave 0 from the delay codes on the trim port, ps rms
+    function real port_skew();
+      real sum;
+      for (int k = 0; k < cfg.interleaves; k++) begin
+        real error = errors.skew_ps[k] + DELAY_STEP_PS * errors.port_trim(2, k) -
+            errors.skew_ps[0] - DELAY_STEP_PS * errors.port_trim(2, 0);
+        sum += error * error;
+      end
+      return $sqrt(sum / cfg.interleaves);
+    endfunction
+
+    task body();
+      bit        [31:0] status;
+      bit        [31:0] value;
+      bit               busy;
+      longint           enable_cycle;
+      longint           measure_cycle;
+      longint           next_progress;
+      residual_t        r;
+
+      begin_run();
+      write_start();
+      enable_cycle  = start_cycle + OFFSET_ENABLE_LAG;
+      measure_cycle = enable_cycle + cal_cycles;
+      next_progress = enable_cycle + PROGRESS_CYCLES;
+      $display("cal: offset loop enabled from cycle %0d, residuals at cycle %0d", enable_cycle,
+               measure_cycle);
+
+      // The enable must read set from the datasheet's cycle on
+      read(ADDR_CAL_CTRL, value);
+      env.log.checks++;
+      if (!value[0]) env.log.error($sformatf("CAL_CTRL %h after START: OFS_EN clear", value));
+
+      while (env.cycle < measure_cycle - POLL_CYCLES) begin
+        poll_sequence(status, busy);
+        if (env.cycle >= next_progress) begin
+          $display("cal: %6d cycles from the enable, phase %0d%s, skew %.4f ps rms on the port",
+                   env.cycle - enable_cycle, status[2:0], busy ? "" : " (sequence ended)",
+                   port_skew());
+          next_progress += PROGRESS_CYCLES;
+        end
+        env.wait_cycles(POLL_CYCLES);
+      end
+      while (env.cycle < measure_cycle) @(posedge env.lane.clk);
+
+      errors.take_snapshot("target");
+      r = errors.residual();
+      $display("cal: snapshot from cycle %0d to %0d", measure_cycle, env.cycle);
+      errors.report($sformatf("after %0d cycles from the offset enable at %.0f ppm", cal_cycles, ppm
+                    ), r);
+      poll_sequence(status, busy);
+      $display("cal: SEQ_STATUS %h at the snapshot (phase %0d, completed %b, timed out %b)", status,
+               status[2:0], status[14:8], status[22:16]);
+      read(ADDR_CAL_CTRL, value);
+      $display("cal: CAL_CTRL %h, CAL_GAIN read next", value);
+      post_read(ADDR_CAL_GAIN);
+      post_read(ADDR_CAL_STATUS);
+      env.apb.wait_all();
+
+      errors.check_below("offset residual, LSB rms", r.offset_lsb, TARGET_OFFSET_LSB);
+      errors.check_below("gain residual, % rms", r.gain_pct, TARGET_GAIN_PCT);
+      errors.check_below("skew residual, ps rms", r.skew_ps, TARGET_SKEW_PS);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Corner cases with the settings the sequencer leaves
+  // ===========================================================================
+  // +CORNER=long_run: after the sequence, runs of one level that start at
+  // several points of a window leave every trim, delay code and residue
+  // where it was. +CORNER=soft_reset: a soft reset during an adaptation
+  // phase keeps the trims, and a new START from them locks again.
+  // +CORNER=clip: one interleave held at full scale from the start keeps its
+  // offset and gain trims, and the others still meet their targets.
+  class gbk_seq_corner_test extends gbk_bringup_test;
+    localparam int FRACTIONS = 5;
+
+    string corner;
+    int    clipped;
+
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      if (!$value$plusargs("CORNER=%s", corner)) corner = "long_run";
+    endfunction
+
+    function void hold_ports(ref int held[3][MAX_INTERLEAVES]);
+      for (int k = 0; k < cfg.interleaves; k++)
+      for (int kind = 0; kind < 3; kind++) held[kind][k] = errors.port_trim(kind, k);
+    endfunction
+
+    // Trim ports against the held codes; reports each move once
+    function void compare_ports(string what, ref int held[3][MAX_INTERLEAVES], input int kinds,
+                                input int only = -1);
+      env.log.checks++;
+      for (int k = 0; k < cfg.interleaves; k++) begin
+        if (only >= 0 && k != only) continue;
+        for (int kind = 0; kind < kinds; kind++)
+        if (errors.port_trim(kind, k) != held[kind][k]) begin
+          env.log.error($sformatf(
+                        "%s: trim %0d of interleave %0d moved from %0d to %0d",
+                        what,
+                        kind,
+                        k,
+                        held[kind][k],
+                        errors.port_trim(
+                            kind, k
+                        )
+                        ));
+          held[kind][k] = errors.port_trim(kind, k);
+        end
+      end
+    endfunction
+
+    function void compare_residues(string what, int kept_res[2][MAX_INTERLEAVES]);
+      for (int k = 0; k < cfg.interleaves; k++)
+      for (int kind = 0; kind < 2; kind++) begin
+        env.log.checks++;
+        if (errors.res[kind][k] != kept_res[kind][k])
+          env.log.error($sformatf(
+                        "%s: residue %0d of interleave %0d moved from %0d to %0d",
+                        what,
+                        kind,
+                        k,
+                        kept_res[kind][k],
+                        errors.res[kind][k]
+                        ));
+      end
+    endfunction
+
+    function bit [MAX_SYMBOLS*ADC_BITS-1:0] level_word(bit high);
+      bit [MAX_SYMBOLS*ADC_BITS-1:0] word;
+      int code = high ? 56 + $urandom_range(4) : 3 + $urandom_range(4);
+      for (int f = 0; f < cfg.symbols; f++) word[6*f+:6] = 6'(code);
+      return word;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Runs of one level after the sequence
+    // -------------------------------------------------------------------------
+    task long_runs();
+      int        fractions[FRACTIONS] = '{70, 15, 45, 85, 95};
+      bit [31:0] value;
+      int        runs;
+
+      read(ADDR_CAL_CTRL, value);
+      $display("bringup: CAL_CTRL %h during the runs", value);
+      run_words(2000);
+      foreach (fractions[i]) begin
+        int age, left, length, sub_length;
+        int held[3][MAX_INTERLEAVES];
+        int res_before[2][MAX_INTERLEAVES];
+        bit [31:0] window;
+
+        errors.wait_window_fraction(fractions[i]);
+        age = gbk_ref_cal_window_age();
+        left = gbk_ref_cal_window_left();
+        sub_length = 256;
+        length = 3 * sub_length + errors.guard() + $urandom_range(2 * (age + left));
+        $display("bringup: run %0d of one level, %0d cycles from %0d %% of a window of %0d", i,
+                 length, fractions[i], age + left);
+
+        env.adc.hold_data = level_word($urandom_range(1));
+        env.adc.hold      = 1'b1;
+        env.wait_cycles(errors.guard() + sub_length);
+        hold_ports(held);
+        errors.take_snapshot("run start");
+        res_before = errors.res;
+        for (int c = errors.guard() + sub_length; c < length; c++) begin
+          @(posedge env.lane.clk);
+          #1;
+          compare_ports($sformatf("run %0d", i), held, 3);
+        end
+        errors.take_snapshot("run end");
+        env.adc.hold = 1'b0;
+        compare_residues($sformatf("run %0d", i), res_before);
+        runs++;
+        env.wait_cycles(2 * (age + left));
+      end
+      env.log.checks++;
+      if (runs != FRACTIONS) env.log.error($sformatf("%0d of %0d runs made", runs, FRACTIONS));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Soft reset in an adaptation phase, then a new START
+    // -------------------------------------------------------------------------
+    task soft_reset_restart();
+      bit [31:0] status;
+      bit        busy;
+      int        held[3][MAX_INTERLEAVES];
+      int        res_before[2][MAX_INTERLEAVES];
+      int        kept[3][MAX_INTERLEAVES];
+
+      write_start();
+      forever begin
+        poll_sequence(status, busy);
+        if (!busy || int'(status[2:0]) >= SEQ_CDR + 1) break;
+        if (end_cycle - start_cycle > sequence_limit()) break;
+        env.wait_cycles(STATUS_POLL);
+      end
+      env.log.checks++;
+      if (!busy) begin
+        env.log.error($sformatf("SEQ_STATUS %h: sequence ended before an adaptation phase", status));
+        return;
+      end
+      env.wait_cycles(50 + $urandom_range(400));
+
+      write(ADDR_CTRL, 32'h1);
+      env.wait_cycles(16);
+      hold_ports(held);
+      kept = held;
+      errors.take_snapshot("in the soft reset");
+      res_before = errors.res;
+      expect_read(ADDR_SEQ_STATUS, 0, "SEQ_STATUS in the soft reset");
+      repeat (20 + $urandom_range(200)) begin
+        @(posedge env.lane.clk);
+        #1;
+        compare_ports("soft reset", held, 3);
+      end
+      write(ADDR_CTRL, 32'h0);
+      errors.take_snapshot("after the soft reset");
+      compare_residues("after the soft reset", res_before);
+      compare_ports("after the soft reset", kept, 3);
+      $display("bringup: soft reset in phase %0d, trims kept", status[2:0]);
+
+      phase_seen = -1;
+      lock_cycle = -1;
+      foreach (first_seen[p]) first_seen[p] = -1;
+      foreach (last_before[p]) last_before[p] = -1;
+      run_sequence();
+      report_phases();
+      check_sequence();
+    endtask
+
+    // -------------------------------------------------------------------------
+    // One interleave at full scale through the sequence
+    // -------------------------------------------------------------------------
+    task clip_sequence();
+      int        held[3][MAX_INTERLEAVES];
+      bit [31:0] status;
+      bit        busy;
+      longint    measure_cycle;
+      residual_t r;
+
+      hold_ports(held);
+      write_start();
+      measure_cycle = start_cycle + OFFSET_ENABLE_LAG + CAL_TARGET_CYCLES;
+      while (env.cycle < measure_cycle) begin
+        @(posedge env.lane.clk);
+        #1;
+        compare_ports("clipped interleave", held, 2, clipped);
+      end
+      poll_sequence(status, busy);
+      report_phases();
+      errors.take_snapshot("target");
+      r = errors.residual(clipped);
+      errors.report("of the other interleaves after 65,536 cycles", r);
+      env.log.checks++;
+      if (errors.res[0][clipped] != 0 || errors.res[1][clipped] != 0)
+        env.log.error($sformatf(
+                      "clipped interleave %0d: residues moved to %0d and %0d",
+                      clipped,
+                      errors.res[0][clipped],
+                      errors.res[1][clipped]
+                      ));
+      read(ADDR_CAL_STATUS, status);
+      env.log.checks++;
+      if (status[CAL_OFS_SAT_BIT+:2] != 0)
+        env.log.error($sformatf("CAL_STATUS %h: a saturation bit is set", status));
+      errors.check_below("offset residual of the other interleaves, LSB rms", r.offset_lsb,
+                         TARGET_OFFSET_LSB);
+      errors.check_below("gain residual of the other interleaves, % rms", r.gain_pct,
+                         TARGET_GAIN_PCT);
+    endtask
+
+    task body();
+      begin_run();
+      case (corner)
+        "long_run": begin
+          run_sequence();
+          report_phases();
+          check_sequence();
+          long_runs();
+        end
+        "soft_reset": soft_reset_restart();
+        "clip": begin
+          clipped = $urandom_range(cfg.interleaves - 1);
+          errors.offset_lsb[clipped] = $urandom_range(1) ? 100.0 : -100.0;
+          apply_errors();
+          $display("bringup: interleave %0d held at full scale", clipped);
+          clip_sequence();
+        end
+        default: env.log.error($sformatf("unknown corner %s", corner));
+      endcase
     endtask
   endclass
 
@@ -394,11 +728,21 @@ package gbk_test_bringup_pkg;
   // Test by name
   // ===========================================================================
   function automatic gbk_test create_test(string name, gbk_env env);
-    gbk_bringup_test bringup;
+    gbk_bringup_test            bringup;
+    gbk_cal_reset_residual_test residual;
+    gbk_seq_corner_test         corner;
     case (name)
       "bringup": begin
         bringup = new(env);
         return bringup;
+      end
+      "cal_reset_residual": begin
+        residual = new(env);
+        return residual;
+      end
+      "seq_corner": begin
+        corner = new(env);
+        return corner;
       end
       default: return null;
     endcase
