@@ -650,29 +650,64 @@ judged and that a loss of synchronization comes only with the flag set.
 =============
 
 ``gbk_seq`` is a small state machine that holds the phase in force, a
-24-bit cycle timer and a 9-bit count of adaptation updates. It decides the
-end of a phase in one cycle from registered state and the live status of the
-loops, so every phase, skipped ones included, costs a fixed number of cycles
-beyond the wait for its loop. It works one phase at a time because the
-phases are meant to follow one another, and no throughput is asked of it.
-The skip bits and the phase timeouts are read through vectors of eight
-entries, one for every code of the 3-bit phase register, so no read passes
-the end of a vector. The eighth code is never reached, and it would count as
-skipped with a timeout of zero.
+24-bit cycle timer and one bit per adaptation loop that records whether the
+loop has shown its acquisition gear in the phase. It decides the end of a
+phase in one cycle from registered state and the live status of the loops,
+so every phase, skipped ones included, costs a fixed number of cycles beyond
+the wait for its loop. It works one phase at a time because the phases are
+meant to follow one another, and no throughput is asked of it. The skip bits
+and the phase timeouts are read through vectors of eight entries, one for
+every code of the 3-bit phase register, so no read passes the end of a
+vector. The eighth code is never reached, and it would count as skipped with
+a timeout of zero.
 
-The enables are a function of the phase in force and the skip bits, and the
-register file stores them in the plain registers while BUSY is set. Storing
-them, rather than overriding the outputs, leaves the loops running with the
-values of the last busy cycle when the sequence ends, which is what software
-expects after a completed bring-up.
+The drives are a function of the phase in force and the skip bits, and the
+register file stores them in the plain registers while BUSY is set: the
+calibration and CDR enables, ADAPT_CTRL.EN and the four freeze bits of the
+FFE, level, DFE and alpha loops. Storing them, rather than overriding the
+outputs, leaves the loops running with the values of the last busy cycle
+when the sequence ends, which is what software expects after a completed
+bring-up. The sequencer gears no loop itself. Each loop returns to its
+acquisition gear when it is started and drops to tracking by its own rule,
+so the sequencer only starts loops and reads their settled status.
 
-Adaptation reports no settled flag, only a saturating count of updates. The
-sequencer counts the cycles in which that count changes, which works because
-an update comes at most once per processing time of the engine, and it
-counts 256 of them before an adaptation phase is taken as settled.
+The MLSE switch-on is a single-cycle drive in the first cycle of the MLSE
+phase. The register file turns it into a write of the shadow MLSE_EN bit and
+a commit of the MODE group through the same commit register as an APB
+COMMIT write, so the switch reaches the coefficient bank as an ordinary
+commit and stays aligned to a word. Writing the shadow as well keeps the
+shadow and the active MODE equal, so a later software commit of MODE does
+not switch the detector off unless software clears the bit.
 
-The sequencer leaves MODE.MLSE_EN to software, because it is a committed
-coefficient field that must change at a word boundary through a commit. It
-asserts that the phase stays in range, that BUSY and DONE are never set
-together, and that the MLSE phase of a build without the MLSE ends at once
-without status.
+11.1 Phase budget
+-----------------
+
+The reset timeouts split the bring-up from reset at 128 symbols as listed
+below. The calibration phases share the 65,536 cycles of the calibration
+target. The offset and gain loops each need their gear schedule of 14,336
+words and one tracking window of 4,096 words before they report settled,
+about 18,800 cycles when 2 % of the cycles are bubbles, and the skew
+estimator gets the rest, six windows of 4,096 words. The CDR phase allows the
+4,000-cycle lock budget and one window of the reset lock DWELL of 128
+cycles. The adaptation phases have no budget in the datasheet, and each
+keeps the former common timeout of 65,536 cycles.
+
+=====  ========  ================  =======================================
+Phase  Name      Timeout (cycles)  Budget
+=====  ========  ================  =======================================
+0      Offset    20,480            Gear schedule and one tracking window
+1      Gain      20,480            Gear schedule and one tracking window
+2      Skew      24,576            Rest of the 65,536-cycle target
+3      CDR lock  4,352             4,000-cycle lock and one 128-cycle window
+4      FFE       65,536            No datasheet budget
+5      DFE       65,536            No datasheet budget
+6      MLSE      65,536            No datasheet budget
+=====  ========  ================  =======================================
+
+11.2 Assertions
+---------------
+
+The sequencer asserts that the phase stays in range, that BUSY and DONE are
+never set together, that the MLSE phase of a build without the MLSE ends at
+once without status, and that the switch-on drive is high only in the first
+cycle of a run MLSE phase.

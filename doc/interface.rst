@@ -468,7 +468,10 @@ Shadow write after a commit                         Reaches the shadow only, unt
 TRIM or RES write while the owning estimator        Ignored. The field reads the live value
 is enabled
 PI_CODE write while the CDR is enabled              Ignored. The register reads the live code
-Enable write while the sequencer is busy            Ignored for the enables the sequencer drives (section 15)
+Enable or freeze write while the sequencer is       Ignored for the bits the sequencer drives (section 15.2)
+busy
+MLSE switch-on of the sequencer and an APB          One commit of both (section 15.3)
+commit, same cycle
 Write-one-to-clear and a new event on one bit,      The bit stays set
 same cycle
 ==================================================  ===========================================================
@@ -672,7 +675,7 @@ The high words hold bits 47:32 of each 48-bit counter.
 -------------
 
 The sequencer registers are listed below. Phases are numbered 0 to 6 in the
-order offset, gain, skew, CDR lock, FFE, DFE and MLSE.
+order offset, gain, skew, CDR lock, FFE, DFE and MLSE (section 15).
 
 =======  ==============  ======  ======  ========  =================================================
 Addr     Register        Bits    Access  Reset     Field
@@ -685,8 +688,21 @@ Addr     Register        Bits    Access  Reset     Field
 0x604    SEQ_STATUS      4       RO      0         Done
 0x604    SEQ_STATUS      14:8    RO      0         Phase completed, one bit per phase
 0x604    SEQ_STATUS      22:16   RO      0         Phase timed out, one bit per phase
-0x620    SEQ_TIMEOUT[p]  23:0    RW      0x010000  Timeout of phase p in cycles, at 0x620 + 4p
+0x620    SEQ_TIMEOUT[0]  23:0    RW      0x005000  Timeout of the offset phase in cycles
+0x624    SEQ_TIMEOUT[1]  23:0    RW      0x005000  Timeout of the gain phase in cycles
+0x628    SEQ_TIMEOUT[2]  23:0    RW      0x006000  Timeout of the skew phase in cycles
+0x62C    SEQ_TIMEOUT[3]  23:0    RW      0x001100  Timeout of the CDR lock phase in cycles
+0x630    SEQ_TIMEOUT[4]  23:0    RW      0x010000  Timeout of the FFE phase in cycles
+0x634    SEQ_TIMEOUT[5]  23:0    RW      0x010000  Timeout of the DFE phase in cycles
+0x638    SEQ_TIMEOUT[6]  23:0    RW      0x010000  Timeout of the MLSE phase in cycles
 =======  ==============  ======  ======  ========  =================================================
+
+The reset timeouts are the phase budgets of a bring-up from reset at 128
+symbols. The three calibration phases share the 65,536 cycles within which
+calibration must meet its target, counted from the cycle in which the
+sequencer enables the offset loop. The CDR lock phase allows the 4,000
+cycles within which the CDR must lock once enabled, and one lock detector
+window more for the change to tracking.
 
 8.9 Interrupt causes
 --------------------
@@ -1917,40 +1933,52 @@ the monitor its registers read zero and ignore writes (section 16).
 15. Sequencer
 =============
 
-The sequencer brings the lane up after reset. A START runs the phases below
-in order, one at a time. Each phase enables its loop and waits until the
-loop reports that it has settled or until the phase's timeout expires, and a
-loop stays enabled for the rest of the sequence once its phase has begun.
-The phases are listed in the table below.
+The sequencer brings the lane up after reset. A START runs the seven phases
+below in order, one at a time. Each phase starts its own loops from the
+acquisition gear and waits until they have dropped to tracking and report
+that they have settled, or until the phase's timeout expires. The loops of
+earlier phases keep running, on their tracking gear, for the rest of the
+sequence and after it. The phases are listed in the table below.
 
-=====  ========  ======================================  ==========================
-Phase  Name      Enabled from this phase on              Settled when
-=====  ========  ======================================  ==========================
-0      Offset    CAL_CTRL.OFS_EN                         CAL_STATUS.OFS_SETTLED
-1      Gain      CAL_CTRL.GAIN_EN                        CAL_STATUS.GAIN_SETTLED
-2      Skew      CAL_CTRL.SKEW_EN                        CAL_STATUS.SKEW_SETTLED
-3      CDR lock  CDR_CTRL.EN                             CDR_STATUS.LOCKED
-4      FFE       ADAPT_CTRL.EN                           256 adaptation updates
-5      DFE       ADAPT_CTRL.EN                           256 adaptation updates
-6      MLSE      ADAPT_CTRL.EN                           256 adaptation updates
-=====  ========  ======================================  ==========================
+=====  ========  ========================================  ================================
+Phase  Name      Loops started                             Settled when
+=====  ========  ========================================  ================================
+0      Offset    Offset calibration                        CAL_STATUS.OFS_SETTLED
+1      Gain      Gain calibration                          CAL_STATUS.GAIN_SETTLED
+2      Skew      Skew estimator and the CDR                CAL_STATUS.SKEW_SETTLED
+3      CDR lock  The CDR, if phase 2 is skipped            The CDR's SETTLED state
+4      FFE       FFE taps and slicer levels                FFE and level loops settled
+5      DFE       DFE tap                                   DFE loop settled
+6      MLSE      Alpha, with the MLSE decisions switched   Alpha loop settled
+                 on
+=====  ========  ========================================  ================================
 
-Adaptation reports only its count of updates (section 12.4), so phases 4 to
-6 each run adaptation for 256 updates, counted as the cycles in which
-ADAPT_STATUS.UPDATES changes. The loops that adapt in each of them are the
-ones that ADAPT_CTRL leaves unfrozen, and software may change the freeze bits
-between phases. An UPDATES count that has saturated at 65535 no longer
-changes, so such a phase ends by its timeout.
+The skew phase enables the CDR on the coefficients in force, which are the
+reset set unless software has committed others, because the
+decision-directed skew form needs CDR lock. The CDR phase confirms lock and
+waits until the CDR has geared itself to tracking (SETTLED in section 11.5).
+A CDR that locked during the skew phase is not restarted. The CDR phase
+enables the CDR itself only when the skew phase is skipped. Phase 6 is
+treated as skipped in a build without the MLSE.
+
+The adaptation phases clear the freeze bits of their loops, which the
+adaptation then runs from the acquisition gear (section 12). The sequencer
+never writes FRZ_MAIN or FRZ_PRE1, so the main-cursor tap and the tap at
+``P-1`` follow those bits as software has set them.
+
+While BUSY is clear the sequencer drives nothing, and software can enable,
+freeze and run any loop by hand.
 
 15.1 Phase timing
 -----------------
 
-A SEQ_CTRL write with START set whose access phase completes in cycle
-``t`` starts the sequence if the sequencer is not busy and soft reset is not
-in force in cycle ``t``. At the end of cycle ``t``
-BUSY is set, DONE, every COMPLETED bit and every TIMED_OUT bit are cleared,
-and phase 0 begins. A START while the sequencer is busy or soft reset is in
-force has no effect.
+A SEQ_CTRL write with START set whose access phase completes in cycle ``t``
+starts the sequence if the sequencer is not busy and soft reset is not in
+force in cycle ``t``. At the end of cycle ``t`` BUSY is set, DONE, every
+COMPLETED bit and every TIMED_OUT bit are cleared, and phase 0 begins. A
+START while the sequencer is busy or soft reset is in force has no effect.
+SKIP and STOP_ON_TIMEOUT written by the START write itself apply to the
+sequence that it starts.
 
 Phase ``p`` that begins at the end of cycle ``s`` is in force from cycle
 ``s+1``. In each cycle ``c`` of the phase, with ``n = c - s - 1`` the number
@@ -1959,8 +1987,8 @@ this order:
 
 * SKIP[p] is set, or ``p = 6`` and the build has no MLSE. The phase ends
   with no status.
-* The phase is settled in cycle ``c`` (table above). COMPLETED[p] is set at
-  the end of cycle ``c`` and the phase ends.
+* The phase is settled in cycle ``c``. COMPLETED[p] is set at the end of
+  cycle ``c`` and the phase ends.
 * ``n >= SEQ_TIMEOUT[p]``. TIMED_OUT[p] is set at the end of cycle ``c``, and
   the phase ends. If STOP_ON_TIMEOUT is set, the sequence stops instead:
   BUSY is cleared at the end of cycle ``c`` and DONE stays clear.
@@ -1969,35 +1997,106 @@ this order:
 A phase that ends in cycle ``c`` begins the next phase at the end of cycle
 ``c``, so a skipped phase takes one cycle. When phase 6 ends, BUSY is
 cleared and DONE is set at the end of that cycle. SKIP, STOP_ON_TIMEOUT and
-SEQ_TIMEOUT are read in every cycle. The settle inputs are read as the
-registers would return them in cycle ``c``. Phases 4 to 6 are settled in
-cycle ``c`` when ADAPT_STATUS.UPDATES differs from its value of the cycle
-before in at least 256 of the cycles ``s+1`` to ``c-1``. SEQ_STATUS.PHASE
-holds the phase in force, and after the sequence ends it keeps the last
-phase.
+SEQ_TIMEOUT are read in every cycle. SEQ_STATUS.PHASE holds the phase in
+force, and after the sequence ends it keeps the last phase.
 
-15.2 Enables
-------------
+The settle conditions are read as the status registers would return them in
+cycle ``c``. They are listed in the table below, with ``tracking[x]`` and
+``settled[x]`` the tracking and settled bits of adaptation loop ``x``
+(section 12).
 
-While BUSY is set, the sequencer drives CAL_CTRL.OFS_EN, GAIN_EN and SKEW_EN,
-CDR_CTRL.EN and ADAPT_CTRL.EN, and APB writes to these bits are ignored
-(section 7.2). In a cycle with phase ``p`` in force, the enable of phase
-``q`` is driven set when ``q <= p`` and SKIP[q] is clear, and clear
-otherwise. ADAPT_CTRL.EN is driven set when ``p >= 4`` and SKIP is clear for
-at least one of the phases 4 to 6 (phase 6 counts as skipped in a build
-without the MLSE). A value driven in cycle ``c`` is stored in the register at
-the end of cycle ``c`` and reaches the loop from cycle ``c+1``. When BUSY
-clears, the registers keep the values driven in the last busy cycle, so a
-completed sequence leaves every loop that it did not skip enabled, and
-software owns the bits again.
+=====  ===================================================================
+Phase  Settled in cycle ``c`` when
+=====  ===================================================================
+0      CAL_STATUS.OFS_SETTLED is set
+1      CAL_STATUS.GAIN_SETTLED is set
+2      CAL_STATUS.SKEW_SETTLED is set
+3      The CDR's SETTLED bit is set
+4      ``settled[FFE]`` and ``settled[LEVELS]`` are set, and each of the two
+       loops had ``tracking`` clear in at least one cycle from ``s+1`` to
+       ``c-1``
+5      ``settled[DFE]`` is set, and ``tracking[DFE]`` was clear in at least
+       one cycle from ``s+1`` to ``c-1``
+6      ``settled[ALPHA]`` is set, and ``tracking[ALPHA]`` was clear in at
+       least one cycle from ``s+1`` to ``c-1``
+=====  ===================================================================
 
-The sequencer never writes MODE.MLSE_EN. MLSE_EN is a field of the
-committed coefficient set, and switching the detector has to be a commit of
-the MODE group at a word boundary (section 13.5). Software therefore commits
-MLSE_EN, with a suitable ALPHA, before START or between the DFE and MLSE
-phases, and the MLSE phase adapts with whatever MODE is active.
+The condition on ``tracking`` makes an adaptation phase wait until its loops
+have returned to acquisition, so a settled bit left over from an earlier run
+by hand cannot end the phase before its loops have seen the freeze bits
+cleared.
 
-15.3 Interrupt causes and resets
+15.2 Drives
+-----------
+
+While BUSY is set the sequencer drives the enables and freeze bits listed
+below, and APB writes to those bits are ignored (section 7.2). The other
+bits of the same registers are written by software as usual. In a cycle with
+phase ``p`` in force, phase ``q`` is run when ``q <= p`` and SKIP[q] is
+clear in that cycle, with phase 6 never run in a build without the MLSE.
+The value driven for each bit is given in the table below.
+
+======================  ============================
+Bit                     Driven set when
+======================  ============================
+CAL_CTRL.OFS_EN         Phase 0 is run
+CAL_CTRL.GAIN_EN        Phase 1 is run
+CAL_CTRL.SKEW_EN        Phase 2 is run
+CDR_CTRL.EN             Phase 2 or phase 3 is run
+ADAPT_CTRL.EN           Phase 4, 5 or 6 is run
+ADAPT_CTRL.FRZ_FFE      Phase 4 is not run
+ADAPT_CTRL.FRZ_LEVELS   Phase 4 is not run
+ADAPT_CTRL.FRZ_DFE      Phase 5 is not run
+ADAPT_CTRL.FRZ_ALPHA    Phase 6 is not run
+======================  ============================
+
+In phase 0 only the offset loop runs, so a loop of a later phase that
+software left running before START is stopped until its own phase starts it
+from acquisition. The loops of skipped phases stay stopped. A value
+driven in cycle ``c`` is stored in the register at the end of cycle ``c``
+and reaches the loop from cycle ``c+1``. When BUSY clears, the registers
+keep the values driven in the last busy cycle, and software owns the bits
+again. A completed sequence therefore leaves every loop that it did not skip
+enabled and unfrozen, and a sequence stopped on a timeout leaves the loops
+as they were in the phase that timed out.
+
+15.3 MLSE switch-on
+-------------------
+
+In the first cycle ``c = s+1`` of phase 6, if phase 6 is run in that cycle,
+the sequencer switches the MLSE decisions on. At the end of cycle ``c``
+the shadow MODE.MLSE_EN is set, and a commit of the MODE group follows
+exactly as if a COMMIT write with group mask 0x10 had completed in cycle
+``c``. The active set takes MODE from the shadow at the end of cycle
+``c+1``, when SET_ID advances, and the words offered from cycle ``c+2`` on
+are decided by the MLSE (sections 7.1 and 13.5). The switch-on is made in
+cycle ``c`` even if the phase ends in that cycle. PRECODE and THRESH_PROG
+are committed with their shadow values, and ALPHA is not committed, so the
+alpha loop starts from the active alpha. The switch-on is made once per
+sequence, and MLSE_EN stays set in the shadow and the active set after the
+sequence ends.
+
+The switch-on meets APB requests as listed below. Because at most one APB
+access completes in a cycle, a MODE write and a COMMIT write never meet it
+together.
+
+=============================================  ==============================================
+Request                                        Outcome
+=============================================  ==============================================
+MODE write completing in cycle ``c``           The shadow takes the written PRECODE and
+                                               THRESH_PROG, MLSE_EN is set, and the
+                                               switch-on commits those values
+COMMIT write completing in cycle ``c``         One commit of the written groups and the MODE
+                                               group, with MLSE_EN set. SET_ID advances once
+MODE write completing in cycle ``c+1``         Reaches the shadow only. The switch-on
+                                               commits the shadow of the end of cycle ``c``
+COMMIT write completing in cycle ``c+1`` or    A separate, later commit of the shadow
+later
+Adaptation update in cycle ``c+1``             Both apply, because updates never name MODE
+Soft reset in force in cycle ``c`` or ``c+1``  The commit is applied as usual (section 6.2)
+=============================================  ==============================================
+
+15.4 Interrupt causes and resets
 --------------------------------
 
 A phase that times out in cycle ``c`` raises SEQ_TIMEOUT, and the end of the
@@ -2006,12 +2105,14 @@ IRQ_STATUS bit at the end of cycle ``c+1``, so reads return it from cycle
 ``c+2``. A stop on timeout raises SEQ_TIMEOUT alone.
 
 Soft reset returns the sequencer to its reset state at the end of every
-cycle in which it is in force. In the first such cycle the enables are still
-driven from the phase in force, and the register file stores them. At the
-end of the cycle BUSY, DONE, PHASE, COMPLETED, TIMED_OUT and the update
-count are cleared. The enables keep the values that were driven
+cycle in which it is in force. In the first such cycle the bits of section
+15.2 are still driven from the phase in force, the register file stores
+them, and a switch-on due in that cycle is made. At the end of the cycle
+BUSY, DONE, PHASE, COMPLETED, TIMED_OUT and the record of the tracking bits
+are cleared. The enables and freeze bits keep the values that were driven
 in the last busy cycle. Hard reset clears the sequencer and returns the
-enables, like every register, to their reset values.
+enables, the freeze bits and MODE, like every register, to their reset
+values.
 
 16. Build options
 =================
