@@ -120,6 +120,9 @@ static void reset_set(coef_set_t *s) {
   memcpy(s->thresh, thresh, sizeof(thresh));
 }
 
+static const uint32_t seq_timeout_reset[SEQ_PHASES] = {0x005000, 0x005000, 0x006000, 0x001100,
+                                                       0x010000, 0x010000, 0x010000};
+
 static void reset_regs(void) {
   regs_t *r = &gbk_m.r;
   memset(r, 0, sizeof(*r));
@@ -136,7 +139,7 @@ static void reset_regs(void) {
   r->adapt_floor = (uint32_t)gbk_m.symbols / 8;
   r->mon_ctrl    = 0xA00;
   r->mon_lol     = 0xFFFFFFFFu;
-  for (int p = 0; p < SEQ_PHASES; p++) r->seq_timeout[p] = 0x010000;
+  for (int p = 0; p < SEQ_PHASES; p++) r->seq_timeout[p] = seq_timeout_reset[p];
 }
 
 static void kill_words(void) {
@@ -544,7 +547,7 @@ void gbk_ref_clock(int rst_n, int adc_valid) {
   if (access && gbk_m.apb_write && !gbk_m.pslverr)
     commit = reg_write(gbk_m.apb_addr, gbk_m.apb_wdata, gbk_m.apb_strb, clip_clear, &irq_clear);
   gbk_m.apb_valid = 0;
-  gbk_seq_drive();
+  commit |= gbk_seq_drive();
 
   // Sticky bits, a new event wins over a clear
   r->clip = (r->clip & ~((uint64_t)clip_clear[0] | (uint64_t)clip_clear[1] << 32)) | clip_set;

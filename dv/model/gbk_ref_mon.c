@@ -85,26 +85,45 @@ static mon_t mon;
 // -----------------------------------------------------------------------------
 // Sequencer state
 // -----------------------------------------------------------------------------
-#define SEQ_UPDATES       256
 #define SEQ_LAST_PHASE    6
-#define SEQ_FIRST_ADAPT   4
+#define SEQ_SKEW_PHASE    2
 #define SEQ_CDR_PHASE     3
+#define SEQ_FFE_PHASE     4
+#define SEQ_DFE_PHASE     5
+#define SEQ_MLSE_PHASE    6
 #define IRQ_SEQ_TIMEOUT   0x010u
 #define IRQ_SEQ_DONE      0x020u
+#define CDR_SETTLED_BIT   2
+#define ADAPT_LOOP_FFE    0
+#define ADAPT_LOOP_DFE    1
+#define ADAPT_LOOP_ALPHA  2
+#define ADAPT_LOOP_LEVELS 3
+#define ADAPT_TRACK_LSB   20
+#define ADAPT_SETTLE_LSB  24
+#define DRIVE_CAL         0x7u
+#define DRIVE_CDR         0x1u
+#define DRIVE_ADAPT       0x3901u
+#define ADAPT_EN          0x0001u
+#define FRZ_FFE           0x0100u
+#define FRZ_DFE           0x0800u
+#define FRZ_ALPHA         0x1000u
+#define FRZ_LEVELS        0x2000u
+#define COMMIT_MODE       0x10
 
 typedef struct {
   int      busy;
   int      done;
   int      phase;
+  int      first;
   uint32_t completed;
   uint32_t timed_out;
   uint32_t cycles;
-  int      updates_seen;
-  int      last_updates;
+  uint32_t track_clear;
   int      drive;
   uint32_t drive_cal;
-  int      drive_cdr;
-  int      drive_adapt;
+  uint32_t drive_cdr;
+  uint32_t drive_adapt;
+  int      switch_on;
   uint32_t pending;
   uint32_t events;
 } seq_t;
@@ -159,47 +178,66 @@ static void end_phase(void) {
     seq.phase++;
   }
   seq.cycles = 0;
-  seq.updates_seen = 0;
+  seq.first = 1;
+  seq.track_clear = 0;
+}
+
+// Adaptation loops of a phase, as bits of ADAPT_STATUS.SETTLED
+static uint32_t phase_loops(int phase) {
+  switch (phase) {
+    case SEQ_FFE_PHASE: return 1u << ADAPT_LOOP_FFE | 1u << ADAPT_LOOP_LEVELS;
+    case SEQ_DFE_PHASE: return 1u << ADAPT_LOOP_DFE;
+    default: return 1u << ADAPT_LOOP_ALPHA;
+  }
+}
+
+static int phase_settled(int phase, uint32_t adapt) {
+  uint32_t loops, settled;
+  if (phase < SEQ_CDR_PHASE) return (int)((gbk_cal_status() >> phase) & 1);
+  if (phase == SEQ_CDR_PHASE) return (int)((gbk_cdr_read(0x310) >> CDR_SETTLED_BIT) & 1);
+  loops = phase_loops(phase);
+  settled = (adapt >> ADAPT_SETTLE_LSB) & 15;
+  return (settled & loops) == loops && (seq.track_clear & loops) == loops;
+}
+
+static void set_drives(uint32_t skip) {
+  int run[SEQ_PHASES];
+  for (int q = 0; q < SEQ_PHASES; q++) run[q] = q <= seq.phase && !phase_skipped(q, skip);
+  seq.drive = 1;
+  seq.drive_cal = (uint32_t)run[0] | (uint32_t)run[1] << 1 | (uint32_t)run[2] << 2;
+  seq.drive_cdr = (uint32_t)(run[SEQ_SKEW_PHASE] || run[SEQ_CDR_PHASE]);
+  seq.drive_adapt = (run[SEQ_FFE_PHASE] || run[SEQ_DFE_PHASE] || run[SEQ_MLSE_PHASE] ? ADAPT_EN : 0) |
+                    (run[SEQ_FFE_PHASE] ? 0 : FRZ_FFE | FRZ_LEVELS) |
+                    (run[SEQ_DFE_PHASE] ? 0 : FRZ_DFE) | (run[SEQ_MLSE_PHASE] ? 0 : FRZ_ALPHA);
+  seq.switch_on = seq.first && seq.phase == SEQ_MLSE_PHASE && run[SEQ_MLSE_PHASE];
 }
 
 static void seq_clock(int hard, int soft) {
   uint32_t ctrl = gbk_m.r.seq_ctrl;
   uint32_t skip = (ctrl >> 8) & 0x7F;
   int stop = (ctrl >> 1) & 1;
-  int updates = (int)(gbk_adapt_status() & 0xFFFF);
+  uint32_t adapt = gbk_adapt_status();
   int start = gbk_m.apb_valid && !hard && gbk_m.apb_write && !gbk_m.pslverr &&
               gbk_m.apb_addr == 0x600 && (gbk_m.apb_strb & 1) && (gbk_m.apb_wdata & 1);
 
   seq.events = seq.pending;
   seq.pending = 0;
   seq.drive = 0;
+  seq.switch_on = 0;
 
   if (hard) {
     memset(&seq, 0, sizeof(seq));
-    seq.last_updates = updates;
     return;
   }
 
   if (seq.busy) {
     int p = seq.phase;
-    int settled;
-    seq.drive = 1;
-    seq.drive_cal = 0;
-    for (int q = 0; q < SEQ_CDR_PHASE; q++)
-      if (q <= p && !phase_skipped(q, skip)) seq.drive_cal |= 1u << q;
-    seq.drive_cdr = SEQ_CDR_PHASE <= p && !phase_skipped(SEQ_CDR_PHASE, skip);
-    seq.drive_adapt = 0;
-    if (p >= SEQ_FIRST_ADAPT)
-      for (int q = SEQ_FIRST_ADAPT; q <= SEQ_LAST_PHASE; q++)
-        if (!phase_skipped(q, skip)) seq.drive_adapt = 1;
-
-    if (p < SEQ_CDR_PHASE) settled = (gbk_cal_status() >> p) & 1;
-    else if (p == SEQ_CDR_PHASE) settled = gbk_cdr_locked();
-    else settled = seq.updates_seen >= SEQ_UPDATES;
+    set_drives(skip);
+    seq.first = 0;
 
     if (phase_skipped(p, skip)) {
       end_phase();
-    } else if (settled) {
+    } else if (phase_settled(p, adapt)) {
       seq.completed |= 1u << p;
       end_phase();
     } else if (seq.cycles >= gbk_m.r.seq_timeout[p]) {
@@ -213,36 +251,40 @@ static void seq_clock(int hard, int soft) {
       }
     } else {
       if (seq.cycles < 0xFFFFFFu) seq.cycles++;
-      if (updates != seq.last_updates && seq.updates_seen < SEQ_UPDATES) seq.updates_seen++;
+      seq.track_clear |= ~(adapt >> ADAPT_TRACK_LSB) & 15;
     }
   } else if (start && !soft) {
     seq.busy = 1;
     seq.done = 0;
     seq.phase = 0;
+    seq.first = 1;
     seq.completed = 0;
     seq.timed_out = 0;
     seq.cycles = 0;
-    seq.updates_seen = 0;
+    seq.track_clear = 0;
   }
 
   if (soft) {
     seq.busy = 0;
     seq.done = 0;
     seq.phase = 0;
+    seq.first = 0;
     seq.completed = 0;
     seq.timed_out = 0;
     seq.cycles = 0;
-    seq.updates_seen = 0;
+    seq.track_clear = 0;
   }
-  seq.last_updates = updates;
 }
 
-void gbk_seq_drive(void) {
+int gbk_seq_drive(void) {
   regs_t *r = &gbk_m.r;
-  if (!seq.drive) return;
-  r->cal_ctrl = (r->cal_ctrl & ~0x7u) | seq.drive_cal;
-  r->cdr_ctrl = (r->cdr_ctrl & ~0x1u) | (uint32_t)seq.drive_cdr;
-  r->adapt_ctrl = (r->adapt_ctrl & ~0x1u) | (uint32_t)seq.drive_adapt;
+  if (!seq.drive) return 0;
+  r->cal_ctrl = (r->cal_ctrl & ~DRIVE_CAL) | seq.drive_cal;
+  r->cdr_ctrl = (r->cdr_ctrl & ~DRIVE_CDR) | seq.drive_cdr;
+  r->adapt_ctrl = (r->adapt_ctrl & ~DRIVE_ADAPT) | seq.drive_adapt;
+  if (!seq.switch_on) return 0;
+  r->shadow.mlse_en = 1;
+  return COMMIT_MODE;
 }
 
 uint32_t gbk_seq_status(void) {

@@ -31,9 +31,10 @@ int gbk_mon_lol(void);
 // just closed
 uint32_t gbk_mon_irq_events(void);
 
-// Sequencer: the enables it drives, applied after the register file takes
-// this cycle's APB write, SEQ_STATUS and STATUS bits 1 and 2
-void gbk_seq_drive(void);
+// Sequencer: the enables and freeze bits it drives, applied after the
+// register file takes this cycle's APB write; returns the commit mask of its
+// MLSE switch-on. SEQ_STATUS and STATUS bits 1 and 2.
+int gbk_seq_drive(void);
 uint32_t gbk_seq_status(void);
 int gbk_seq_busy(void);
 int gbk_seq_done(void);
