@@ -33,8 +33,15 @@ package gbk_test_bringup_pkg;
   // moving by one
   localparam real PHASE_SPAN_UI = 0.35;
 
+  localparam int SEQ_SKEW = 2;
   localparam int SEQ_CDR = 3;
   localparam int SEQ_MLSE = 6;
+  localparam int CAL_SKEW_DD_BIT = 3;
+  localparam int MODE_MLSE_BIT = 1;
+  localparam bit [31:0] ADAPT_FREEZES = 32'h0000_3900;
+  localparam int SEQ_TIMEOUT_RESET[SEQ_PHASES] = '{
+      32'h5000, 32'h5000, 32'h6000, 32'h1100, 32'h10000, 32'h10000, 32'h10000
+  };
   localparam int SEQ_BUSY_BIT = 3;
   localparam int SEQ_DONE_BIT = 4;
   localparam int STATUS_SOFT_BIT = 0;
@@ -43,7 +50,6 @@ package gbk_test_bringup_pkg;
   localparam int STATUS_LOCKED_BIT = 3;
   localparam int CAL_OFS_SAT_BIT = 8;
   localparam bit [31:0] SEQ_START = 32'h1;
-  localparam int SEQ_TIMEOUT_RESET = 32'h0001_0000;
 
   localparam string PHASE_NAMES[SEQ_PHASES] = '{
       "offset  ",
@@ -155,7 +161,9 @@ package gbk_test_bringup_pkg;
     endtask
 
     function longint sequence_limit();
-      return longint'(SEQ_PHASES) * SEQ_TIMEOUT_RESET + 1000;
+      longint total = 1000;
+      foreach (SEQ_TIMEOUT_RESET[p]) total += SEQ_TIMEOUT_RESET[p];
+      return total;
     endfunction
 
     task write_start();
@@ -165,7 +173,8 @@ package gbk_test_bringup_pkg;
       $display("bringup: START at cycle %0d, channel phase %.3f UI", start_cycle, gbk_chan_phase());
     endtask
 
-    // One read of SEQ_STATUS, and of STATUS from the CDR phase on; returns
+    // One read of SEQ_STATUS, and of STATUS from the skew phase on, which
+    // enables the CDR; returns
     // the status and whether the sequencer is still busy
     task poll_sequence(output bit [31:0] status, output bit busy);
       longint cycle;
@@ -173,7 +182,7 @@ package gbk_test_bringup_pkg;
       for (int p = phase_seen + 1; p <= int'(status[2:0]); p++) first_seen[p] = cycle;
       for (int p = int'(status[2:0]) + 1; p < SEQ_PHASES; p++) last_before[p] = cycle;
       if (int'(status[2:0]) > phase_seen) phase_seen = int'(status[2:0]);
-      if (phase_seen >= SEQ_CDR && lock_cycle < 0) begin
+      if (phase_seen >= SEQ_SKEW && lock_cycle < 0) begin
         bit [31:0] top_status;
         longint    top_cycle;
         poll(ADDR_STATUS, top_status, top_cycle);
@@ -218,17 +227,17 @@ package gbk_test_bringup_pkg;
         $display("bringup: phase %0d %s %6d cycles, %s", p, PHASE_NAMES[p], to - from, result);
       end
       if (lock_cycle >= 0)
-        $display("bringup: STATUS.3 (CDR locked) first read 1 at most %0d cycles into the CDR phase",
+        $display("bringup: STATUS.3 (CDR locked) first read 1 at most %0d cycles after the CDR enable",
                  lock_wait());
       else $display("bringup: STATUS.3 (CDR locked) never read 1 during the sequence");
       $display("bringup: START to DONE %0d cycles, phases to within %0d cycles",
                end_cycle - start_cycle, STATUS_POLL + 6);
     endfunction
 
-    // From the last read before the CDR phase, so the figure is an upper
-    // bound on the cycles from its enable to its lock
+    // From the last read before the skew phase, so the figure is an upper
+    // bound on the cycles from the CDR's enable to its lock
     function longint lock_wait();
-      longint from = last_before[SEQ_CDR] >= 0 ? last_before[SEQ_CDR] : start_cycle;
+      longint from = last_before[SEQ_SKEW] >= 0 ? last_before[SEQ_SKEW] : start_cycle;
       return lock_cycle - from;
     endfunction
 
@@ -256,7 +265,7 @@ package gbk_test_bringup_pkg;
       env.log.checks++;
       if (lock_cycle < 0 || lock_wait() > LOCK_BUDGET)
         env.log.error($sformatf(
-                      "CDR not locked within %0d cycles of its phase (%0d)",
+                      "CDR not locked within %0d cycles of its enable (%0d)",
                       LOCK_BUDGET,
                       lock_cycle < 0 ? -1 : lock_wait()
                       ));
@@ -273,7 +282,12 @@ package gbk_test_bringup_pkg;
       if (!value[0]) env.log.error($sformatf("CDR_CTRL %h: loop not left on", value));
       read(ADDR_ADAPT_CTRL, value);
       env.log.checks++;
-      if (!value[0]) env.log.error($sformatf("ADAPT_CTRL %h: adaptation not left on", value));
+      if (!value[0] || (value & ADAPT_FREEZES) != (cfg.has_mlse ? 0 : 32'h1000))
+        env.log.error($sformatf("ADAPT_CTRL %h: adaptation not left on and unfrozen", value));
+      read(ADDR_ACT_MODE, value);
+      env.log.checks++;
+      if (value[MODE_MLSE_BIT] != cfg.has_mlse)
+        env.log.error($sformatf("ACT_MODE %h: MLSE_EN not switched on by the sequence", value));
       check_irq_bit(IRQ_SEQ_DONE, final_status[SEQ_DONE_BIT], "SEQ_DONE");
       check_irq_bit(IRQ_SEQ_TIMEOUT, final_status[22:16] != 0, "SEQ_TIMEOUT");
     endtask
