@@ -564,18 +564,23 @@ Addr     Register      Bits    Access  Reset    Field
 0x200    CAL_CTRL      0       RW      0        OFS_EN, offset estimator
 0x200    CAL_CTRL      1       RW      0        GAIN_EN, gain estimator
 0x200    CAL_CTRL      2       RW      0        SKEW_EN, skew estimator
-0x200    CAL_CTRL      3       RW      0        SKEW_DD, decision-directed skew only (section 10)
+0x200    CAL_CTRL      3       RW      1        SKEW_DD, decision-directed skew only (section 10)
 0x200    CAL_CTRL      4       RW      1        GEAR_EN, gear shifting
 0x204    CAL_WINDOW    3:0     RW      12       WIN_LOG2, window of 2^K words, range 8..15
 0x204    CAL_WINDOW    7:4     RW      8        SUB_LOG2, sub-window of 2^K words, range 4..WIN_LOG2
 0x208    CAL_GAIN      3:0     RW      3        OFS_SHIFT, offset loop gain 2^-n
 0x208    CAL_GAIN      7:4     RW      3        GAIN_SHIFT, gain loop gain 2^-n
-0x208    CAL_GAIN      11:8    RW      3        SKEW_SHIFT, skew loop gain 2^-n (section 10.5)
+0x208    CAL_GAIN      11:8    RW      2        SKEW_SHIFT, skew tracking loop gain 2^-n (section 10.5)
 0x20C    CAL_FLOOR     15:0    RW      0x6000   Window transition density floor, 2^-16
 0x20C    CAL_FLOOR     31:16   RW      0x5000   Sub-window transition density floor, 2^-16
 0x210    CAL_STATUS    2:0     RO      0        Offset, gain and skew loops settled
 0x210    CAL_STATUS    3       RO      0        Last window discarded by the floor
 0x210    CAL_STATUS    10:8    W1C     0        Offset, gain and skew saturation, sticky
+0x214    CAL_SKEW_GEAR 3:0     RW      1        FAST_SHIFT, skew fast-stage loop gain 2^-n
+0x214    CAL_SKEW_GEAR 15:8    RW      4        FAST_WINDOWS, updates in the skew fast stage
+0x218    CAL_BOUND     7:0     RW      0x80     OFS_BOUND, offset settle bound, 1/16 code
+0x218    CAL_BOUND     15:8    RW      0x80     GAIN_BOUND, gain settle bound, 1/16 code
+0x218    CAL_BOUND     23:16   RW      0x30     SKEW_BOUND, skew settle bound, 1/16 code
 0x1000   TRIM[k]       5:0     RW      0        Offset trim, at 0x1000 + 4k
 0x1000   TRIM[k]       13:8    RW      0        Gain trim
 0x1000   TRIM[k]       21:16   RW      0        Delay trim
@@ -586,6 +591,7 @@ Addr     Register      Bits    Access  Reset    Field
 =======  ============  ======  ======  =======  =====================================================
 
 CLIP[1] is mapped only when ``I > 32``. Bits of CLIP for ``k >= I`` read zero.
+The addresses 0x21C to 0x23C are reserved for calibration, and read zero.
 
 8.5 CDR
 -------
@@ -932,32 +938,54 @@ Bit    Name          Value
 9      GAIN_SAT      A gain accumulator was clamped, sticky
 =====  ============  ==================================================
 
-A settled bit is written at the end of cycle ``e+I+2`` of every kept window
-whose pass ran to its end, for a loop whose enable is set in that cycle. It
-is set when the loop was in stage 3 in cycle ``e`` (or GEAR_EN was clear)
-and no trim code ``ACC >>> 12`` of the loop moved by more than one code in
-the pass, and cleared otherwise. It is also cleared in every cycle in which
-the loop's enable is clear, and by either reset. DISCARDED takes its new
-value in cycle ``e`` of every window, together with ``o_win_close``, and is
-clear in every cycle in which the calibration is not active.
+A settled bit tells that the loop has converged, which it judges from the
+largest correction that a window asks for. For interleave ``k`` of a window,
+the corrections before the gain shift are those of section 9.5 with ``so``
+and ``sg`` at zero:
+
+.. code-block:: text
+
+   po[k]   = (SUM[k] * 2^11) >>> L
+   pg[k]   = ((n * ABS[k] - T) * 2^20) >>> (lead(T) + 1)
+
+Interleave ``k`` is above the offset bound when ``|po[k]| > 256 * OFS_BOUND``
+and above the gain bound when ``|pg[k]| > 256 * GAIN_BOUND``, so both bounds
+are in units of 1/16 of a trim code (CAL_BOUND). A heavily clipped
+interleave is above both bounds, and when ``T`` is 0 every interleave is
+above the gain bound. A window is below a loop's bound when none of its
+interleaves is above it.
+
+A loop judges every kept window whose pass runs to its end, if the loop's
+enable is set in every cycle from ``e+3`` to ``e+I+2``. At the end of cycle
+``e+I+2`` its settled bit is set when the window and the window that the
+loop judged before it are both below the bound, and cleared otherwise. In
+every cycle in which the loop's enable is clear, and at either reset, the
+settled bit is cleared and the loop forgets its judged windows, so it needs
+two more below the bound. A discarded window, and a pass that is abandoned,
+leave the settled bit and the judged windows as they were. The gear stage
+plays no part in the test.
+
+DISCARDED takes its new value in cycle ``e`` of every window, together with
+``o_win_close``, and is clear in every cycle in which the calibration is not
+active.
 
 9.8 Settings, enables and resets
 --------------------------------
 
 WIN_LOG2, SUB_LOG2, both floors and GEAR_EN are taken in the restart cycle
-of a window and hold for the whole window. The shifts of CAL_GAIN and
-GEAR_EN are taken in cycle ``e`` for the window's pass.
+of a window and hold for the whole window. The shifts of CAL_GAIN, GEAR_EN,
+OFS_BOUND and GAIN_BOUND are taken in cycle ``e`` for the window's pass.
 
-Hard reset clears every accumulator, output register, count, stage and status
-bit, so the trims and residues start from zero. Soft reset makes the
+Hard reset clears every accumulator, output register, count, stage and
+status bit, so the trims and residues start from zero. Soft reset makes the
 calibration inactive, which abandons the open window and the unfinished part
-of a pass, and clears the stages, the settled bits and DISCARDED. It keeps the
-accumulators, the trim codes, the residues and any residue change that is
-waiting for its cycle. Clearing a loop's enable clears its stage and settled
-bit. The register file keeps the values that the loop's outputs take at the
-end of its last enabled cycle, including a trim update or residue change
-made in that cycle, and the loop starts again from those when it is enabled
-again.
+of a pass, and clears the stages, the settled bits, the judged windows and
+DISCARDED. It keeps the accumulators, the trim codes, the residues and any
+residue change that is waiting for its cycle. Clearing a loop's enable
+clears its stage and settled bit. The register file keeps the values that
+the loop's outputs take at the end of its last enabled cycle, including a
+trim update or residue change made in that cycle, and the loop starts again
+from those when it is enabled again.
 
 10. Skew estimator
 ==================
@@ -974,11 +1002,13 @@ It has two forms. The blind form correlates the signs of neighbouring
 corrected samples, and the spacing errors it measures are summed from
 interleave 0 around the ring. The decision-directed form correlates each
 interleave's equalized error with its neighbours' decisions, which measures
-its own timing directly and with far less data noise. With CAL_CTRL.SKEW_DD
-clear every window uses the blind form. With SKEW_DD set a window uses the
-decision-directed form, and a window that does not qualify for it is
-dropped (section 10.4). The measured floors of both forms are given in the
-Grosbeak-RXDSP Microarchitecture, section 8.1.
+its own timing directly and with far less data noise. SKEW_DD in CAL_CTRL is
+set at reset, and while it is set every window uses the decision-directed
+form and a window that does not qualify for it is dropped (section 10.4), so
+no blind estimate is ever applied. With SKEW_DD clear every window uses the
+blind form, which does not meet the skew target with 64 interleaves. The
+measured floors of both forms are given in the Grosbeak-RXDSP
+Microarchitecture, section 8.1.
 
 10.1 Blind sums
 ---------------
@@ -1026,11 +1056,11 @@ and the single term of interleave ``I-1`` counts twice. A sample taken late
 raises the correlation of its error with the next decision and lowers it
 with the previous one, so ``h[k]`` grows with the delay of interleave ``k``.
 
-Each interleave has a 28-bit signed sum ``D[k]``, which saturates at
--2^27 and 2^27-1. A counted word whose decisions are formed in cycle ``t``
-is added at the end of cycle ``t+2``. Because of the seven-cycle offset, the
-last words of a window are added after its close and belong to the next
-window's sums.
+Each interleave has a signed sum ``D[k]``, which is exact because its
+register is wide enough for the longest window. A counted word whose
+decisions are formed in cycle ``t`` is added at the end of cycle ``t+3``.
+Because of the seven-cycle offset, the last words of a window are added
+after its close and belong to the next window's sums.
 
 10.3 Window close and sums
 --------------------------
@@ -1041,7 +1071,7 @@ In the close cycle ``e`` of a window (``o_win_close`` of section 9.1), the
 sums are read as they stand in cycle ``e``, and at the end of cycle ``e``
 they restart from the terms that are added in that cycle alone. ``A``
 therefore holds the words counted at the estimators up to cycle ``e-2``, and
-``D`` the words whose decisions were formed up to cycle ``e-3``.
+``D`` the words whose decisions were formed up to cycle ``e-4``.
 
 10.4 Solution
 -------------
@@ -1068,15 +1098,17 @@ A close in cycle ``e`` is solved when every condition below holds in cycle
   words.
 * With SKEW_DD set, the window qualifies for the decision-directed form.
 
-A window qualifies for the decision-directed form when SKEW_DD is set, the
-CDR is locked (CDR_STATUS.LOCKED) and adaptation runs with the FFE taps free
-(ADAPT_CTRL.EN set and FRZ_FFE clear) in every cycle from ``e'+1`` to ``e``.
-Here ``e'`` is the latest cycle before ``e`` that was a close, a cycle in
-which SKEW_EN was clear or soft reset was in force, or a cycle of hard reset.
+A window qualifies for the decision-directed form when SKEW_DD is set and
+the CDR is locked (CDR_STATUS.LOCKED, as the register would return it) in
+every cycle from ``e'+1`` to ``e``. Here ``e'`` is the latest cycle before
+``e`` that was a close, a cycle in which SKEW_EN was clear or soft reset was
+in force, or a cycle of hard reset. Adaptation plays no part. With the FFE
+taps in force, adapted or not, the residual intersymbol interference is the
+same for every interleave and cancels against interleave 0.
 
-The solution uses the window length ``L`` (``o_win_log2``), the frequency
-accumulator ``F`` (CDR_FREQ, signed) and SKEW_SHIFT ``s``, all taken in
-cycle ``e``. ``F`` is the CDR's mean phase step per word in units of 2^-24
+The solution uses the window length ``L`` (``o_win_log2``) and the frequency
+accumulator ``F`` (CDR_FREQ, signed), both taken in cycle ``e``. ``F`` is
+the CDR's mean phase step per word in units of 2^-24
 UI, or 2^-17 of a PI code step (section 11.4), and ``log2(I)`` and
 ``log2(S)`` are the exact logarithms of the build's widths. The estimate
 ``v[k]`` of interleave ``k`` is positive when it samples late, and it is in
@@ -1127,17 +1159,30 @@ estimate is clamped and scaled by the loop gain ``2^-s``:
    code[k]  = ACC[k] >>> 8
 
 All accumulators take their new values together at the end of cycle
-``e+6``, so ``o_trim_delay`` carries the new codes from cycle ``e+7``, before
-the next window begins to count words. The update is dropped when SKEW_EN is
-clear or either reset is in force in any cycle from ``e`` to ``e+6``. When
-``ACC[k] - step[k]`` lies outside -8192..8191, the clamped value is written
-and CAL_STATUS.SKEW_SAT and IRQ_STATUS.CAL_SAT are set, so that reads
-return them set from cycle ``e+8`` (section 2.4).
+``e+7``, so ``o_trim_delay`` carries the new codes from cycle ``e+8``, before
+the next window begins to count words. This write is the window's update,
+and it is dropped when SKEW_EN is clear or either reset is in force in any cycle from ``e`` to
+``e+7``. When ``ACC[k] - step[k]`` lies outside -8192..8191, the clamped
+value is written and CAL_STATUS.SKEW_SAT and IRQ_STATUS.CAL_SAT are set, so
+that reads return them set from cycle ``e+9`` (section 2.4).
 
-The reset SKEW_SHIFT of 3 suits the blind form. The decision-directed form
-should run with SKEW_SHIFT at 2, because with windows of 4,096 words and a
-shift of 3 each update removes only about a tenth of the skew error, and
-too few updates fit in the 65,536 cycles that the calibration target allows.
+The loop gain follows a gear schedule of two stages, a fast stage and the
+tracking stage. The estimator counts its updates since SKEW_EN was last
+clear, with a count that stops at 255 and is cleared in every cycle in
+which SKEW_EN is clear or either reset is in force. With ``c`` that count in
+cycle ``e``, and the fields of CAL_GAIN and CAL_SKEW_GEAR taken in cycle
+``e``, the shift of the window is:
+
+.. code-block:: text
+
+   s = FAST_SHIFT    if GEAR_EN = 1 and c < FAST_WINDOWS
+   s = SKEW_SHIFT    otherwise
+
+With the reset values the first four updates use a shift of 1 and the later
+ones a shift of 2. The window length is not part of this schedule. The
+windows come from section 9.3, and in a bring-up they are still short when
+the skew loop starts, because the gain loop has begun its own schedule only
+one phase before.
 
 10.6 Status, enables and resets
 -------------------------------
@@ -1151,11 +1196,17 @@ Bit    Name           Value
 10     SKEW_SAT       A delay code was clamped, sticky
 =====  =============  ====================================================
 
-SKEW_SETTLED is written at the end of cycle ``e+6`` of every update. It is
-set when no delay code ``ACC >>> 8`` moved by more than one code in the
-update, and cleared otherwise. It is also cleared in every cycle in which
-SKEW_EN is clear or soft reset is in force, and by hard reset. A window that
-is not solved leaves it unchanged.
+SKEW_SETTLED tells that the skew loop has converged, by the same kind of
+test as the offset and gain loops (section 9.7). An update is below the
+bound when ``|est[k]| <= SKEW_BOUND`` for every interleave ``k``, with
+SKEW_BOUND of CAL_BOUND taken in cycle ``e``, so the bound is in units of
+1/16 of a delay code on the scale of ``v``. SKEW_SETTLED is written at the
+end of cycle ``e+7`` of every update. It is set when the update and the
+estimator's previous update are both below the bound, and cleared
+otherwise. In every cycle in which SKEW_EN is clear or either reset is in
+force, SKEW_SETTLED is cleared and the estimator forgets its previous
+update. A window that is not solved, and an update that is dropped, leave
+SKEW_SETTLED and the previous update as they were.
 
 While SKEW_EN is set the estimator drives the delay codes and the register
 file stores them (section 7.2). In every cycle in which SKEW_EN is clear,
@@ -1163,9 +1214,9 @@ file stores them (section 7.2). In every cycle in which SKEW_EN is clear,
 every ``ACC[k]`` is loaded with 256 times its stored code, so the estimator
 starts from the stored codes when it is enabled.
 
-Hard reset clears the accumulators, the sums and every status bit. Soft
-reset clears the sums, the solution in flight and SKEW_SETTLED, and keeps the
-accumulators.
+Hard reset clears the accumulators, the sums, the update count and every
+status bit. Soft reset clears the sums, the solution in flight, the update
+count and SKEW_SETTLED, and keeps the accumulators.
 
 11. CDR
 =======
