@@ -129,10 +129,12 @@ static void reset_regs(void) {
   reset_set(&r->shadow);
   reset_set(&r->active);
   reset_set(&r->commit_set);
-  r->cal_ctrl    = 0x10;
-  r->cal_window  = 0x8C;
-  r->cal_gain    = 0x333;
-  r->cal_floor   = 0x50006000;
+  r->cal_ctrl      = 0x18;
+  r->cal_window    = 0x8C;
+  r->cal_gain      = 0x233;
+  r->cal_floor     = 0x50006000;
+  r->cal_skew_gear = 0x401;
+  r->cal_bound     = 0x308080;
   r->cdr_ctrl    = 0xA40E;
   r->cdr_lock    = 0x07FF0080;
   r->adapt_ctrl  = 0x640;
@@ -255,6 +257,9 @@ static int reg_read(unsigned a, uint32_t *v) {
     return 1;
   }
 
+  // Reserved for calibration, read zero
+  if (a >= 0x21C && a <= 0x23C) return 1;
+
   switch (a) {
     case 0x000: *v = ID_VALUE; return 1;
     case 0x004: *v = (uint32_t)gbk_m.has_mlse | (uint32_t)gbk_m.has_monitor << 1 |
@@ -272,6 +277,8 @@ static int reg_read(unsigned a, uint32_t *v) {
     case 0x208: *v = r->cal_gain; return 1;
     case 0x20C: *v = r->cal_floor; return 1;
     case 0x210: *v = gbk_cal_status(); return 1;
+    case 0x214: *v = r->cal_skew_gear; return 1;
+    case 0x218: *v = r->cal_bound; return 1;
     case 0x300: *v = r->cdr_ctrl; return 1;
     case 0x304: case 0x308: case 0x30C: case 0x310: *v = gbk_cdr_read(a); return 1;
     case 0x314: *v = r->cdr_lock; return 1;
@@ -388,6 +395,8 @@ static int reg_write(unsigned a, uint32_t wd, int strb, uint32_t *clip_clear,
       break;
     case 0x208: r->cal_gain = merge(r->cal_gain, wd, mask & 0xFFF); break;
     case 0x20C: r->cal_floor = merge(r->cal_floor, wd, mask); break;
+    case 0x214: r->cal_skew_gear = merge(r->cal_skew_gear, wd, mask & 0xFF0F); break;
+    case 0x218: r->cal_bound = merge(r->cal_bound, wd, mask & 0xFFFFFF); break;
     case 0x310: gbk_cdr_status_clear(wd & mask); break;
     case 0x210: gbk_cal_status_clear(wd & mask); break;
     case 0x300: r->cdr_ctrl = merge(r->cdr_ctrl, wd, mask & 0xFF0F); break;

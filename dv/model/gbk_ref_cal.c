@@ -37,17 +37,14 @@
 #define ESTIMATE_MAX   8191
 #define SKEW_ACC_MIN   (-8192)
 #define SKEW_ACC_MAX   8191
-#define UPDATE_DELAY   6
+#define UPDATE_DELAY   7
 #define DECISION_STAGE 10
-#define DD_ADD_DELAY   2
+#define DD_ADD_DELAY   3
 #define DD_RING        4
-#define DD_SUM_MAX     ((1 << 27) - 1)
-#define DD_SUM_MIN     (-(1 << 27))
 #define DRIFT_FACTOR   13
 #define ADDR_CDR_FREQ  0x30Cu
 #define ADDR_CDR_STAT  0x310u
-#define ADAPT_EN_BIT   0
-#define FRZ_FFE_BIT    8
+#define UPDATE_COUNT_MAX 255
 
 // -----------------------------------------------------------------------------
 // State
@@ -83,7 +80,8 @@ typedef struct {
   int      any_heavy;
   int      reference_count;
   int64_t  reference;
-  int      moved[LOOPS];
+  int      below[LOOPS];
+  int      judged[LOOPS];
 
   // Loops
   int32_t  acc[LOOPS][MAX_INTERLEAVES];
@@ -95,6 +93,7 @@ typedef struct {
 
   // Status and events
   int      settled[LOOPS];
+  int      last_below[LOOPS];
   int      discarded;
   uint32_t sticky;
   uint32_t raised;
@@ -118,6 +117,9 @@ typedef struct {
   int64_t  step[MAX_INTERLEAVES];
   int64_t  acc[MAX_INTERLEAVES];
   int      settled;
+  int      below;
+  int      last_below;
+  int      updates;
 
   // Decision-directed sums, fed seven cycles after the blind ones
   int64_t  dd_sum[MAX_INTERLEAVES];
@@ -247,6 +249,32 @@ static void count_word(const word_t *w, uint64_t clip_mask) {
 // -----------------------------------------------------------------------------
 // Update pass
 // -----------------------------------------------------------------------------
+// Largest corrections of the window before the gain shift, against the
+// bounds of CAL_BOUND in 1/16 of a trim code
+static void judge_window(void) {
+  int64_t bound[LOOPS];
+  bound[LOOP_OFFSET] = 256 * (int64_t)(gbk_m.r.cal_bound & 0xFF);
+  bound[LOOP_GAIN] = 256 * (int64_t)((gbk_m.r.cal_bound >> 8) & 0xFF);
+  cal.below[LOOP_OFFSET] = 1;
+  cal.below[LOOP_GAIN] = cal.reference != 0;
+
+  for (int k = 0; k < gbk_m.interleaves; k++) {
+    int64_t po, pg;
+    if (cal.heavy[k]) {
+      cal.below[LOOP_OFFSET] = 0;
+      cal.below[LOOP_GAIN] = 0;
+      continue;
+    }
+    po = floor_shift(cal.sum[k] * ((int64_t)1 << 11), cal.log2);
+    if (po > bound[LOOP_OFFSET] || -po > bound[LOOP_OFFSET]) cal.below[LOOP_OFFSET] = 0;
+    if (cal.reference == 0) continue;
+    pg = floor_shift(((int64_t)cal.reference_count * cal.abs_sum[k] - cal.reference) *
+                         ((int64_t)1 << 20),
+                     lead(cal.reference) + 1);
+    if (pg > bound[LOOP_GAIN] || -pg > bound[LOOP_GAIN]) cal.below[LOOP_GAIN] = 0;
+  }
+}
+
 static void close_window(void) {
   const regs_t *r = &gbk_m.r;
   int interleaves = gbk_m.interleaves;
@@ -257,7 +285,7 @@ static void close_window(void) {
     int stage = stage_of(loop, gear);
     cal.stage_at_close[loop] = stage;
     cal.shift[loop] = field - 3 + stage < 0 ? 0 : field - 3 + stage;
-    cal.moved[loop] = 0;
+    cal.judged[loop] = 1;
   }
 
   cal.reference = 0;
@@ -270,6 +298,7 @@ static void close_window(void) {
     cal.reference += cal.abs_sum[k];
     cal.reference_count++;
   }
+  judge_window();
 
   // Gear stages count kept windows of live loops, from cycle e+1
   for (int loop = 0; loop < LOOPS; loop++) {
@@ -304,17 +333,16 @@ static void update_interleave(int k, uint64_t cycle) {
     cal.pending[loop][k] = 1;
     cal.pending_cycle[loop][k] = cycle + RESIDUE_DELAY;
     cal.pending_value[loop][k] = acc_residue(loop, cal.acc[loop][k]);
-    {
-      int move = acc_trim(cal.acc[loop][k]) - acc_trim(before);
-      if (move > 1 || move < -1) cal.moved[loop] = 1;
-    }
   }
 }
 
+// A loop whose enable held from e+3 judges the window, settled after two
+// judged windows below its bound
 static void finish_pass(void) {
   for (int loop = 0; loop < LOOPS; loop++) {
-    if (!enable_bit(loop)) continue;
-    cal.settled[loop] = cal.stage_at_close[loop] == STAGES - 1 && !cal.moved[loop];
+    if (!enable_bit(loop) || !cal.judged[loop]) continue;
+    cal.settled[loop] = cal.below[loop] && cal.last_below[loop];
+    cal.last_below[loop] = cal.below[loop];
   }
 }
 
@@ -329,12 +357,18 @@ static int log2_exact(int v) {
 
 // Steps of the window's estimates, applied to the accumulators at e+6
 static void solve(uint64_t cycle, const int64_t *estimates) {
-  int shift = (int)((gbk_m.r.cal_gain >> 8) & 15);
+  const regs_t *r = &gbk_m.r;
+  int gear = (int)((r->cal_ctrl >> GEAR_EN_BIT) & 1);
+  int fast = gear && skew.updates < (int)((r->cal_skew_gear >> 8) & 0xFF);
+  int shift = fast ? (int)(r->cal_skew_gear & 15) : (int)((r->cal_gain >> 8) & 15);
+  int64_t bound = (int64_t)((r->cal_bound >> 16) & 0xFF);
 
+  skew.below = 1;
   for (int k = 0; k < gbk_m.interleaves; k++) {
     int64_t estimate = estimates[k];
     if (estimate > ESTIMATE_MAX) estimate = ESTIMATE_MAX;
     if (estimate < -ESTIMATE_MAX) estimate = -ESTIMATE_MAX;
+    if (estimate > bound || -estimate > bound) skew.below = 0;
     skew.step[k] = floor_shift(16 * estimate, shift);
   }
   skew.pending = 1;
@@ -343,19 +377,16 @@ static void solve(uint64_t cycle, const int64_t *estimates) {
 
 static void apply_steps(uint64_t cycle) {
   int clamped = 0;
-  int settled = 1;
 
   for (int k = 0; k < gbk_m.interleaves; k++) {
     int64_t next = skew.acc[k] - skew.step[k];
-    int before = (int)floor_shift(skew.acc[k], 8);
-    int move;
     if (next < SKEW_ACC_MIN || next > SKEW_ACC_MAX) clamped = 1;
     skew.acc[k] = next < SKEW_ACC_MIN ? SKEW_ACC_MIN : next > SKEW_ACC_MAX ? SKEW_ACC_MAX : next;
     gbk_m.r.trim[2][k] = (int)floor_shift(skew.acc[k], 8);
-    move = gbk_m.r.trim[2][k] - before;
-    if (move > 1 || move < -1) settled = 0;
   }
-  skew.settled = settled;
+  skew.settled = skew.below && skew.last_below;
+  skew.last_below = skew.below;
+  if (skew.updates < UPDATE_COUNT_MAX) skew.updates++;
   if (clamped) cal.sat_ring[(cycle + 1) % EVENT_RING] |= SKEW_SAT;
 }
 
@@ -431,10 +462,7 @@ static void add_decision_terms(uint64_t cycle, int restart) {
   if (restart) memset(skew.dd_sum, 0, sizeof(skew.dd_sum));
   if (!skew.dd_ready[slot]) return;
   skew.dd_ready[slot] = 0;
-  for (int k = 0; k < gbk_m.interleaves; k++) {
-    int64_t sum = skew.dd_sum[k] + skew.dd_terms[slot][k];
-    skew.dd_sum[k] = sum > DD_SUM_MAX ? DD_SUM_MAX : sum < DD_SUM_MIN ? DD_SUM_MIN : sum;
-  }
+  for (int k = 0; k < gbk_m.interleaves; k++) skew.dd_sum[k] += skew.dd_terms[slot][k];
 }
 
 // After the window logic of the cycle; offset_settled is OFS_SETTLED as read
@@ -445,8 +473,7 @@ static void skew_clock(uint64_t cycle, int soft, int offset_settled) {
   int enabled = (int)((r->cal_ctrl >> SKEW_EN_BIT) & 1);
   int decision = (int)((r->cal_ctrl >> SKEW_DD_BIT) & 1);
   int closing = cal.full && cycle == cal.close;
-  int qualifying = decision && (gbk_ref_reg_value(ADDR_CDR_STAT) & 1) &&
-                   ((r->adapt_ctrl >> ADAPT_EN_BIT) & 1) && !((r->adapt_ctrl >> FRZ_FFE_BIT) & 1);
+  int qualifying = decision && (gbk_ref_reg_value(ADDR_CDR_STAT) & 1);
   int64_t estimates[MAX_INTERLEAVES];
 
   // Decisions of the word at cycle 10 of the pipeline
@@ -463,6 +490,8 @@ static void skew_clock(uint64_t cycle, int soft, int offset_settled) {
     skew.dd_ready[cycle % DD_RING] = 0;
     skew.pending = 0;
     skew.settled = 0;
+    skew.last_below = 0;
+    skew.updates = 0;
     skew.offset_ok = 0;
     skew.dd_run = 1;
 
@@ -564,6 +593,12 @@ void gbk_cal_clock(int soft) {
       if (cal.full && cycle + 1 == cal.close) cal.discarded = !cal.keep;
       if (cal.full && cycle == cal.close) close_window();
 
+      // A loop is judged only if its enable holds from e+3 to e+I+2
+      if (cal.full && cycle >= cal.close + PASS_DELAY + 1 &&
+          cycle <= cal.close + PASS_DELAY + (uint64_t)interleaves)
+        for (int loop = 0; loop < LOOPS; loop++)
+          if (!enables[loop]) cal.judged[loop] = 0;
+
       // Interleave k is written at the end of cycle e+3+k
       if (cal.full && cal.keep && cycle >= cal.close + PASS_DELAY + 1 &&
           cycle <= cal.close + PASS_DELAY + (uint64_t)interleaves) {
@@ -607,6 +642,7 @@ void gbk_cal_clock(int soft) {
       cal.stage[loop] = 0;
       cal.stage_windows[loop] = 0;
       cal.settled[loop] = 0;
+      cal.last_below[loop] = 0;
     }
   }
 

@@ -64,6 +64,8 @@ typedef struct {
   uint32_t cal_window;
   uint32_t cal_gain;
   uint32_t cal_floor;
+  uint32_t cal_skew_gear;
+  uint32_t cal_bound;
   int      trim[3][MAX_INTERLEAVES];
   int      res_offset[MAX_INTERLEAVES];
   int      res_gain[MAX_INTERLEAVES];

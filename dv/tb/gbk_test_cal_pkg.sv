@@ -738,7 +738,7 @@ package gbk_test_cal_pkg;
         env.apb.wait_all();
         env.apb.hold_in_reset = 1'b0;
 
-        expect_read(ADDR_CAL_CTRL, 32'h10, "CAL_CTRL after hard reset");
+        expect_read(ADDR_CAL_CTRL, 32'h18, "CAL_CTRL after hard reset");
         expect_read(ADDR_CAL_WINDOW, 32'h8C, "CAL_WINDOW after hard reset");
         expect_read(ADDR_CAL_STATUS, 32'h0, "CAL_STATUS after hard reset");
         for (int k = 0; k < cfg.interleaves; k++) begin

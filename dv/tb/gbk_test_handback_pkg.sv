@@ -65,7 +65,7 @@ package gbk_test_handback_pkg;
       this.env         = env;
       this.interleaves = env.cfg.interleaves;
       this.win_log2    = win_log2;
-      cal_ctrl         = 8'h10;
+      cal_ctrl         = 8'h18;
       restart          = -1;
       next_restart     = -1;
       last_close       = -1000;
@@ -109,7 +109,7 @@ package gbk_test_handback_pkg;
     endfunction
 
     // Offset and gain codes move only in cycle e+4+k of a pass, delay codes
-    // in e+7, and any field in the cycle after a TRIM write
+    // in e+8, and any field in the cycle after a TRIM write
     function void check_moves(const ref cycle_sample_t s);
       longint c = s.cycle;
       for (int k = 0; k < interleaves; k++)
@@ -118,7 +118,7 @@ package gbk_test_handback_pkg;
         bit expected;
         port[c%PORT_HISTORY][kind][k] = now;
         if (c == 0 || now == port[(c-1)%PORT_HISTORY][kind][k]) continue;
-        expected = kind == 2 ? c == last_close + 7 : c == last_close + 4 + k;
+        expected = kind == 2 ? c == last_close + 8 : c == last_close + 4 + k;
         if (expected) aligned_moves++;
         if (expected || c == trim_written[k] + 1) continue;
         stray_moves++;
@@ -194,7 +194,7 @@ package gbk_test_handback_pkg;
 
       // Writes take effect from the next cycle
       if (s.rst_n !== 1'b1) begin
-        cal_ctrl = 8'h10;
+        cal_ctrl = 8'h18;
       end else if (s.psel === 1'b1 && s.penable === 1'b1 && s.pready === 1'b1 && s.pwrite) begin
         if (s.paddr[15:2] == ADDR_CAL_CTRL[15:2] && s.pstrb[0]) cal_ctrl = s.pwdata[7:0];
         if (s.paddr >= ADDR_TRIM && s.paddr < ADDR_TRIM + 16'(4 * interleaves))
@@ -210,7 +210,7 @@ package gbk_test_handback_pkg;
   // Every case clears one enable, or every enable of +LOOPS at once, with the
   // access phase of the CAL_CTRL write one cycle before, in, or one cycle
   // after the cycle in which an update of interleave k is made: e+3+k for
-  // trims, e+7+k for residues, e+6 for delay codes. Reads of TRIM[k] and
+  // trims, e+7+k for residues, e+7 for delay codes. Reads of TRIM[k] and
   // RES[k] follow, and half of the cases write TRIM[k] or RES[k] as the next
   // transfer. The loops are then enabled again and must start from the held
   // values.
@@ -362,7 +362,7 @@ package gbk_test_handback_pkg;
       settle_agent();
       wait_close(kind, mask, close);
       if (close < 0) return;
-      update   = close + (kind == UPDATE_TRIM ? 3 + k : kind == UPDATE_RES ? 7 + k : 6);
+      update   = close + (kind == UPDATE_TRIM ? 3 + k : kind == UPDATE_RES ? 7 + k : 7);
       clear_at = update + offset;
       wait_cycle(clear_at - 5);
       if (env.cycle != clear_at - 5 || !agent_idle()) begin
