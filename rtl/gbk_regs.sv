@@ -164,6 +164,9 @@ module gbk_regs
   assign owns_delay   = cfg_r[CFG_CAL_CTRL][CAL_SKEW_EN_BIT];
   assign owns_pi_code = cfg_r[CFG_CDR_CTRL][CDR_EN_BIT];
 
+  // Freeze bits of ADAPT_CTRL, in the order of the adaptation loops
+  localparam int FREEZE_BITS[ADAPT_LOOPS] = '{8, 11, 12, 13};
+
   // Bits that a unit drives, so software writes to them are ignored
   always_comb begin
     for (int index = 0; index < CFG_REGS; index++) begin
@@ -175,6 +178,9 @@ module gbk_regs
     cfg_locked[CFG_CAL_CTRL][CAL_SKEW_EN_BIT] = i_seq_drive.busy;
     cfg_locked[CFG_CDR_CTRL][CDR_EN_BIT]      = i_seq_drive.busy;
     cfg_locked[CFG_ADAPT_CTRL][ADAPT_EN_BIT]  = i_seq_drive.busy;
+    for (int loop = 0; loop < ADAPT_LOOPS; loop++) begin
+      cfg_locked[CFG_ADAPT_CTRL][FREEZE_BITS[loop]] = i_seq_drive.busy;
+    end
   end
 
   // Values of the bits that the sequencer drives while busy
@@ -189,6 +195,9 @@ module gbk_regs
     cfg_driven[CFG_CAL_CTRL][CAL_SKEW_EN_BIT] = i_seq_drive.cal_en[2];
     cfg_driven[CFG_CDR_CTRL][CDR_EN_BIT]      = i_seq_drive.cdr_en;
     cfg_driven[CFG_ADAPT_CTRL][ADAPT_EN_BIT]  = i_seq_drive.adapt_en;
+    for (int loop = 0; loop < ADAPT_LOOPS; loop++) begin
+      cfg_driven[CFG_ADAPT_CTRL][FREEZE_BITS[loop]] = !i_seq_drive.adapt_run[loop];
+    end
   end
 
   for (genvar index = 0; index < CFG_REGS; index++) begin : g_cfg
@@ -415,6 +424,11 @@ module gbk_regs
       end
       default:     ;
     endcase
+
+    // The sequencer's MLSE switch-on sets the bit over any MODE write
+    if (HAS_MLSE && i_seq_drive.mlse_on) begin
+      shadow_nxt.mlse_en = 1'b1;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -446,8 +460,20 @@ module gbk_regs
     end
   end
 
-  assign o_commit      = commit_r;
-  assign o_commit_mask = commit_mask_r;
+  // The switch-on commits MODE in the cycle that an APB commit of the same
+  // access cycle would take, and joins its groups when both come together
+  logic switch_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      switch_on_r <= 1'b0;
+    end else begin
+      switch_on_r <= HAS_MLSE && i_seq_drive.mlse_on;
+    end
+  end
+
+  assign o_commit      = commit_r || switch_on_r;
+  assign o_commit_mask = commit_mask_r | (switch_on_r ? group_mask_t'(1 << GROUP_MODE) : '0);
 
   // ---------------------------------------------------------------------------
   // Trims and residues
@@ -767,7 +793,7 @@ module gbk_regs
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_commit_one_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |=> !o_commit);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_r |=> !commit_r);
 
   a_commit_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit == (o_commit_mask != '0));

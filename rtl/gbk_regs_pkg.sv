@@ -146,6 +146,16 @@ package gbk_regs_pkg;
     return word_t'(symbols / 8);
   endfunction
 
+  // Phase budgets of a bring-up from reset at 128 symbols
+  function automatic word_t seq_timeout_reset(int index);
+    case (index - CFG_SEQ_TIMEOUT)
+      0, 1:    return 32'h0000_5000;
+      2:       return 32'h0000_6000;
+      3:       return 32'h0000_1100;
+      default: return 32'h0001_0000;
+    endcase
+  endfunction
+
   // Writable bits and reset value of each plain register
   function automatic cfg_spec_t cfg_spec(int index, int symbols);
     case (index)
@@ -165,7 +175,7 @@ package gbk_regs_pkg;
       CFG_MON_LOL:     return '{bits: 32'hFFFF_FFFF, reset: 32'hFFFF_FFFF};
       CFG_SEQ_CTRL:    return '{bits: 32'h0000_7F02, reset: 32'h0000_0000};
       // SEQ_TIMEOUT[p]
-      default:         return '{bits: 32'h00FF_FFFF, reset: 32'h0001_0000};
+      default:         return '{bits: 32'h00FF_FFFF, reset: seq_timeout_reset(index)};
     endcase
   endfunction
 
@@ -287,7 +297,9 @@ package gbk_regs_pkg;
   localparam int ADAPT_LOOP_ALPHA = 2;
   localparam int ADAPT_LOOP_LEVELS = 3;
 
-  // Enables that the sequencer drives while it is busy
+  // Enables and loop runs that the sequencer drives while it is busy, and
+  // the single-cycle MLSE switch-on. A loop whose run bit is clear has its
+  // freeze bit set.
   typedef struct packed {
     logic                   busy;
     logic [CAL_LOOPS-1:0]   cal_en;

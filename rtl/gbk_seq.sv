@@ -37,35 +37,33 @@ module gbk_seq
 
   // Phase-indexed vectors get an entry for every code of the phase register
   localparam int PHASE_SLOTS = 2 ** $bits(phase_e);
-  localparam int SETTLE_UPDATES = 256;
-  localparam int UPDATE_COUNT_BITS = $clog2(SETTLE_UPDATES + 1);
 
   typedef logic [SEQ_TIMEOUT_BITS-1:0] timer_t;
-  typedef logic [UPDATE_COUNT_BITS-1:0] update_count_t;
+  typedef logic [ADAPT_LOOPS-1:0] loops_t;
+
+  // Adaptation loops started by each adaptation phase
+  localparam loops_t FFE_LOOPS = loops_t'((1 << ADAPT_LOOP_FFE) | (1 << ADAPT_LOOP_LEVELS));
+  localparam loops_t DFE_LOOPS = loops_t'(1 << ADAPT_LOOP_DFE);
+  localparam loops_t MLSE_LOOPS = loops_t'(1 << ADAPT_LOOP_ALPHA);
 
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  logic                            busy_r;
-  logic                            done_r;
-  phase_e                          phase_r;
-  logic          [ SEQ_PHASES-1:0] completed_r;
-  logic          [ SEQ_PHASES-1:0] timed_out_r;
-  timer_t                          timer_r;
-  update_count_t                   updates_r;
-  logic          [           15:0] updates_seen_r;
-  logic                            timeout_event_r;
-  logic                            done_event_r;
+  logic                     busy_r;
+  logic                     done_r;
+  phase_e                   phase_r;
+  logic   [ SEQ_PHASES-1:0] completed_r;
+  logic   [ SEQ_PHASES-1:0] timed_out_r;
+  timer_t                   timer_r;
+  loops_t                   acquired_r;
+  logic                     timeout_event_r;
+  logic                     done_event_r;
 
   // ---------------------------------------------------------------------------
-  // Phase outcome
+  // Phases run
   // ---------------------------------------------------------------------------
-  logic          [PHASE_SLOTS-1:0] skipped;
-  logic                            update_seen;
-  logic                            settled;
-  logic                            timeout;
-  logic                            phase_end;
-  logic                            last_phase;
+  logic   [PHASE_SLOTS-1:0] skipped;
+  logic   [ SEQ_PHASES-1:0] run;
 
   // The code past the last phase is never reached, and counts as skipped
   always_comb begin
@@ -76,15 +74,42 @@ module gbk_seq
     end
   end
 
-  assign update_seen = i_adapt_status.updates != updates_seen_r;
+  always_comb begin
+    for (int phase = 0; phase < SEQ_PHASES; phase++) begin
+      run[phase] = busy_r && phase_r >= phase_e'(phase) && !skipped[phase];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phase outcome
+  // ---------------------------------------------------------------------------
+  loops_t phase_loops;
+  logic   loops_settled;
+  logic   settled;
+  logic   timeout;
+  logic   phase_end;
+  logic   last_phase;
+
+  always_comb begin
+    case (phase_r)
+      PHASE_FFE:  phase_loops = FFE_LOOPS;
+      PHASE_DFE:  phase_loops = DFE_LOOPS;
+      PHASE_MLSE: phase_loops = MLSE_LOOPS;
+      default:    phase_loops = '0;
+    endcase
+  end
+
+  // A loop counts as settled only after it has been seen in acquisition in
+  // this phase, so a settled bit left from a run by hand cannot end the phase
+  assign loops_settled = (phase_loops & ~(i_adapt_status.settled & acquired_r)) == '0;
 
   always_comb begin
     case (phase_r)
       PHASE_OFFSET: settled = i_cal_status.settled[0];
       PHASE_GAIN:   settled = i_cal_status.settled[1];
       PHASE_SKEW:   settled = i_cal_status.settled[2];
-      PHASE_CDR:    settled = i_cdr_status.locked;
-      default:      settled = updates_r >= update_count_t'(SETTLE_UPDATES);
+      PHASE_CDR:    settled = i_cdr_status.settled;
+      default:      settled = loops_settled;
     endcase
   end
 
@@ -95,15 +120,15 @@ module gbk_seq
   // ---------------------------------------------------------------------------
   // Next state
   // ---------------------------------------------------------------------------
-  logic                           busy_nxt;
-  logic                           done_nxt;
-  phase_e                         phase_nxt;
-  logic          [SEQ_PHASES-1:0] completed_nxt;
-  logic          [SEQ_PHASES-1:0] timed_out_nxt;
-  timer_t                         timer_nxt;
-  update_count_t                  updates_nxt;
-  logic                           timeout_event_nxt;
-  logic                           done_event_nxt;
+  logic                    busy_nxt;
+  logic                    done_nxt;
+  phase_e                  phase_nxt;
+  logic   [SEQ_PHASES-1:0] completed_nxt;
+  logic   [SEQ_PHASES-1:0] timed_out_nxt;
+  timer_t                  timer_nxt;
+  loops_t                  acquired_nxt;
+  logic                    timeout_event_nxt;
+  logic                    done_event_nxt;
 
   always_comb begin
     busy_nxt          = busy_r;
@@ -112,7 +137,7 @@ module gbk_seq
     completed_nxt     = completed_r;
     timed_out_nxt     = timed_out_r;
     timer_nxt         = timer_r;
-    updates_nxt       = updates_r;
+    acquired_nxt      = acquired_r;
     timeout_event_nxt = 1'b0;
     done_event_nxt    = 1'b0;
 
@@ -124,7 +149,7 @@ module gbk_seq
         completed_nxt = '0;
         timed_out_nxt = '0;
         timer_nxt     = '0;
-        updates_nxt   = '0;
+        acquired_nxt  = '0;
       end
     end else if (phase_end) begin
       if (!skipped[phase_r] && settled) begin
@@ -134,8 +159,8 @@ module gbk_seq
         timed_out_nxt[phase_r] = 1'b1;
         timeout_event_nxt      = 1'b1;
       end
-      timer_nxt   = '0;
-      updates_nxt = '0;
+      timer_nxt    = '0;
+      acquired_nxt = '0;
       if (timeout && i_cfg.stop_on_timeout) begin
         busy_nxt = 1'b0;
       end else if (last_phase) begin
@@ -149,9 +174,7 @@ module gbk_seq
       if (timer_r != '1) begin
         timer_nxt = timer_r + 1'b1;
       end
-      if (update_seen && updates_r != '1) begin
-        updates_nxt = updates_r + 1'b1;
-      end
+      acquired_nxt = acquired_r | ~i_adapt_status.tracking;
     end
   end
 
@@ -163,8 +186,7 @@ module gbk_seq
       completed_r     <= '0;
       timed_out_r     <= '0;
       timer_r         <= '0;
-      updates_r       <= '0;
-      updates_seen_r  <= '0;
+      acquired_r      <= '0;
       timeout_event_r <= 1'b0;
       done_event_r    <= 1'b0;
     end else begin
@@ -174,30 +196,28 @@ module gbk_seq
       completed_r     <= completed_nxt;
       timed_out_r     <= timed_out_nxt;
       timer_r         <= timer_nxt;
-      updates_r       <= updates_nxt;
-      updates_seen_r  <= i_adapt_status.updates;
+      acquired_r      <= acquired_nxt;
       timeout_event_r <= timeout_event_nxt;
       done_event_r    <= done_event_nxt;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Enables driven while busy
+  // Loop drives
   // ---------------------------------------------------------------------------
+  // The timer is zero only in the first cycle of a phase, which is the cycle
+  // of the MLSE switch-on
   always_comb begin
-    o_drive          = '0;
-    o_drive.busy     = busy_r;
-    o_drive.cal_en   = '0;
-    o_drive.cdr_en   = 1'b0;
-    o_drive.adapt_en = 1'b0;
-    if (busy_r) begin
-      for (int loop = 0; loop < CAL_LOOPS; loop++) begin
-        o_drive.cal_en[loop] = phase_r >= phase_e'(loop) && !skipped[loop];
-      end
-      o_drive.cdr_en = phase_r >= PHASE_CDR && !skipped[PHASE_CDR];
-      o_drive.adapt_en = phase_r >= PHASE_FFE
-                      && !(skipped[PHASE_FFE] && skipped[PHASE_DFE] && skipped[PHASE_MLSE]);
-    end
+    o_drive = '0;
+    o_drive.busy = busy_r;
+    o_drive.cal_en = run[CAL_LOOPS-1:0];
+    o_drive.cdr_en = run[PHASE_SKEW] || run[PHASE_CDR];
+    o_drive.adapt_run[ADAPT_LOOP_FFE] = run[PHASE_FFE];
+    o_drive.adapt_run[ADAPT_LOOP_LEVELS] = run[PHASE_FFE];
+    o_drive.adapt_run[ADAPT_LOOP_DFE] = run[PHASE_DFE];
+    o_drive.adapt_run[ADAPT_LOOP_ALPHA] = run[PHASE_MLSE];
+    o_drive.adapt_en = run[PHASE_FFE] || run[PHASE_DFE] || run[PHASE_MLSE];
+    o_drive.mlse_on = run[PHASE_MLSE] && phase_r == PHASE_MLSE && timer_r == '0;
   end
 
   // ---------------------------------------------------------------------------
@@ -214,16 +234,17 @@ module gbk_seq
     o_status.done_event    = done_event_r;
   end
 
-  // Calibration discards and saturation, and the CDR's other status, are not
-  // settle criteria
+  // Lock, counts, discards and saturation are not settle conditions
   logic unused;
   assign unused = ^{
     i_cal_status.discarded,
     i_cal_status.saturated,
     i_cdr_status.phase,
     i_cdr_status.freq,
+    i_cdr_status.locked,
     i_cdr_status.searching,
     i_cdr_status.freq_saturated,
+    i_adapt_status.updates,
     i_adapt_status.limit_reached
   };
 
@@ -240,6 +261,15 @@ module gbk_seq
   a_no_mlse_phase_without_mlse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       busy_r && phase_r == PHASE_MLSE && !HAS_MLSE |-> phase_end && !settled && !timeout);
+
+  a_switch_on_first_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_drive.mlse_on |-> HAS_MLSE && busy_r && phase_r == PHASE_MLSE && !$past(
+      busy_r && phase_r == PHASE_MLSE && !phase_end
+  ));
+
+  a_no_drive_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !busy_r |-> o_drive == '0);
 `endif
 
 endmodule
