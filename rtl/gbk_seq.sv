@@ -264,9 +264,14 @@ module gbk_seq
 
   a_switch_on_first_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_drive.mlse_on |-> HAS_MLSE && busy_r && phase_r == PHASE_MLSE && !$past(
+      o_drive.mlse_on |-> busy_r && phase_r == PHASE_MLSE && !$past(
       busy_r && phase_r == PHASE_MLSE && !phase_end
   ));
+
+  if (!HAS_MLSE) begin : g_no_switch_on
+    a_no_switch_on :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_drive.mlse_on);
+  end
 
   a_no_drive_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !busy_r |-> o_drive == '0);
