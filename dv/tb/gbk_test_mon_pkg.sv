@@ -889,6 +889,14 @@ package gbk_test_mon_pkg;
     localparam int SEQ_DONE_BIT = 4;
     localparam bit [31:0] HOLD_FLOOR = 32'hFF;
 
+    // Reset values, and ADAPT_CTRL as the FFE phase alone drives it: EN set,
+    // FFE and level loops free, DFE and alpha frozen
+    localparam bit [31:0] CAL_CTRL_RESET = 32'h18;
+    localparam bit [31:0] CDR_CTRL_RESET = 32'hA40E;
+    localparam bit [31:0] ADAPT_CTRL_RESET = 32'h640;
+    localparam bit [31:0] ADAPT_CTRL_FFE = 32'h1E41;
+    localparam bit [31:0] ADAPT_CTRL_NONE = 32'h3F40;
+
     function new(gbk_env env);
       super.new(env);
     endfunction
@@ -940,12 +948,13 @@ package gbk_test_mon_pkg;
       expect_status(seq_status(4, 0, 0, 0, 7'h10), "stop on timeout");
       check_irq_bit(IRQ_SEQ_TIMEOUT, 1'b1, "SEQ_TIMEOUT after stop");
       check_irq_bit(IRQ_SEQ_DONE, 1'b0, "SEQ_DONE after stop");
-      expect_read(ADDR_ADAPT_CTRL, 32'h641, "ADAPT_CTRL.EN left set by the stopped sequence");
-      expect_read(ADDR_CAL_CTRL, 32'h10, "CAL_CTRL with the calibration phases skipped");
+      expect_read(ADDR_ADAPT_CTRL, ADAPT_CTRL_FFE, "ADAPT_CTRL left as the stopped FFE phase drove it");
+      expect_read(ADDR_CAL_CTRL, CAL_CTRL_RESET, "CAL_CTRL with the calibration phases skipped");
+      expect_read(ADDR_CDR_CTRL, CDR_CTRL_RESET, "CDR_CTRL with the skew and CDR phases skipped");
       expect_read(ADDR_STATUS, 32'h0, "STATUS after stop");
 
       // The same with the sequence going on
-      write(ADDR_ADAPT_CTRL, 32'h640);
+      write(ADDR_ADAPT_CTRL, ADAPT_CTRL_RESET);
       write(ADDR_IRQ_STATUS, 32'h30);
       write(ADDR_SEQ_CTRL, seq_ctrl(7'h6F, 1'b0, 1'b1));
       wait_idle(100, status);
@@ -965,7 +974,9 @@ package gbk_test_mon_pkg;
       read(ADDR_CAL_CTRL, value);
       env.log.checks++;
       if (value[2:0] !== 3'b111) env.log.error($sformatf("CAL_CTRL %h after the sequence", value));
-      write(ADDR_CAL_CTRL, 32'h10);
+      expect_read(ADDR_CDR_CTRL, CDR_CTRL_RESET | 1, "CDR_CTRL.EN left set by the skew phase");
+      write(ADDR_CAL_CTRL, CAL_CTRL_RESET);
+      write(ADDR_CDR_CTRL, CDR_CTRL_RESET);
       write(ADDR_SEQ_CTRL, seq_ctrl(7'h7F, 1'b0, 1'b1));
       env.wait_cycles(12);
       expect_status(seq_status(6, 0, 1, 0, 0), "every phase skipped");
@@ -974,31 +985,47 @@ package gbk_test_mon_pkg;
       write(ADDR_ADAPT_FLOOR, 32'h2);
       set_timeouts(24'h00FFFF);
       write(ADDR_SEQ_CTRL, seq_ctrl(7'h6F, 1'b1, 1'b1));
-      write(ADDR_ADAPT_CTRL, 32'h640);
-      wait_idle(2000, status);
+      write(ADDR_ADAPT_CTRL, ADAPT_CTRL_RESET);
+      wait_idle(4000, status);
       expect_status(seq_status(6, 0, 1, 7'h10, 0), "FFE phase settled");
-      write(ADDR_ADAPT_CTRL, 32'h640);
+      write(ADDR_ADAPT_CTRL, ADAPT_CTRL_RESET);
       write(ADDR_ADAPT_FLOOR, HOLD_FLOOR);
+
+      // The MLSE phase alone: its first cycle switches the MLSE decisions on
+      // with a commit of the MODE group, which a build without the MLSE
+      // never makes
+      read(ADDR_SET_ID, value);
+      set_timeouts(300);
+      write(ADDR_SEQ_CTRL, seq_ctrl(7'h3F, 1'b0, 1'b1));
+      wait_idle(100, status);
+      expect_read(ADDR_MODE, cfg.has_mlse ? 32'h2 : 32'h0, "MODE after the MLSE phase");
+      expect_read(ADDR_ACT_MODE, cfg.has_mlse ? 32'h2 : 32'h0, "ACT_MODE after the MLSE phase");
+      expect_read(ADDR_SET_ID, cfg.has_mlse ? (value + 1) % 32 : value, "SET_ID after the MLSE phase");
+      expect_read(ADDR_ADAPT_CTRL, cfg.has_mlse ? 32'h2F41 : ADAPT_CTRL_NONE,
+                  "ADAPT_CTRL after the MLSE phase");
+      write(ADDR_MODE, 32'h0);
+      write(ADDR_COMMIT, 32'h10);
+      write(ADDR_ADAPT_CTRL, ADAPT_CTRL_RESET);
 
       // SKIP and SEQ_TIMEOUT are read in every cycle: a SKIP bit set for the
       // phase in force ends it with no status and drives ADAPT_CTRL.EN clear,
       // and a timeout lowered below the cycles spent ends it at once
       write(ADDR_SEQ_CTRL, seq_ctrl(7'h6F, 1'b0, 1'b1));
       env.wait_cycles(200 + $urandom_range(100));
-      expect_read(ADDR_ADAPT_CTRL, 32'h641, "ADAPT_CTRL.EN driven in the FFE phase");
+      expect_read(ADDR_ADAPT_CTRL, ADAPT_CTRL_FFE, "ADAPT_CTRL driven in the FFE phase");
       write(ADDR_SEQ_CTRL, seq_ctrl(7'h7F, 1'b0, 1'b0));
       env.wait_cycles(8);
       expect_status(seq_status(6, 0, 1, 0, 0), "FFE phase skipped while in force");
-      expect_read(ADDR_ADAPT_CTRL, 32'h640, "ADAPT_CTRL.EN with every adaptation phase skipped");
+      expect_read(ADDR_ADAPT_CTRL, ADAPT_CTRL_NONE, "ADAPT_CTRL with every adaptation phase skipped");
       write(ADDR_SEQ_CTRL, seq_ctrl(7'h6F, 1'b1, 1'b1));
       env.wait_cycles(200 + $urandom_range(100));
       write(ADDR_SEQ_TIMEOUT + 16'(4 * 4), 32'd100);
       env.wait_cycles(4);
       expect_status(seq_status(4, 0, 0, 0, 7'h10), "FFE timeout lowered in the phase");
-      write(ADDR_ADAPT_CTRL, 32'h640);
+      write(ADDR_ADAPT_CTRL, ADAPT_CTRL_RESET);
 
-      // CDR lock phase from a quarter UI away: settles on LOCKED, then the
-      // FFE phase times out and the sequence goes on
+      // CDR lock phase from a quarter UI away: settles once the CDR reports
+      // SETTLED, then the FFE phase times out and the sequence goes on
       write(ADDR_IRQ_STATUS, 32'h30);
       set_timeouts(300);
       write(ADDR_SEQ_TIMEOUT + 16'(4 * 3), 32'd12000);
@@ -1015,7 +1042,8 @@ package gbk_test_mon_pkg;
       check_irq_bit(IRQ_SEQ_DONE, 1'b1, "SEQ_DONE after the CDR phase");
 
       // A CDR phase shorter than one lock window times out and stops
-      write(ADDR_CDR_CTRL, 32'hA40E);
+      write(ADDR_CDR_CTRL, CDR_CTRL_RESET);
+      write(ADDR_ADAPT_CTRL, ADAPT_CTRL_RESET);
       write(ADDR_IRQ_STATUS, 32'h30);
       write(ADDR_PI_CODE, 32'((pi_code + 32) % 128));
       write(ADDR_SEQ_TIMEOUT + 16'(4 * 3), 32'd40);
@@ -1025,7 +1053,7 @@ package gbk_test_mon_pkg;
       check_irq_bit(IRQ_SEQ_TIMEOUT, 1'b1, "SEQ_TIMEOUT of the CDR phase");
       check_irq_bit(IRQ_SEQ_DONE, 1'b0, "SEQ_DONE of the stopped CDR phase");
       expect_read(ADDR_CDR_CTRL, 32'hA40F, "CDR_CTRL.EN left set by the stopped sequence");
-      write(ADDR_CDR_CTRL, 32'hA40E);
+      write(ADDR_CDR_CTRL, CDR_CTRL_RESET);
       write(ADDR_PI_CODE, 32'(pi_code));
 
       // Soft reset in mid-sequence, the CDR phase included, a read in the
@@ -1049,9 +1077,11 @@ package gbk_test_mon_pkg;
         post_read(ADDR_CAL_CTRL);
         post_read(ADDR_CDR_CTRL);
         post_read(ADDR_ADAPT_CTRL);
-        write(ADDR_CAL_CTRL, 32'h10);
-        write(ADDR_CDR_CTRL, 32'hA40E);
-        write(ADDR_ADAPT_CTRL, 32'h640);
+        write(ADDR_CAL_CTRL, CAL_CTRL_RESET);
+        write(ADDR_CDR_CTRL, CDR_CTRL_RESET);
+        write(ADDR_ADAPT_CTRL, ADAPT_CTRL_RESET);
+        write(ADDR_MODE, 32'h0);
+        write(ADDR_COMMIT, 32'h10);
         run_words(100);
       end
 
@@ -1079,13 +1109,14 @@ package gbk_test_mon_pkg;
           env.apb.hold_in_reset = 1'b0;
           env.wait_cycles(10);
           expect_status(seq_status(6, 0, 1, 0, 0), "START in the first cycle after hard reset");
-          expect_read(ADDR_CDR_CTRL, 32'hA40E, "CDR_CTRL after hard reset");
+          expect_read(ADDR_CDR_CTRL, CDR_CTRL_RESET, "CDR_CTRL after hard reset");
           write(ADDR_SEQ_CTRL, 32'h0);
         end
         expect_status(round % 2 ? seq_status(6, 0, 1, 0, 0) : 0, "after hard reset in a sequence");
         expect_read(ADDR_SEQ_CTRL, 0, "SEQ_CTRL after hard reset");
-        expect_read(ADDR_CAL_CTRL, 32'h10, "CAL_CTRL after hard reset");
-        expect_read(ADDR_SEQ_TIMEOUT, 32'h010000, "SEQ_TIMEOUT[0] after hard reset");
+        expect_read(ADDR_CAL_CTRL, CAL_CTRL_RESET, "CAL_CTRL after hard reset");
+        expect_read(ADDR_SEQ_TIMEOUT, 32'h005000, "SEQ_TIMEOUT[0] after hard reset");
+        expect_read(ADDR_ACT_MODE, 32'h0, "ACT_MODE after hard reset");
         start_channel(0.5, 0);
         write(ADDR_IRQ_ENABLE, 32'h30);
       end

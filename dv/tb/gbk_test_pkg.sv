@@ -562,9 +562,11 @@ package gbk_test_pkg;
       if (addr >= ADDR_RES && addr < ADDR_RES + 16'(4 * cfg.interleaves)) return 1;
       if (addr >= ADDR_MON_HIST && addr < ADDR_MON_HIST + 16'(4 * 16 * LEVELS)) return 1;
       if (addr >= ADDR_SEQ_TIMEOUT && addr < ADDR_SEQ_TIMEOUT + 16'(4 * SEQ_PHASES)) begin
-        value = 32'h0001_0000;
+        int phase = (addr - ADDR_SEQ_TIMEOUT) / 4;
+        value = phase < 2 ? 32'h5000 : phase == 2 ? 32'h6000 : phase == 3 ? 32'h1100 : 32'h1_0000;
         return 1;
       end
+      if (addr >= ADDR_CAL_STATUS + 16'h0C && addr <= ADDR_CAL_STATUS + 16'h2C) return 1;
       case (addr)
         ADDR_ID: value = ID_VALUE;
         ADDR_CAP: value = {16'(cfg.symbols), 14'd0, 1'(cfg.has_monitor), 1'(cfg.has_mlse)};
@@ -574,10 +576,12 @@ package gbk_test_pkg;
         ADDR_ACT_FFE_CURSOR: value = 2;
         ADDR_ACT_LEVELS: value = 32'h6020_E0A0;
         ADDR_ACT_THRESH: value = 32'h0040_00C0;
-        ADDR_CAL_CTRL: value = 32'h10;
+        ADDR_CAL_CTRL: value = 32'h18;
         ADDR_CAL_WINDOW: value = 32'h8C;
-        ADDR_CAL_GAIN: value = 32'h333;
+        ADDR_CAL_GAIN: value = 32'h233;
         ADDR_CAL_FLOOR: value = 32'h5000_6000;
+        ADDR_CAL_STATUS + 16'h04: value = 32'h0401;
+        ADDR_CAL_STATUS + 16'h08: value = 32'h0030_8080;
         ADDR_CDR_CTRL: value = 32'hA40E;
         ADDR_CDR_LOCK: value = 32'h07FF_0080;
         ADDR_ADAPT_CTRL: value = 32'h640;
