@@ -15,7 +15,6 @@ module gbk_cal_acc
 ) (
     input logic i_clk,
     input logic i_rst_n,
-    input logic i_soft_rst,
     input logic i_en,
     input logic i_live,
 
@@ -29,12 +28,10 @@ module gbk_cal_acc
     input logic  [ INDEX_BITS-1:0]               i_index_ahead,
     input step_t                                 i_step,
     input logic  [            1:0]               i_step_limit,
-    input logic                                  i_track,
 
     output trim_t [INTERLEAVES-1:0]               o_trim,
     output logic  [INTERLEAVES-1:0][RES_BITS-1:0] o_res,
-    output logic                                  o_saturated,
-    output logic                                  o_settled
+    output logic                                  o_saturated
 );
 
   typedef logic signed [RES_BITS-1:0] res_t;
@@ -83,15 +80,11 @@ module gbk_cal_acc
   logic  [ INDEX_BITS-1:0] write_index_r;
   (* keep *)acc_t                    write_acc_r    [WRITE_COPIES];
   acc_t                    acc_old;
-  trim_t                   trim_old;
   wide_t                   acc_sum;
   acc_t                    acc_new;
   logic                    update;
-  wide_t                   fraction_moved;
-  logic                    jumped;
   logic                    step_high;
   logic                    step_low;
-  logic                    moved;
   res_t                    res_new;
 
   // A step beyond the step range always clamps the accumulator, so the limit
@@ -101,37 +94,11 @@ module gbk_cal_acc
   assign step_low = i_step_limit[0];
 
   assign acc_old = acc_ahead_r | acc_bypass_r;
-  assign trim_old = trim_of(acc_old);
   assign acc_sum = wide_t'(acc_old) - wide_t'(i_step);
   assign acc_new = step_high ? ACC_MIN : step_low ? ACC_MAX : clamp_acc(acc_sum);
   assign update = i_write && i_live;
   assign res_new = residue(acc_new[ACC_FRAC-1:0]);
 
-  // A trim code that moves by more than one. Unclamped, the code moves by
-  // floor((fraction - step) / 2^ACC_FRAC), so the check takes that
-  // subtraction beside the accumulator's instead of after its clamp.
-  localparam wide_t FRACTION_LOW = -(wide_t'(1) <<< ACC_FRAC);
-  localparam wide_t FRACTION_HIGH = (wide_t'(2) <<< ACC_FRAC) - wide_t'(1);
-  localparam trim_t TRIM_HIGH = trim_t'(ACC_MAX >>> ACC_FRAC);
-  localparam trim_t TRIM_LOW = trim_t'(ACC_MIN >>> ACC_FRAC);
-
-  assign fraction_moved = wide_t'(acc_old[ACC_FRAC-1:0]) - wide_t'(i_step);
-
-  always_comb begin
-    if (step_high) begin
-      jumped = trim_old > TRIM_LOW + trim_t'(1);
-    end else if (step_low) begin
-      jumped = trim_old < TRIM_HIGH - trim_t'(1);
-    end else if (acc_sum < wide_t'(ACC_MIN)) begin
-      jumped = trim_old > TRIM_LOW + trim_t'(1);
-    end else if (acc_sum > wide_t'(ACC_MAX)) begin
-      jumped = trim_old < TRIM_HIGH - trim_t'(1);
-    end else begin
-      jumped = fraction_moved < FRACTION_LOW || fraction_moved > FRACTION_HIGH;
-    end
-  end
-
-  assign moved = update && jumped;
 
   // ---------------------------------------------------------------------------
   // Accumulator read ahead
@@ -193,20 +160,26 @@ module gbk_cal_acc
   trim_t [INTERLEAVES-1:0] trim_view;
   res_t  [INTERLEAVES-1:0] res_r;
   logic                    live_r;
+  logic                    en_r;
   logic                    driving;
 
   // The outputs stay on the accumulator for the cycle after the last live
   // one. An update or residue written at the end of that live cycle reaches
   // the register file this way, which stores the outputs of that cycle.
+  // The select is taken from registers alone. In a cycle after an enabled
+  // cycle that was not live, the accumulator registers hold the stored
+  // values, so showing them is the same as showing the stored values.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       live_r <= 1'b0;
+      en_r   <= 1'b0;
     end else begin
       live_r <= i_live;
+      en_r   <= i_en;
     end
   end
 
-  assign driving = i_live || live_r;
+  assign driving = en_r || live_r;
 
   // The update is written into acc_r and trim_r a cycle late, and the views
   // show it in its own cycle, so that the update's result drives a few
@@ -267,11 +240,7 @@ module gbk_cal_acc
   // ---------------------------------------------------------------------------
   // Status
   // ---------------------------------------------------------------------------
-  localparam logic [INDEX_BITS-1:0] INDEX_LAST = INDEX_BITS'(INTERLEAVES - 1);
-
   logic saturated_r;
-  logic moved_r;
-  logic settled_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -281,20 +250,7 @@ module gbk_cal_acc
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_soft_rst || !i_en) begin
-      moved_r   <= 1'b0;
-      settled_r <= 1'b0;
-    end else if (i_slot) begin
-      moved_r <= (i_index != '0 && moved_r) || moved;
-      if (i_index == INDEX_LAST) begin
-        settled_r <= i_track && !moved_r && !moved;
-      end
-    end
-  end
-
   assign o_saturated = saturated_r;
-  assign o_settled   = settled_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -319,7 +275,7 @@ module gbk_cal_acc
 
   a_no_x_outputs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {o_trim, o_res, o_saturated, o_settled}
+      {o_trim, o_res, o_saturated}
   ));
 `endif
 

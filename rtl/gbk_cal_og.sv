@@ -117,8 +117,6 @@ module gbk_cal_og
   // Shifts and tracking of the pass, taken at the close
   shift_t [LOOPS-1:0] shift_nxt;
   shift_t [LOOPS-1:0] shift_r;
-  logic   [LOOPS-1:0] track_nxt;
-  logic   [LOOPS-1:0] track_r;
   gear_t  [LOOPS-1:0] pass_stage;
   shift_t [LOOPS-1:0] loop_shift;
 
@@ -137,17 +135,27 @@ module gbk_cal_og
     for (int loop = 0; loop < LOOPS; loop++) begin
       pass_stage[loop] = i_cfg.gear_en ? stage_r[loop] : gear_t'(GEAR_LAST);
       shift_nxt[loop]  = stage_shift(loop_shift[loop], pass_stage[loop]);
-      track_nxt[loop]  = pass_stage[loop] == gear_t'(GEAR_LAST);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       shift_r <= '0;
-      track_r <= '0;
     end else if (close) begin
       shift_r <= shift_nxt;
-      track_r <= track_nxt;
+    end
+  end
+
+  // Settle bounds of the pass, taken at the close
+  typedef logic [7:0] bound_t;
+
+  bound_t [LOOPS-1:0] bound_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bound_r <= '0;
+    end else if (close) begin
+      bound_r <= {i_cfg.gain_bound, i_cfg.ofs_bound};
     end
   end
 
@@ -289,6 +297,13 @@ module gbk_cal_og
   logic                   heavy_r;
   step_t                  ofs_step_r;
   diff_t                  diff_r;
+  logic                   ofs_above_r;
+  ofs_wide_t              ofs_whole;
+  ofs_wide_t              ofs_bound;
+
+  // Offset correction before the loop gain, against the settle bound
+  assign ofs_whole = ofs_scaled >>> o_win_log2;
+  assign ofs_bound = ofs_wide_t'(bound_r[LOOP_OFFSET]) <<< SETTLE_BOUND_SHIFT;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -303,6 +318,7 @@ module gbk_cal_og
     heavy_r    <= product_heavy_r;
     ofs_step_r <= clamp_step(GAIN_WIDE_BITS'(ofs_scaled >>> ofs_amount));
     diff_r     <= diff_nxt;
+    ofs_above_r <= product_heavy_r || ofs_whole > ofs_bound || ofs_whole < -ofs_bound;
   end
 
   // The gain shift is registered a cycle ahead of the write, from the gain
@@ -322,6 +338,7 @@ module gbk_cal_og
   // loaded with all the shifter's selects sat at the start of the write.
   // keep stops synthesis from joining the copies back into one.
   (* keep *) gain_amount_t gain_amount_r[AMOUNT_COPIES];
+  gain_amount_t gain_lead_r;
 
   always_ff @(posedge i_clk) begin
     for (int copy = 0; copy < AMOUNT_COPIES; copy++) begin
@@ -330,6 +347,14 @@ module gbk_cal_og
       end else begin
         gain_amount_r[copy] <= gain_amount;
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gain_lead_r <= '0;
+    end else begin
+      gain_lead_r <= GAIN_AMOUNT_BITS'(lead) + GAIN_AMOUNT_BITS'(1);
     end
   end
 
@@ -365,6 +390,54 @@ module gbk_cal_og
   assign write[LOOP_GAIN] = slot && !heavy_r && total != '0;
 
   // ---------------------------------------------------------------------------
+  // Settle test
+  // ---------------------------------------------------------------------------
+  // A loop has settled when the largest correction of each of two judged
+  // windows in a row, before the loop gain, lies within its bound. A loop
+  // that is disabled during a pass marks the pass as above the bound, which
+  // has the effect of not judging it, because disabling has already
+  // cleared the loop's settled bit and forgotten its last window.
+  localparam logic [INDEX_BITS-1:0] INDEX_LAST = INDEX_BITS'(INTERLEAVES - 1);
+
+  gain_wide_t             gain_whole;
+  gain_wide_t             gain_bound;
+  logic       [LOOPS-1:0] above;
+  logic       [LOOPS-1:0] seen_above_r;
+  logic       [LOOPS-1:0] below_prev_r;
+  logic       [LOOPS-1:0] settled_r;
+  logic       [LOOPS-1:0] below;
+
+  assign gain_whole = gain_scaled >>> gain_lead_r;
+  assign gain_bound = gain_wide_t'(bound_r[LOOP_GAIN]) <<< SETTLE_BOUND_SHIFT;
+  assign above[LOOP_OFFSET] = ofs_above_r;
+  assign above[LOOP_GAIN] = heavy_r || total == '0 || gain_whole > gain_bound
+                         || gain_whole < -gain_bound;
+
+  always_comb begin
+    for (int loop = 0; loop < LOOPS; loop++) begin
+      below[loop] = !above[loop] && !(index_r != '0 && seen_above_r[loop]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int loop = 0; loop < LOOPS; loop++) begin
+      if (!i_rst_n || i_soft_rst || !enable[loop]) begin
+        seen_above_r[loop] <= 1'b1;
+        below_prev_r[loop] <= 1'b0;
+        settled_r[loop]    <= 1'b0;
+      end else if (slot) begin
+        seen_above_r[loop] <= !below[loop];
+        if (index_r == INDEX_LAST) begin
+          below_prev_r[loop] <= below[loop];
+          settled_r[loop]    <= below[loop] && below_prev_r[loop];
+        end
+      end
+    end
+  end
+
+  assign o_settled = settled_r;
+
+  // ---------------------------------------------------------------------------
   // Accumulators
   // ---------------------------------------------------------------------------
   gbk_cal_acc #(
@@ -373,7 +446,6 @@ module gbk_cal_og
   ) u_offset (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_soft_rst   (i_soft_rst),
       .i_en         (enable[LOOP_OFFSET]),
       .i_live       (live[LOOP_OFFSET]),
       .i_trim       (i_trim_offset),
@@ -384,11 +456,9 @@ module gbk_cal_og
       .i_index_ahead(read_index),
       .i_step       (ofs_step_r),
       .i_step_limit (2'b00),
-      .i_track      (track_r[LOOP_OFFSET]),
       .o_trim       (o_trim_offset),
       .o_res        (o_res_offset),
-      .o_saturated  (o_saturated[LOOP_OFFSET]),
-      .o_settled    (o_settled[LOOP_OFFSET])
+      .o_saturated  (o_saturated[LOOP_OFFSET])
   );
 
   gbk_cal_acc #(
@@ -397,7 +467,6 @@ module gbk_cal_og
   ) u_gain (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_soft_rst   (i_soft_rst),
       .i_en         (enable[LOOP_GAIN]),
       .i_live       (live[LOOP_GAIN]),
       .i_trim       (i_trim_gain),
@@ -408,15 +477,15 @@ module gbk_cal_og
       .i_index_ahead(read_index),
       .i_step       (gain_step),
       .i_step_limit (gain_limit),
-      .i_track      (track_r[LOOP_GAIN]),
       .o_trim       (o_trim_gain),
       .o_res        (o_res_gain),
-      .o_saturated  (o_saturated[LOOP_GAIN]),
-      .o_settled    (o_settled[LOOP_GAIN])
+      .o_saturated  (o_saturated[LOOP_GAIN])
   );
 
   logic unused;
-  assign unused = ^{i_cfg.skew_dd, i_cfg.skew_shift};
+  assign unused = ^{
+    i_cfg.skew_dd, i_cfg.skew_shift, i_cfg.fast_shift, i_cfg.fast_windows, i_cfg.skew_bound
+  };
 
   // ---------------------------------------------------------------------------
   // Assertions

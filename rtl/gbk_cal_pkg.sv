@@ -54,6 +54,9 @@ package gbk_cal_pkg;
   localparam int OFS_UPDATE_SHIFT = 11;
   localparam int GAIN_UPDATE_SHIFT = 20;
 
+  // Settle bounds are in 1/16 of a trim code
+  localparam int SETTLE_BOUND_SHIFT = ACC_FRAC - 4;
+
   // One gain residue step is 4096 / 20.48 = 200 accumulator steps. The
   // residue of the lower bits is taken as (low * 41) >> 13, within 0.1 %.
   localparam int GAIN_LOAD_SCALE = 200;

@@ -36,7 +36,6 @@ module gbk_cal_skew
     input logic                            i_ofs_settled,
     input logic                            i_cdr_locked,
     input logic signed [CDR_FREQ_BITS-1:0] i_cdr_freq,
-    input logic                            i_adapt_active,
 
     // Stored delay codes, the start values, and live codes
     input  trim_t [INTERLEAVES-1:0] i_trim_delay,
@@ -48,7 +47,6 @@ module gbk_cal_skew
 
   // Words reach the decision stage this many cycles after the estimators
   localparam int DEC_DELAY = STAGE_SYMOUT - STAGE_FFE;
-  localparam int SETTLED_STEP = 1;
 
   // ---------------------------------------------------------------------------
   // Enables
@@ -57,19 +55,20 @@ module gbk_cal_skew
   logic directed_ok;
 
   assign run         = i_cfg.skew_en && !i_soft_rst;
-  assign directed_ok = i_cfg.skew_dd && i_cdr_locked && i_adapt_active;
+  assign directed_ok = i_cfg.skew_dd && i_cdr_locked;
 
   // Window settings reach this unit through i_win_log2
   logic unused_cfg;
   assign unused_cfg = ^{
     i_cfg.gain_en,
-    i_cfg.gear_en,
     i_cfg.win_log2,
     i_cfg.sub_log2,
     i_cfg.ofs_shift,
     i_cfg.gain_shift,
     i_cfg.win_floor,
-    i_cfg.sub_floor
+    i_cfg.sub_floor,
+    i_cfg.ofs_bound,
+    i_cfg.gain_bound
   };
 
   // ---------------------------------------------------------------------------
@@ -122,8 +121,8 @@ module gbk_cal_skew
   // ---------------------------------------------------------------------------
   // Window sums
   // ---------------------------------------------------------------------------
-  skew_agree_t [INTERLEAVES-1:0] agree;
-  skew_dd_t    [INTERLEAVES-1:0] dd;
+  skew_agree_t    [INTERLEAVES-1:0] agree;
+  skew_dd_parts_t [INTERLEAVES-1:0] dd;
   logic        [  DEC_DELAY-1:0] counted_r;
 
   gbk_cal_skew_blind #(
@@ -167,10 +166,34 @@ module gbk_cal_skew
   );
 
   // ---------------------------------------------------------------------------
+  // Gear schedule
+  // ---------------------------------------------------------------------------
+  // The fast stage lasts for the first FAST_WINDOWS updates since the
+  // estimator was enabled. The count stops at its top.
+  typedef logic [7:0] update_count_t;
+
+  update_count_t update_count_r;
+  logic          fast;
+  shift_t        shift;
+  logic          update;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !run) begin
+      update_count_r <= '0;
+    end else if (update && update_count_r != '1) begin
+      update_count_r <= update_count_r + update_count_t'(1);
+    end
+  end
+
+  assign fast  = i_cfg.gear_en && update_count_r < i_cfg.fast_windows;
+  assign shift = fast ? i_cfg.fast_shift : i_cfg.skew_shift;
+
+  // ---------------------------------------------------------------------------
   // Direct solution
   // ---------------------------------------------------------------------------
   logic                         est_valid;
   skew_step_t [INTERLEAVES-1:0] step;
+  logic                         above;
 
   gbk_cal_skew_solve #(
       .SYMBOLS(SYMBOLS)
@@ -183,10 +206,12 @@ module gbk_cal_skew
       .i_cdr_freq(i_cdr_freq),
       .i_agree   (agree),
       .i_dd      (dd),
-      .i_shift   (i_cfg.skew_shift),
+      .i_shift   (shift),
+      .i_bound   (i_cfg.skew_bound),
       .i_run     (run),
       .o_valid   (est_valid),
-      .o_step    (step)
+      .o_step    (step),
+      .o_above   (above)
   );
 
   // ---------------------------------------------------------------------------
@@ -199,18 +224,7 @@ module gbk_cal_skew
   logic       [INTERLEAVES-1:0] clamped_low;
   logic       [INTERLEAVES-1:0] clamped_high;
   logic       [INTERLEAVES-1:0] clamped;
-  skew_step_t [INTERLEAVES-1:0] fraction_moved;
-  logic       [INTERLEAVES-1:0] settle_step;
 
-  // Code move limits of the settle check, on the fraction less the step
-  localparam skew_step_t FRACTION_LOW = -(skew_step_t'(SETTLED_STEP) <<< SKEW_ACC_FRAC);
-  localparam skew_step_t FRACTION_HIGH = (skew_step_t'(SETTLED_STEP + 1) <<< SKEW_ACC_FRAC) - skew_step_t'(1);
-  localparam trim_t CODE_MAX = trim_t'(SKEW_ACC_MAX >>> SKEW_ACC_FRAC);
-  localparam trim_t CODE_MIN = trim_t'(SKEW_ACC_MIN >>> SKEW_ACC_FRAC);
-
-  // The code moves by floor((fraction - step) / 2^SKEW_ACC_FRAC) when the
-  // accumulator does not clamp, so the settle check takes that subtraction
-  // beside the one of the update instead of after it.
   always_comb begin
     for (int k = 0; k < INTERLEAVES; k++) begin
       code[k] = trim_t'(acc_r[k] >>> SKEW_ACC_FRAC);
@@ -225,15 +239,6 @@ module gbk_cal_skew
       end else begin
         acc_nxt[k] = skew_acc_t'(moved[k]);
       end
-
-      fraction_moved[k] = skew_step_t'(acc_r[k][SKEW_ACC_FRAC-1:0]) - step[k];
-      if (clamped_low[k]) begin
-        settle_step[k] = code[k] <= CODE_MIN + trim_t'(SETTLED_STEP);
-      end else if (clamped_high[k]) begin
-        settle_step[k] = code[k] >= CODE_MAX - trim_t'(SETTLED_STEP);
-      end else begin
-        settle_step[k] = fraction_moved[k] >= FRACTION_LOW && fraction_moved[k] <= FRACTION_HIGH;
-      end
     end
   end
 
@@ -242,10 +247,9 @@ module gbk_cal_skew
   // ---------------------------------------------------------------------------
   // While disabled the accumulators follow the stored codes, so enabling
   // starts from them. Soft reset keeps them.
-  logic                   judged_r;
-  logic [INTERLEAVES-1:0] settle_step_r;
-  logic                   saturated_r;
-  logic                   update;
+  logic below_prev_r;
+  logic settled_r;
+  logic saturated_r;
 
   assign update = est_valid && run;
 
@@ -261,21 +265,15 @@ module gbk_cal_skew
     end
   end
 
-  // The interleaves are combined after the registers to keep the 64-input
-  // AND off the update path. judged: an update since the estimator started.
+  // Settled: the largest estimate of this update and of the one before lie
+  // within the bound
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !run) begin
-      judged_r <= 1'b0;
+      below_prev_r <= 1'b0;
+      settled_r    <= 1'b0;
     end else if (update) begin
-      judged_r <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      settle_step_r <= '0;
-    end else if (update) begin
-      settle_step_r <= settle_step;
+      below_prev_r <= !above;
+      settled_r    <= !above && below_prev_r;
     end
   end
 
@@ -288,7 +286,7 @@ module gbk_cal_skew
   end
 
   assign o_trim_delay = code;
-  assign o_settled    = judged_r && &settle_step_r;
+  assign o_settled    = settled_r;
   assign o_saturated  = saturated_r;
 
   // ---------------------------------------------------------------------------
@@ -311,7 +309,7 @@ module gbk_cal_skew
   ));
 
   a_update_after_close :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) est_valid |-> $past(start, 6));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) est_valid |-> $past(start, 7));
 
   a_no_x_codes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

@@ -25,13 +25,42 @@ module gbk_cal_skew_dd
     input logic i_run,
     input logic i_close,
 
-    output skew_dd_t [INTERLEAVES-1:0] o_dd
+    output skew_dd_parts_t [INTERLEAVES-1:0] o_dd
 );
 
   localparam int TERMS = SYMBOLS - 1;
   localparam int LEVEL_BITS = COEF_BITS + 2;
 
   typedef logic signed [LEVEL_BITS-1:0] feedback_t;
+
+  // ---------------------------------------------------------------------------
+  // Decisions, registered on arrival
+  // ---------------------------------------------------------------------------
+  // The word is taken into registers before any arithmetic, because the
+  // decisions come late in their cycle.
+  logic                    dec_valid_r;
+  logic                    dec_counted_r;
+  dec_t     [SYMBOLS-1:0]  dec_r;
+  sample_t  [SYMBOLS-1:0]  dec_y_r;
+  coef_t                   dfe_tap_r;
+  coef_t    [ LEVELS-1:0]  level_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dec_valid_r   <= 1'b0;
+      dec_counted_r <= 1'b0;
+    end else begin
+      dec_valid_r   <= i_dec_valid;
+      dec_counted_r <= i_dec_valid && i_counted;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    dec_r     <= i_dec;
+    dec_y_r   <= i_dec_y;
+    dfe_tap_r <= i_dec_set.dfe_tap;
+    level_r   <= i_dec_set.level;
+  end
 
   logic unused_set;
   assign unused_set = ^{i_dec_set.set_id, i_dec_set.spec_thresh};
@@ -44,8 +73,8 @@ module gbk_cal_skew_dd
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_soft_rst) begin
       carry_r <= '0;
-    end else if (i_dec_valid) begin
-      carry_r <= i_dec[SYMBOLS-1];
+    end else if (dec_valid_r) begin
+      carry_r <= dec_r[SYMBOLS-1];
     end
   end
 
@@ -59,19 +88,19 @@ module gbk_cal_skew_dd
 
   // DFE feedback b * (2d - 3) for each previous decision d
   always_comb begin
-    feedback[0] = -(feedback_t'(i_dec_set.dfe_tap) <<< 1) - feedback_t'(i_dec_set.dfe_tap);
-    feedback[1] = -feedback_t'(i_dec_set.dfe_tap);
-    feedback[2] = feedback_t'(i_dec_set.dfe_tap);
-    feedback[3] = (feedback_t'(i_dec_set.dfe_tap) <<< 1) + feedback_t'(i_dec_set.dfe_tap);
+    feedback[0] = -(feedback_t'(dfe_tap_r) <<< 1) - feedback_t'(dfe_tap_r);
+    feedback[1] = -feedback_t'(dfe_tap_r);
+    feedback[2] = feedback_t'(dfe_tap_r);
+    feedback[3] = (feedback_t'(dfe_tap_r) <<< 1) + feedback_t'(dfe_tap_r);
   end
 
   always_comb begin
     history[0] = carry_r;
     for (int n = 0; n < SYMBOLS; n++) begin
-      history[n+1] = i_dec[n];
+      history[n+1] = dec_r[n];
     end
     for (int n = 0; n < TERMS; n++) begin
-      error[n] = skew_error_t'(i_dec_y[n]) - skew_error_t'(i_dec_set.level[i_dec[n]])
+      error[n] = skew_error_t'(dec_y_r[n]) - skew_error_t'(level_r[dec_r[n]])
                - skew_error_t'(feedback[history[n]]);
       slope[n] = skew_slope_t'({1'b0, history[n+2]}) - skew_slope_t'({1'b0, history[n]});
     end
@@ -85,7 +114,7 @@ module gbk_cal_skew_dd
     if (!i_rst_n) begin
       word_r <= 1'b0;
     end else begin
-      word_r <= i_dec_valid && i_counted;
+      word_r <= dec_counted_r;
     end
   end
 
@@ -130,52 +159,48 @@ module gbk_cal_skew_dd
   // ---------------------------------------------------------------------------
   // Window sums
   // ---------------------------------------------------------------------------
-  skew_dd_t [INTERLEAVES-1:0] dd_sum_r;
-  skew_dd_t [INTERLEAVES-1:0] dd_sum_nxt;
+  // Each sum is kept as a low part, a high part and the carry of the last
+  // low addition, which the high part takes a cycle later. This keeps each
+  // adder to half the width. The sum is the three added together, which the
+  // solution does in its first stage. The sums are exact: a window of 2^15
+  // words and the few words that spill into it cannot reach 2^27 in
+  // magnitude.
+  localparam int HIGH_BITS = SKEW_DD_BITS - SKEW_DD_LOW_BITS;
 
-  // The sum can only leave the range when its upper bits sit at a limit and
-  // the lower bits carry or borrow, so saturation is told from the lower
-  // bits and the register, beside the full addition instead of after it.
-  localparam int LOW_BITS = SKEW_TERM_BITS - 1;
-  localparam int HIGH_BITS = SKEW_DD_BITS - LOW_BITS;
+  typedef logic [SKEW_DD_LOW_BITS-1:0] low_t;
+  typedef logic signed [SKEW_DD_LOW_BITS+1:0] low_sum_t;
+  typedef logic signed [HIGH_BITS-1:0] high_t;
+  typedef logic signed [1:0] carry_t;
 
-  typedef logic signed [LOW_BITS+1:0] low_sum_t;
-  typedef logic [HIGH_BITS-1:0] high_t;
+  low_t   [INTERLEAVES-1:0] low_r;
+  high_t  [INTERLEAVES-1:0] high_r;
+  carry_t [INTERLEAVES-1:0] carry_low_r;
 
-  localparam high_t HIGH_MAX = high_t'(SKEW_DD_MAX >>> LOW_BITS);
-  localparam high_t HIGH_MIN = high_t'(SKEW_DD_MIN >>> LOW_BITS);
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < INTERLEAVES; k++) begin
+      low_sum_t low_sum;
+      low_sum = low_sum_t'({2'b00, low_r[k]}) + (term_word_r ? low_sum_t'(term_r[k]) : '0);
+      if (!i_rst_n || !i_run) begin
+        low_r[k]       <= '0;
+        high_r[k]      <= '0;
+        carry_low_r[k] <= '0;
+      end else if (i_close) begin
+        low_r[k]       <= term_word_r ? low_t'(term_r[k]) : '0;
+        high_r[k]      <= term_word_r && term_r[k] < 0 ? '1 : '0;
+        carry_low_r[k] <= '0;
+      end else begin
+        low_r[k]       <= low_t'(low_sum);
+        high_r[k]      <= high_r[k] + high_t'(carry_low_r[k]);
+        carry_low_r[k] <= carry_t'(low_sum >>> SKEW_DD_LOW_BITS);
+      end
+    end
+  end
 
   always_comb begin
     for (int k = 0; k < INTERLEAVES; k++) begin
-      low_sum_t low_sum;
-      logic     carry;
-      logic     borrow;
-      low_sum = low_sum_t'({2'b00, dd_sum_r[k][LOW_BITS-1:0]}) + low_sum_t'(term_r[k]);
-      carry   = low_sum[LOW_BITS+1:LOW_BITS] == 2'b01;
-      borrow  = low_sum[LOW_BITS+1];
-      if (carry && dd_sum_r[k][SKEW_DD_BITS-1:LOW_BITS] == HIGH_MAX) begin
-        dd_sum_nxt[k] = SKEW_DD_MAX;
-      end else if (borrow && dd_sum_r[k][SKEW_DD_BITS-1:LOW_BITS] == HIGH_MIN) begin
-        dd_sum_nxt[k] = SKEW_DD_MIN;
-      end else begin
-        dd_sum_nxt[k] = dd_sum_r[k] + skew_dd_t'(term_r[k]);
-      end
+      o_dd[k] = '{low: low_r[k], high: high_r[k], carry: carry_low_r[k]};
     end
   end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_run) begin
-      dd_sum_r <= '0;
-    end else if (i_close) begin
-      for (int k = 0; k < INTERLEAVES; k++) begin
-        dd_sum_r[k] <= term_word_r ? skew_dd_t'(term_r[k]) : '0;
-      end
-    end else if (term_word_r) begin
-      dd_sum_r <= dd_sum_nxt;
-    end
-  end
-
-  assign o_dd = dd_sum_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -187,6 +212,17 @@ module gbk_cal_skew_dd
   a_restart_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_run && i_close && !term_word_r |=> o_dd == '0);
+
+  // The high part never wraps, so the sums stay exact
+  localparam high_t HIGH_MAX = {1'b0, {(HIGH_BITS - 1) {1'b1}}};
+  localparam high_t HIGH_MIN = {1'b1, {(HIGH_BITS - 1) {1'b0}}};
+
+  for (genvar k = 0; k < INTERLEAVES; k++) begin : g_exact
+    a_no_wrap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_run && !i_close |-> !(carry_low_r[k] == carry_t'(1) && high_r[k] == HIGH_MAX)
+                           && !(carry_low_r[k] == carry_t'(-1) && high_r[k] == HIGH_MIN));
+  end
 `endif
 
 endmodule

@@ -30,8 +30,15 @@ package gbk_cal_skew_pkg;
   typedef logic signed [SKEW_DIFF_BITS-1:0] skew_diff_t;
 
   localparam skew_agree_t SKEW_AGREE_MAX = '1;
-  localparam skew_dd_t SKEW_DD_MAX = {1'b0, {(SKEW_DD_BITS - 1) {1'b1}}};
-  localparam skew_dd_t SKEW_DD_MIN = {1'b1, {(SKEW_DD_BITS - 1) {1'b0}}};
+  // A decision-directed sum as its adders hold it: the value is
+  // (high + carry) * 2^SKEW_DD_LOW_BITS + low, with low unsigned
+  localparam int SKEW_DD_LOW_BITS = 14;
+
+  typedef struct packed {
+    logic [SKEW_DD_LOW_BITS-1:0]                     low;
+    logic signed [SKEW_DD_BITS-SKEW_DD_LOW_BITS-1:0] high;
+    logic signed [1:0]                               carry;
+  } skew_dd_parts_t;
 
   // Clipped words per interleave in a window
   localparam int SKEW_CLIP_BITS = 16;

@@ -20,15 +20,18 @@ module gbk_cal_skew_solve
     input logic        [    LOG2_BITS-1:0] i_win_log2,
     input logic signed [CDR_FREQ_BITS-1:0] i_cdr_freq,
     input skew_agree_t [  INTERLEAVES-1:0] i_agree,
-    input skew_dd_t    [  INTERLEAVES-1:0] i_dd,
+    input skew_dd_parts_t [INTERLEAVES-1:0] i_dd,
     input logic        [    LOG2_BITS-1:0] i_shift,
+    input logic        [              7:0] i_bound,
 
     // Low in any cycle drops the solution in flight
     input logic i_run,
 
-    // Code step of each interleave, the estimate scaled by 2^-i_shift
+    // Code step of each interleave, the estimate scaled by 2^-i_shift, and
+    // whether any estimate lies beyond i_bound
     output logic                         o_valid,
-    output skew_step_t [INTERLEAVES-1:0] o_step
+    output skew_step_t [INTERLEAVES-1:0] o_step,
+    output logic                         o_above
 );
 
   localparam int LOG2_I = $clog2(INTERLEAVES);
@@ -43,7 +46,7 @@ module gbk_cal_skew_solve
   localparam int DRIFT_SHIFT = LOG2_S + SKEW_FREQ_FRAC + SKEW_DRIFT_GAIN_BITS - SKEW_EST_FRAC;
   localparam int DIGIT_BITS = 3;
   localparam int DIGITS = 1 << DIGIT_BITS;
-  localparam int STAGES = 6;
+  localparam int STAGES = 7;
 
   typedef logic [LOG2_BITS-1:0] log2_t;
   typedef logic [LOG2_BITS:0] shift_wide_t;
@@ -58,7 +61,7 @@ module gbk_cal_skew_solve
   // Stage valid and settings
   // ---------------------------------------------------------------------------
   logic  [  STAGES:1] valid_r;
-  logic  [STAGES-1:1] directed_r;
+  logic  [STAGES-2:1] directed_r;
   log2_t [       3:1] log2_r;
   log2_t              shift_r;
 
@@ -71,28 +74,32 @@ module gbk_cal_skew_solve
   end
 
   always_ff @(posedge i_clk) begin
-    directed_r <= {directed_r[STAGES-2:1], i_directed};
+    directed_r <= {directed_r[STAGES-3:1], i_directed};
     log2_r     <= {log2_r[2:1], i_win_log2};
   end
+
+  logic [7:0] bound_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       shift_r <= '0;
+      bound_r <= '0;
     end else if (i_start) begin
       shift_r <= i_shift;
+      bound_r <= i_bound;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 1: group totals, differences against interleave 0, drift gain
+  // Stage 1: group totals, decision-directed sums joined, frequency
   // ---------------------------------------------------------------------------
   // The first levels of the running sum are taken on the agreements, over
   // stages 1 and 2, ahead of the total that every spacing term needs. Entry
   // k of window2_r sums the agreements k-15 to k (from 0 at the start).
   window_t      [INTERLEAVES-1:0] window1_r;
   skew_total_t  [ SUM_GROUPS-1:0] group_r;
-  skew_diff_t   [INTERLEAVES-1:0] diff1_r;
-  skew_freq13_t                   freq13_r;
+  skew_dd_t     [INTERLEAVES-1:0] dd1_r;
+  logic signed  [CDR_FREQ_BITS-1:0] freq1_r;
 
   always_ff @(posedge i_clk) begin
     window_t [INTERLEAVES-1:0] level;
@@ -117,23 +124,23 @@ module gbk_cal_skew_solve
       group_r[g] <= sum;
     end
     for (int k = 0; k < INTERLEAVES; k++) begin
-      diff1_r[k] <= skew_diff_t'(i_dd[k]) - skew_diff_t'(i_dd[0]);
+      dd1_r[k] <= ((skew_dd_t'(i_dd[k].high) + skew_dd_t'(i_dd[k].carry)) <<< SKEW_DD_LOW_BITS)
+                | skew_dd_t'(i_dd[k].low);
     end
-    freq13_r <= skew_freq13_t'(SKEW_DRIFT_GAIN) * skew_freq13_t'(i_cdr_freq);
+    freq1_r <= i_cdr_freq;
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: total, window sums of agreements, multiples 0 to 7 of drift gain
+  // Stage 2: total, window sums of agreements, differences, drift gain
   // ---------------------------------------------------------------------------
-  // keep on the multiples and the spacing sums: their equal bits (bits that
-  // two multiples share, the low bits of the spacing sums) would otherwise
-  // be joined by synthesis into single registers that load every
+  // keep on the spacing sums: their equal bits (the low bits) would
+  // otherwise be joined by synthesis into single registers that load every
   // interleave's adder. The total is held in equal copies, each read by a
   // quarter of the spacing sums, for the same reason.
-  window_t     [INTERLEAVES-1:0] window2_r;
-  (* keep *)skew_total_t                   total_r    [TOTAL_COPIES];
-  skew_diff_t  [INTERLEAVES-1:0] diff2_r;
-  (* keep *)skew_drift_t [     DIGITS-1:0] multiple_r;
+  window_t      [INTERLEAVES-1:0] window2_r;
+  (* keep *)skew_total_t                    total_r    [TOTAL_COPIES];
+  skew_diff_t   [INTERLEAVES-1:0] diff2_r;
+  skew_freq13_t                   freq13_r;
 
   always_ff @(posedge i_clk) begin
     skew_total_t sum;
@@ -144,10 +151,10 @@ module gbk_cal_skew_solve
     for (int copy = 0; copy < TOTAL_COPIES; copy++) begin
       total_r[copy] <= sum;
     end
-    diff2_r <= diff1_r;
-    for (int j = 0; j < DIGITS; j++) begin
-      multiple_r[j] <= skew_drift_t'(j) * skew_drift_t'(freq13_r);
+    for (int k = 0; k < INTERLEAVES; k++) begin
+      diff2_r[k] <= skew_diff_t'(dd1_r[k]) - skew_diff_t'(dd1_r[0]);
     end
+    freq13_r <= skew_freq13_t'(SKEW_DRIFT_GAIN) * skew_freq13_t'(freq1_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -162,17 +169,18 @@ module gbk_cal_skew_solve
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: window sums of spacing terms, scaled decision-directed sums, drift
+  // Stage 3: window sums of spacing terms, scaled decision-directed sums
   // ---------------------------------------------------------------------------
   // The spacing terms are negated here, where it costs nothing, so that the
   // last stage takes the running sum as it is. The sums cannot overflow.
   // Entry j holds the terms max(0, j-15) to j, that is min(j+1, 16) totals
   // less the agreements of window2_r.
-  // Interleave k = 8a + b takes its drift from 8 times multiple a plus
-  // multiple b, so no stage adds more than two terms and the rounding.
+  // keep on the multiples of the drift gain: bits that two multiples share
+  // would otherwise be joined into single registers that load every
+  // interleave's adder.
   (* keep *)skew_run_t   [INTERLEAVES-1:0] spacing_r;
   skew_value_t [INTERLEAVES-1:0] directed3_r;
-  skew_value_t [INTERLEAVES-1:0] drift3_r;
+  (* keep *)skew_drift_t [     DIGITS-1:0] multiple_r;
 
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < INTERLEAVES; j++) begin
@@ -182,21 +190,21 @@ module gbk_cal_skew_solve
     for (int k = 0; k < INTERLEAVES; k++) begin
       directed3_r[k] <= skew_value_t'(diff2_r[k]) >>> (shift_wide_t'(log2_r[2]) + shift_wide_t'(SKEW_DD_SCALE) - shift_wide_t'(SKEW_EST_FRAC));
     end
-    for (int k = 0; k < INTERLEAVES; k++) begin
-      skew_drift_t scaled;
-      scaled = (multiple_r[k>>DIGIT_BITS] <<< DIGIT_BITS) + multiple_r[k&(DIGITS-1)]
-             + (skew_drift_t'(1) <<< (DRIFT_SHIFT - 1));
-      drift3_r[k] <= skew_value_t'(scaled >>> DRIFT_SHIFT);
+    for (int j = 0; j < DIGITS; j++) begin
+      multiple_r[j] <= skew_drift_t'(j) * skew_drift_t'(freq13_r);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Stages 4 and 5: running sum of the spacing terms
   // ---------------------------------------------------------------------------
-  // The decision-directed estimate is summed in stage 4 and clamped in 5.
+  // Interleave k = 8a + b takes its drift from 8 times multiple a plus
+  // multiple b, so no stage adds more than two terms and the rounding. The
+  // decision-directed estimate takes its drift and is clamped in stage 5.
   skew_run_t   [INTERLEAVES-1:0] prefix4_r;
   skew_run_t   [INTERLEAVES-1:0] prefix5_r;
   skew_value_t [INTERLEAVES-1:0] directed4_r;
+  skew_value_t [INTERLEAVES-1:0] drift4_r;
   skew_est_t   [INTERLEAVES-1:0] directed5_r;
   shift_wide_t                   blind_shift4_r;
   shift_wide_t                   blind_shift5_r;
@@ -210,8 +218,12 @@ module gbk_cal_skew_solve
       end
     end
     prefix4_r <= level;
+    directed4_r <= directed3_r;
     for (int k = 0; k < INTERLEAVES; k++) begin
-      directed4_r[k] <= directed3_r[k] + drift3_r[k];
+      skew_drift_t scaled;
+      scaled = (multiple_r[k>>DIGIT_BITS] <<< DIGIT_BITS) + multiple_r[k&(DIGITS-1)]
+             + (skew_drift_t'(1) <<< (DRIFT_SHIFT - 1));
+      drift4_r[k] <= skew_value_t'(scaled >>> DRIFT_SHIFT);
     end
     blind_shift4_r <= shift_wide_t'(log2_r[3]) + shift_wide_t'(LOG2_I) - shift_wide_t'(SKEW_BLIND_SCALE)
                     - shift_wide_t'(SKEW_EST_FRAC);
@@ -228,32 +240,49 @@ module gbk_cal_skew_solve
     prefix5_r      <= level;
     blind_shift5_r <= blind_shift4_r;
     for (int k = 0; k < INTERLEAVES; k++) begin
-      directed5_r[k] <= clamp_est(directed4_r[k]);
+      directed5_r[k] <= clamp_est(directed4_r[k] + drift4_r[k]);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 6: estimate of each interleave against interleave 0, and its step
+  // Stage 6: estimate of each interleave against interleave 0
   // ---------------------------------------------------------------------------
   // prefix5_r[k] sums the negated spacing terms 0..k, so interleave k takes
   // entry k-1.
-  skew_step_t [INTERLEAVES-1:0] step_r;
+  skew_est_t [INTERLEAVES-1:0] est6_r;
+  logic      [INTERLEAVES-1:0] above6_r;
 
   always_ff @(posedge i_clk) begin
-    step_r[0] <= '0;
+    est6_r[0]   <= '0;
+    above6_r[0] <= 1'b0;
     for (int k = 1; k < INTERLEAVES; k++) begin
       skew_est_t est;
-      if (directed_r[STAGES-1]) begin
+      if (directed_r[STAGES-2]) begin
         est = directed5_r[k];
       end else begin
         est = clamp_est(skew_value_t'(prefix5_r[k-1]) >>> blind_shift5_r);
       end
-      step_r[k] <= (skew_step_t'(est) <<< (SKEW_ACC_FRAC - SKEW_EST_FRAC)) >>> shift_r;
+      est6_r[k]   <= est;
+      above6_r[k] <= est > skew_est_t'(bound_r) || est < -skew_est_t'(bound_r);
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 7: step of each interleave, and the settle test
+  // ---------------------------------------------------------------------------
+  skew_step_t [INTERLEAVES-1:0] step_r;
+  logic                         above_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < INTERLEAVES; k++) begin
+      step_r[k] <= (skew_step_t'(est6_r[k]) <<< (SKEW_ACC_FRAC - SKEW_EST_FRAC)) >>> shift_r;
+    end
+    above_r <= |above6_r;
   end
 
   assign o_valid = valid_r[STAGES];
   assign o_step  = step_r;
+  assign o_above = above_r;
 
   // ---------------------------------------------------------------------------
   // Assertions

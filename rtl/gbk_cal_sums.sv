@@ -95,8 +95,22 @@ module gbk_cal_sums
   // reference starts from flops.
   assign heavy_last = (clip_count_t'(1) << (i_win_log2 - win_log2_t'(1))) - clip_count_t'(1);
 
+  // The sums are cleared in the cycle after the restart, from a register,
+  // which keeps the restart decision off the adders. The first counted word
+  // is added seven cycles later, and the last read of the old sums comes
+  // before the restart.
+  logic clear_r;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_restart) begin
+    if (!i_rst_n) begin
+      clear_r <= 1'b0;
+    end else begin
+      clear_r <= i_restart;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear_r) begin
       sum_r        <= '0;
       abs_r        <= '0;
       clip_count_r <= '0;

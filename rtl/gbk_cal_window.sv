@@ -95,17 +95,38 @@ module gbk_cal_window
     return trans_t'(product >> FLOOR_BITS);
   endfunction
 
+  // The floors are scaled in the cycle after the restart, from the captured
+  // densities, to keep the product off the restart decision. They are first
+  // compared at the end of the first sub-window, long after.
+  logic [FLOOR_BITS-1:0] win_density_r;
+  logic [FLOOR_BITS-1:0] sub_density_r;
+  logic                  scale_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      length_r     <= win_log2_t'(WIN_LOG2_FLOOR);
-      sub_length_r <= win_log2_t'(WIN_LOG2_FLOOR);
-      win_floor_r  <= '0;
-      sub_floor_r  <= '0;
+      length_r      <= win_log2_t'(WIN_LOG2_FLOOR);
+      sub_length_r  <= win_log2_t'(WIN_LOG2_FLOOR);
+      win_density_r <= '0;
+      sub_density_r <= '0;
     end else if (restart) begin
-      length_r     <= length_nxt;
-      sub_length_r <= sub_length_nxt;
-      win_floor_r  <= density_floor(i_cfg.win_floor, length_nxt);
-      sub_floor_r  <= density_floor(i_cfg.sub_floor, sub_length_nxt);
+      length_r      <= length_nxt;
+      sub_length_r  <= sub_length_nxt;
+      win_density_r <= i_cfg.win_floor;
+      sub_density_r <= i_cfg.sub_floor;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scale_r     <= 1'b0;
+      win_floor_r <= '0;
+      sub_floor_r <= '0;
+    end else begin
+      scale_r <= restart;
+      if (scale_r) begin
+        win_floor_r <= density_floor(win_density_r, length_r);
+        sub_floor_r <= density_floor(sub_density_r, sub_length_r);
+      end
     end
   end
 
@@ -285,7 +306,8 @@ module gbk_cal_window
   logic unused;
   assign unused = ^{
     i_cfg.ofs_en, i_cfg.gain_en, i_cfg.skew_en, i_cfg.skew_dd, i_cfg.gear_en, i_cfg.ofs_shift,
-    i_cfg.gain_shift, i_cfg.skew_shift
+    i_cfg.gain_shift, i_cfg.skew_shift, i_cfg.fast_shift, i_cfg.fast_windows, i_cfg.ofs_bound,
+    i_cfg.gain_bound, i_cfg.skew_bound
   };
 
   // ---------------------------------------------------------------------------

@@ -207,6 +207,8 @@ package gbk_pkg;
   localparam logic [15:0] ADDR_CAL_GAIN = 16'h0208;
   localparam logic [15:0] ADDR_CAL_FLOOR = 16'h020C;
   localparam logic [15:0] ADDR_CAL_STATUS = 16'h0210;
+  localparam logic [15:0] ADDR_CAL_SKEW_GEAR = 16'h0214;
+  localparam logic [15:0] ADDR_CAL_BOUND = 16'h0218;
 
   // CDR
   localparam logic [15:0] ADDR_CDR_CTRL = 16'h0300;

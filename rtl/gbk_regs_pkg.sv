@@ -131,7 +131,9 @@ package gbk_regs_pkg;
   localparam int CFG_MON_LOL = 13;
   localparam int CFG_SEQ_CTRL = 14;
   localparam int CFG_SEQ_TIMEOUT = 15;
-  localparam int CFG_REGS = CFG_SEQ_TIMEOUT + SEQ_PHASES;
+  localparam int CFG_CAL_SKEW_GEAR = CFG_SEQ_TIMEOUT + SEQ_PHASES;
+  localparam int CFG_CAL_BOUND = CFG_CAL_SKEW_GEAR + 1;
+  localparam int CFG_REGS = CFG_CAL_BOUND + 1;
 
   typedef logic [APB_DATA_BITS-1:0] word_t;
 
@@ -152,9 +154,9 @@ package gbk_regs_pkg;
       CFG_CTRL:        return '{bits: 32'h0000_0001, reset: 32'h0000_0000};
       CFG_IRQ_ENABLE:  return '{bits: 32'h0000_01FF, reset: 32'h0000_0000};
       CFG_PI_CODE:     return '{bits: 32'h0000_007F, reset: 32'h0000_0000};
-      CFG_CAL_CTRL:    return '{bits: 32'h0000_001F, reset: 32'h0000_0010};
+      CFG_CAL_CTRL:    return '{bits: 32'h0000_001F, reset: 32'h0000_0018};
       CFG_CAL_WINDOW:  return '{bits: 32'h0000_00FF, reset: 32'h0000_008C};
-      CFG_CAL_GAIN:    return '{bits: 32'h0000_0FFF, reset: 32'h0000_0333};
+      CFG_CAL_GAIN:    return '{bits: 32'h0000_0FFF, reset: 32'h0000_0233};
       CFG_CAL_FLOOR:   return '{bits: 32'hFFFF_FFFF, reset: 32'h5000_6000};
       CFG_CDR_CTRL:    return '{bits: 32'h0000_FF0F, reset: 32'h0000_A40E};
       CFG_CDR_LOCK:    return '{bits: 32'hFFFF_FFFF, reset: 32'h07FF_0080};
@@ -164,6 +166,8 @@ package gbk_regs_pkg;
       CFG_MON_CTRL:    return '{bits: 32'h0000_FF03, reset: 32'h0000_0A00};
       CFG_MON_LOL:     return '{bits: 32'hFFFF_FFFF, reset: 32'hFFFF_FFFF};
       CFG_SEQ_CTRL:    return '{bits: 32'h0000_7F02, reset: 32'h0000_0000};
+      CFG_CAL_SKEW_GEAR: return '{bits: 32'h0000_FF0F, reset: 32'h0000_0401};
+      CFG_CAL_BOUND:   return '{bits: 32'h00FF_FFFF, reset: 32'h0030_8080};
       // SEQ_TIMEOUT[p]
       default:         return '{bits: 32'h00FF_FFFF, reset: 32'h0001_0000};
     endcase
@@ -227,6 +231,11 @@ package gbk_regs_pkg;
     shift_t      skew_shift;
     logic [15:0] win_floor;
     logic [15:0] sub_floor;
+    shift_t      fast_shift;
+    logic [7:0]  fast_windows;
+    logic [7:0]  ofs_bound;
+    logic [7:0]  gain_bound;
+    logic [7:0]  skew_bound;
   } cal_cfg_t;
 
   typedef struct packed {

@@ -384,7 +384,12 @@ module gbk_top
   // ---------------------------------------------------------------------------
   logic skew_settled;
   logic skew_saturated;
+
+  // The decision-directed skew form needs CDR lock only, so the adaptation
+  // activity is not used here
   logic adapt_active;
+  logic unused_adapt_active;
+  assign unused_adapt_active = adapt_active;
 
   gbk_cal_skew #(
       .SYMBOLS(SYMBOLS)
@@ -407,7 +412,6 @@ module gbk_top
       .i_ofs_settled (og_settled[0]),
       .i_cdr_locked  (cdr_status.locked),
       .i_cdr_freq    (cdr_status.freq),
-      .i_adapt_active(adapt_active),
       .i_trim_delay  (trim_delay),
       .o_trim_delay  (cal_trim_delay),
       .o_settled     (skew_settled),

@@ -152,7 +152,7 @@
  * Calibration
  * -------------------------------------------------------------------------- */
 #define GBK_CAL_CTRL                    0x0200u
-#define GBK_CAL_CTRL_RESET              0x00000010u
+#define GBK_CAL_CTRL_RESET              0x00000018u
 #define GBK_CAL_CTRL_OFS_EN_SHIFT       0
 #define GBK_CAL_CTRL_OFS_EN_MASK        0x00000001u
 #define GBK_CAL_CTRL_GAIN_EN_SHIFT      1
@@ -176,7 +176,7 @@
 #define GBK_CAL_WINDOW_SUB_LOG2_MIN     4u
 
 #define GBK_CAL_GAIN                    0x0208u
-#define GBK_CAL_GAIN_RESET              0x00000333u
+#define GBK_CAL_GAIN_RESET              0x00000233u
 #define GBK_CAL_GAIN_OFS_SHIFT_SHIFT    0
 #define GBK_CAL_GAIN_OFS_SHIFT_MASK     0x0000000Fu
 #define GBK_CAL_GAIN_GAIN_SHIFT_SHIFT   4
@@ -200,6 +200,23 @@
 #define GBK_CAL_STATUS_DISCARDED_MASK   0x00000008u
 #define GBK_CAL_STATUS_SAT_SHIFT        8
 #define GBK_CAL_STATUS_SAT_MASK         0x00000700u
+
+#define GBK_CAL_SKEW_GEAR               0x0214u
+#define GBK_CAL_SKEW_GEAR_RESET         0x00000401u
+#define GBK_CAL_SKEW_GEAR_FAST_SHIFT_SHIFT   0
+#define GBK_CAL_SKEW_GEAR_FAST_SHIFT_MASK    0x0000000Fu
+#define GBK_CAL_SKEW_GEAR_FAST_WINDOWS_SHIFT 8
+#define GBK_CAL_SKEW_GEAR_FAST_WINDOWS_MASK  0x0000FF00u
+
+/* Settle bounds in 1/16 of a trim code */
+#define GBK_CAL_BOUND                   0x0218u
+#define GBK_CAL_BOUND_RESET             0x00308080u
+#define GBK_CAL_BOUND_OFS_SHIFT         0
+#define GBK_CAL_BOUND_OFS_MASK          0x000000FFu
+#define GBK_CAL_BOUND_GAIN_SHIFT        8
+#define GBK_CAL_BOUND_GAIN_MASK         0x0000FF00u
+#define GBK_CAL_BOUND_SKEW_SHIFT        16
+#define GBK_CAL_BOUND_SKEW_MASK         0x00FF0000u
 
 /* Per-interleave arrays, k < SYMBOLS/2 */
 #define GBK_TRIM(k)                     (0x1000u + 4u * (unsigned)(k))
