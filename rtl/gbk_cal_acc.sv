@@ -108,7 +108,10 @@ module gbk_cal_acc
   // see in the next cycle, with loads and the write in flight applied. An
   // update of that same interleave in this cycle goes to acc_bypass_r
   // instead, and the other register is zero, so the two are joined by an OR
-  // and no select loads the update's first gates.
+  // and no select loads the update's first gates. While the loop is not live
+  // the register takes the accumulator as loaded a cycle earlier. That is
+  // the value the first live cycle needs, because the register file owns
+  // the stored values from the first of the two enabled cycles before it.
   logic ahead_same;
 
   assign ahead_same = update && i_index == i_index_ahead;
@@ -120,7 +123,7 @@ module gbk_cal_acc
     end else begin
       acc_bypass_r <= ahead_same ? acc_new : '0;
       if (!i_live) begin
-        acc_ahead_r <= load(o_trim[i_index_ahead], o_res[i_index_ahead]);
+        acc_ahead_r <= acc_r[i_index_ahead];
       end else if (ahead_same) begin
         acc_ahead_r <= '0;
       end else begin
@@ -269,7 +272,7 @@ module gbk_cal_acc
   a_read_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n
-  ) && $past(
+  ) && i_live && $past(
       i_index_ahead
   ) == i_index |-> acc_old == acc_view[i_index]);
 

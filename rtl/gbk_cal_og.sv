@@ -60,17 +60,20 @@ module gbk_cal_og
   logic             active;
   logic [LOOPS-1:0] enable;
   logic [LOOPS-1:0] enable_r;
+  logic [LOOPS-1:0] enable_rr;
   logic [LOOPS-1:0] live;
 
   assign active = (i_cfg.ofs_en || i_cfg.gain_en || i_cfg.skew_en) && !i_soft_rst;
   assign enable = {i_cfg.gain_en, i_cfg.ofs_en};
-  assign live   = enable & enable_r;
+  assign live   = enable & enable_r & enable_rr;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      enable_r <= '0;
+      enable_r  <= '0;
+      enable_rr <= '0;
     end else begin
-      enable_r <= enable;
+      enable_r  <= enable;
+      enable_rr <= enable_r;
     end
   end
 

@@ -96,7 +96,9 @@ module gbk_cal_skew_blind
   logic       [INTERLEAVES-1:0] clip_d2_r;
   logic       [INTERLEAVES-1:0] clip_d3_r;
   skew_clip_t [INTERLEAVES-1:0] clip_count_r;
-  logic       [INTERLEAVES-1:0] heavy;
+  skew_clip_t [INTERLEAVES-1:0] clip_count_nxt;
+  logic       [INTERLEAVES-1:0] heavy_r;
+  skew_clip_t                   heavy_mask_r;
 
   always_ff @(posedge i_clk) begin
     clip_d1_r <= i_clip;
@@ -104,31 +106,41 @@ module gbk_cal_skew_blind
     clip_d3_r <= clip_d2_r;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_run) begin
-      clip_count_r <= '0;
-    end else if (i_close) begin
-      for (int k = 0; k < INTERLEAVES; k++) begin
-        clip_count_r[k] <= skew_clip_t'(word_r && clip_d3_r[k]);
-      end
-    end else if (word_r) begin
-      for (int k = 0; k < INTERLEAVES; k++) begin
-        if (clip_d3_r[k] && clip_count_r[k] != SKEW_CLIP_MAX) begin
-          clip_count_r[k] <= clip_count_r[k] + 1'b1;
-        end
+  always_comb begin
+    for (int k = 0; k < INTERLEAVES; k++) begin
+      if (!i_run) begin
+        clip_count_nxt[k] = '0;
+      end else if (i_close) begin
+        clip_count_nxt[k] = skew_clip_t'(word_r && clip_d3_r[k]);
+      end else if (word_r && clip_d3_r[k] && clip_count_r[k] != SKEW_CLIP_MAX) begin
+        clip_count_nxt[k] = clip_count_r[k] + 1'b1;
+      end else begin
+        clip_count_nxt[k] = clip_count_r[k];
       end
     end
   end
 
-  always_comb begin
-    for (int k = 0; k < INTERLEAVES; k++) begin
-      heavy[k] = (clip_count_r[k] >> (i_win_log2 - 1'b1)) != '0;
+  // The heavy flags are registered beside the counts, so that a close reads
+  // them from flops. The mask of counts of 2^(L-1) and more comes from the
+  // window length of the cycle before, which holds still from the restart
+  // until the close.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clip_count_r <= '0;
+      heavy_r      <= '0;
+      heavy_mask_r <= '0;
+    end else begin
+      clip_count_r <= clip_count_nxt;
+      heavy_mask_r <= ~((skew_clip_t'(1) << (i_win_log2 - 1'b1)) - skew_clip_t'(1));
+      for (int k = 0; k < INTERLEAVES; k++) begin
+        heavy_r[k] <= (clip_count_nxt[k] & heavy_mask_r) != '0;
+      end
     end
   end
 
   assign o_word  = word_r;
   assign o_agree = agree_sum_r;
-  assign o_heavy = |heavy;
+  assign o_heavy = |heavy_r;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -43,6 +43,7 @@ module gbk_cal_skew_solve
   localparam int PREFIX_EARLY = PREFIX_AHEAD + (LOG2_I - PREFIX_AHEAD + 1) / 2;
   localparam int WINDOW_BITS = SKEW_AGREE_BITS + PREFIX_AHEAD;
   localparam int TOTAL_COPIES = INTERLEAVES / 4;
+  localparam int REFERENCE_COPIES = INTERLEAVES / 8;
   localparam int DRIFT_SHIFT = LOG2_S + SKEW_FREQ_FRAC + SKEW_DRIFT_GAIN_BITS - SKEW_EST_FRAC;
   localparam int DIGIT_BITS = 3;
   localparam int DIGITS = 1 << DIGIT_BITS;
@@ -96,9 +97,13 @@ module gbk_cal_skew_solve
   // The first levels of the running sum are taken on the agreements, over
   // stages 1 and 2, ahead of the total that every spacing term needs. Entry
   // k of window2_r sums the agreements k-15 to k (from 0 at the start).
+  // The decision-directed sum of interleave 0 is held in equal copies, each
+  // read by an eighth of the differences, and keep stops synthesis from
+  // joining them.
   window_t      [INTERLEAVES-1:0] window1_r;
   skew_total_t  [ SUM_GROUPS-1:0] group_r;
   skew_dd_t     [INTERLEAVES-1:0] dd1_r;
+  (* keep *)skew_dd_t                     reference1_r [REFERENCE_COPIES];
   logic signed  [CDR_FREQ_BITS-1:0] freq1_r;
 
   always_ff @(posedge i_clk) begin
@@ -127,6 +132,10 @@ module gbk_cal_skew_solve
       dd1_r[k] <= ((skew_dd_t'(i_dd[k].high) + skew_dd_t'(i_dd[k].carry)) <<< SKEW_DD_LOW_BITS)
                 | skew_dd_t'(i_dd[k].low);
     end
+    for (int copy = 0; copy < REFERENCE_COPIES; copy++) begin
+      reference1_r[copy] <= ((skew_dd_t'(i_dd[0].high) + skew_dd_t'(i_dd[0].carry)) <<< SKEW_DD_LOW_BITS)
+                          | skew_dd_t'(i_dd[0].low);
+    end
     freq1_r <= i_cdr_freq;
   end
 
@@ -152,7 +161,7 @@ module gbk_cal_skew_solve
       total_r[copy] <= sum;
     end
     for (int k = 0; k < INTERLEAVES; k++) begin
-      diff2_r[k] <= skew_diff_t'(dd1_r[k]) - skew_diff_t'(dd1_r[0]);
+      diff2_r[k] <= skew_diff_t'(dd1_r[k]) - skew_diff_t'(reference1_r[k%REFERENCE_COPIES]);
     end
     freq13_r <= skew_freq13_t'(SKEW_DRIFT_GAIN) * skew_freq13_t'(freq1_r);
   end
@@ -200,12 +209,12 @@ module gbk_cal_skew_solve
   // ---------------------------------------------------------------------------
   // Interleave k = 8a + b takes its drift from 8 times multiple a plus
   // multiple b, so no stage adds more than two terms and the rounding. The
-  // decision-directed estimate takes its drift and is clamped in stage 5.
+  // decision-directed estimate takes its drift in stage 5.
   skew_run_t   [INTERLEAVES-1:0] prefix4_r;
   skew_run_t   [INTERLEAVES-1:0] prefix5_r;
   skew_value_t [INTERLEAVES-1:0] directed4_r;
   skew_value_t [INTERLEAVES-1:0] drift4_r;
-  skew_est_t   [INTERLEAVES-1:0] directed5_r;
+  skew_value_t [INTERLEAVES-1:0] directed5_r;
   shift_wide_t                   blind_shift4_r;
   shift_wide_t                   blind_shift5_r;
 
@@ -240,7 +249,7 @@ module gbk_cal_skew_solve
     prefix5_r      <= level;
     blind_shift5_r <= blind_shift4_r;
     for (int k = 0; k < INTERLEAVES; k++) begin
-      directed5_r[k] <= clamp_est(directed4_r[k] + drift4_r[k]);
+      directed5_r[k] <= directed4_r[k] + drift4_r[k];
     end
   end
 
@@ -250,39 +259,38 @@ module gbk_cal_skew_solve
   // prefix5_r[k] sums the negated spacing terms 0..k, so interleave k takes
   // entry k-1.
   skew_est_t [INTERLEAVES-1:0] est6_r;
-  logic      [INTERLEAVES-1:0] above6_r;
 
   always_ff @(posedge i_clk) begin
-    est6_r[0]   <= '0;
-    above6_r[0] <= 1'b0;
+    est6_r[0] <= '0;
     for (int k = 1; k < INTERLEAVES; k++) begin
       skew_est_t est;
       if (directed_r[STAGES-2]) begin
-        est = directed5_r[k];
+        est = clamp_est(directed5_r[k]);
       end else begin
         est = clamp_est(skew_value_t'(prefix5_r[k-1]) >>> blind_shift5_r);
       end
-      est6_r[k]   <= est;
-      above6_r[k] <= est > skew_est_t'(bound_r) || est < -skew_est_t'(bound_r);
+      est6_r[k] <= est;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Stage 7: step of each interleave, and the settle test
   // ---------------------------------------------------------------------------
+  // The interleaves' bound checks are combined after the registers, in the
+  // update cycle.
   skew_step_t [INTERLEAVES-1:0] step_r;
-  logic                         above_r;
+  logic       [INTERLEAVES-1:0] above_r;
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < INTERLEAVES; k++) begin
-      step_r[k] <= (skew_step_t'(est6_r[k]) <<< (SKEW_ACC_FRAC - SKEW_EST_FRAC)) >>> shift_r;
+      step_r[k]  <= (skew_step_t'(est6_r[k]) <<< (SKEW_ACC_FRAC - SKEW_EST_FRAC)) >>> shift_r;
+      above_r[k] <= est6_r[k] > skew_est_t'(bound_r) || est6_r[k] < -skew_est_t'(bound_r);
     end
-    above_r <= |above6_r;
   end
 
   assign o_valid = valid_r[STAGES];
   assign o_step  = step_r;
-  assign o_above = above_r;
+  assign o_above = |above_r;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -25,8 +25,8 @@ module gbk_cal_sums
     input sample_t [    SYMBOLS-1:0] i_sample,
     input logic    [INTERLEAVES-1:0] i_clip,
 
-    // Gain reference and its leading one, valid from two cycles after the
-    // close
+    // Gain reference and its leading one, valid from three cycles after
+    // the close
     output logic [TOTAL_BITS-1:0] o_total,
     output logic [ LEAD_BITS-1:0] o_lead,
     output logic [COUNT_BITS-1:0] o_count,
@@ -134,19 +134,27 @@ module gbk_cal_sums
   // ---------------------------------------------------------------------------
   // Gain reference
   // ---------------------------------------------------------------------------
-  // Two adder levels, groups of eight and their sum, then the leading one.
+  // Three stages from the close: each group of eight masked sums is reduced
+  // to carry-save form, then all groups to one carry-save pair, and the
+  // last stage adds the pair. No stage holds more than one carry chain.
   localparam int ADD_GROUP = 8;
   localparam int ADD_GROUPS = (INTERLEAVES + ADD_GROUP - 1) / ADD_GROUP;
+  localparam int GROUP_ROWS = INTERLEAVES < ADD_GROUP ? INTERLEAVES : ADD_GROUP;
 
   typedef logic [TOTAL_BITS-1:0] total_t;
 
   total_t [INTERLEAVES-1:0] kept_abs;
-  total_t [ ADD_GROUPS-1:0] part_nxt;
-  total_t [ ADD_GROUPS-1:0] part_r;
-  total_t                   total_nxt;
+  total_t [ ADD_GROUPS-1:0] part_sum;
+  total_t [ ADD_GROUPS-1:0] part_carry;
+  total_t [ ADD_GROUPS-1:0] part_sum_r;
+  total_t [ ADD_GROUPS-1:0] part_carry_r;
+  total_t                   total_sum;
+  total_t                   total_carry;
+  total_t                   total_sum_r;
+  total_t                   total_carry_r;
   total_t                   total_r;
   logic   [ COUNT_BITS-1:0] count_r;
-  logic                     close_r;
+  logic   [            2:1] close_r;
 
   always_comb begin
     for (int k = 0; k < INTERLEAVES; k++) begin
@@ -155,32 +163,50 @@ module gbk_cal_sums
         kept_abs[k][bit_index] = abs_r[k][bit_index] && !heavy_copy_r[bit_index%HEAVY_COPIES][k];
       end
     end
-    for (int group = 0; group < ADD_GROUPS; group++) begin
-      part_nxt[group] = '0;
-      for (int k = group * ADD_GROUP; k < (group + 1) * ADD_GROUP && k < INTERLEAVES; k++) begin
-        part_nxt[group] += kept_abs[k];
-      end
-    end
-    total_nxt = '0;
-    for (int group = 0; group < ADD_GROUPS; group++) begin
-      total_nxt += part_r[group];
-    end
   end
+
+  for (genvar group = 0; group < ADD_GROUPS; group++) begin : g_part
+    gbk_csa_tree #(
+        .ROWS (GROUP_ROWS),
+        .WIDTH(TOTAL_BITS)
+    ) u_part (
+        .i_row  (kept_abs[group*GROUP_ROWS+:GROUP_ROWS]),
+        .o_sum  (part_sum[group]),
+        .o_carry(part_carry[group])
+    );
+  end
+
+  gbk_csa_tree #(
+      .ROWS (2 * ADD_GROUPS),
+      .WIDTH(TOTAL_BITS)
+  ) u_total (
+      .i_row  ({part_sum_r, part_carry_r}),
+      .o_sum  (total_sum),
+      .o_carry(total_carry)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      close_r <= 1'b0;
-      part_r  <= '0;
-      count_r <= '0;
-      total_r <= '0;
+      close_r       <= '0;
+      part_sum_r    <= '0;
+      part_carry_r  <= '0;
+      count_r       <= '0;
+      total_sum_r   <= '0;
+      total_carry_r <= '0;
+      total_r       <= '0;
     end else begin
-      close_r <= i_close;
+      close_r <= {close_r[1], i_close};
       if (i_close) begin
-        part_r  <= part_nxt;
-        count_r <= COUNT_BITS'(INTERLEAVES) - COUNT_BITS'($countones(heavy_r));
+        part_sum_r   <= part_sum;
+        part_carry_r <= part_carry;
+        count_r      <= COUNT_BITS'(INTERLEAVES) - COUNT_BITS'($countones(heavy_r));
       end
-      if (close_r) begin
-        total_r <= total_nxt;
+      if (close_r[1]) begin
+        total_sum_r   <= total_sum;
+        total_carry_r <= total_carry;
+      end
+      if (close_r[2]) begin
+        total_r <= total_sum_r + total_carry_r;
       end
     end
   end

@@ -45,10 +45,10 @@ module gbk_cal_window
   } state_e;
 
   // Cycles after the window's last word: the pass reads interleave k in
-  // cycle 4+k and the next window restarts in cycle INTERLEAVES+5.
-  localparam int READ_FIRST = 4;
+  // cycle 5+k and the next window restarts in cycle INTERLEAVES+6.
+  localparam int READ_FIRST = 5;
   localparam int READ_LAST = READ_FIRST + INTERLEAVES - 1;
-  localparam int RESTART_AT = INTERLEAVES + 5;
+  localparam int RESTART_AT = INTERLEAVES + 6;
   localparam int AFTER_BITS = $clog2(RESTART_AT + 1);
   localparam int WAIT_BITS = $clog2(WAIT_CYCLES);
   localparam int POP_BITS = $clog2(SYMBOLS);
