@@ -121,34 +121,49 @@ alignment stage and are delayed two cycles to meet the corrected samples.
 The transition count of a word is a popcount of ``S-1`` slice comparisons,
 registered before it is added to the window and sub-window counts. Both
 counts are exact (22 bits at 128 symbols), and the floors are turned from
-densities into counts once per window, at the restart, by a product with the
-constant ``S-1`` and a shift. The floor comparison of the last word is made in
-the cycle after, so the close is registered two cycles after the last word.
+densities into counts once per window, in the cycle after the restart, by a
+product with the constant ``S-1`` and a shift. The floor comparison of the
+last word is made in the cycle after, so the close is registered two cycles
+after the last word.
+
+The sums are cleared in the cycle after the restart from a registered copy
+of it. The restart depends on the enables of the same cycle, and clearing
+from it directly put the enables in front of every sum adder. Nothing is
+added before the first counted word, seven cycles after the restart.
 
 5.2 Update pass
 ---------------
 
 The pass handles one interleave per cycle, which is allowed because it runs
-once per window. The gain reference is formed in the two cycles after the
-close by two levels of adders over groups of eight interleaves, and the gain
-shift, from its leading one, is registered in the cycle after that. The pass
-then has four stages per interleave, listed below with the cycle of
-interleave ``k`` after a close in cycle ``e``.
+once per window. The gain reference is formed in the three cycles after the
+close. Each group of eight masked sums is reduced to carry-save form in the
+close cycle, the groups are reduced to one carry-save pair in the next, and
+the pair is added in the third. The leading one of the reference is found
+in the cycle after that. The pass then has five stages per interleave,
+listed below with the cycle of interleave ``k`` after a close in cycle
+``e``.
 
 =======  =======  =========================================================
 Stage    Cycle    Work
 =======  =======  =========================================================
-Fetch    e+k      Select the interleave's sums
-Product  e+1+k    Form ``n * ABS`` in carry-save form
-Read     e+2+k    Shift the offset error, form ``n * ABS - T``
-Write    e+3+k    Shift the gain error by the leading one, add both updates
-                  to the accumulators, clamp, derive trim codes and residues
+Fetch    e+1+k    Select the interleave's sums
+Product  e+2+k    Form ``n * ABS`` in carry-save form
+Read     e+3+k    Shift the offset error, form ``n * ABS - T``, test the
+                  offset correction against its settle bound
+Scale    e+4+k    Shift the gain error by the leading one, test the gain
+                  correction against its settle bound
+Write    e+5+k    Add both updates to the accumulators, clamp, derive trim
+                  codes and residues
 =======  =======  =========================================================
 
 The sums hold still from two cycles after the window's last word, so the
 fetch can run two cycles ahead of the read. The product and the subtraction
 of ``T`` are split because a multiplier and a subtractor in series do not fit
-one cycle at the word clock.
+one cycle at the word clock. A single-cycle gain reference, eight masked
+sums and a carry chain, missed the clock at 128 symbols, which is why the
+pass starts a cycle later than the sums would allow. The gain shift has a
+stage of its own for the same reason, because the shift, the accumulator's
+carry chain and its clamp in one cycle left no margin.
 
 The fetch selects one of ``I`` sums through a multiplexer and the write
 selects one accumulator per loop the same way, so the logic per interleave is
@@ -159,9 +174,14 @@ keeps the adder narrow and avoids negating the wide shifted value. The delay
 line of a residue holds the accumulator's fraction, and the gain residue's
 constant product is formed on the way out of it, off the update path.
 
-The test for a trim code that moves by more than one, which keeps a loop
-from settling, takes the code move from the accumulator's fraction less the
-step, beside the accumulator's own subtraction instead of after its clamp.
+The settle test takes the correction before the loop gain from a second
+shifter beside each loop's own, by the window length for the offset and by
+the leading one for the gain, and compares its magnitude with the bound.
+One flag per loop collects the interleaves of the pass that lie above the
+bound. It starts over at interleave 0 and is forced set while the loop is
+disabled, so a pass that the loop does not see whole is never taken as
+below the bound. A second flag holds the outcome of the previous judged
+window.
 
 The write stage reads the slot's accumulator a cycle ahead into a register,
 so the selection of one of ``I`` accumulators stays off the update. The new
@@ -174,12 +194,17 @@ than about ten loads. Synthesis would merge such copies, so they are kept.
 5.3 Trims, residues and ownership
 ---------------------------------
 
-A loop's outputs come from its own registers while the loop is live and from
-the register file's stored values otherwise, and those registers and the
-accumulators load the stored values in every cycle in which the loop is not
-live. The first enabled cycle therefore shows the stored values, as the
-ownership rule of the register file requires, and nothing depends on the
-enable edge itself.
+A loop's outputs come from its own registers in every cycle after an enabled
+or live cycle and from the register file's stored values otherwise, and
+those registers and the accumulators load the stored values in every cycle
+in which the loop is not live. The select is a register, so the enables
+never reach the outputs in the same cycle. In the cycles in which the two
+sources differ from the ownership rule of the register file, they hold the
+same values. A loop is live only after two enabled cycles, so the register
+that reads the accumulator ahead of the write can take the loaded
+accumulator while the loop is not live. In those two cycles the register
+file already owns the stored values, which therefore cannot change under
+the load.
 
 A residue change waits in a four-entry delay line of interleave number and
 value, which suffices because the pass writes at most one interleave per

@@ -752,8 +752,8 @@ word.
 
 Let ``c`` be the cycle in which the window's last word reaches the
 estimators. The window closes in cycle ``e = c+2``, the update pass of
-section 9.5 runs in cycles ``e+3`` to ``e+I+3``, and the next window begins
-with a restart in cycle ``e+I+4``. A restart also happens whenever the
+section 9.5 runs in cycles ``e+3`` to ``e+I+4``, and the next window begins
+with a restart in cycle ``e+I+5``. A restart also happens whenever the
 calibration becomes active again, and a cycle in which it is not active
 abandons the open window and any update pass that has not finished. The
 timing of windows depends on the valid words and the resets only, never on
@@ -859,9 +859,9 @@ still converge.
 ---------------
 
 The pass of a kept window visits the interleaves in order. Interleave ``k``
-is computed in cycle ``e+3+k``, and its accumulators take their new values at
-the end of cycle ``e+4+k``. The pass of a discarded window takes the same
-cycles and changes nothing.
+is computed in cycles ``e+3+k`` and ``e+4+k``, and its accumulators take
+their new values at the end of cycle ``e+5+k``. The pass of a discarded
+window takes the same cycles and changes nothing.
 
 The gain reference is formed over the ``n`` interleaves that are not heavily
 clipped, with ``T`` the sum of their ``ABS[k]`` and ``lead(T)`` the position
@@ -881,10 +881,10 @@ because ``T`` is normalized by ``2^(lead(T)+1)`` and not by itself. When
 ``T`` is 0 no gain update is made.
 
 An accumulator is updated only when its loop is live (section 9.6) in cycle
-``e+4+k``, the window is kept and interleave ``k`` is not heavily clipped.
+``e+5+k``, the window is kept and interleave ``k`` is not heavily clipped.
 When the unclamped sum lies outside the range, the clamped value is written
 and the loop's saturation bit in CAL_STATUS and IRQ_STATUS.CAL_SAT are set,
-so that reads return them set from cycle ``e+6+k`` (section 2.4).
+so that reads return them set from cycle ``e+7+k`` (section 2.4).
 
 9.6 Trim codes and residues
 ---------------------------
@@ -915,10 +915,10 @@ are loaded from them:
    ACC_G = clamp(trim * 4096 + res * 200, -2^17, 2^17 - 1)
 
 The outputs therefore keep the stored values until the interleave's first
-update. An update written at the end of cycle ``e+4+k`` puts the new trim
-code on ``o_trim_offset`` or ``o_trim_gain`` from cycle ``e+5+k``. The new
-residue is applied at the end of cycle ``e+8+k``, if the loop is live in that
-cycle, so it reaches the words offered from cycle ``e+9+k`` on, the same
+update. An update written at the end of cycle ``e+5+k`` puts the new trim
+code on ``o_trim_offset`` or ``o_trim_gain`` from cycle ``e+6+k``. The new
+residue is applied at the end of cycle ``e+9+k``, if the loop is live in that
+cycle, so it reaches the words offered from cycle ``e+10+k`` on, the same
 words that the new trim code reaches. A residue always moves with this delay,
 whether or not its trim code changed.
 
@@ -956,8 +956,8 @@ above the gain bound. A window is below a loop's bound when none of its
 interleaves is above it.
 
 A loop judges every kept window whose pass runs to its end, if the loop's
-enable is set in every cycle from ``e+4`` to ``e+I+3``. At the end of cycle
-``e+I+3`` its settled bit is set when the window and the window that the
+enable is set in every cycle from ``e+5`` to ``e+I+4``. At the end of cycle
+``e+I+4`` its settled bit is set when the window and the window that the
 loop judged before it are both below the bound, and cleared otherwise. In
 every cycle in which the loop's enable is clear, and at either reset, the
 settled bit is cleared and the loop forgets its judged windows, so it needs

@@ -324,9 +324,9 @@ module gbk_cal_og
     ofs_above_r <= product_heavy_r || ofs_whole > ofs_bound || ofs_whole < -ofs_bound;
   end
 
-  // The gain shift is registered a cycle ahead of the write, from the gain
-  // reference's leading one, which holds still through the pass. shift_r
-  // changes only at a close, three cycles before the first write.
+  // The gain shift is registered a cycle ahead of the scale stage, from the
+  // gain reference's leading one, which holds still through the pass.
+  // shift_r changes only at a close, four cycles before the first scale.
   localparam int AMOUNT_COPIES = 4;
 
   typedef logic [GAIN_AMOUNT_BITS-1:0] gain_amount_t;
@@ -338,7 +338,7 @@ module gbk_cal_og
 
   // The shift amount is held in several equal registers, each of which
   // selects for every fourth bit of the gain shifter, because one register
-  // loaded with all the shifter's selects sat at the start of the write.
+  // loaded with all the shifter's selects sat at the start of the stage.
   // keep stops synthesis from joining the copies back into one.
   (* keep *) gain_amount_t gain_amount_r[AMOUNT_COPIES];
   gain_amount_t gain_lead_r;
@@ -362,18 +362,16 @@ module gbk_cal_og
   end
 
   // ---------------------------------------------------------------------------
-  // Update pass, write stage
+  // Update pass, scale stage
   // ---------------------------------------------------------------------------
-  logic                           slot;
+  // The gain error is shifted by the leading one here, a stage ahead of the
+  // accumulators, so that the write holds only the accumulator's adder.
   gain_wide_t                     gain_scaled;
-  step_t                          gain_step;
-  logic       [              1:0] gain_limit;
-  logic       [        LOOPS-1:0] write;
-
   gain_wide_t [AMOUNT_COPIES-1:0] gain_shifted_copy;
   gain_wide_t                     gain_shifted;
+  gain_wide_t                     gain_whole;
+  gain_wide_t                     gain_bound;
 
-  assign slot = read_r && active;
   assign gain_scaled = gain_wide_t'(diff_r) <<< GAIN_UPDATE_SHIFT;
 
   always_comb begin
@@ -385,12 +383,50 @@ module gbk_cal_og
     end
   end
 
+  // Gain correction before the loop gain, against the settle bound
+  assign gain_whole = gain_scaled >>> gain_lead_r;
+  assign gain_bound = gain_wide_t'(bound_r[LOOP_GAIN]) <<< SETTLE_BOUND_SHIFT;
+
+  logic                  scale_r;
+  logic [INDEX_BITS-1:0] scale_index_r;
+  logic                  scale_heavy_r;
+  logic                  scale_empty_r;
+  step_t                 scale_ofs_step_r;
+  step_t                 scale_gain_step_r;
+  logic [           1:0] scale_gain_limit_r;
+  logic [     LOOPS-1:0] scale_above_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scale_r <= 1'b0;
+    end else begin
+      scale_r <= read_r && active;
+    end
+  end
+
   // The accumulator clamps by the limit flags, so the gain step is not
   // clamped here.
-  assign gain_step = step_t'(gain_shifted);
-  assign gain_limit = {gain_shifted > STEP_HIGH, gain_shifted < STEP_LOW};
-  assign write[LOOP_OFFSET] = slot && !heavy_r;
-  assign write[LOOP_GAIN] = slot && !heavy_r && total != '0;
+  always_ff @(posedge i_clk) begin
+    scale_index_r                   <= index_r;
+    scale_heavy_r                   <= heavy_r;
+    scale_empty_r                   <= total == '0;
+    scale_ofs_step_r                <= ofs_step_r;
+    scale_gain_step_r               <= step_t'(gain_shifted);
+    scale_gain_limit_r              <= {gain_shifted > STEP_HIGH, gain_shifted < STEP_LOW};
+    scale_above_r[LOOP_OFFSET] <= ofs_above_r;
+    scale_above_r[LOOP_GAIN]   <= heavy_r || total == '0 || gain_whole > gain_bound
+                                || gain_whole < -gain_bound;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Update pass, write stage
+  // ---------------------------------------------------------------------------
+  logic             slot;
+  logic [LOOPS-1:0] write;
+
+  assign slot = scale_r && active;
+  assign write[LOOP_OFFSET] = slot && !scale_heavy_r;
+  assign write[LOOP_GAIN] = slot && !scale_heavy_r && !scale_empty_r;
 
   // ---------------------------------------------------------------------------
   // Settle test
@@ -402,23 +438,14 @@ module gbk_cal_og
   // cleared the loop's settled bit and forgotten its last window.
   localparam logic [INDEX_BITS-1:0] INDEX_LAST = INDEX_BITS'(INTERLEAVES - 1);
 
-  gain_wide_t             gain_whole;
-  gain_wide_t             gain_bound;
-  logic       [LOOPS-1:0] above;
-  logic       [LOOPS-1:0] seen_above_r;
-  logic       [LOOPS-1:0] below_prev_r;
-  logic       [LOOPS-1:0] settled_r;
-  logic       [LOOPS-1:0] below;
-
-  assign gain_whole = gain_scaled >>> gain_lead_r;
-  assign gain_bound = gain_wide_t'(bound_r[LOOP_GAIN]) <<< SETTLE_BOUND_SHIFT;
-  assign above[LOOP_OFFSET] = ofs_above_r;
-  assign above[LOOP_GAIN] = heavy_r || total == '0 || gain_whole > gain_bound
-                         || gain_whole < -gain_bound;
+  logic [LOOPS-1:0] seen_above_r;
+  logic [LOOPS-1:0] below_prev_r;
+  logic [LOOPS-1:0] settled_r;
+  logic [LOOPS-1:0] below;
 
   always_comb begin
     for (int loop = 0; loop < LOOPS; loop++) begin
-      below[loop] = !above[loop] && !(index_r != '0 && seen_above_r[loop]);
+      below[loop] = !scale_above_r[loop] && !(scale_index_r != '0 && seen_above_r[loop]);
     end
   end
 
@@ -430,7 +457,7 @@ module gbk_cal_og
         settled_r[loop]    <= 1'b0;
       end else if (slot) begin
         seen_above_r[loop] <= !below[loop];
-        if (index_r == INDEX_LAST) begin
+        if (scale_index_r == INDEX_LAST) begin
           below_prev_r[loop] <= below[loop];
           settled_r[loop]    <= below[loop] && below_prev_r[loop];
         end
@@ -455,9 +482,9 @@ module gbk_cal_og
       .i_res        (i_res_offset),
       .i_slot       (slot),
       .i_write      (write[LOOP_OFFSET]),
-      .i_index      (index_r),
-      .i_index_ahead(read_index),
-      .i_step       (ofs_step_r),
+      .i_index      (scale_index_r),
+      .i_index_ahead(index_r),
+      .i_step       (scale_ofs_step_r),
       .i_step_limit (2'b00),
       .o_trim       (o_trim_offset),
       .o_res        (o_res_offset),
@@ -476,10 +503,10 @@ module gbk_cal_og
       .i_res        (i_res_gain),
       .i_slot       (slot),
       .i_write      (write[LOOP_GAIN]),
-      .i_index      (index_r),
-      .i_index_ahead(read_index),
-      .i_step       (gain_step),
-      .i_step_limit (gain_limit),
+      .i_index      (scale_index_r),
+      .i_index_ahead(index_r),
+      .i_step       (scale_gain_step_r),
+      .i_step_limit (scale_gain_limit_r),
       .o_trim       (o_trim_gain),
       .o_res        (o_res_gain),
       .o_saturated  (o_saturated[LOOP_GAIN])

@@ -53,6 +53,10 @@ module gbk_cal_skew_solve
   typedef logic [LOG2_BITS:0] shift_wide_t;
   typedef logic [WINDOW_BITS-1:0] window_t;
 
+  // A multiple of 13 F is formed at its own width, three bits above 13 F,
+  // and only then widened, which keeps its carry chain short
+  typedef logic signed [SKEW_FREQ13_BITS+DIGIT_BITS-1:0] skew_multiple_t;
+
   // Spacing terms in the window sum of entry j
   function automatic int window_terms(int j);
     return j < (1 << PREFIX_AHEAD) ? j + 1 : 1 << PREFIX_AHEAD;
@@ -200,7 +204,7 @@ module gbk_cal_skew_solve
       directed3_r[k] <= skew_value_t'(diff2_r[k]) >>> (shift_wide_t'(log2_r[2]) + shift_wide_t'(SKEW_DD_SCALE) - shift_wide_t'(SKEW_EST_FRAC));
     end
     for (int j = 0; j < DIGITS; j++) begin
-      multiple_r[j] <= skew_drift_t'(j) * skew_drift_t'(freq13_r);
+      multiple_r[j] <= skew_drift_t'(skew_multiple_t'(j) * skew_multiple_t'(freq13_r));
     end
   end
 
