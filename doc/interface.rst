@@ -591,7 +591,8 @@ Addr     Register      Bits    Access  Reset    Field
 =======  ============  ======  ======  =======  =====================================================
 
 CLIP[1] is mapped only when ``I > 32``. Bits of CLIP for ``k >= I`` read zero.
-The addresses 0x21C to 0x23C are reserved for calibration, and read zero.
+The addresses 0x21C to 0x23C are reserved for calibration registers. They
+are not mapped, so an access to them completes as in section 2.4.
 
 8.5 CDR
 -------
