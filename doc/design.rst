@@ -229,6 +229,75 @@ samples at the start. A count of a sixteenth of the window would freeze such
 an interleave for good, because it stops the very loop that would end its
 clipping, while an interleave held at full scale clips in every word.
 
+5.5 Settle bounds
+-----------------
+
+A settled bit says that a loop has removed its start error down to the
+noise of its windows, so the bound has to lie above the largest correction
+that noise alone asks for at the window length where the loop is meant to
+settle, and below the start error. ``make cal-noise`` measures the largest
+offset and gain correction of a window, before the loop gain, on the 20 dB
+channel with no sub-ADC errors, over 64 windows of each length. The figures
+below are in 1/16 of a trim code, the unit of CAL_BOUND.
+
+=======  ===========  ==========  ============  =========  ========  ==========
+Window   Offset mean  Offset max  Offset > 128  Gain mean  Gain max  Gain > 128
+=======  ===========  ==========  ============  =========  ========  ==========
+512      85.2         145.1       3 of 64       173.8      360.6     56 of 64
+1,024    64.8         122.6       0 of 64       127.2      209.2     28 of 64
+2,048    46.4         94.8        0 of 64       93.1       208.3     3 of 64
+4,096    34.5         84.9        0 of 64       65.2       125.3     0 of 64
+=======  ===========  ==========  ============  =========  ========  ==========
+
+The running loop adds its own residue to these figures. Both reset bounds
+are 128, that is 8 codes. The offset start error of up to 6 LSB is 384, so
+the offset loop settles at the end of its first gear stage or early in its
+second. A gain start error of 6 % reads as about 160, so a window below 128
+is not a start error, and the gain loop settles in its third stage, with
+windows of 2,048 words. The skew bound of 48 (three delay codes, 0.45 ps) is
+set by the same reasoning on the decision-directed estimate. It was not
+measured here.
+
+5.6 Phase budget
+----------------
+
+The calibration target counts 65,536 cycles from the cycle in which the
+sequencer sets OFS_EN. The budget below is computed for 128 symbols with a
+valid word in every cycle, where a window of ``2^L`` words takes
+``2^L + 76`` cycles from restart to restart (section 9.1 of the interface
+datasheet), so windows of 512, 1,024, 2,048 and 4,096 words take 588, 1,100,
+2,124 and 4,172 cycles.
+
+==============  ==========================================  ===========  ==========
+Phase           Windows                                     Cycles       Ends by
+==============  ==========================================  ===========  ==========
+Offset          4 of 512 words, 2 of 1,024                  4,552        4,552
+Gain            4 of 512, 4 of 1,024, 3 of 2,048            13,124       17,676
+CDR lock        Within the skew phase, from CDR_CTRL.EN     4,000        21,676
+First update    The window open at lock and one more        8,344        30,020
+Skew            4 fast and 4 tracking updates               35,516       65,536
+==============  ==========================================  ===========  ==========
+
+The gain loop sets the window length during the gain phase, because it is
+the lowest stage, and reaches its tracking stage at about 19,800 cycles,
+after which every window is 4,096 words long. A decision-directed window
+qualifies only when the CDR was locked from the close before it, so the
+window that is open when lock comes is lost. The figures are worst cases
+for each phase. The skew loop then has at least eight updates: four at a
+shift of 1, which remove about 0.42 of the error each, and four at a shift
+of 2, which remove about 0.21 each. Together they leave about 4 % of a start
+error of 1.6 ps rms, against interleave 0, or 0.07 ps. The floor study of
+section 8.1 puts the tracking floor near 0.07 ps, so the two add to about
+0.1 ps against the target of 0.2 ps. Measured decision-directed runs at a
+shift of 2 with windows of 4,096 words needed 30,000 to 45,000 cycles from a
+late start, which the fast stage shortens.
+
+The gain loop follows the skew, because a skewed interleave samples a
+different point of the pulse and reads a different mean magnitude. It
+tracks in its stage 3 while the skew loop converges, with a time constant of
+about ten windows. This is the tightest part of the budget and is checked
+by the residual runs at 128 symbols, not by this computation.
+
 6. MLSE detector
 ================
 
@@ -413,52 +482,66 @@ commits.
 8. Skew estimator
 =================
 
-``gbk_cal_skew`` holds the delay codes and the window bookkeeping, and three
-modules do the arithmetic. ``gbk_cal_skew_blind`` forms the sign agreements
-of neighbouring corrected samples at cycle 3 and sums them per interleave
-pair, and counts the clipped words of every interleave so that a window with
-a heavily clipped interleave can be left unsolved. ``gbk_cal_skew_dd`` forms
-the equalized error of every symbol against its neighbours' decisions at
-cycle 10 and sums it per interleave. ``gbk_cal_skew_solve`` turns the window
-sums into one estimate per interleave in six pipeline stages after the
-close, listed below. Each delay code is the upper six bits of an accumulator
-with eight fraction bits, because a step rounded to whole codes would leave
-a dead band of several codes at the smaller loop gains.
+``gbk_cal_skew`` holds the delay codes, the window bookkeeping, the gear
+count and the settle test, and three modules do the arithmetic.
+``gbk_cal_skew_blind`` forms the sign agreements of neighbouring corrected
+samples at cycle 3 and sums them per interleave pair, and counts the clipped
+words of every interleave so that a window with a heavily clipped
+interleave can be left unsolved. ``gbk_cal_skew_dd`` registers the
+decisions, FFE outputs and slicer set of each word as they arrive at cycle
+10, forms the equalized error of every symbol against its neighbours'
+decisions a cycle later, and sums it per interleave. ``gbk_cal_skew_solve``
+turns the window sums into one estimate per interleave in seven pipeline
+stages after the close, listed below. Each delay code is the upper six bits
+of an accumulator with eight fraction bits, because a step rounded to whole
+codes would leave a dead band of several codes at the smaller loop gains.
 
 =======  ==============================================================
 Cycle    Work
 =======  ==============================================================
-e+1      Copy of the sums, totals of groups of eight pairs, D[k] - D[0],
-         13 F
-e+2      Total over all pairs, multiples 0 to 7 of 13 F
-e+3      Negated spacing terms SA - I A[j], scaled decision-directed sums,
-         drift term of every interleave
-e+4      First half of the running sum, decision-directed sum
+e+1      Copy of the agreement sums, totals of groups of eight pairs,
+         decision-directed sums joined from their parts, ``F``
+e+2      Total over all pairs, D[k] - D[0], 13 F
+e+3      Negated spacing terms SA - I A[j], scaled decision-directed
+         sums, multiples 0 to 7 of 13 F
+e+4      First half of the running sum, drift term of every interleave
 e+5      Second half of the running sum, decision-directed estimate
-         clamped
-e+6      Blind estimate, choice of form, step scaled by the loop gain
-e+7      Accumulators updated, new delay codes on ``o_trim_delay``
+e+6      Blind estimate, choice of form, clamp
+e+7      Step scaled by the loop gain, bound check of every estimate
+e+8      Accumulators updated, new delay codes on ``o_trim_delay``,
+         settled bit written
 =======  ==============================================================
 
 The running sum is a log-depth prefix over the interleave pairs. Its first
 four levels are formed on the pair agreements in cycles ``e+1`` and ``e+2``,
-so that cycles ``e+4`` and ``e+5`` each add one level. The total and the
-multiples of ``13 F`` are replicated, and the copies kept, to limit their
-fan-out. A
-serial pass like the offset and gain update would take ``I`` cycles after
-the close, which the window restart does not leave. The decision-directed
-sums take the counted words seven cycles late, so the last words of a window
-fall into the next one. That costs less than 1 % of a window and keeps the
-solution ahead of the next window's first counted word.
+so that cycles ``e+4`` and ``e+5`` each add one level. The total, the sum of
+interleave 0 and the multiples of ``13 F`` are replicated, and the copies
+kept, to limit their fan-out. A serial pass like the offset and gain update
+would take ``I`` cycles after the close, which the window restart does not
+leave. The decision-directed sums take the counted words seven cycles late,
+so the last words of a window fall into the next one. That costs less than
+1 % of a window and keeps the solution ahead of the next window's first
+counted word.
+
+Each decision-directed sum is kept as a 14-bit low part, a high part and
+the carry of the last low addition, which the high part takes a cycle
+later, so no adder of the word path is wider than half the sum. The first
+solution stage joins the three. The sums cannot overflow, because the
+largest term (about 3,800) over 2^15 words and the few that spill from the
+previous window stays below 2^27, so they need no clamp.
 
 The spacing terms are negated where they are formed, so the blind estimate
 takes the running sum without a negation. With ``k`` written as ``8a+b``, the
 drift term of interleave ``k`` is 8 times multiple ``a`` plus multiple ``b``
-of ``13 F``, rounded, which keeps each of its two stages to one addition. The
-settle check of the update takes the code move from the accumulator's
-fraction less the step, beside the accumulator's own subtraction, and the
-per-interleave results are registered and combined after the registers to
-keep the 64-input AND off the update path.
+of ``13 F``, rounded, which keeps each of its two stages to one addition.
+
+The gear count and the shift it selects are formed in the close cycle from
+registers, and the shift and the settle bound are held for the solution.
+The bound check of every estimate is registered beside its step, and the
+64 results are combined in the update cycle, so the wide OR stays off the
+estimate path. The heavy-clip flags are registered beside the clip counts,
+so that the close reads them from flip-flops and the window length never
+reaches the solution's start in the same cycle.
 
 8.1 Floor study
 ---------------

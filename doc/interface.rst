@@ -561,37 +561,37 @@ estimators own a trim or residue field while their enable is set (section
 7.2). TRIM and RES read the live values that drive the trim outputs and the
 correction.
 
-=======  ============  ======  ======  =======  =====================================================
-Addr     Register      Bits    Access  Reset    Field
-=======  ============  ======  ======  =======  =====================================================
-0x200    CAL_CTRL      0       RW      0        OFS_EN, offset estimator
-0x200    CAL_CTRL      1       RW      0        GAIN_EN, gain estimator
-0x200    CAL_CTRL      2       RW      0        SKEW_EN, skew estimator
-0x200    CAL_CTRL      3       RW      1        SKEW_DD, decision-directed skew only (section 10)
-0x200    CAL_CTRL      4       RW      1        GEAR_EN, gear shifting
-0x204    CAL_WINDOW    3:0     RW      12       WIN_LOG2, window of 2^K words, range 8..15
-0x204    CAL_WINDOW    7:4     RW      8        SUB_LOG2, sub-window of 2^K words, range 4..WIN_LOG2
-0x208    CAL_GAIN      3:0     RW      3        OFS_SHIFT, offset loop gain 2^-n
-0x208    CAL_GAIN      7:4     RW      3        GAIN_SHIFT, gain loop gain 2^-n
-0x208    CAL_GAIN      11:8    RW      2        SKEW_SHIFT, skew tracking loop gain 2^-n (section 10.5)
-0x20C    CAL_FLOOR     15:0    RW      0x6000   Window transition density floor, 2^-16
-0x20C    CAL_FLOOR     31:16   RW      0x5000   Sub-window transition density floor, 2^-16
-0x210    CAL_STATUS    2:0     RO      0        Offset, gain and skew loops settled
-0x210    CAL_STATUS    3       RO      0        Last window discarded by the floor
-0x210    CAL_STATUS    10:8    W1C     0        Offset, gain and skew saturation, sticky
-0x214    CAL_SKEW_GEAR 3:0     RW      1        FAST_SHIFT, skew fast-stage loop gain 2^-n
-0x214    CAL_SKEW_GEAR 15:8    RW      4        FAST_WINDOWS, updates in the skew fast stage
-0x218    CAL_BOUND     7:0     RW      0x80     OFS_BOUND, offset settle bound, 1/16 code
-0x218    CAL_BOUND     15:8    RW      0x80     GAIN_BOUND, gain settle bound, 1/16 code
-0x218    CAL_BOUND     23:16   RW      0x30     SKEW_BOUND, skew settle bound, 1/16 code
-0x1000   TRIM[k]       5:0     RW      0        Offset trim, at 0x1000 + 4k
-0x1000   TRIM[k]       13:8    RW      0        Gain trim
-0x1000   TRIM[k]       21:16   RW      0        Delay trim
-0x1100   RES[k]        7:0     RW      0        Fine offset residue, at 0x1100 + 4k
-0x1100   RES[k]        23:16   RW      0        Fine gain residue
-0x1200   CLIP[0]       31:0    W1C     0        Clip of interleaves 0..31, sticky
-0x1204   CLIP[1]       31:0    W1C     0        Clip of interleaves 32..63, sticky
-=======  ============  ======  ======  =======  =====================================================
+=======  ==============  ======  ======  =======  =====================================================
+Addr     Register        Bits    Access  Reset    Field
+=======  ==============  ======  ======  =======  =====================================================
+0x200    CAL_CTRL        0       RW      0        OFS_EN, offset estimator
+0x200    CAL_CTRL        1       RW      0        GAIN_EN, gain estimator
+0x200    CAL_CTRL        2       RW      0        SKEW_EN, skew estimator
+0x200    CAL_CTRL        3       RW      1        SKEW_DD, decision-directed skew only (section 10)
+0x200    CAL_CTRL        4       RW      1        GEAR_EN, gear shifting
+0x204    CAL_WINDOW      3:0     RW      12       WIN_LOG2, window of 2^K words, range 8..15
+0x204    CAL_WINDOW      7:4     RW      8        SUB_LOG2, sub-window of 2^K words, range 4..WIN_LOG2
+0x208    CAL_GAIN        3:0     RW      3        OFS_SHIFT, offset loop gain 2^-n
+0x208    CAL_GAIN        7:4     RW      3        GAIN_SHIFT, gain loop gain 2^-n
+0x208    CAL_GAIN        11:8    RW      2        SKEW_SHIFT, skew tracking loop gain 2^-n (section 10.5)
+0x20C    CAL_FLOOR       15:0    RW      0x6000   Window transition density floor, 2^-16
+0x20C    CAL_FLOOR       31:16   RW      0x5000   Sub-window transition density floor, 2^-16
+0x210    CAL_STATUS      2:0     RO      0        Offset, gain and skew loops settled
+0x210    CAL_STATUS      3       RO      0        Last window discarded by the floor
+0x210    CAL_STATUS      10:8    W1C     0        Offset, gain and skew saturation, sticky
+0x214    CAL_SKEW_GEAR   3:0     RW      1        FAST_SHIFT, skew fast-stage loop gain 2^-n
+0x214    CAL_SKEW_GEAR   15:8    RW      4        FAST_WINDOWS, updates in the skew fast stage
+0x218    CAL_BOUND       7:0     RW      0x80     OFS_BOUND, offset settle bound, 1/16 code
+0x218    CAL_BOUND       15:8    RW      0x80     GAIN_BOUND, gain settle bound, 1/16 code
+0x218    CAL_BOUND       23:16   RW      0x30     SKEW_BOUND, skew settle bound, 1/16 code
+0x1000   TRIM[k]         5:0     RW      0        Offset trim, at 0x1000 + 4k
+0x1000   TRIM[k]         13:8    RW      0        Gain trim
+0x1000   TRIM[k]         21:16   RW      0        Delay trim
+0x1100   RES[k]          7:0     RW      0        Fine offset residue, at 0x1100 + 4k
+0x1100   RES[k]          23:16   RW      0        Fine gain residue
+0x1200   CLIP[0]         31:0    W1C     0        Clip of interleaves 0..31, sticky
+0x1204   CLIP[1]         31:0    W1C     0        Clip of interleaves 32..63, sticky
+=======  ==============  ======  ======  =======  =====================================================
 
 CLIP[1] is mapped only when ``I > 32``. Bits of CLIP for ``k >= I`` read zero.
 The addresses 0x21C to 0x23C are reserved for calibration registers. They
