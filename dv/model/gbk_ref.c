@@ -257,9 +257,6 @@ static int reg_read(unsigned a, uint32_t *v) {
     return 1;
   }
 
-  // Reserved for calibration, read zero
-  if (a >= 0x21C && a <= 0x23C) return 1;
-
   switch (a) {
     case 0x000: *v = ID_VALUE; return 1;
     case 0x004: *v = (uint32_t)gbk_m.has_mlse | (uint32_t)gbk_m.has_monitor << 1 |

@@ -19,7 +19,7 @@
 #define WORD_STAGE     3
 #define COUNT_WAIT     7
 #define CLOSE_DELAY    2
-#define PASS_DELAY     2
+#define PASS_DELAY     4
 #define RESIDUE_DELAY  4
 #define ACC_MIN        (-(1 << 17))
 #define ACC_MAX        ((1 << 17) - 1)
@@ -53,6 +53,7 @@ typedef struct {
   // Activity and enables of the previous cycle
   int      active_prev;
   int      enable_prev[3];
+  int      enable_prev2[3];
 
   // Open window, from its restart to the end of its pass
   int      open;
@@ -173,6 +174,11 @@ static int stage_of(int loop, int gear) { return gear ? cal.stage[loop] : STAGES
 static int slice(int z) { return (z & 0xFF) >> 6; }
 
 static int enable_bit(int loop) { return (int)((gbk_m.r.cal_ctrl >> loop) & 1); }
+
+// Enable set in this cycle and the two before
+static int live_now(int loop) {
+  return enable_bit(loop) && cal.enable_prev[loop] && cal.enable_prev2[loop];
+}
 
 // -----------------------------------------------------------------------------
 // Window
@@ -302,7 +308,7 @@ static void close_window(void) {
 
   // Gear stages count kept windows of live loops, from cycle e+1
   for (int loop = 0; loop < LOOPS; loop++) {
-    if (!cal.keep || !(enable_bit(loop) && cal.enable_prev[loop])) continue;
+    if (!cal.keep || !live_now(loop)) continue;
     if (++cal.stage_windows[loop] == STAGE_WINDOWS) {
       cal.stage_windows[loop] = 0;
       if (cal.stage[loop] < STAGES - 1) cal.stage[loop]++;
@@ -316,7 +322,7 @@ static void update_interleave(int k, uint64_t cycle) {
     int32_t before = cal.acc[loop][k];
     int clamped;
 
-    if (!(enable_bit(loop) && cal.enable_prev[loop])) continue;
+    if (!live_now(loop)) continue;
     if (loop == LOOP_OFFSET) {
       step = -floor_shift(cal.sum[k] * ((int64_t)1 << 11), cal.log2 + cal.shift[loop]);
     } else {
@@ -336,7 +342,7 @@ static void update_interleave(int k, uint64_t cycle) {
   }
 }
 
-// A loop whose enable held from e+3 judges the window, settled after two
+// A loop whose enable held from e+5 judges the window, settled after two
 // judged windows below its bound
 static void finish_pass(void) {
   for (int loop = 0; loop < LOOPS; loop++) {
@@ -593,13 +599,13 @@ void gbk_cal_clock(int soft) {
       if (cal.full && cycle + 1 == cal.close) cal.discarded = !cal.keep;
       if (cal.full && cycle == cal.close) close_window();
 
-      // A loop is judged only if its enable holds from e+3 to e+I+2
+      // A loop is judged only if its enable holds from e+5 to e+I+4
       if (cal.full && cycle >= cal.close + PASS_DELAY + 1 &&
           cycle <= cal.close + PASS_DELAY + (uint64_t)interleaves)
         for (int loop = 0; loop < LOOPS; loop++)
           if (!enables[loop]) cal.judged[loop] = 0;
 
-      // Interleave k is written at the end of cycle e+3+k
+      // Interleave k is written at the end of cycle e+5+k
       if (cal.full && cal.keep && cycle >= cal.close + PASS_DELAY + 1 &&
           cycle <= cal.close + PASS_DELAY + (uint64_t)interleaves) {
         int k = (int)(cycle - cal.close - PASS_DELAY - 1);
@@ -608,7 +614,7 @@ void gbk_cal_clock(int soft) {
       if (cal.full && cal.keep && cycle == cal.close + PASS_DELAY + (uint64_t)interleaves)
         finish_pass();
 
-      // The next window begins with a restart in cycle e+I+3
+      // The next window begins with a restart in cycle e+I+5
       if (cal.full && cycle == cal.close + PASS_DELAY + (uint64_t)interleaves) cal.open = 0;
     } else if (cal.full) {
       start_window(cycle);
@@ -618,7 +624,7 @@ void gbk_cal_clock(int soft) {
   skew_clock(cycle, soft, offset_settled);
 
   for (int loop = 0; loop < LOOPS; loop++) {
-    int live = enables[loop] && cal.enable_prev[loop];
+    int live = enables[loop] && cal.enable_prev[loop] && cal.enable_prev2[loop];
 
     // Residue changes due this cycle, if the loop is live
     for (int k = 0; k < interleaves; k++) {
@@ -648,7 +654,10 @@ void gbk_cal_clock(int soft) {
 
   cal.clip_ring[cycle % CLIP_RING] = clip_now;
   cal.active_prev = active;
-  for (int loop = 0; loop < 3; loop++) cal.enable_prev[loop] = enables[loop];
+  for (int loop = 0; loop < 3; loop++) {
+    cal.enable_prev2[loop] = cal.enable_prev[loop];
+    cal.enable_prev[loop] = enables[loop];
+  }
 }
 
 uint32_t gbk_cal_status(void) {

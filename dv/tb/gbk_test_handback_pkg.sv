@@ -108,7 +108,7 @@ package gbk_test_handback_pkg;
       forced_from = -1;
     endfunction
 
-    // Offset and gain codes move only in cycle e+4+k of a pass, delay codes
+    // Offset and gain codes move only in cycle e+6+k of a pass, delay codes
     // in e+8, and any field in the cycle after a TRIM write
     function void check_moves(const ref cycle_sample_t s);
       longint c = s.cycle;
@@ -118,7 +118,7 @@ package gbk_test_handback_pkg;
         bit expected;
         port[c%PORT_HISTORY][kind][k] = now;
         if (c == 0 || now == port[(c-1)%PORT_HISTORY][kind][k]) continue;
-        expected = kind == 2 ? c == last_close + 8 : c == last_close + 4 + k;
+        expected = kind == 2 ? c == last_close + 8 : c == last_close + 6 + k;
         if (expected) aligned_moves++;
         if (expected || c == trim_written[k] + 1) continue;
         stray_moves++;
@@ -172,7 +172,7 @@ package gbk_test_handback_pkg;
                 $sformatf(
                 "window tracker: close in cycle %0d, predicted %0d", c + 2, predicted_close));
           last_close   = c + 2;
-          next_restart = last_close + interleaves + 3;
+          next_restart = last_close + interleaves + 5;
           counting     = 1'b0;
           windows++;
           release_force();
@@ -209,13 +209,13 @@ package gbk_test_handback_pkg;
   // ===========================================================================
   // Every case clears one enable, or every enable of +LOOPS at once, with the
   // access phase of the CAL_CTRL write one cycle before, in, or one cycle
-  // after the cycle in which an update of interleave k is made: e+3+k for
-  // trims, e+7+k for residues, e+7 for delay codes. Reads of TRIM[k] and
+  // after the cycle in which an update of interleave k is made: e+5+k for
+  // trims, e+9+k for residues, e+7 for delay codes. Reads of TRIM[k] and
   // RES[k] follow, and half of the cases write TRIM[k] or RES[k] as the next
   // transfer. The loops are then enabled again and must start from the held
   // values.
   class gbk_handback_test extends gbk_cal_test;
-    localparam int WINDOW_TRIES = 16;
+    localparam int WINDOW_TRIES = 64;
 
     gbk_window_tracker tracker;
     longint            last_used_close;
@@ -362,7 +362,7 @@ package gbk_test_handback_pkg;
       settle_agent();
       wait_close(kind, mask, close);
       if (close < 0) return;
-      update   = close + (kind == UPDATE_TRIM ? 3 + k : kind == UPDATE_RES ? 7 + k : 7);
+      update   = close + (kind == UPDATE_TRIM ? 5 + k : kind == UPDATE_RES ? 9 + k : 7);
       clear_at = update + offset;
       wait_cycle(clear_at - 5);
       if (env.cycle != clear_at - 5 || !agent_idle()) begin

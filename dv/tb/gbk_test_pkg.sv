@@ -566,7 +566,6 @@ package gbk_test_pkg;
         value = phase < 2 ? 32'h5000 : phase == 2 ? 32'h6000 : phase == 3 ? 32'h1100 : 32'h1_0000;
         return 1;
       end
-      if (addr >= ADDR_CAL_STATUS + 16'h0C && addr <= ADDR_CAL_STATUS + 16'h2C) return 1;
       case (addr)
         ADDR_ID: value = ID_VALUE;
         ADDR_CAP: value = {16'(cfg.symbols), 14'd0, 1'(cfg.has_monitor), 1'(cfg.has_mlse)};
