@@ -561,40 +561,41 @@ estimators own a trim or residue field while their enable is set (section
 7.2). TRIM and RES read the live values that drive the trim outputs and the
 correction.
 
-=======  ============  ======  ======  =======  =====================================================
-Addr     Register      Bits    Access  Reset    Field
-=======  ============  ======  ======  =======  =====================================================
-0x200    CAL_CTRL      0       RW      0        OFS_EN, offset estimator
-0x200    CAL_CTRL      1       RW      0        GAIN_EN, gain estimator
-0x200    CAL_CTRL      2       RW      0        SKEW_EN, skew estimator
-0x200    CAL_CTRL      3       RW      1        SKEW_DD, decision-directed skew only (section 10)
-0x200    CAL_CTRL      4       RW      1        GEAR_EN, gear shifting
-0x204    CAL_WINDOW    3:0     RW      12       WIN_LOG2, window of 2^K words, range 8..15
-0x204    CAL_WINDOW    7:4     RW      8        SUB_LOG2, sub-window of 2^K words, range 4..WIN_LOG2
-0x208    CAL_GAIN      3:0     RW      3        OFS_SHIFT, offset loop gain 2^-n
-0x208    CAL_GAIN      7:4     RW      3        GAIN_SHIFT, gain loop gain 2^-n
-0x208    CAL_GAIN      11:8    RW      2        SKEW_SHIFT, skew tracking loop gain 2^-n (section 10.5)
-0x20C    CAL_FLOOR     15:0    RW      0x6000   Window transition density floor, 2^-16
-0x20C    CAL_FLOOR     31:16   RW      0x5000   Sub-window transition density floor, 2^-16
-0x210    CAL_STATUS    2:0     RO      0        Offset, gain and skew loops settled
-0x210    CAL_STATUS    3       RO      0        Last window discarded by the floor
-0x210    CAL_STATUS    10:8    W1C     0        Offset, gain and skew saturation, sticky
-0x214    CAL_SKEW_GEAR 3:0     RW      1        FAST_SHIFT, skew fast-stage loop gain 2^-n
-0x214    CAL_SKEW_GEAR 15:8    RW      4        FAST_WINDOWS, updates in the skew fast stage
-0x218    CAL_BOUND     7:0     RW      0x80     OFS_BOUND, offset settle bound, 1/16 code
-0x218    CAL_BOUND     15:8    RW      0x80     GAIN_BOUND, gain settle bound, 1/16 code
-0x218    CAL_BOUND     23:16   RW      0x30     SKEW_BOUND, skew settle bound, 1/16 code
-0x1000   TRIM[k]       5:0     RW      0        Offset trim, at 0x1000 + 4k
-0x1000   TRIM[k]       13:8    RW      0        Gain trim
-0x1000   TRIM[k]       21:16   RW      0        Delay trim
-0x1100   RES[k]        7:0     RW      0        Fine offset residue, at 0x1100 + 4k
-0x1100   RES[k]        23:16   RW      0        Fine gain residue
-0x1200   CLIP[0]       31:0    W1C     0        Clip of interleaves 0..31, sticky
-0x1204   CLIP[1]       31:0    W1C     0        Clip of interleaves 32..63, sticky
-=======  ============  ======  ======  =======  =====================================================
+=======  ==============  ======  ======  =======  =====================================================
+Addr     Register        Bits    Access  Reset    Field
+=======  ==============  ======  ======  =======  =====================================================
+0x200    CAL_CTRL        0       RW      0        OFS_EN, offset estimator
+0x200    CAL_CTRL        1       RW      0        GAIN_EN, gain estimator
+0x200    CAL_CTRL        2       RW      0        SKEW_EN, skew estimator
+0x200    CAL_CTRL        3       RW      1        SKEW_DD, decision-directed skew only (section 10)
+0x200    CAL_CTRL        4       RW      1        GEAR_EN, gear shifting
+0x204    CAL_WINDOW      3:0     RW      12       WIN_LOG2, window of 2^K words, range 8..15
+0x204    CAL_WINDOW      7:4     RW      8        SUB_LOG2, sub-window of 2^K words, range 4..WIN_LOG2
+0x208    CAL_GAIN        3:0     RW      3        OFS_SHIFT, offset loop gain 2^-n
+0x208    CAL_GAIN        7:4     RW      3        GAIN_SHIFT, gain loop gain 2^-n
+0x208    CAL_GAIN        11:8    RW      2        SKEW_SHIFT, skew tracking loop gain 2^-n (section 10.5)
+0x20C    CAL_FLOOR       15:0    RW      0x6000   Window transition density floor, 2^-16
+0x20C    CAL_FLOOR       31:16   RW      0x5000   Sub-window transition density floor, 2^-16
+0x210    CAL_STATUS      2:0     RO      0        Offset, gain and skew loops settled
+0x210    CAL_STATUS      3       RO      0        Last window discarded by the floor
+0x210    CAL_STATUS      10:8    W1C     0        Offset, gain and skew saturation, sticky
+0x214    CAL_SKEW_GEAR   3:0     RW      1        FAST_SHIFT, skew fast-stage loop gain 2^-n
+0x214    CAL_SKEW_GEAR   15:8    RW      4        FAST_WINDOWS, updates in the skew fast stage
+0x218    CAL_BOUND       7:0     RW      0x80     OFS_BOUND, offset settle bound, 1/16 code
+0x218    CAL_BOUND       15:8    RW      0x80     GAIN_BOUND, gain settle bound, 1/16 code
+0x218    CAL_BOUND       23:16   RW      0x30     SKEW_BOUND, skew settle bound, 1/16 code
+0x1000   TRIM[k]         5:0     RW      0        Offset trim, at 0x1000 + 4k
+0x1000   TRIM[k]         13:8    RW      0        Gain trim
+0x1000   TRIM[k]         21:16   RW      0        Delay trim
+0x1100   RES[k]          7:0     RW      0        Fine offset residue, at 0x1100 + 4k
+0x1100   RES[k]          23:16   RW      0        Fine gain residue
+0x1200   CLIP[0]         31:0    W1C     0        Clip of interleaves 0..31, sticky
+0x1204   CLIP[1]         31:0    W1C     0        Clip of interleaves 32..63, sticky
+=======  ==============  ======  ======  =======  =====================================================
 
 CLIP[1] is mapped only when ``I > 32``. Bits of CLIP for ``k >= I`` read zero.
-The addresses 0x21C to 0x23C are reserved for calibration, and read zero.
+The addresses 0x21C to 0x23C are reserved for calibration registers. They
+are not mapped, so an access to them completes as in section 2.4.
 
 8.5 CDR
 -------
@@ -782,8 +783,8 @@ word.
 
 Let ``c`` be the cycle in which the window's last word reaches the
 estimators. The window closes in cycle ``e = c+2``, the update pass of
-section 9.5 runs in cycles ``e+2`` to ``e+I+2``, and the next window begins
-with a restart in cycle ``e+I+3``. A restart also happens whenever the
+section 9.5 runs in cycles ``e+3`` to ``e+I+4``, and the next window begins
+with a restart in cycle ``e+I+5``. A restart also happens whenever the
 calibration becomes active again, and a cycle in which it is not active
 abandons the open window and any update pass that has not finished. The
 timing of windows depends on the valid words and the resets only, never on
@@ -889,9 +890,9 @@ still converge.
 ---------------
 
 The pass of a kept window visits the interleaves in order. Interleave ``k``
-is computed in cycle ``e+2+k``, and its accumulators take their new values at
-the end of cycle ``e+3+k``. The pass of a discarded window takes the same
-cycles and changes nothing.
+is computed in cycles ``e+3+k`` and ``e+4+k``, and its accumulators take
+their new values at the end of cycle ``e+5+k``. The pass of a discarded
+window takes the same cycles and changes nothing.
 
 The gain reference is formed over the ``n`` interleaves that are not heavily
 clipped, with ``T`` the sum of their ``ABS[k]`` and ``lead(T)`` the position
@@ -911,10 +912,10 @@ because ``T`` is normalized by ``2^(lead(T)+1)`` and not by itself. When
 ``T`` is 0 no gain update is made.
 
 An accumulator is updated only when its loop is live (section 9.6) in cycle
-``e+3+k``, the window is kept and interleave ``k`` is not heavily clipped.
+``e+5+k``, the window is kept and interleave ``k`` is not heavily clipped.
 When the unclamped sum lies outside the range, the clamped value is written
 and the loop's saturation bit in CAL_STATUS and IRQ_STATUS.CAL_SAT are set,
-so that reads return them set from cycle ``e+5+k`` (section 2.4).
+so that reads return them set from cycle ``e+7+k`` (section 2.4).
 
 9.6 Trim codes and residues
 ---------------------------
@@ -933,7 +934,7 @@ One trim step is 16 offset residue steps, exactly, and 20.48 gain residue
 steps, which the factor 41/8192 approximates to within 0.1 %.
 
 A loop is live in a cycle when its enable (CAL_CTRL.OFS_EN or GAIN_EN) is set
-in that cycle and in the one before. While its enable is set, the loop drives
+in that cycle and in the two before. While its enable is set, the loop drives
 its trim codes and residues and the register file stores them (section 7.2).
 In every cycle in which the loop is not live, its outputs equal the stored
 values, and at the end of that cycle its output registers and accumulators
@@ -945,10 +946,10 @@ are loaded from them:
    ACC_G = clamp(trim * 4096 + res * 200, -2^17, 2^17 - 1)
 
 The outputs therefore keep the stored values until the interleave's first
-update. An update written at the end of cycle ``e+3+k`` puts the new trim
-code on ``o_trim_offset`` or ``o_trim_gain`` from cycle ``e+4+k``. The new
-residue is applied at the end of cycle ``e+7+k``, if the loop is live in that
-cycle, so it reaches the words offered from cycle ``e+8+k`` on, the same
+update. An update written at the end of cycle ``e+5+k`` puts the new trim
+code on ``o_trim_offset`` or ``o_trim_gain`` from cycle ``e+6+k``. The new
+residue is applied at the end of cycle ``e+9+k``, if the loop is live in that
+cycle, so it reaches the words offered from cycle ``e+10+k`` on, the same
 words that the new trim code reaches. A residue always moves with this delay,
 whether or not its trim code changed.
 
@@ -986,8 +987,8 @@ above the gain bound. A window is below a loop's bound when none of its
 interleaves is above it.
 
 A loop judges every kept window whose pass runs to its end, if the loop's
-enable is set in every cycle from ``e+3`` to ``e+I+2``. At the end of cycle
-``e+I+2`` its settled bit is set when the window and the window that the
+enable is set in every cycle from ``e+5`` to ``e+I+4``. At the end of cycle
+``e+I+4`` its settled bit is set when the window and the window that the
 loop judged before it are both below the bound, and cleared otherwise. In
 every cycle in which the loop's enable is clear, and at either reset, the
 settled bit is cleared and the loop forgets its judged windows, so it needs
