@@ -790,27 +790,30 @@ not switch the detector off unless software clears the bit.
 11.1 Phase budget
 -----------------
 
-The reset timeouts split the bring-up from reset at 128 symbols as listed
-below. The calibration phases share the 65,536 cycles of the calibration
-target. The offset and gain loops each need their gear schedule of 14,336
-words and one tracking window of 4,096 words before they report settled,
-about 18,800 cycles when 2 % of the cycles are bubbles, and the skew
-estimator gets the rest, six windows of 4,096 words. The CDR phase allows the
-4,000-cycle lock budget and one window of the reset lock DWELL of 128
-cycles. The adaptation phases have no budget in the datasheet, and each
-keeps the former common timeout of 65,536 cycles.
+The reset timeouts are the budget of a bring-up from reset at 128 symbols.
+The calibration phases take the split of section 5.6, which fills the
+65,536 cycles of the calibration target, and the CDR lock inside the skew
+phase is part of that split. The CDR phase itself allows the 4,000-cycle
+lock budget and one window of the reset lock DWELL of 128 cycles, which is
+what it needs when the skew phase is skipped. The adaptation phases have no
+budget in the datasheet, and each keeps the former common timeout of 65,536
+cycles. The timeouts are listed below.
 
-=====  ========  ================  =======================================
+=====  ========  ================  ==========================================
 Phase  Name      Timeout (cycles)  Budget
-=====  ========  ================  =======================================
-0      Offset    20,480            Gear schedule and one tracking window
-1      Gain      20,480            Gear schedule and one tracking window
-2      Skew      24,576            Rest of the 65,536-cycle target
+=====  ========  ================  ==========================================
+0      Offset    4,552             Section 5.6
+1      Gain      13,124            Section 5.6
+2      Skew      47,860            Rest of the 65,536-cycle target
 3      CDR lock  4,352             4,000-cycle lock and one 128-cycle window
 4      FFE       65,536            No datasheet budget
 5      DFE       65,536            No datasheet budget
 6      MLSE      65,536            No datasheet budget
-=====  ========  ================  =======================================
+=====  ========  ================  ==========================================
+
+A timeout does not stop a loop. Unless STOP_ON_TIMEOUT is set, the loop of
+a phase that times out keeps running through the later phases, so a
+calibration phase that overruns its share only marks the overrun.
 
 11.2 Assertions
 ---------------

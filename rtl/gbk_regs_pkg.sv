@@ -160,8 +160,9 @@ package gbk_regs_pkg;
   // Phase budgets of a bring-up from reset at 128 symbols
   function automatic word_t seq_timeout_reset(int index);
     case (index - CFG_SEQ_TIMEOUT)
-      0, 1:    return 32'h0000_5000;
-      2:       return 32'h0000_6000;
+      0:       return 32'h0000_11C8;
+      1:       return 32'h0000_3344;
+      2:       return 32'h0000_BAF4;
       3:       return 32'h0000_1100;
       default: return 32'h0001_0000;
     endcase
