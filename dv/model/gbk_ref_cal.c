@@ -261,16 +261,13 @@ static void judge_window(void) {
   int64_t bound[LOOPS];
   bound[LOOP_OFFSET] = 256 * (int64_t)(gbk_m.r.cal_bound & 0xFF);
   bound[LOOP_GAIN] = 256 * (int64_t)((gbk_m.r.cal_bound >> 8) & 0xFF);
-  cal.below[LOOP_OFFSET] = 1;
-  cal.below[LOOP_GAIN] = cal.reference != 0;
+  // A heavily clipped interleave is left out, unless every one is
+  cal.below[LOOP_OFFSET] = cal.reference_count > 0;
+  cal.below[LOOP_GAIN] = cal.reference_count > 0 && cal.reference != 0;
 
   for (int k = 0; k < gbk_m.interleaves; k++) {
     int64_t po, pg;
-    if (cal.heavy[k]) {
-      cal.below[LOOP_OFFSET] = 0;
-      cal.below[LOOP_GAIN] = 0;
-      continue;
-    }
+    if (cal.heavy[k]) continue;
     po = floor_shift(cal.sum[k] * ((int64_t)1 << 11), cal.log2);
     if (po > bound[LOOP_OFFSET] || -po > bound[LOOP_OFFSET]) cal.below[LOOP_OFFSET] = 0;
     if (cal.reference == 0) continue;
