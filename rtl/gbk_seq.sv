@@ -245,7 +245,9 @@ module gbk_seq
     i_cdr_status.searching,
     i_cdr_status.freq_saturated,
     i_adapt_status.updates,
-    i_adapt_status.limit_reached
+    i_adapt_status.limit_reached,
+    i_adapt_status.in_burst,
+    i_adapt_status.in_hold
   };
 
   // ---------------------------------------------------------------------------
