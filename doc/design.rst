@@ -627,10 +627,12 @@ section 11, and the stages are listed below.
 =====  ==================  ===================================================
 Cycle  Module              Work
 =====  ==================  ===================================================
-7      gbk_cdr_detect      Plain slices, tentative decisions, the terms of
-                           each pair of symbols in carry-save form
-8      gbk_cdr_detect      Sum of the terms over the word
-9      gbk_cdr_loop        Phase step, frequency accumulator, lock detector
+7      gbk_cdr_detect      Plain slices, tentative decisions and ambiguous
+                           symbols
+8      gbk_cdr_detect      Terms of every symbol and their sum over the word
+9      gbk_cdr_loop        Gear, gain shifts of the proportional and
+                           integral terms, magnitude of the word sum
+10     gbk_cdr_loop        Phase step, frequency accumulator, lock detector
 =====  ==================  ===================================================
 
 9.1 Detector
@@ -638,28 +640,24 @@ Cycle  Module              Work
 
 Each symbol's tentative decision is taken by the speculative slicer that
 the plain slice of the previous output selects. Every output is compared
-with all twelve speculative thresholds, and tested against their
-ambiguity bands (section 9.3), while the level midpoints are formed and the
-plain slices taken, so the plain slice only steers four-way selects of
-finished results. The level midpoints are recovered from the speculative
-thresholds of slicers 1 and 2, whose sum is exactly twice the midpoint, so
-the CDR needs no copy of the slicer group beside the DFE set it already
-receives.
+with all twelve speculative thresholds, and tested against their ambiguity
+bands (section 9.3), beside its plain slice, so the plain slice only steers
+four-way selects of finished results. The plain slice compares ``2y + 1``
+with the sum of the speculative thresholds of slicers 1 and 2, which is the
+same as comparing ``y`` with their midpoint, so the CDR needs neither a copy
+of the slicer group nor the midpoint's add. Cycle 7 ends with the tentative
+decisions, because every threshold fans out to all symbols straight from the
+port. The outputs, the decisions and the DFE tap are registered with them.
 
 The term ``u[n] a[n-1] - u[n-1] a[n]`` is expanded into the sample products
 and a tap product, ``b (a[n-2] a[n] - a[n-1]^2)``. Every product is a
-sample or the DFE tap times a constant from a small set. The multiples
-``y``, ``3y`` and their negatives of every output, and ``b``, ``3b``,
-``9b`` and their negatives, are formed beside the slicing, so the tentative
-decisions only select them. The four addends of a term and those of its
-neighbour symbol are reduced to two carry-save rows at the 20-bit width of
-the word sum, and the register holds these rows, so cycle 7 has no
-carry-propagate add. Because the word sum fits 20 bits, cycle 8 adds the
-rows modulo 2^20 and gets the exact sum. The longest path of cycle 7 is a
-midpoint add, one comparison, two four-way selects and four levels of 3:2
-compressors, whatever the word width. The detector carries the last
-three outputs of the previous valid word and slices them again with the
-current word's set, so a word boundary needs no stored decisions.
+sample or the DFE tap times a constant from a small set. In cycle 8 the
+multiples ``y``, ``3y`` and their negatives of every output, and ``b``,
+``3b``, ``9b`` and their negatives, are formed, the registered decisions
+select four addends per symbol, and all addends of the word are summed at
+the 20-bit width of the word sum. The detector carries the last three
+outputs of the previous valid word and slices them again with the current
+word's set, so a word boundary needs no stored decisions.
 
 9.2 Loop filter
 ---------------
@@ -676,12 +674,18 @@ sums ``P + f - C`` and ``P + f + C`` and the free phase ``phi + P + f`` are
 formed side by side from three-input adds, while ``phi + C`` and
 ``phi - C`` need only a constant. The signs of the first two select one of
 the three phases. The proportional and integral shifts are barrel shifts of
-the scaled sum by four-bit amounts.
+the scaled sum by four-bit amounts, and they are registered in a stage of
+their own, so the gear and the shift amounts never reach the phase adders in
+the same cycle. The clamp stays in the cycle of the phase update and takes
+the frequency accumulator of that cycle, so the step bound holds whatever the
+registered terms contain. The term registers are loaded with zero whenever
+the loop restarts, so the first update after an enable or a soft reset adds
+only the cleared accumulator.
 
 9.3 Acquisition
 ---------------
 
-With 13 cycles from a word to the first word that its PI code steers, a
+With 14 cycles from a word to the first word that its PI code steers, a
 proportional-integral loop cannot pull in 300 ppm from a zero frequency
 accumulator, and a strong integral path winds up while the phase swings
 through the detector's curve. The search therefore holds the accumulator
