@@ -504,9 +504,10 @@ e+1      Copy of the agreement sums, totals of groups of eight pairs,
 e+2      Total over all pairs, D[k] - D[0], 13 F
 e+3      Negated spacing terms SA - I A[j], scaled decision-directed
          sums, multiples 0 to 7 of 13 F
-e+4      First half of the running sum, drift term of every interleave
-e+5      Second half of the running sum, decision-directed estimate
-e+6      Blind estimate, choice of form, clamp
+e+4      First half of the running sum, multiples of 13 F joined
+e+5      Second half of the running sum, drift term of every interleave
+e+6      Blind estimate, decision-directed estimate with its drift,
+         choice of form, clamp
 e+7      Step scaled by the loop gain, bound check of every estimate
 e+8      Accumulators updated, new delay codes on ``o_trim_delay``,
          settled bit written
@@ -533,7 +534,9 @@ previous window stays below 2^27, so they need no clamp.
 The spacing terms are negated where they are formed, so the blind estimate
 takes the running sum without a negation. With ``k`` written as ``8a+b``, the
 drift term of interleave ``k`` is 8 times multiple ``a`` plus multiple ``b``
-of ``13 F``, rounded, which keeps each of its two stages to one addition.
+of ``13 F``, rounded. The multiples leave cycle ``e+3`` in carry-save form
+and are joined in the next stage, so that no stage of the drift holds more
+than one carry chain.
 
 The gear count and the shift it selects are formed in the close cycle from
 registers, and the shift and the settle bound are held for the solution.

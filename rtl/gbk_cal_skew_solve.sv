@@ -53,9 +53,6 @@ module gbk_cal_skew_solve
   typedef logic [LOG2_BITS:0] shift_wide_t;
   typedef logic [WINDOW_BITS-1:0] window_t;
 
-  // A multiple of 13 F is formed at its own width, three bits above 13 F,
-  // and only then widened, which keeps its carry chain short
-  typedef logic signed [SKEW_FREQ13_BITS+DIGIT_BITS-1:0] skew_multiple_t;
 
   // Spacing terms in the window sum of entry j
   function automatic int window_terms(int j);
@@ -188,12 +185,16 @@ module gbk_cal_skew_solve
   // last stage takes the running sum as it is. The sums cannot overflow.
   // Entry j holds the terms max(0, j-15) to j, that is min(j+1, 16) totals
   // less the agreements of window2_r.
-  // keep on the multiples of the drift gain: bits that two multiples share
-  // would otherwise be joined into single registers that load every
-  // interleave's adder.
+  // The multiples of the drift gain leave this stage in carry-save form, one
+  // 3:2 compression of the shifted copies of 13 F, so that their carry
+  // chain falls into the next stage. The two vectors are exact modulo the
+  // width of 7 * 13 F, which holds the true value. keep on the multiples:
+  // bits that two multiples share would otherwise be joined into single
+  // registers.
   (* keep *)skew_run_t   [INTERLEAVES-1:0] spacing_r;
   skew_value_t [INTERLEAVES-1:0] directed3_r;
-  (* keep *)skew_drift_t [     DIGITS-1:0] multiple_r;
+  (* keep *)skew_drift_t [     DIGITS-1:0] multiple_sum_r;
+  (* keep *)skew_drift_t [     DIGITS-1:0] multiple_carry_r;
 
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < INTERLEAVES; j++) begin
@@ -204,21 +205,50 @@ module gbk_cal_skew_solve
       directed3_r[k] <= skew_value_t'(diff2_r[k]) >>> (shift_wide_t'(log2_r[2]) + shift_wide_t'(SKEW_DD_SCALE) - shift_wide_t'(SKEW_EST_FRAC));
     end
     for (int j = 0; j < DIGITS; j++) begin
-      multiple_r[j] <= skew_drift_t'(skew_multiple_t'(j) * skew_multiple_t'(freq13_r));
+      skew_drift_t [DIGIT_BITS-1:0] row;
+      for (int b = 0; b < DIGIT_BITS; b++) begin
+        row[b] = ((j >> b) & 1) != 0 ? skew_drift_t'(freq13_r) <<< b : '0;
+      end
+      multiple_sum_r[j]   <= row[0] ^ row[1] ^ row[2];
+      multiple_carry_r[j] <= ((row[0] & row[1]) | (row[0] & row[2]) | (row[1] & row[2])) << 1;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Stages 4 and 5: running sum of the spacing terms
   // ---------------------------------------------------------------------------
-  // Interleave k = 8a + b takes its drift from 8 times multiple a plus
-  // multiple b, so no stage adds more than two terms and the rounding. The
-  // decision-directed estimate takes its drift in stage 5.
+  // The multiples are joined in stage 4, at the width of 7 * 13 F. Interleave
+  // k = 8a + b takes its drift in stage 5 from 8 times multiple a plus
+  // multiple b, rounded, and the decision-directed estimate takes the drift
+  // in stage 6.
+  localparam int MULTIPLE_BITS = SKEW_FREQ13_BITS + DIGIT_BITS;
+
+  typedef logic signed [MULTIPLE_BITS-1:0] multiple_t;
+
+  // The drift stays below 512 in magnitude, so a decision-directed sum that
+  // is clamped to +-16383 before the drift is added still clamps to the same
+  // estimate, and the last addition is only 17 bits wide.
+  localparam int NEAR_BITS = SKEW_EST_BITS + 2;
+  localparam int NEAR_LIMIT = 2 * SKEW_EST_LIMIT + 1;
+
+  typedef logic signed [NEAR_BITS-1:0] near_t;
+  typedef logic signed [NEAR_BITS:0] near_sum_t;
+
+  function automatic near_t clamp_near(skew_value_t value);
+    if (value > skew_value_t'(NEAR_LIMIT)) begin
+      return near_t'(NEAR_LIMIT);
+    end else if (value < -skew_value_t'(NEAR_LIMIT)) begin
+      return -near_t'(NEAR_LIMIT);
+    end
+    return near_t'(value);
+  endfunction
+
   skew_run_t   [INTERLEAVES-1:0] prefix4_r;
   skew_run_t   [INTERLEAVES-1:0] prefix5_r;
   skew_value_t [INTERLEAVES-1:0] directed4_r;
-  skew_value_t [INTERLEAVES-1:0] drift4_r;
-  skew_value_t [INTERLEAVES-1:0] directed5_r;
+  (* keep *)skew_drift_t [     DIGITS-1:0] multiple4_r;
+  near_t       [INTERLEAVES-1:0] drift5_r;
+  near_t       [INTERLEAVES-1:0] directed5_r;
   shift_wide_t                   blind_shift4_r;
   shift_wide_t                   blind_shift5_r;
 
@@ -232,11 +262,10 @@ module gbk_cal_skew_solve
     end
     prefix4_r <= level;
     directed4_r <= directed3_r;
-    for (int k = 0; k < INTERLEAVES; k++) begin
-      skew_drift_t scaled;
-      scaled = (multiple_r[k>>DIGIT_BITS] <<< DIGIT_BITS) + multiple_r[k&(DIGITS-1)]
-             + (skew_drift_t'(1) <<< (DRIFT_SHIFT - 1));
-      drift4_r[k] <= skew_value_t'(scaled >>> DRIFT_SHIFT);
+    for (int j = 0; j < DIGITS; j++) begin
+      multiple_t joined;
+      joined = multiple_t'(multiple_sum_r[j]) + multiple_t'(multiple_carry_r[j]);
+      multiple4_r[j] <= skew_drift_t'(joined);
     end
     blind_shift4_r <= shift_wide_t'(log2_r[3]) + shift_wide_t'(LOG2_I) - shift_wide_t'(SKEW_BLIND_SCALE)
                     - shift_wide_t'(SKEW_EST_FRAC);
@@ -253,7 +282,13 @@ module gbk_cal_skew_solve
     prefix5_r      <= level;
     blind_shift5_r <= blind_shift4_r;
     for (int k = 0; k < INTERLEAVES; k++) begin
-      directed5_r[k] <= directed4_r[k] + drift4_r[k];
+      directed5_r[k] <= clamp_near(directed4_r[k]);
+    end
+    for (int k = 0; k < INTERLEAVES; k++) begin
+      skew_drift_t scaled;
+      scaled = (multiple4_r[k>>DIGIT_BITS] <<< DIGIT_BITS) + multiple4_r[k&(DIGITS-1)]
+             + (skew_drift_t'(1) <<< (DRIFT_SHIFT - 1));
+      drift5_r[k] <= near_t'(scaled >>> DRIFT_SHIFT);
     end
   end
 
@@ -269,7 +304,9 @@ module gbk_cal_skew_solve
     for (int k = 1; k < INTERLEAVES; k++) begin
       skew_est_t est;
       if (directed_r[STAGES-2]) begin
-        est = clamp_est(directed5_r[k]);
+        near_sum_t directed_sum;
+        directed_sum = near_sum_t'(directed5_r[k]) + near_sum_t'(drift5_r[k]);
+        est = clamp_est(skew_value_t'(directed_sum));
       end else begin
         est = clamp_est(skew_value_t'(prefix5_r[k-1]) >>> blind_shift5_r);
       end
