@@ -574,9 +574,12 @@ Decision-directed without drift removal     +300   0.264 ps       0.226 ps      
 The decision-directed form meets the 0.2 ps target at both gains, and its
 floor of about 0.07 ps includes the 0.043 ps rms quantization of the delay
 code. Without the drift removal it misses the target at 300 ppm. The study
-starts the decision-directed form at once, while the block reaches it only
-after CDR lock and adaptation, so the figures at 65,536 cycles are a lower
-bound for the calibration test.
+starts the decision-directed form at once and with an MMSE equalizer, while
+the block reaches it only after CDR lock and with the taps in force, so the
+figures at 65,536 cycles are a lower bound for the calibration test. The
+taps in force need not be adapted, because the intersymbol interference
+that they leave is the same for every interleave and cancels against
+interleave 0.
 
 The blind form does not converge with 64 interleaves. The floor of about
 0.25 ps that was expected for it counted only the data noise. On this
