@@ -968,9 +968,12 @@ and ``sg`` at zero:
 Interleave ``k`` is above the offset bound when ``|po[k]| > 256 * OFS_BOUND``
 and above the gain bound when ``|pg[k]| > 256 * GAIN_BOUND``, so both bounds
 are in units of 1/16 of a trim code (CAL_BOUND). A heavily clipped
-interleave is above both bounds, and when ``T`` is 0 every interleave is
-above the gain bound. A window is below a loop's bound when none of its
-interleaves is above it.
+interleave is left out of the test, as it is left out of the update, so a
+sub-ADC held at full scale does not keep the other interleaves from
+settling. A window is below a loop's bound when none of its other
+interleaves is above it. A window in which every interleave is heavily
+clipped is above both bounds, and a window with ``T`` of 0 is above the
+gain bound.
 
 A loop judges every kept window whose pass runs to its end, if the loop's
 enable is set in every cycle from ``e+5`` to ``e+I+4``. At the end of cycle

@@ -321,7 +321,7 @@ module gbk_cal_og
     heavy_r    <= product_heavy_r;
     ofs_step_r <= clamp_step(GAIN_WIDE_BITS'(ofs_scaled >>> ofs_amount));
     diff_r     <= diff_nxt;
-    ofs_above_r <= product_heavy_r || ofs_whole > ofs_bound || ofs_whole < -ofs_bound;
+    ofs_above_r <= count == '0 || (!product_heavy_r && (ofs_whole > ofs_bound || ofs_whole < -ofs_bound));
   end
 
   // The gain shift is registered a cycle ahead of the scale stage, from the
@@ -414,8 +414,8 @@ module gbk_cal_og
     scale_gain_step_r               <= step_t'(gain_shifted);
     scale_gain_limit_r              <= {gain_shifted > STEP_HIGH, gain_shifted < STEP_LOW};
     scale_above_r[LOOP_OFFSET] <= ofs_above_r;
-    scale_above_r[LOOP_GAIN]   <= heavy_r || total == '0 || gain_whole > gain_bound
-                                || gain_whole < -gain_bound;
+    scale_above_r[LOOP_GAIN]   <= total == '0
+                                || (!heavy_r && (gain_whole > gain_bound || gain_whole < -gain_bound));
   end
 
   // ---------------------------------------------------------------------------
@@ -432,7 +432,8 @@ module gbk_cal_og
   // Settle test
   // ---------------------------------------------------------------------------
   // A loop has settled when the largest correction of each of two judged
-  // windows in a row, before the loop gain, lies within its bound. A loop
+  // windows in a row, before the loop gain, lies within its bound. Heavily
+  // clipped interleaves are left out, as they are from the update. A loop
   // that is disabled during a pass marks the pass as above the bound, which
   // has the effect of not judging it, because disabling has already
   // cleared the loop's settled bit and forgotten its last window.
