@@ -78,7 +78,7 @@ module gbk_cal_acc
   acc_t  [INTERLEAVES-1:0] acc_view;
   logic                    write_r;
   logic  [ INDEX_BITS-1:0] write_index_r;
-  (* keep *)acc_t                    write_acc_r    [WRITE_COPIES];
+  (* keep *)acc_t                    write_acc_r   [WRITE_COPIES];
   acc_t                    acc_old;
   wide_t                   acc_sum;
   acc_t                    acc_new;

@@ -295,14 +295,14 @@ module gbk_cal_og
   assign ofs_amount = OFS_AMOUNT_BITS'(o_win_log2) + OFS_AMOUNT_BITS'(shift_r[LOOP_OFFSET]);
   assign diff_nxt   = product_sum_r + product_carry_r - diff_t'(total);
 
-  logic                   read_r;
-  logic  [INDEX_BITS-1:0] index_r;
-  logic                   heavy_r;
-  step_t                  ofs_step_r;
-  diff_t                  diff_r;
-  logic                   ofs_above_r;
-  ofs_wide_t              ofs_whole;
-  ofs_wide_t              ofs_bound;
+  logic                       read_r;
+  logic      [INDEX_BITS-1:0] index_r;
+  logic                       heavy_r;
+  step_t                      ofs_step_r;
+  diff_t                      diff_r;
+  logic                       ofs_above_r;
+  ofs_wide_t                  ofs_whole;
+  ofs_wide_t                  ofs_bound;
 
   // Offset correction before the loop gain, against the settle bound
   assign ofs_whole = ofs_scaled >>> o_win_log2;
@@ -317,10 +317,10 @@ module gbk_cal_og
   end
 
   always_ff @(posedge i_clk) begin
-    index_r    <= read_index;
-    heavy_r    <= product_heavy_r;
+    index_r <= read_index;
+    heavy_r <= product_heavy_r;
     ofs_step_r <= clamp_step(GAIN_WIDE_BITS'(ofs_scaled >>> ofs_amount));
-    diff_r     <= diff_nxt;
+    diff_r <= diff_nxt;
     ofs_above_r <= count == '0 || (!product_heavy_r && (ofs_whole > ofs_bound || ofs_whole < -ofs_bound));
   end
 
@@ -340,7 +340,7 @@ module gbk_cal_og
   // selects for every fourth bit of the gain shifter, because one register
   // loaded with all the shifter's selects sat at the start of the stage.
   // keep stops synthesis from joining the copies back into one.
-  (* keep *) gain_amount_t gain_amount_r[AMOUNT_COPIES];
+  (* keep *)gain_amount_t gain_amount_r[AMOUNT_COPIES];
   gain_amount_t gain_lead_r;
 
   always_ff @(posedge i_clk) begin
@@ -387,14 +387,14 @@ module gbk_cal_og
   assign gain_whole = gain_scaled >>> gain_lead_r;
   assign gain_bound = gain_wide_t'(bound_r[LOOP_GAIN]) <<< SETTLE_BOUND_SHIFT;
 
-  logic                  scale_r;
-  logic [INDEX_BITS-1:0] scale_index_r;
-  logic                  scale_heavy_r;
-  logic                  scale_empty_r;
-  step_t                 scale_ofs_step_r;
-  step_t                 scale_gain_step_r;
-  logic [           1:0] scale_gain_limit_r;
-  logic [     LOOPS-1:0] scale_above_r;
+  logic                   scale_r;
+  logic  [INDEX_BITS-1:0] scale_index_r;
+  logic                   scale_heavy_r;
+  logic                   scale_empty_r;
+  step_t                  scale_ofs_step_r;
+  step_t                  scale_gain_step_r;
+  logic  [           1:0] scale_gain_limit_r;
+  logic  [     LOOPS-1:0] scale_above_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -407,12 +407,12 @@ module gbk_cal_og
   // The accumulator clamps by the limit flags, so the gain step is not
   // clamped here.
   always_ff @(posedge i_clk) begin
-    scale_index_r                   <= index_r;
-    scale_heavy_r                   <= heavy_r;
-    scale_empty_r                   <= total == '0;
-    scale_ofs_step_r                <= ofs_step_r;
-    scale_gain_step_r               <= step_t'(gain_shifted);
-    scale_gain_limit_r              <= {gain_shifted > STEP_HIGH, gain_shifted < STEP_LOW};
+    scale_index_r <= index_r;
+    scale_heavy_r <= heavy_r;
+    scale_empty_r <= total == '0;
+    scale_ofs_step_r <= ofs_step_r;
+    scale_gain_step_r <= step_t'(gain_shifted);
+    scale_gain_limit_r <= {gain_shifted > STEP_HIGH, gain_shifted < STEP_LOW};
     scale_above_r[LOOP_OFFSET] <= ofs_above_r;
     scale_above_r[LOOP_GAIN]   <= total == '0
                                 || (!heavy_r && (gain_whole > gain_bound || gain_whole < -gain_bound));

@@ -123,7 +123,7 @@ module gbk_cal_skew
   // ---------------------------------------------------------------------------
   skew_agree_t    [INTERLEAVES-1:0] agree;
   skew_dd_parts_t [INTERLEAVES-1:0] dd;
-  logic        [  DEC_DELAY-1:0] counted_r;
+  logic           [  DEC_DELAY-1:0] counted_r;
 
   gbk_cal_skew_blind #(
       .SYMBOLS(SYMBOLS)

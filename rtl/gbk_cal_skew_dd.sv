@@ -38,12 +38,12 @@ module gbk_cal_skew_dd
   // ---------------------------------------------------------------------------
   // The word is taken into registers before any arithmetic, because the
   // decisions come late in their cycle.
-  logic                    dec_valid_r;
-  logic                    dec_counted_r;
-  dec_t     [SYMBOLS-1:0]  dec_r;
-  sample_t  [SYMBOLS-1:0]  dec_y_r;
-  coef_t                   dfe_tap_r;
-  coef_t    [ LEVELS-1:0]  level_r;
+  logic                  dec_valid_r;
+  logic                  dec_counted_r;
+  dec_t    [SYMBOLS-1:0] dec_r;
+  sample_t [SYMBOLS-1:0] dec_y_r;
+  coef_t                 dfe_tap_r;
+  coef_t   [ LEVELS-1:0] level_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

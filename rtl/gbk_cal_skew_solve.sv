@@ -15,14 +15,14 @@ module gbk_cal_skew_solve
     input logic i_rst_n,
 
     // Window sums and settings, read in the close cycle
-    input logic                            i_start,
-    input logic                            i_directed,
-    input logic        [    LOG2_BITS-1:0] i_win_log2,
-    input logic signed [CDR_FREQ_BITS-1:0] i_cdr_freq,
-    input skew_agree_t [  INTERLEAVES-1:0] i_agree,
-    input skew_dd_parts_t [INTERLEAVES-1:0] i_dd,
-    input logic        [    LOG2_BITS-1:0] i_shift,
-    input logic        [              7:0] i_bound,
+    input logic                               i_start,
+    input logic                               i_directed,
+    input logic           [    LOG2_BITS-1:0] i_win_log2,
+    input logic signed    [CDR_FREQ_BITS-1:0] i_cdr_freq,
+    input skew_agree_t    [  INTERLEAVES-1:0] i_agree,
+    input skew_dd_parts_t [  INTERLEAVES-1:0] i_dd,
+    input logic           [    LOG2_BITS-1:0] i_shift,
+    input logic           [              7:0] i_bound,
 
     // Low in any cycle drops the solution in flight
     input logic i_run,
@@ -101,11 +101,11 @@ module gbk_cal_skew_solve
   // The decision-directed sum of interleave 0 is held in equal copies, each
   // read by an eighth of the differences, and keep stops synthesis from
   // joining them.
-  window_t      [INTERLEAVES-1:0] window1_r;
-  skew_total_t  [ SUM_GROUPS-1:0] group_r;
-  skew_dd_t     [INTERLEAVES-1:0] dd1_r;
-  (* keep *)skew_dd_t                     reference1_r [REFERENCE_COPIES];
-  logic signed  [CDR_FREQ_BITS-1:0] freq1_r;
+  window_t     [  INTERLEAVES-1:0] window1_r;
+  skew_total_t [   SUM_GROUPS-1:0] group_r;
+  skew_dd_t    [  INTERLEAVES-1:0] dd1_r;
+  (* keep *)skew_dd_t                        reference1_r[REFERENCE_COPIES];
+  logic signed [CDR_FREQ_BITS-1:0] freq1_r;
 
   always_ff @(posedge i_clk) begin
     window_t [INTERLEAVES-1:0] level;
@@ -148,7 +148,7 @@ module gbk_cal_skew_solve
   // interleave's adder. The total is held in equal copies, each read by a
   // quarter of the spacing sums, for the same reason.
   window_t      [INTERLEAVES-1:0] window2_r;
-  (* keep *)skew_total_t                    total_r    [TOTAL_COPIES];
+  (* keep *)skew_total_t                    total_r   [TOTAL_COPIES];
   skew_diff_t   [INTERLEAVES-1:0] diff2_r;
   skew_freq13_t                   freq13_r;
 
@@ -260,7 +260,7 @@ module gbk_cal_skew_solve
         level[k] = level[k] + level[k-(1<<l)];
       end
     end
-    prefix4_r <= level;
+    prefix4_r   <= level;
     directed4_r <= directed3_r;
     for (int j = 0; j < DIGITS; j++) begin
       multiple_t joined;

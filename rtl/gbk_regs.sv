@@ -242,7 +242,7 @@ module gbk_regs
   word_t cal_window;
   word_t cal_gain;
   word_t cal_floor;
-  word_t cal_skew_gear;
+  word_t skew_gear;
   word_t cal_bound;
   word_t cdr_ctrl;
   word_t cdr_lock;
@@ -255,7 +255,7 @@ module gbk_regs
   assign cal_window = cfg_r[CFG_CAL_WINDOW];
   assign cal_gain   = cfg_r[CFG_CAL_GAIN];
   assign cal_floor  = cfg_r[CFG_CAL_FLOOR];
-  assign cal_skew_gear = cfg_r[CFG_CAL_SKEW_GEAR];
+  assign skew_gear  = cfg_r[CFG_SKEW_GEAR];
   assign cal_bound  = cfg_r[CFG_CAL_BOUND];
   assign cdr_ctrl   = cfg_r[CFG_CDR_CTRL];
   assign cdr_lock   = cfg_r[CFG_CDR_LOCK];
@@ -267,7 +267,7 @@ module gbk_regs
   // Bits above the fields read zero and drive nothing
   logic unused_cfg_bits;
   assign unused_cfg_bits = ^{
-    cal_window[31:8], cal_gain[31:12], cal_skew_gear[31:16], cal_skew_gear[7:4], cal_bound[31:24],
+    cal_window[31:8], cal_gain[31:12], skew_gear[31:16], skew_gear[7:4], cal_bound[31:24],
     adapt_step[31:16], mon_ctrl[31:16], mon_ctrl[7:2],
     seq_ctrl[31:15], seq_ctrl[7:2], seq_ctrl[0]
   };
@@ -285,8 +285,8 @@ module gbk_regs
     o_cal_cfg.skew_shift = cal_gain[11:8];
     o_cal_cfg.win_floor = cal_floor[15:0];
     o_cal_cfg.sub_floor = cal_floor[31:16];
-    o_cal_cfg.fast_shift = cal_skew_gear[3:0];
-    o_cal_cfg.fast_windows = cal_skew_gear[15:8];
+    o_cal_cfg.fast_shift = skew_gear[3:0];
+    o_cal_cfg.fast_windows = skew_gear[15:8];
     o_cal_cfg.ofs_bound = cal_bound[7:0];
     o_cal_cfg.gain_bound = cal_bound[15:8];
     o_cal_cfg.skew_bound = cal_bound[23:16];

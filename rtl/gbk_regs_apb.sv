@@ -107,7 +107,7 @@ module gbk_regs_apb
       ADDR_CAL_GAIN:       return '{REG_CFG, REG_INDEX_BITS'(CFG_CAL_GAIN)};
       ADDR_CAL_FLOOR:      return '{REG_CFG, REG_INDEX_BITS'(CFG_CAL_FLOOR)};
       ADDR_CAL_STATUS:     return '{REG_CAL_STATUS, '0};
-      ADDR_CAL_SKEW_GEAR:  return '{REG_CFG, REG_INDEX_BITS'(CFG_CAL_SKEW_GEAR)};
+      ADDR_CAL_SKEW_GEAR:  return '{REG_CFG, REG_INDEX_BITS'(CFG_SKEW_GEAR)};
       ADDR_CAL_BOUND:      return '{REG_CFG, REG_INDEX_BITS'(CFG_CAL_BOUND)};
       ADDR_CDR_CTRL:       return '{REG_CFG, REG_INDEX_BITS'(CFG_CDR_CTRL)};
       ADDR_PI_CODE:        return '{REG_CFG, REG_INDEX_BITS'(CFG_PI_CODE)};
@@ -189,7 +189,7 @@ module gbk_regs_apb
     hits.cfg[CFG_CAL_WINDOW]  = at(addr, ADDR_CAL_WINDOW);
     hits.cfg[CFG_CAL_GAIN]    = at(addr, ADDR_CAL_GAIN);
     hits.cfg[CFG_CAL_FLOOR]   = at(addr, ADDR_CAL_FLOOR);
-    hits.cfg[CFG_CAL_SKEW_GEAR] = at(addr, ADDR_CAL_SKEW_GEAR);
+    hits.cfg[CFG_SKEW_GEAR]   = at(addr, ADDR_CAL_SKEW_GEAR);
     hits.cfg[CFG_CAL_BOUND]   = at(addr, ADDR_CAL_BOUND);
     hits.cfg[CFG_CDR_CTRL]    = at(addr, ADDR_CDR_CTRL);
     hits.cfg[CFG_CDR_LOCK]    = at(addr, ADDR_CDR_LOCK);

@@ -131,8 +131,8 @@ package gbk_regs_pkg;
   localparam int CFG_MON_LOL = 13;
   localparam int CFG_SEQ_CTRL = 14;
   localparam int CFG_SEQ_TIMEOUT = 15;
-  localparam int CFG_CAL_SKEW_GEAR = CFG_SEQ_TIMEOUT + SEQ_PHASES;
-  localparam int CFG_CAL_BOUND = CFG_CAL_SKEW_GEAR + 1;
+  localparam int CFG_SKEW_GEAR = CFG_SEQ_TIMEOUT + SEQ_PHASES;
+  localparam int CFG_CAL_BOUND = CFG_SKEW_GEAR + 1;
   localparam int CFG_REGS = CFG_CAL_BOUND + 1;
 
   typedef logic [APB_DATA_BITS-1:0] word_t;
@@ -176,7 +176,7 @@ package gbk_regs_pkg;
       CFG_MON_CTRL:    return '{bits: 32'h0000_FF03, reset: 32'h0000_0A00};
       CFG_MON_LOL:     return '{bits: 32'hFFFF_FFFF, reset: 32'hFFFF_FFFF};
       CFG_SEQ_CTRL:    return '{bits: 32'h0000_7F02, reset: 32'h0000_0000};
-      CFG_CAL_SKEW_GEAR: return '{bits: 32'h0000_FF0F, reset: 32'h0000_0401};
+      CFG_SKEW_GEAR:   return '{bits: 32'h0000_FF0F, reset: 32'h0000_0401};
       CFG_CAL_BOUND:   return '{bits: 32'h00FF_FFFF, reset: 32'h0030_8080};
       // SEQ_TIMEOUT[p]
       default:         return '{bits: 32'h00FF_FFFF, reset: seq_timeout_reset(index)};
