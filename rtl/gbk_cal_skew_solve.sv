@@ -43,7 +43,7 @@ module gbk_cal_skew_solve
   localparam int PREFIX_EARLY = PREFIX_AHEAD + (LOG2_I - PREFIX_AHEAD + 1) / 2;
   localparam int WINDOW_BITS = SKEW_AGREE_BITS + PREFIX_AHEAD;
   localparam int TOTAL_COPIES = INTERLEAVES / 4;
-  localparam int REFERENCE_COPIES = INTERLEAVES / 8;
+  localparam int HIGH_DIFF_BITS = SKEW_DD_BITS - SKEW_DD_LOW_BITS + 2;
   localparam int DRIFT_SHIFT = LOG2_S + SKEW_FREQ_FRAC + SKEW_DRIFT_GAIN_BITS - SKEW_EST_FRAC;
   localparam int DIGIT_BITS = 3;
   localparam int DIGITS = 1 << DIGIT_BITS;
@@ -98,13 +98,17 @@ module gbk_cal_skew_solve
   // The first levels of the running sum are taken on the agreements, over
   // stages 1 and 2, ahead of the total that every spacing term needs. Entry
   // k of window2_r sums the agreements k-15 to k (from 0 at the start).
-  // The decision-directed sum of interleave 0 is held in equal copies, each
-  // read by an eighth of the differences, and keep stops synthesis from
-  // joining them.
+  // D[k] - D[0] is formed from the parts of the sums: the low parts and the
+  // high parts with their carries are subtracted apart here, and the
+  // borrow of the low difference is taken into the high one in stage 2, so
+  // neither stage holds the full carry chain.
+  typedef logic signed [SKEW_DD_LOW_BITS:0] low_diff_t;
+  typedef logic signed [HIGH_DIFF_BITS-1:0] high_diff_t;
+
   window_t     [  INTERLEAVES-1:0] window1_r;
   skew_total_t [   SUM_GROUPS-1:0] group_r;
-  skew_dd_t    [  INTERLEAVES-1:0] dd1_r;
-  (* keep *)skew_dd_t                        reference1_r[REFERENCE_COPIES];
+  low_diff_t   [  INTERLEAVES-1:0] low_diff1_r;
+  high_diff_t  [  INTERLEAVES-1:0] high_diff1_r;
   logic signed [CDR_FREQ_BITS-1:0] freq1_r;
 
   always_ff @(posedge i_clk) begin
@@ -130,12 +134,9 @@ module gbk_cal_skew_solve
       group_r[g] <= sum;
     end
     for (int k = 0; k < INTERLEAVES; k++) begin
-      dd1_r[k] <= ((skew_dd_t'(i_dd[k].high) + skew_dd_t'(i_dd[k].carry)) <<< SKEW_DD_LOW_BITS)
-                | skew_dd_t'(i_dd[k].low);
-    end
-    for (int copy = 0; copy < REFERENCE_COPIES; copy++) begin
-      reference1_r[copy] <= ((skew_dd_t'(i_dd[0].high) + skew_dd_t'(i_dd[0].carry)) <<< SKEW_DD_LOW_BITS)
-                          | skew_dd_t'(i_dd[0].low);
+      low_diff1_r[k] <= low_diff_t'({1'b0, i_dd[k].low}) - low_diff_t'({1'b0, i_dd[0].low});
+      high_diff1_r[k] <= high_diff_t'(i_dd[k].high) + high_diff_t'(i_dd[k].carry)
+                       - high_diff_t'(i_dd[0].high) - high_diff_t'(i_dd[0].carry);
     end
     freq1_r <= i_cdr_freq;
   end
@@ -162,7 +163,10 @@ module gbk_cal_skew_solve
       total_r[copy] <= sum;
     end
     for (int k = 0; k < INTERLEAVES; k++) begin
-      diff2_r[k] <= skew_diff_t'(dd1_r[k]) - skew_diff_t'(reference1_r[k%REFERENCE_COPIES]);
+      high_diff_t high;
+      high = high_diff1_r[k] + (high_diff_t'(low_diff1_r[k]) >>> SKEW_DD_LOW_BITS);
+      diff2_r[k] <= (skew_diff_t'(high) <<< SKEW_DD_LOW_BITS)
+                  | skew_diff_t'(low_diff1_r[k][SKEW_DD_LOW_BITS-1:0]);
     end
     freq13_r <= skew_freq13_t'(SKEW_DRIFT_GAIN) * skew_freq13_t'(freq1_r);
   end
