@@ -500,8 +500,8 @@ codes would leave a dead band of several codes at the smaller loop gains.
 Cycle    Work
 =======  ==============================================================
 e+1      Copy of the agreement sums, totals of groups of eight pairs,
-         decision-directed sums joined from their parts, ``F``
-e+2      Total over all pairs, D[k] - D[0], 13 F
+         low and high parts of D[k] - D[0], ``F``
+e+2      Total over all pairs, D[k] - D[0] joined, 13 F
 e+3      Negated spacing terms SA - I A[j], scaled decision-directed
          sums, multiples 0 to 7 of 13 F
 e+4      First half of the running sum, multiples of 13 F joined
@@ -515,9 +515,9 @@ e+8      Accumulators updated, new delay codes on ``o_trim_delay``,
 
 The running sum is a log-depth prefix over the interleave pairs. Its first
 four levels are formed on the pair agreements in cycles ``e+1`` and ``e+2``,
-so that cycles ``e+4`` and ``e+5`` each add one level. The total, the sum of
-interleave 0 and the multiples of ``13 F`` are replicated, and the copies
-kept, to limit their fan-out. A serial pass like the offset and gain update
+so that cycles ``e+4`` and ``e+5`` each add one level. The total is
+replicated, and the copies and the multiples of ``13 F`` are kept, to limit
+their fan-out. A serial pass like the offset and gain update
 would take ``I`` cycles after the close, which the window restart does not
 leave. The decision-directed sums take the counted words seven cycles late,
 so the last words of a window fall into the next one. That costs less than
@@ -527,7 +527,9 @@ counted word.
 Each decision-directed sum is kept as a 14-bit low part, a high part and
 the carry of the last low addition, which the high part takes a cycle
 later, so no adder of the word path is wider than half the sum. The first
-solution stage joins the three. The sums cannot overflow, because the
+solution stage subtracts the parts of ``D[0]`` from those of every other
+sum, the low and the high parts apart, and the second takes the borrow of
+the low difference into the high one. The sums cannot overflow, because the
 largest term (about 3,800) over 2^15 words and the few that spill from the
 previous window stays below 2^27, so they need no clamp.
 
