@@ -33,17 +33,28 @@ module gbk_cal_skew_dd
 
   typedef logic signed [LEVEL_BITS-1:0] feedback_t;
 
+  // DFE feedback b * (2d - 3) for each previous decision d, formed from the
+  // set as it arrives and registered with the word
+  feedback_t [LEVELS-1:0] feedback;
+
+  always_comb begin
+    feedback[0] = -(feedback_t'(i_dec_set.dfe_tap) <<< 1) - feedback_t'(i_dec_set.dfe_tap);
+    feedback[1] = -feedback_t'(i_dec_set.dfe_tap);
+    feedback[2] = feedback_t'(i_dec_set.dfe_tap);
+    feedback[3] = (feedback_t'(i_dec_set.dfe_tap) <<< 1) + feedback_t'(i_dec_set.dfe_tap);
+  end
+
   // ---------------------------------------------------------------------------
   // Decisions, registered on arrival
   // ---------------------------------------------------------------------------
-  // The word is taken into registers before any arithmetic, because the
-  // decisions come late in their cycle.
-  logic                  dec_valid_r;
-  logic                  dec_counted_r;
-  dec_t    [SYMBOLS-1:0] dec_r;
-  sample_t [SYMBOLS-1:0] dec_y_r;
-  coef_t                 dfe_tap_r;
-  coef_t   [ LEVELS-1:0] level_r;
+  // The word is taken into registers before the arithmetic of its symbols,
+  // because the decisions come late in their cycle.
+  logic                    dec_valid_r;
+  logic                    dec_counted_r;
+  dec_t      [SYMBOLS-1:0] dec_r;
+  sample_t   [SYMBOLS-1:0] dec_y_r;
+  feedback_t [ LEVELS-1:0] feedback_r;
+  coef_t     [ LEVELS-1:0] level_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -56,10 +67,10 @@ module gbk_cal_skew_dd
   end
 
   always_ff @(posedge i_clk) begin
-    dec_r     <= i_dec;
-    dec_y_r   <= i_dec_y;
-    dfe_tap_r <= i_dec_set.dfe_tap;
-    level_r   <= i_dec_set.level;
+    dec_r      <= i_dec;
+    dec_y_r    <= i_dec_y;
+    feedback_r <= feedback;
+    level_r    <= i_dec_set.level;
   end
 
   logic unused_set;
@@ -81,18 +92,9 @@ module gbk_cal_skew_dd
   // ---------------------------------------------------------------------------
   // Error and decision slope per symbol
   // ---------------------------------------------------------------------------
-  dec_t        [ SYMBOLS:0] history;
-  feedback_t   [LEVELS-1:0] feedback;
-  skew_error_t [ TERMS-1:0] error;
-  skew_slope_t [ TERMS-1:0] slope;
-
-  // DFE feedback b * (2d - 3) for each previous decision d
-  always_comb begin
-    feedback[0] = -(feedback_t'(dfe_tap_r) <<< 1) - feedback_t'(dfe_tap_r);
-    feedback[1] = -feedback_t'(dfe_tap_r);
-    feedback[2] = feedback_t'(dfe_tap_r);
-    feedback[3] = (feedback_t'(dfe_tap_r) <<< 1) + feedback_t'(dfe_tap_r);
-  end
+  dec_t        [SYMBOLS:0] history;
+  skew_error_t [TERMS-1:0] error;
+  skew_slope_t [TERMS-1:0] slope;
 
   always_comb begin
     history[0] = carry_r;
@@ -101,7 +103,7 @@ module gbk_cal_skew_dd
     end
     for (int n = 0; n < TERMS; n++) begin
       error[n] = skew_error_t'(dec_y_r[n]) - skew_error_t'(level_r[dec_r[n]])
-               - skew_error_t'(feedback[history[n]]);
+               - skew_error_t'(feedback_r[history[n]]);
       slope[n] = skew_slope_t'({1'b0, history[n+2]}) - skew_slope_t'({1'b0, history[n]});
     end
   end
