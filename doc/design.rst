@@ -543,13 +543,14 @@ codes would leave a dead band of several codes at the smaller loop gains.
 Cycle    Work
 =======  ==============================================================
 e+1      Copy of the agreement sums, totals of groups of eight pairs,
-         decision-directed sums joined from their parts, ``F``
-e+2      Total over all pairs, D[k] - D[0], 13 F
+         low and high parts of D[k] - D[0], ``F``
+e+2      Total over all pairs, D[k] - D[0] joined, 13 F
 e+3      Negated spacing terms SA - I A[j], scaled decision-directed
          sums, multiples 0 to 7 of 13 F
-e+4      First half of the running sum, drift term of every interleave
-e+5      Second half of the running sum, decision-directed estimate
-e+6      Blind estimate, choice of form, clamp
+e+4      First half of the running sum, multiples of 13 F joined
+e+5      Second half of the running sum, drift term of every interleave
+e+6      Blind estimate, decision-directed estimate with its drift,
+         choice of form, clamp
 e+7      Step scaled by the loop gain, bound check of every estimate
 e+8      Accumulators updated, new delay codes on ``o_trim_delay``,
          settled bit written
@@ -557,9 +558,9 @@ e+8      Accumulators updated, new delay codes on ``o_trim_delay``,
 
 The running sum is a log-depth prefix over the interleave pairs. Its first
 four levels are formed on the pair agreements in cycles ``e+1`` and ``e+2``,
-so that cycles ``e+4`` and ``e+5`` each add one level. The total, the sum of
-interleave 0 and the multiples of ``13 F`` are replicated, and the copies
-kept, to limit their fan-out. A serial pass like the offset and gain update
+so that cycles ``e+4`` and ``e+5`` each add one level. The total is
+replicated, and the copies and the multiples of ``13 F`` are kept, to limit
+their fan-out. A serial pass like the offset and gain update
 would take ``I`` cycles after the close, which the window restart does not
 leave. The decision-directed sums take the counted words seven cycles late,
 so the last words of a window fall into the next one. That costs less than
@@ -569,14 +570,18 @@ counted word.
 Each decision-directed sum is kept as a 14-bit low part, a high part and
 the carry of the last low addition, which the high part takes a cycle
 later, so no adder of the word path is wider than half the sum. The first
-solution stage joins the three. The sums cannot overflow, because the
+solution stage subtracts the parts of ``D[0]`` from those of every other
+sum, the low and the high parts apart, and the second takes the borrow of
+the low difference into the high one. The sums cannot overflow, because the
 largest term (about 3,800) over 2^15 words and the few that spill from the
 previous window stays below 2^27, so they need no clamp.
 
 The spacing terms are negated where they are formed, so the blind estimate
 takes the running sum without a negation. With ``k`` written as ``8a+b``, the
 drift term of interleave ``k`` is 8 times multiple ``a`` plus multiple ``b``
-of ``13 F``, rounded, which keeps each of its two stages to one addition.
+of ``13 F``, rounded. The multiples leave cycle ``e+3`` in carry-save form
+and are joined in the next stage, so that no stage of the drift holds more
+than one carry chain.
 
 The gear count and the shift it selects are formed in the close cycle from
 registers, and the shift and the settle bound are held for the solution.
@@ -614,9 +619,12 @@ Decision-directed without drift removal     +300   0.264 ps       0.226 ps      
 The decision-directed form meets the 0.2 ps target at both gains, and its
 floor of about 0.07 ps includes the 0.043 ps rms quantization of the delay
 code. Without the drift removal it misses the target at 300 ppm. The study
-starts the decision-directed form at once, while the block reaches it only
-after CDR lock and adaptation, so the figures at 65,536 cycles are a lower
-bound for the calibration test.
+starts the decision-directed form at once and with an MMSE equalizer, while
+the block reaches it only after CDR lock and with the taps in force, so the
+figures at 65,536 cycles are a lower bound for the calibration test. The
+taps in force need not be adapted, because the intersymbol interference
+that they leave is the same for every interleave and cancels against
+interleave 0.
 
 The blind form does not converge with 64 interleaves. The floor of about
 0.25 ps that was expected for it counted only the data noise. On this

@@ -15,14 +15,14 @@ module gbk_cal_skew_solve
     input logic i_rst_n,
 
     // Window sums and settings, read in the close cycle
-    input logic                            i_start,
-    input logic                            i_directed,
-    input logic        [    LOG2_BITS-1:0] i_win_log2,
-    input logic signed [CDR_FREQ_BITS-1:0] i_cdr_freq,
-    input skew_agree_t [  INTERLEAVES-1:0] i_agree,
-    input skew_dd_parts_t [INTERLEAVES-1:0] i_dd,
-    input logic        [    LOG2_BITS-1:0] i_shift,
-    input logic        [              7:0] i_bound,
+    input logic                               i_start,
+    input logic                               i_directed,
+    input logic           [    LOG2_BITS-1:0] i_win_log2,
+    input logic signed    [CDR_FREQ_BITS-1:0] i_cdr_freq,
+    input skew_agree_t    [  INTERLEAVES-1:0] i_agree,
+    input skew_dd_parts_t [  INTERLEAVES-1:0] i_dd,
+    input logic           [    LOG2_BITS-1:0] i_shift,
+    input logic           [              7:0] i_bound,
 
     // Low in any cycle drops the solution in flight
     input logic i_run,
@@ -43,7 +43,7 @@ module gbk_cal_skew_solve
   localparam int PREFIX_EARLY = PREFIX_AHEAD + (LOG2_I - PREFIX_AHEAD + 1) / 2;
   localparam int WINDOW_BITS = SKEW_AGREE_BITS + PREFIX_AHEAD;
   localparam int TOTAL_COPIES = INTERLEAVES / 4;
-  localparam int REFERENCE_COPIES = INTERLEAVES / 8;
+  localparam int HIGH_DIFF_BITS = SKEW_DD_BITS - SKEW_DD_LOW_BITS + 2;
   localparam int DRIFT_SHIFT = LOG2_S + SKEW_FREQ_FRAC + SKEW_DRIFT_GAIN_BITS - SKEW_EST_FRAC;
   localparam int DIGIT_BITS = 3;
   localparam int DIGITS = 1 << DIGIT_BITS;
@@ -53,9 +53,6 @@ module gbk_cal_skew_solve
   typedef logic [LOG2_BITS:0] shift_wide_t;
   typedef logic [WINDOW_BITS-1:0] window_t;
 
-  // A multiple of 13 F is formed at its own width, three bits above 13 F,
-  // and only then widened, which keeps its carry chain short
-  typedef logic signed [SKEW_FREQ13_BITS+DIGIT_BITS-1:0] skew_multiple_t;
 
   // Spacing terms in the window sum of entry j
   function automatic int window_terms(int j);
@@ -101,14 +98,18 @@ module gbk_cal_skew_solve
   // The first levels of the running sum are taken on the agreements, over
   // stages 1 and 2, ahead of the total that every spacing term needs. Entry
   // k of window2_r sums the agreements k-15 to k (from 0 at the start).
-  // The decision-directed sum of interleave 0 is held in equal copies, each
-  // read by an eighth of the differences, and keep stops synthesis from
-  // joining them.
-  window_t      [INTERLEAVES-1:0] window1_r;
-  skew_total_t  [ SUM_GROUPS-1:0] group_r;
-  skew_dd_t     [INTERLEAVES-1:0] dd1_r;
-  (* keep *)skew_dd_t                     reference1_r [REFERENCE_COPIES];
-  logic signed  [CDR_FREQ_BITS-1:0] freq1_r;
+  // D[k] - D[0] is formed from the parts of the sums: the low parts and the
+  // high parts with their carries are subtracted apart here, and the
+  // borrow of the low difference is taken into the high one in stage 2, so
+  // neither stage holds the full carry chain.
+  typedef logic signed [SKEW_DD_LOW_BITS:0] low_diff_t;
+  typedef logic signed [HIGH_DIFF_BITS-1:0] high_diff_t;
+
+  window_t     [  INTERLEAVES-1:0] window1_r;
+  skew_total_t [   SUM_GROUPS-1:0] group_r;
+  low_diff_t   [  INTERLEAVES-1:0] low_diff1_r;
+  high_diff_t  [  INTERLEAVES-1:0] high_diff1_r;
+  logic signed [CDR_FREQ_BITS-1:0] freq1_r;
 
   always_ff @(posedge i_clk) begin
     window_t [INTERLEAVES-1:0] level;
@@ -133,12 +134,9 @@ module gbk_cal_skew_solve
       group_r[g] <= sum;
     end
     for (int k = 0; k < INTERLEAVES; k++) begin
-      dd1_r[k] <= ((skew_dd_t'(i_dd[k].high) + skew_dd_t'(i_dd[k].carry)) <<< SKEW_DD_LOW_BITS)
-                | skew_dd_t'(i_dd[k].low);
-    end
-    for (int copy = 0; copy < REFERENCE_COPIES; copy++) begin
-      reference1_r[copy] <= ((skew_dd_t'(i_dd[0].high) + skew_dd_t'(i_dd[0].carry)) <<< SKEW_DD_LOW_BITS)
-                          | skew_dd_t'(i_dd[0].low);
+      low_diff1_r[k] <= low_diff_t'({1'b0, i_dd[k].low}) - low_diff_t'({1'b0, i_dd[0].low});
+      high_diff1_r[k] <= high_diff_t'(i_dd[k].high) + high_diff_t'(i_dd[k].carry)
+                       - high_diff_t'(i_dd[0].high) - high_diff_t'(i_dd[0].carry);
     end
     freq1_r <= i_cdr_freq;
   end
@@ -151,7 +149,7 @@ module gbk_cal_skew_solve
   // interleave's adder. The total is held in equal copies, each read by a
   // quarter of the spacing sums, for the same reason.
   window_t      [INTERLEAVES-1:0] window2_r;
-  (* keep *)skew_total_t                    total_r    [TOTAL_COPIES];
+  (* keep *)skew_total_t                    total_r   [TOTAL_COPIES];
   skew_diff_t   [INTERLEAVES-1:0] diff2_r;
   skew_freq13_t                   freq13_r;
 
@@ -165,7 +163,10 @@ module gbk_cal_skew_solve
       total_r[copy] <= sum;
     end
     for (int k = 0; k < INTERLEAVES; k++) begin
-      diff2_r[k] <= skew_diff_t'(dd1_r[k]) - skew_diff_t'(reference1_r[k%REFERENCE_COPIES]);
+      high_diff_t high;
+      high = high_diff1_r[k] + (high_diff_t'(low_diff1_r[k]) >>> SKEW_DD_LOW_BITS);
+      diff2_r[k] <= (skew_diff_t'(high) <<< SKEW_DD_LOW_BITS)
+                  | skew_diff_t'(low_diff1_r[k][SKEW_DD_LOW_BITS-1:0]);
     end
     freq13_r <= skew_freq13_t'(SKEW_DRIFT_GAIN) * skew_freq13_t'(freq1_r);
   end
@@ -188,12 +189,16 @@ module gbk_cal_skew_solve
   // last stage takes the running sum as it is. The sums cannot overflow.
   // Entry j holds the terms max(0, j-15) to j, that is min(j+1, 16) totals
   // less the agreements of window2_r.
-  // keep on the multiples of the drift gain: bits that two multiples share
-  // would otherwise be joined into single registers that load every
-  // interleave's adder.
+  // The multiples of the drift gain leave this stage in carry-save form, one
+  // 3:2 compression of the shifted copies of 13 F, so that their carry
+  // chain falls into the next stage. The two vectors are exact modulo the
+  // width of 7 * 13 F, which holds the true value. keep on the multiples:
+  // bits that two multiples share would otherwise be joined into single
+  // registers.
   (* keep *)skew_run_t   [INTERLEAVES-1:0] spacing_r;
   skew_value_t [INTERLEAVES-1:0] directed3_r;
-  (* keep *)skew_drift_t [     DIGITS-1:0] multiple_r;
+  (* keep *)skew_drift_t [     DIGITS-1:0] multiple_sum_r;
+  (* keep *)skew_drift_t [     DIGITS-1:0] multiple_carry_r;
 
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < INTERLEAVES; j++) begin
@@ -204,21 +209,50 @@ module gbk_cal_skew_solve
       directed3_r[k] <= skew_value_t'(diff2_r[k]) >>> (shift_wide_t'(log2_r[2]) + shift_wide_t'(SKEW_DD_SCALE) - shift_wide_t'(SKEW_EST_FRAC));
     end
     for (int j = 0; j < DIGITS; j++) begin
-      multiple_r[j] <= skew_drift_t'(skew_multiple_t'(j) * skew_multiple_t'(freq13_r));
+      skew_drift_t [DIGIT_BITS-1:0] row;
+      for (int b = 0; b < DIGIT_BITS; b++) begin
+        row[b] = ((j >> b) & 1) != 0 ? skew_drift_t'(freq13_r) <<< b : '0;
+      end
+      multiple_sum_r[j]   <= row[0] ^ row[1] ^ row[2];
+      multiple_carry_r[j] <= ((row[0] & row[1]) | (row[0] & row[2]) | (row[1] & row[2])) << 1;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Stages 4 and 5: running sum of the spacing terms
   // ---------------------------------------------------------------------------
-  // Interleave k = 8a + b takes its drift from 8 times multiple a plus
-  // multiple b, so no stage adds more than two terms and the rounding. The
-  // decision-directed estimate takes its drift in stage 5.
+  // The multiples are joined in stage 4, at the width of 7 * 13 F. Interleave
+  // k = 8a + b takes its drift in stage 5 from 8 times multiple a plus
+  // multiple b, rounded, and the decision-directed estimate takes the drift
+  // in stage 6.
+  localparam int MULTIPLE_BITS = SKEW_FREQ13_BITS + DIGIT_BITS;
+
+  typedef logic signed [MULTIPLE_BITS-1:0] multiple_t;
+
+  // The drift stays below 512 in magnitude, so a decision-directed sum that
+  // is clamped to +-16383 before the drift is added still clamps to the same
+  // estimate, and the last addition is only 17 bits wide.
+  localparam int NEAR_BITS = SKEW_EST_BITS + 2;
+  localparam int NEAR_LIMIT = 2 * SKEW_EST_LIMIT + 1;
+
+  typedef logic signed [NEAR_BITS-1:0] near_t;
+  typedef logic signed [NEAR_BITS:0] near_sum_t;
+
+  function automatic near_t clamp_near(skew_value_t value);
+    if (value > skew_value_t'(NEAR_LIMIT)) begin
+      return near_t'(NEAR_LIMIT);
+    end else if (value < -skew_value_t'(NEAR_LIMIT)) begin
+      return -near_t'(NEAR_LIMIT);
+    end
+    return near_t'(value);
+  endfunction
+
   skew_run_t   [INTERLEAVES-1:0] prefix4_r;
   skew_run_t   [INTERLEAVES-1:0] prefix5_r;
   skew_value_t [INTERLEAVES-1:0] directed4_r;
-  skew_value_t [INTERLEAVES-1:0] drift4_r;
-  skew_value_t [INTERLEAVES-1:0] directed5_r;
+  (* keep *)skew_drift_t [     DIGITS-1:0] multiple4_r;
+  near_t       [INTERLEAVES-1:0] drift5_r;
+  near_t       [INTERLEAVES-1:0] directed5_r;
   shift_wide_t                   blind_shift4_r;
   shift_wide_t                   blind_shift5_r;
 
@@ -230,13 +264,12 @@ module gbk_cal_skew_solve
         level[k] = level[k] + level[k-(1<<l)];
       end
     end
-    prefix4_r <= level;
+    prefix4_r   <= level;
     directed4_r <= directed3_r;
-    for (int k = 0; k < INTERLEAVES; k++) begin
-      skew_drift_t scaled;
-      scaled = (multiple_r[k>>DIGIT_BITS] <<< DIGIT_BITS) + multiple_r[k&(DIGITS-1)]
-             + (skew_drift_t'(1) <<< (DRIFT_SHIFT - 1));
-      drift4_r[k] <= skew_value_t'(scaled >>> DRIFT_SHIFT);
+    for (int j = 0; j < DIGITS; j++) begin
+      multiple_t joined;
+      joined = multiple_t'(multiple_sum_r[j]) + multiple_t'(multiple_carry_r[j]);
+      multiple4_r[j] <= skew_drift_t'(joined);
     end
     blind_shift4_r <= shift_wide_t'(log2_r[3]) + shift_wide_t'(LOG2_I) - shift_wide_t'(SKEW_BLIND_SCALE)
                     - shift_wide_t'(SKEW_EST_FRAC);
@@ -253,7 +286,13 @@ module gbk_cal_skew_solve
     prefix5_r      <= level;
     blind_shift5_r <= blind_shift4_r;
     for (int k = 0; k < INTERLEAVES; k++) begin
-      directed5_r[k] <= directed4_r[k] + drift4_r[k];
+      directed5_r[k] <= clamp_near(directed4_r[k]);
+    end
+    for (int k = 0; k < INTERLEAVES; k++) begin
+      skew_drift_t scaled;
+      scaled = (multiple4_r[k>>DIGIT_BITS] <<< DIGIT_BITS) + multiple4_r[k&(DIGITS-1)]
+             + (skew_drift_t'(1) <<< (DRIFT_SHIFT - 1));
+      drift5_r[k] <= near_t'(scaled >>> DRIFT_SHIFT);
     end
   end
 
@@ -269,7 +308,9 @@ module gbk_cal_skew_solve
     for (int k = 1; k < INTERLEAVES; k++) begin
       skew_est_t est;
       if (directed_r[STAGES-2]) begin
-        est = clamp_est(directed5_r[k]);
+        near_sum_t directed_sum;
+        directed_sum = near_sum_t'(directed5_r[k]) + near_sum_t'(drift5_r[k]);
+        est = clamp_est(skew_value_t'(directed_sum));
       end else begin
         est = clamp_est(skew_value_t'(prefix5_r[k-1]) >>> blind_shift5_r);
       end
