@@ -2317,7 +2317,7 @@ Phase  Name      Loops started                             Settled when
 0      Offset    Offset calibration                        CAL_STATUS.OFS_SETTLED
 1      Gain      Gain calibration                          CAL_STATUS.GAIN_SETTLED
 2      Skew      Skew estimator and the CDR                CAL_STATUS.SKEW_SETTLED
-3      CDR lock  The CDR, if phase 2 is skipped            The CDR's SETTLED state
+3      CDR lock  The CDR, if phase 2 is skipped            CDR_STATUS.SETTLED
 4      FFE       FFE taps and slicer levels                FFE and level loops settled
 5      DFE       DFE tap                                   DFE loop settled
 6      MLSE      Alpha, with the MLSE decisions switched   Alpha loop settled
@@ -2327,7 +2327,8 @@ Phase  Name      Loops started                             Settled when
 The skew phase enables the CDR on the coefficients in force, which are the
 reset set unless software has committed others, because the
 decision-directed skew form needs CDR lock. The CDR phase confirms lock and
-waits until the CDR has geared itself to tracking (SETTLED in section 11.5).
+waits until the CDR has geared itself to tracking (CDR_STATUS.SETTLED,
+section 11.5).
 A CDR that locked during the skew phase is not restarted. The CDR phase
 enables the CDR itself only when the skew phase is skipped. Phase 6 is
 treated as skipped in a build without the MLSE.
@@ -2373,8 +2374,8 @@ force, and after the sequence ends it keeps the last phase.
 
 The settle conditions are read as the status registers would return them in
 cycle ``c``. They are listed in the table below, with ``tracking[x]`` and
-``settled[x]`` the tracking and settled bits of adaptation loop ``x``
-(section 12).
+``settled[x]`` the bits ADAPT_STATUS.TRACKING and ADAPT_STATUS.SETTLED of
+adaptation loop ``x`` (section 12.4).
 
 =====  ===================================================================
 Phase  Settled in cycle ``c`` when
@@ -2382,7 +2383,7 @@ Phase  Settled in cycle ``c`` when
 0      CAL_STATUS.OFS_SETTLED is set
 1      CAL_STATUS.GAIN_SETTLED is set
 2      CAL_STATUS.SKEW_SETTLED is set
-3      The CDR's SETTLED bit is set
+3      CDR_STATUS.SETTLED is set
 4      ``settled[FFE]`` and ``settled[LEVELS]`` are set, and each of the two
        loops had ``tracking`` clear in at least one cycle from ``s+1`` to
        ``c-1``
