@@ -1231,11 +1231,12 @@ cycle ``e``, and the fields of CAL_GAIN and CAL_SKEW_GEAR taken in cycle
 
 .. code-block:: text
 
-   s = FAST_SHIFT    if GEAR_EN = 1 and c < FAST_WINDOWS
+   s = FAST_SHIFT    if GEAR_EN = 1, SKEW_DD = 1 and c < FAST_WINDOWS
    s = SKEW_SHIFT    otherwise
 
 With the reset values the first four updates use a shift of 1 and the later
-ones a shift of 2. The window length is not part of this schedule. The
+ones a shift of 2. The blind form always uses SKEW_SHIFT, because it does not
+converge at the fast gain (Grosbeak-RXDSP Microarchitecture, section 8.1). The window length is not part of this schedule. The
 windows come from section 9.3, and in a bring-up they are still short when
 the skew loop starts, because the gain loop has begun its own schedule only
 one phase before.

@@ -169,7 +169,8 @@ module gbk_cal_skew
   // Gear schedule
   // ---------------------------------------------------------------------------
   // The fast stage lasts for the first FAST_WINDOWS updates since the
-  // estimator was enabled. The count stops at its top.
+  // estimator was enabled, and only for the decision-directed form, because
+  // the blind form diverges at the fast gain. The count stops at its top.
   typedef logic [7:0] update_count_t;
 
   update_count_t update_count_r;
@@ -185,7 +186,7 @@ module gbk_cal_skew
     end
   end
 
-  assign fast  = i_cfg.gear_en && update_count_r < i_cfg.fast_windows;
+  assign fast  = i_cfg.gear_en && i_cfg.skew_dd && update_count_r < i_cfg.fast_windows;
   assign shift = fast ? i_cfg.fast_shift : i_cfg.skew_shift;
 
   // ---------------------------------------------------------------------------
