@@ -47,10 +47,9 @@ No.   Failing case                                    Severity  Fix             
       need 4.0 ps of correction against a 3.1 ps                (+-16 %).                                          gbk_tb_cal_gain_extreme_s16. make cal-residual runs
       range, and one interleave at -6 % gain among                                                                 both patterns at 128 symbols: the blind form misses
       others at +6 % needs 12.6 % against +-8 %.                                                                   skew; the decision-directed form at 0 and +-300 ppm
-                                                                                                                   meets all three targets with SKEW_SHIFT 2, except
-                                                                                                                   the skew pattern at -300 ppm where the CDR lost
-                                                                                                                   lock, and misses skew at the reset SKEW_SHIFT
-                                                                                                                   (misses listed in the README).
+                                                                                                                   with the reset gear meets all three targets in all
+                                                                                                                   nine runs, 65,536 cycles after its switch-on (skew
+                                                                                                                   0.053 to 0.063 ps, gain 0.25 to 0.33 %).
 5     A long run of one level inside an estimator     Serious   Adaptation checks the transition count of its own  gbk_tb_adapt_long_run_s16: eight runs of one level
       window let adaptation apply about 256                     captured word against a per-word floor.            during adaptation, every coefficient holds.
       updates before the window's count was known,
@@ -64,12 +63,12 @@ No.   Failing case                                    Severity  Fix             
 7     An MLSE swap at word W made W-1's traceback     Moderate  The warm-up and traceback spans are formed again   gbk_tb_mlse_commit_s16 and _s128: alpha and level
       use W's branch metrics and W's warm-up use                with the word's own references.                    commits during MLSE traffic, bit-exact against a
       W-1's, mixing sets within a word.                                                                            model that applies one set per word.
-8     Blind sign correlation of random PAM4 leaves    Serious   Skew accumulates from calibration start and        make skew-floor: decision-directed form 0.117 ps
-      a skew floor of 0.22 to 0.32 ps rms even                  switches to a decision-directed form once the      rms, blind form 0.99 ps. make cal-residual at 128
-      after 65,536 cycles.                                      CDR locks and the FFE adapts.                      symbols: blind form 1.30 ps, missed and listed;
-                                                                                                                   decision-directed form 0.056 to 0.093 ps in 8 of 9
-                                                                                                                   runs with SKEW_SHIFT 2, and 0.23 to 0.53 ps at the
-                                                                                                                   reset SKEW_SHIFT (listed).
+8     Blind sign correlation of random PAM4 leaves    Serious   The decision-directed form is used once the        make skew-floor: decision-directed form 0.117 ps
+      a skew floor of 0.22 to 0.32 ps rms even                  CDR locks. SKEW_DD is set at reset, so no blind    rms, blind form 0.99 ps. make cal-residual at 128
+      after 65,536 cycles.                                      estimate is applied, and a fast gear stage of      symbols: blind form 1.30 ps, missed and listed;
+                                                                four updates at a shift of 1 precedes tracking at  decision-directed form with the reset gear 0.053 to
+                                                                a shift of 2.                                      0.063 ps in 9 of 9 runs, counted from its switch-on.
+                                                                a shift of 2.
 
 9     An MLSE min-plus level was estimated at 1.8     Moderate  Four-way minimum by six parallel comparisons, and  Synthesis timing of the MLSE at full width (make
       to 2.5 ns, and the start-vector cycle                     start vectors built up the tree one level per      synth): every stage meets 2409 ps, worst +192 ps.
