@@ -362,7 +362,8 @@ static int log2_exact(int v) {
 static void solve(uint64_t cycle, const int64_t *estimates) {
   const regs_t *r = &gbk_m.r;
   int gear = (int)((r->cal_ctrl >> GEAR_EN_BIT) & 1);
-  int fast = gear && skew.updates < (int)((r->cal_skew_gear >> 8) & 0xFF);
+  int decision = (int)((r->cal_ctrl >> SKEW_DD_BIT) & 1);
+  int fast = gear && decision && skew.updates < (int)((r->cal_skew_gear >> 8) & 0xFF);
   int shift = fast ? (int)(r->cal_skew_gear & 15) : (int)((r->cal_gain >> 8) & 15);
   int64_t bound = (int64_t)((r->cal_bound >> 16) & 0xFF);
 
