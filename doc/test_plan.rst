@@ -416,10 +416,20 @@ Every test that checks held values also requires that the loops were seen to
 run, with the offset residual below three quarters of its start, so that it
 cannot pass on loops that never moved.
 
-The residual runs of ``make cal-residual`` (``dv/tests/cal_residual.txt``)
-take 65,536 cycles at 128 symbols with the reset settings of CAL_WINDOW and
-CAL_GAIN and check the targets of 0.25 LSB, 0.5 % and 0.2 ps rms. They are
-outside ``make ci`` and are listed below.
+The calibration target is checked by the runs of ``make cal-residual``
+(``dv/tests/cal_residual.txt``) named ``gbk_tb_cal_reset_*``. They bring the
+block up from reset with the sequencer, every register at its reset value,
+at 128 symbols and 0 and +-300 ppm, and take the residuals 65,536 cycles
+after the sequencer enables the offset loop. They are described with the
+bring-up tests in section 3.14, which also gives their figures.
+
+The other runs of ``make cal-residual`` are earlier measurements. Each
+enables its loops by CAL_CTRL writes and counts its 65,536 cycles from that
+write, so none of them measures the target as the datasheet states it. The
+figures below were taken on the datasheet as it stood before SKEW_DD was set
+at reset and before the skew gear, the settle test by converged estimates
+and the later calibration pass were introduced, and have not been taken
+again since. The blind runs are listed below.
 
 ================================  ==================================================
 Run                               Start errors and loops
@@ -1262,237 +1272,6 @@ synchronization on the third bad word by the resynchronization test. A model
 that takes a read from the access cycle instead of the setup cycle was caught
 by gbk_tb_seq_s16 and gbk_tb_mon_prbs_s16.
 
-3.13 Sequencer
---------------
-
-The reference model carries the sequencer of the interface datasheet,
-section 15: START, the phase rules in their order, the update count of
-phases 4 to 6, the enables it drives, SEQ_STATUS, STATUS bits 1 and 2, the
-two interrupt causes and both resets. The scoreboard compares every read of
-SEQ_STATUS, CAL_CTRL, ADAPT_CTRL and IRQ_STATUS, and ``o_irq`` in every cycle
-with both sequencer causes enabled, and ``o_pi_code`` in every cycle while
-the CDR phase runs. The test also checks the datasheet's values at the end
-of each sequence without the model. The tests are listed below.
-
-============================  ====================  ================================================
-Test                          Build                 Content
-============================  ====================  ================================================
-gbk_tb_seq_s16                S=16                  Only the FFE phase runs, with ADAPT_FLOOR
-                                                    written to 255, above the S-1 transitions of a
-                                                    word, so it cannot settle. With STOP_ON_TIMEOUT it
-                                                    stops in phase 4 with TIMED_OUT[4], DONE clear,
-                                                    SEQ_TIMEOUT set and ADAPT_CTRL.EN left set. A
-                                                    START and an ADAPT_CTRL write while busy have
-                                                    no effect on the sequence or the enable. Going
-                                                    on, it ends in phase 6 with DONE, SEQ_TIMEOUT
-                                                    and SEQ_DONE. Then the three calibration phases
-                                                    with timeouts of 200 cycles, every phase
-                                                    skipped, and the FFE phase completing with
-                                                    ADAPT_FLOOR at 2. A SKIP bit set for the FFE
-                                                    phase in force ends it with no status and
-                                                    drives ADAPT_CTRL.EN clear, and a timeout
-                                                    lowered in the phase ends it at once. The CDR
-                                                    phase from a quarter UI away completes on
-                                                    LOCKED and leaves CDR_CTRL.EN set, and a CDR
-                                                    phase of 40 cycles times out and stops. Four
-                                                    soft resets at random points of a sequence
-                                                    with every phase, a START during the reset
-                                                    and a read in the first cycle after it. Four
-                                                    hard resets at random points, two with a read
-                                                    held through the reset and two with a START
-                                                    whose setup phase is in the first cycle
-                                                    after it
-gbk_tb_seq_nomlse_s16         S=16, HAS_MLSE=0      As above, where the MLSE phase counts as
-                                                    skipped
-============================  ====================  ================================================
-
-A mutant of the model that settles phases 4 to 6 after 255 updates instead
-of 256 was run once by hand against gbk_tb_seq_s16.
-
-3.14 Bring-up
--------------
-
-The bring-up tests take the link from reset to counted PRBS traffic the way
-software does, with the sequencer of the interface datasheet, section 15,
-running every phase. They are classes of ``gbk_test_bringup_pkg`` on the
-same testbench, so the scoreboard compares every symbol, trim code, PI code,
-``o_irq`` and register read with the reference model in every cycle of the
-run.
-
-The channel model runs the 20 dB pulse with the amplitude, noise and jitter of
-the channel case (section 3.1), PRBS31Q data and the frequency offset of
-+PPM. Each sub-ADC gets offset, gain and skew errors drawn uniformly within
-+-6 LSB, +-6 % and +-2 ps, the start limits of section 3.8, and the block's
-trim outputs and PI code act on the channel model as in sections 3.8 and
-3.10. Valid gaps start in 2 % of the cycles and last up to three words.
-
-Software writes the registers listed below, then SEQ_CTRL with START set and
-no skip bit, and from then on only reads. Every other register keeps its
-reset value.
-
-==================  ==============================================================
-Register            Value
-==================  ==============================================================
-Coefficient set     Taps, cursor and DFE tap of the channel case, reset levels and
-                    thresholds, committed with every group
-ALPHA, MODE         With +MLSE, twice the DFE tap and MLSE_EN, in the same commit
-PI_CODE             Random, 0 to 127
-ADAPT_FLOOR         (S-1)/2
-SEQ_TIMEOUT[3]      4,000 cycles, the lock budget of section 3.10
-CDR_LOCK            AMBIG 15, DWELL and LIMIT at their reset values
-IRQ_ENABLE          SEQ_TIMEOUT and SEQ_DONE
-==================  ==============================================================
-
-The lock detector compares AMBIG with ``A * 2^W`` (interface datasheet,
-section 11.5), so at 16 symbols per word the reset value of 7 turns a word
-with a single ambiguous symbol into a bad one. The skew phase ends on the
-first update that moves no delay code by more than one code, which can
-leave 0.5 to 1.6 ps rms of sub-ADC skew, and with that skew and the reset
-AMBIG the CDR phase misses its 4,000 cycles in some runs. AMBIG 15 allows
-one ambiguous symbol in 16, the same share of a word at every width. The
-runs named ``_ambig7`` keep the reset value.
-
-The random PI code stands for a random phase between the far end and the
-sampling clock. The channel model's phase is the PI code plus the frequency
-ramp, so a random code is the same as a random channel phase, and the
-transmitted symbols stay aligned for the testbench's own count.
-
-SEQ_STATUS is read every 8 cycles until BUSY clears, and from the CDR phase
-on STATUS is read as well, for the cycle at which LOCKED first reads 1. Each
-phase is timed to within 12 cycles. The checks are listed below.
-
-==============  ==================================================================
-Check           Pass condition
-==============  ==================================================================
-Sequence        Every phase completed (phase 6 ends at once without the MLSE),
-                none timed out, DONE set, and BUSY clear within the sum of the
-                phase timeouts and 1,000 cycles
-End state       STATUS reads done and locked, the calibration, CDR and adaptation
-                enables are left set, IRQ_STATUS.SEQ_DONE is set and
-                SEQ_TIMEOUT is clear
-Calibration     Offset and gain residuals of section 3.8 below half their start.
-                The skew residual is reported only
-PRBS checker    MON_STATUS.0 reads 1 within 200 reads after MON_CTRL.EN and
-                PRBS_EN are written, and still reads 1 at the end
-Counters        Between a write of SNAPSHOT and CLEAR and a write of SNAPSHOT
-                +COUNT_WORDS words later, MON_BITS, MON_BERR and MON_SERR equal
-                the testbench's own count against the transmitted bits over the
-                same output words (interface datasheet, section 14.4), and
-                PRBS_ERR is set when a bit error was counted
-Error ratio     Symbol error ratio below 1e-4 over the counted words whose two
-                neighbours are valid
-Watchdog        +MAX_CYCLES of 450,000
-==============  ==================================================================
-
-A word next to a bubble is equalized with zeros in place of the missing
-neighbour (interface datasheet, section 3.2), so its edge symbols fail now and
-then on a clean channel. These words are counted by the checker and by the
-testbench alike, and they are left out of the error ratio only.
-
-The tests are listed below with the list that runs them. The runs at 16
-symbols count 4,000 words after the sequence, the run of ``make test`` at 128
-symbols 2,000, and the runs of ``make bringup``, which is outside ``make ci``,
-16,000 words each (about two million symbols).
-
-================================  ================  ======  ====  ============
-Test                              Build             Offset  Seed  List
-================================  ================  ======  ====  ============
-gbk_tb_bringup_s16_0ppm           S=16              0 ppm   501   make test
-gbk_tb_bringup_s16_p300           S=16              +300    502   make test
-gbk_tb_bringup_s16_m300           S=16              -300    503   make test
-gbk_tb_bringup_s16_m150           S=16              -150    504   make test
-gbk_tb_bringup_s16_p120_mlse      S=16, MLSE_EN     +120    505   make test
-gbk_tb_bringup_s16_m300_2         S=16              -300    507   make test
-gbk_tb_bringup_s16_m300_2_ambig7  S=16, AMBIG 7     -300    507   make test
-gbk_tb_bringup_s16_p240           S=16              +240    508   make test
-gbk_tb_bringup_s16_0ppm_2         S=16              0 ppm   509   make test
-gbk_tb_bringup_s16_0ppm_2_ambig7  S=16, AMBIG 7     0 ppm   509   make test
-gbk_tb_bringup_nomlse_m60         S=16, HAS_MLSE=0  -60     506   make test
-gbk_tb_bringup_s128_p300          S=128             +300    512   make test
-gbk_tb_bringup_s128_0ppm          S=128             0 ppm   511   make bringup
-gbk_tb_bringup_s128_m300          S=128             -300    513   make bringup
-gbk_tb_bringup_s128_m300_ambig7   S=128, AMBIG 7    -300    513   make bringup
-gbk_tb_bringup_s128_m150          S=128             -150    514   make bringup
-gbk_tb_bringup_s128_p150_mlse     S=128, MLSE_EN    +150    515   make bringup
-gbk_tb_bringup_s128_m210          S=128             -210    516   make bringup
-gbk_tb_bringup_s128_p60           S=128             +60     517   make bringup
-================================  ================  ======  ====  ============
-
-The plusargs of these tests are listed below.
-
-======================  ===========  ===================================================
-Plusarg                 Default      Meaning
-======================  ===========  ===================================================
-+PART=<1|2>             all          Even or odd half of the 40 acquisitions
-+ONLY=<n>               all          Acquisition n alone
-+HOLD=<n>               20000        Locked cycles measured per frequency offset
-+FIRST_POINT=<n>        0            Tracking from offset n of 0, +300 and -300 ppm
-+STEPS=<n>              64           Phase steps of the latency test
-+WINDOWS=<n>            4            Windows of 20,000 cycles per offset of the long
-                                     run with adaptation
-+CHAN_SEED=<n>          seed         Seed of the first channel restart
-+CDR_TRACE_FROM/TO      off          Prints the code and the phase error every cycle
-======================  ===========  ===================================================
-
-The design review rows that these tests cover are listed below. The timing
-of the detector and the loop filter (rows 1 and 11) is shown by synthesis.
-
-=====  ==================================  =================================================
-Row    Case                                Tests
-=====  ==================================  =================================================
-1      Sample-to-PI-code latency           gbk_tb_cdr_latency_s16, gbk_tb_cdr_latency_s128
-3      Soft reset while locked at a PI     gbk_tb_cdr_events_s16, gbk_tb_cdr_events_s128
-       code far from 0, PI code kept
-11     PI step clamp                       Every test of this section, every enabled cycle
-12     Phase held within 1/64 UI rms with  gbk_tb_cdr_adapt_phase_hold
-       FFE and DFE adaptation running
-13     Pull-in from +-300 ppm and any      gbk_tb_cdr_acquire_s16, gbk_tb_cdr_acquire_s128_1,
-       phase within 4,000 cycles           gbk_tb_cdr_acquire_s128_2
-17     20 invalid words at 300 ppm, no     gbk_tb_cdr_events_s16, gbk_tb_cdr_events_s128
-       slip
-=====  ==================================  =================================================
-
-The figures measured by these tests through the runner of ``make test`` are
-listed below.
-
-=======================================  ====================  ====================================
-Result                                   Figure                Test
-=======================================  ====================  ====================================
-Sample-to-PI-code latency                9 cycles, limit 10    gbk_tb_cdr_latency_s16, _s128
-Rms phase error, locked, 0 ppm           1/301 UI (S=16)       gbk_tb_cdr_track_s16
-Rms phase error, locked, +300 ppm        1/281 UI (S=16),      gbk_tb_cdr_track_s16, _s128
-                                         1/88 UI (S=128)
-Rms phase error, locked, -300 ppm        1/284 UI (S=16),      gbk_tb_cdr_track_s16, _s128
-                                         1/88 UI (S=128)
-PI code wraps in 20,000 cycles at        96 (S=16),            gbk_tb_cdr_track_s16, _s128
-+-300 ppm                                768 (S=128)
-Acquisitions locked within 4,000         40 of 40 (S=16),      gbk_tb_cdr_acquire_s16, _s128_1,
-cycles                                   30 of 40 (S=128)      _s128_2
-Longest lock among those in time         2,919 cycles (S=16),  gbk_tb_cdr_acquire_s16, _s128_1,
-                                         2,692 cycles (S=128)  _s128_2
-Slips after 20 invalid words at          0 in 6 runs at each   gbk_tb_cdr_events_s16, _s128
-+-300 ppm                                width
-Rms phase error with adaptation, worst   1/55 UI (S=16),       gbk_tb_cdr_adapt_phase_hold
-window of 20,000 cycles                  6 of 12 windows
-                                         above 1/64 UI
-=======================================  ====================  ====================================
-
-With adaptation running, the window figures range from 1/91 to 1/55 UI, with
-no slip and no symbol error. The adapted taps dither by one or two LSB around
-the case's values, and the optimum found from them ranged from -0.111 to
--0.067 UI over the run, against -0.101 UI for the case's taps. The test is
-listed as a known issue.
-
-At 128 symbols per word a word spans 0.038 UI of drift at 300 ppm, and that
-drift alone gives 0.011 UI rms over the symbols of a word, which is most of
-the 1/88 UI figure.
-
-The acquisitions that miss the budget are all at 128 symbols per word: every
-start at -150 ppm, one at -300 ppm and one at +150 ppm. They are listed as
-known issues. The figures were taken in the build without the link monitor,
-because the monitor's own assertion failed in every run of the default build
-when they were taken. The CDR is the same in both builds.
-
 3.11 Adaptation
 ---------------
 
@@ -1771,153 +1550,171 @@ by gbk_tb_seq_s16 and gbk_tb_mon_prbs_s16.
 --------------
 
 The reference model carries the sequencer of the interface datasheet,
-section 15: START, the phase rules in their order, the update count of
-phases 4 to 6, the enables it drives, SEQ_STATUS, STATUS bits 1 and 2, the
-two interrupt causes and both resets. The scoreboard compares every read of
-SEQ_STATUS, CAL_CTRL, ADAPT_CTRL and IRQ_STATUS, and ``o_irq`` in every cycle
-with both sequencer causes enabled, and ``o_pi_code`` in every cycle while
-the CDR phase runs. The test also checks the datasheet's values at the end
-of each sequence without the model. The tests are listed below.
+section 15: START, the phase rules in their order, the settle inputs of
+every phase as the status registers return them (the calibration settled
+bits, the CDR's SETTLED bit, and the settled and tracking bits of the
+adaptation loops), the enables and freeze bits it drives, the MLSE switch-on
+commit, SEQ_STATUS, STATUS bits 1 and 2, the two interrupt causes and both
+resets. The scoreboard compares every read, ``o_irq``, ``o_pi_code``, the
+trim ports and every output symbol with the model in every cycle, so a drive
+or a switch-on commit made a cycle early or late shows as a mismatch. The
+tests also check the datasheet's values at the end of each sequence without
+the model. They are listed below.
 
 ============================  ====================  ================================================
 Test                          Build                 Content
 ============================  ====================  ================================================
 gbk_tb_seq_s16                S=16                  Only the FFE phase runs, with ADAPT_FLOOR
                                                     written to 255, above the S-1 transitions of a
-                                                    word, so it cannot settle. With STOP_ON_TIMEOUT it
-                                                    stops in phase 4 with TIMED_OUT[4], DONE clear,
-                                                    SEQ_TIMEOUT set and ADAPT_CTRL.EN left set. A
-                                                    START and an ADAPT_CTRL write while busy have
-                                                    no effect on the sequence or the enable. Going
-                                                    on, it ends in phase 6 with DONE, SEQ_TIMEOUT
-                                                    and SEQ_DONE. Then the three calibration phases
-                                                    with timeouts of 200 cycles, every phase
-                                                    skipped, and the FFE phase completing with
-                                                    ADAPT_FLOOR at 2. A SKIP bit set for the FFE
+                                                    word, so its loops cannot settle. With
+                                                    STOP_ON_TIMEOUT it stops in phase 4 with
+                                                    TIMED_OUT[4], DONE clear, SEQ_TIMEOUT set and
+                                                    ADAPT_CTRL left as the phase drove it (0x1E41:
+                                                    EN set, FFE and level loops free, DFE and alpha
+                                                    frozen), CAL_CTRL and CDR_CTRL at their reset
+                                                    values. A START and an ADAPT_CTRL write while
+                                                    busy have no effect. Going on, it ends in phase
+                                                    6 with DONE, SEQ_TIMEOUT and SEQ_DONE. Then the
+                                                    three calibration phases with timeouts of 200
+                                                    cycles, which leave CDR_CTRL.EN set by the skew
+                                                    phase, every phase skipped, the FFE phase
+                                                    completing with ADAPT_FLOOR at 2, and the MLSE
+                                                    phase alone, whose first cycle sets MODE.MLSE_EN
+                                                    and commits the MODE group (MODE, ACT_MODE and
+                                                    SET_ID read back). A SKIP bit set for the FFE
                                                     phase in force ends it with no status and
-                                                    drives ADAPT_CTRL.EN clear, and a timeout
-                                                    lowered in the phase ends it at once. The CDR
-                                                    phase from a quarter UI away completes on
-                                                    LOCKED and leaves CDR_CTRL.EN set, and a CDR
-                                                    phase of 40 cycles times out and stops. Four
-                                                    soft resets at random points of a sequence
-                                                    with every phase, a START during the reset
-                                                    and a read in the first cycle after it. Four
-                                                    hard resets at random points, two with a read
-                                                    held through the reset and two with a START
-                                                    whose setup phase is in the first cycle
+                                                    drives every adaptation freeze bit set and EN
+                                                    clear (0x3F40), and a timeout lowered in the
+                                                    phase ends it at once. The CDR phase from a
+                                                    quarter UI away completes on the CDR's SETTLED
+                                                    bit, and a CDR phase of 40 cycles times out and
+                                                    stops. Four soft resets at random points of a
+                                                    sequence with every phase, a START during the
+                                                    reset and a read in the first cycle after it.
+                                                    Four hard resets at random points, two with a
+                                                    read held through the reset and two with a
+                                                    START whose setup phase is in the first cycle
                                                     after it
-gbk_tb_seq_nomlse_s16         S=16, HAS_MLSE=0      As above, where the MLSE phase counts as
-                                                    skipped
+gbk_tb_seq_nomlse_s16         S=16, HAS_MLSE=0      As above, where the MLSE phase is never run, so
+                                                    no switch-on is made and FRZ_ALPHA stays driven
+                                                    set
 ============================  ====================  ================================================
-
-A mutant of the model that settles phases 4 to 6 after 255 updates instead
-of 256 was run once by hand against gbk_tb_seq_s16.
 
 3.14 Bring-up
 -------------
 
-The bring-up tests take the link from reset to counted PRBS traffic the way
-software does, with the sequencer of the interface datasheet, section 15,
-running every phase. They are classes of ``gbk_test_bringup_pkg`` on the
-same testbench, so the scoreboard compares every symbol, trim code, PI code,
-``o_irq`` and register read with the reference model in every cycle of the
-run.
+The bring-up tests take the link from reset to counted PRBS traffic with the
+sequencer of the interface datasheet, section 15. Every register keeps its
+reset value. Software writes SEQ_CTRL with START set and no skip bit, and
+from then on only reads, so the tests run exactly the bring-up that the
+datasheet's targets assume. They are classes of ``gbk_test_bringup_pkg`` on
+the same testbench, so the scoreboard compares every symbol, trim code, PI
+code, ``o_irq`` and register read with the reference model in every cycle.
 
-The channel model runs the 20 dB pulse with the amplitude, noise and jitter of
-the channel case (section 3.1), PRBS31Q data and the frequency offset of
-+PPM. Each sub-ADC gets offset, gain and skew errors drawn uniformly within
-+-6 LSB, +-6 % and +-2 ps, the start limits of section 3.8, and the block's
-trim outputs and PI code act on the channel model as in sections 3.8 and
-3.10. Valid gaps start in 2 % of the cycles and last up to three words.
+The channel model runs the 20 dB pulse with the amplitude, noise and jitter
+of the channel case (section 3.1), PRBS31Q data and the frequency offset of
++PPM. Each sub-ADC gets offset, gain and skew errors drawn from the seed
+within +-6 LSB, +-6 % and +-2 ps, the start limits of section 3.8, or one of
+the patterns of review row 4 (+PATTERN). The block's trim outputs and PI
+code act on the channel model as in sections 3.8 and 3.10. Valid gaps start
+in 2 % of the cycles and last up to three words.
 
-Software writes the registers listed below, then SEQ_CTRL with START set and
-no skip bit, and from then on only reads. Every other register keeps its
-reset value.
+The phase between the far end and the sampling clock is drawn from the seed
+within +-0.35 UI and given to every sub-ADC as a common delay, because
+PI_CODE keeps its reset value. The residuals take skew against interleave 0,
+so the common delay drops out of them. The span keeps the CDR's optimum near
+-0.1 UI within half a UI of the channel's symbol alignment, which the
+testbench's own count relies on.
 
-==================  ==============================================================
-Register            Value
-==================  ==============================================================
-Coefficient set     Taps, cursor and DFE tap of the channel case, reset levels and
-                    thresholds, committed with every group
-ALPHA, MODE         With +MLSE, twice the DFE tap and MLSE_EN, in the same commit
-PI_CODE             Random, 0 to 127
-ADAPT_FLOOR         (S-1)/2
-SEQ_TIMEOUT[3]      4,000 cycles, the lock budget of section 3.10
-CDR_LOCK            AMBIG 15, DWELL and LIMIT at their reset values
-IRQ_ENABLE          SEQ_TIMEOUT and SEQ_DONE
-==================  ==============================================================
-
-The lock detector compares AMBIG with ``A * 2^W`` (interface datasheet,
-section 11.5), so at 16 symbols per word the reset value of 7 turns a word
-with a single ambiguous symbol into a bad one. The skew phase ends on the
-first update that moves no delay code by more than one code, which can
-leave 0.5 to 1.6 ps rms of sub-ADC skew, and with that skew and the reset
-AMBIG the CDR phase misses its 4,000 cycles in some runs. AMBIG 15 allows
-one ambiguous symbol in 16, the same share of a word at every width. The
-runs named ``_ambig7`` keep the reset value.
-
-The random PI code stands for a random phase between the far end and the
-sampling clock. The channel model's phase is the PI code plus the frequency
-ramp, so a random code is the same as a random channel phase, and the
-transmitted symbols stay aligned for the testbench's own count.
-
-SEQ_STATUS is read every 8 cycles until BUSY clears, and from the CDR phase
-on STATUS is read as well, for the cycle at which LOCKED first reads 1. Each
-phase is timed to within 12 cycles. The checks are listed below.
+SEQ_STATUS is read every 8 cycles until BUSY clears, and from the skew
+phase on, which enables the CDR, STATUS is read as well, for the cycle at
+which LOCKED first reads 1. Each phase is timed to within 12 cycles, and
+the lock time is counted from the last read before the skew phase, so it is
+an upper bound. The checks are listed below.
 
 ==============  ==================================================================
 Check           Pass condition
 ==============  ==================================================================
-Sequence        Every phase completed (phase 6 ends at once without the MLSE),
-                none timed out, DONE set, and BUSY clear within the sum of the
-                phase timeouts and 1,000 cycles
-End state       STATUS reads done and locked, the calibration, CDR and adaptation
-                enables are left set, IRQ_STATUS.SEQ_DONE is set and
+Sequence        Every phase completed within its reset timeout (phase 6 ends at
+                once without the MLSE), none timed out, DONE set, and BUSY clear
+                within the sum of the phase timeouts and 1,000 cycles
+CDR lock        STATUS.3 reads 1 within 4,000 cycles of CDR_CTRL.EN
+End state       STATUS reads done and locked, the calibration, CDR and
+                adaptation enables are left set and the adaptation freeze bits
+                clear (FRZ_ALPHA set without the MLSE), ACT_MODE.MLSE_EN is set
+                in a build with the MLSE, IRQ_STATUS.SEQ_DONE is set and
                 SEQ_TIMEOUT is clear
-Calibration     Offset and gain residuals of section 3.8 below half their start.
-                The skew residual is reported only
+Traffic         No symbol error over +COUNT_WORDS output words in the words
+                whose two neighbours are valid
 PRBS checker    MON_STATUS.0 reads 1 within 200 reads after MON_CTRL.EN and
-                PRBS_EN are written, and still reads 1 at the end
-Counters        Between a write of SNAPSHOT and CLEAR and a write of SNAPSHOT
+                PRBS_EN are written and still reads 1 at the end. Between a
+                write of SNAPSHOT and CLEAR and a write of SNAPSHOT
                 +COUNT_WORDS words later, MON_BITS, MON_BERR and MON_SERR equal
                 the testbench's own count against the transmitted bits over the
-                same output words (interface datasheet, section 14.4), and
-                PRBS_ERR is set when a bit error was counted
-Error ratio     Symbol error ratio below 1e-4 over the counted words whose two
-                neighbours are valid
-Watchdog        +MAX_CYCLES of 450,000
+                same output words (interface datasheet, section 14.4). In the
+                build without the monitor only the testbench's count is taken
+Watchdog        +MAX_CYCLES
 ==============  ==================================================================
 
 A word next to a bubble is equalized with zeros in place of the missing
-neighbour (interface datasheet, section 3.2), so its edge symbols fail now and
-then on a clean channel. These words are counted by the checker and by the
-testbench alike, and they are left out of the error ratio only.
+neighbour (interface datasheet, section 3.2), so its edge symbols can fail on
+a clean channel. These words are counted by the checker and by the testbench
+alike, and they are left out of the error count only.
 
-The tests of ``make test`` are listed below. The longer runs at 128 symbols,
-which count 16,000 words each, are in ``dv/tests/bringup.txt`` and run with
-``make bringup``, outside ``make ci``.
+The calibration residual runs use the same bring-up and take the residuals
+of section 3.8 65,536 cycles after the first cycle in which CAL_CTRL.OFS_EN
+is set, which is two cycles after the access phase of the START write
+(interface datasheet, sections 15.1 and 15.2), whatever phase the sequencer
+has reached by then. CAL_CTRL is read after START and must show OFS_EN set.
+Each run fails above 0.25 LSB, 0.5 % or 0.2 ps rms.
 
-===============================  ====================  =======  =====  ===========
-Test                             Build                 Offset   Seed   List
-===============================  ====================  =======  =====  ===========
-gbk_tb_bringup_s16_0ppm          S=16                  0 ppm    501    make test
-gbk_tb_bringup_s16_p300          S=16                  +300     502    make test
-gbk_tb_bringup_s16_m300          S=16                  -300     503    make test
-gbk_tb_bringup_s16_m150          S=16                  -150     504    make test
-gbk_tb_bringup_s16_p120_mlse     S=16, MLSE_EN         +120     505    make test
-gbk_tb_bringup_s16_m300_2        S=16                  -300     507    make test
-gbk_tb_bringup_s16_p240          S=16                  +240     508    make test
-gbk_tb_bringup_s16_0ppm_2        S=16                  0 ppm    509    make test
-gbk_tb_bringup_nomlse_m60        S=16, HAS_MLSE=0      -60      506    make test
-gbk_tb_bringup_s128_0ppm         S=128                 0 ppm    511    make bringup
-gbk_tb_bringup_s128_p300         S=128                 +300     512    make test
-gbk_tb_bringup_s128_m300         S=128                 -300     513    make bringup
-gbk_tb_bringup_s128_m150         S=128                 -150     514    make bringup
-gbk_tb_bringup_s128_p150_mlse    S=128, MLSE_EN        +150     515    make bringup
-gbk_tb_bringup_s128_m210         S=128                 -210     516    make bringup
-gbk_tb_bringup_s128_p60          S=128                 +60      517    make bringup
-===============================  ====================  =======  =====  ===========
+The corner tests use the settings that the sequencer leaves. The runs of
+one level start at 70, 15, 45, 85 and 95 % of a calibration window, placed
+by the model's window position, and last three sub-windows and a guard plus
+up to two windows. From one sub-window and a guard after the start to the
+end no trim port moves, the delay codes included, and every residue reads
+the same at both ends. The soft reset falls 50 to 450 cycles into the first
+adaptation phase. SEQ_STATUS reads zero in it, no trim port moves during it,
+the trims and residues read the same before and after it, and a new START
+must then complete every phase with the CDR locked within 4,000 cycles. The
+clip test holds one interleave at code 0 or 63 from before START. Its offset
+and gain trims never move, its residues stay zero, no saturation bit is set,
+and 65,536 cycles after the offset enable the other interleaves meet the
+offset and gain targets.
+
+The tests are listed below. The runs of ``make test`` are short. The runs
+at 128 symbols and the other offsets are in ``dv/tests/bringup.txt``
+(``make bringup``), and the calibration runs at 128 symbols in
+``dv/tests/cal_residual.txt`` (``make cal-residual``), both outside ``make
+ci``. None of their seeds was used to choose a setting.
+
+===================================  ====================  ========  ====  ==================
+Test                                 Build                 Offset    Seed  List
+===================================  ====================  ========  ====  ==================
+gbk_tb_bringup_s16_0ppm              S=16                  0 ppm     521   make test
+gbk_tb_bringup_s16_p300              S=16                  +300      522   make test
+gbk_tb_bringup_s16_m150              S=16                  -150      523   make test
+gbk_tb_bringup_nomlse_s16_m210       S=16, HAS_MLSE=0      -210      524   make test
+gbk_tb_bringup_nomon_s16_p150        S=16, HAS_MONITOR=0   +150      525   make test
+gbk_tb_cal_reset_residual_s16_p300   S=16                  +300      526   make test
+gbk_tb_seq_long_run_s16              S=16                  +100      531   make test
+gbk_tb_seq_soft_reset_s16            S=16                  -100      532   make test
+gbk_tb_seq_clip_s16                  S=16                  0 ppm     533   make test
+gbk_tb_bringup_s16_p150              S=16                  +150      551   make bringup
+gbk_tb_bringup_s16_p210              S=16                  +210      552   make bringup
+gbk_tb_bringup_s16_m210              S=16                  -210      553   make bringup
+gbk_tb_bringup_s16_m300              S=16                  -300      554   make bringup
+gbk_tb_bringup_s128_0ppm             S=128                 0 ppm     541   make bringup
+gbk_tb_bringup_s128_p150             S=128                 +150      542   make bringup
+gbk_tb_bringup_s128_m150             S=128                 -150      543   make bringup
+gbk_tb_bringup_s128_p210             S=128                 +210      544   make bringup
+gbk_tb_bringup_s128_m210             S=128                 -210      545   make bringup
+gbk_tb_bringup_s128_p300             S=128                 +300      546   make bringup
+gbk_tb_bringup_s128_m300             S=128                 -300      547   make bringup
+gbk_tb_cal_reset_*_s128              S=128                 0, +-300  341   make cal-residual
+                                                                     to
+                                                                     352
+===================================  ====================  ========  ====  ==================
 
 The plusargs of these tests are listed below.
 
@@ -1925,100 +1722,124 @@ The plusargs of these tests are listed below.
 Plusarg             Default      Meaning
 ==================  ===========  ==================================================
 +PPM=<ppm>          0            Frequency offset of the channel
-+MLSE               off          Commit MLSE_EN and ALPHA before START
-+COUNT_WORDS=<n>    2000         Words counted by the PRBS checker after the sequence
-+GAP_PCT=<p>        2            Chance in percent that a gap starts in a cycle
-+AMBIG=<n>          15           CDR_LOCK.AMBIG written before START
-+NO_SKEW            off          Sub-ADCs without skew error
++PATTERN=<p>        random       Start errors, as in section 3.8
++COUNT_WORDS=<n>    2000         Output words counted after the sequence
++CAL_CYCLES=<n>     65536        Cycles from the offset enable to the residuals
++CORNER=<c>         long_run     long_run, soft_reset or clip
 ==================  ===========  ==================================================
 
-The phases of the last runs are listed below in cycles, each from the first
-SEQ_STATUS read that showed it to the first read of the next phase. TO marks a
-phase that timed out, and without the MLSE the MLSE phase ends at once
-without status.
+The figures below were measured on the RTL of the calibration, the
+sequencer, the CDR with its frequency detector and the adaptation with its
+gears, each with its reference model, through the runners of ``make test``,
+``make cal-residual`` and ``make bringup``. Every run was bit-exact against
+the model, with no symbol, trim code, PI code, interrupt or read mismatch,
+so each failure below belongs to the loops as the interface datasheet
+specifies them.
 
-=================  ======  ======  =========  ========  =====  =====  =====  =======
-Run                Offset  Gain    Skew       CDR       FFE    DFE    MLSE   Total
-=================  ======  ======  =========  ========  =====  =====  =====  =======
-s16_0ppm           19,335  23,049  12,771     324       5,169  5,175  5,175  70,998
-s16_p300           19,371  23,022  8,460      2,052     5,151  5,193  5,139  68,388
-s16_m300           19,317  23,103  4,239      1,728     5,196  5,148  5,157  63,888
-s16_m150           19,290  23,094  4,266      456       5,157  5,229  5,166  62,658
-s16_p120_mlse      19,371  23,040  8,514      132       5,193  5,130  5,166  66,546
-s16_m300_2         19,443  23,067  4,284      2,376     5,130  5,139  5,130  64,569
-s16_m300_2_ambig7  19,443  23,067  4,284      4,008 TO  5,208  5,172  5,148  66,330
-s16_p240           19,299  22,986  4,230      768       5,160  5,139  5,157  62,739
-s16_0ppm_2         19,362  23,049  4,239      444       5,169  5,148  5,157  62,568
-s16_0ppm_2_ambig7  19,362  23,049  4,239      3,996 TO  5,160  5,148  5,130  66,084
-nomlse_m60         19,317  23,058  4,248      324       4,116  4,113  none   55,176
-s128_p300          20,046  23,796  4,248      4,008 TO  6,933  6,921  6,930  72,882
-s128_0ppm          20,091  23,805  65,538 TO  3,036     6,939  6,921  6,921  133,251
-s128_m300          20,046  23,832  4,248      2,652     6,921  6,930  6,921  71,550
-s128_m300_ambig7   20,046  23,832  4,248      2,652     6,921  6,930  6,921  71,550
-s128_m150          20,046  23,796  21,573     3,996 TO  6,936  6,924  6,924  90,195
-s128_p150_mlse     20,091  23,850  12,888     1,188     6,924  6,921  6,930  78,792
-s128_m210          20,037  23,778  34,542     3,996 TO  6,936  6,924  6,924  103,137
-s128_p60           20,091  23,814  30,159     660       6,921  6,921  6,930  95,496
-=================  ======  ======  =========  ========  =====  =====  =====  =======
+The residuals of the calibration runs of ``make cal-residual``, 65,536
+cycles after the offset enable, are listed below with the figure at START
+in parentheses. The last column gives the phases that had completed and
+those that had timed out by then. Every run was bit-exact against the
+model, with no symbol, trim code, PI code or read mismatch.
 
-The state after the same runs is listed below: the offset (LSB), gain (%) and
-skew (ps) residuals of section 3.8 when BUSY cleared, the bits counted by the
-checker between the two snapshots, the symbol errors of the checker and of
-the testbench's own count, and the symbol errors in the counted words clear of
-bubbles.
+=====================================  ============  ============  ============  ======================
+Run                                    Offset, LSB   Gain, %       Skew, ps      Phases at the snapshot
+=====================================  ============  ============  ============  ======================
+gbk_tb_cal_reset_random_ppm0_s128      0.058 (3.33)  0.275 (3.33)  0.056 (1.16)  done 0, 2, 3; 1 timed out
+gbk_tb_cal_reset_random_p300_s128      0.055 (3.72)  0.285 (3.45)  0.055 (2.00)  done 0, 1, 2, 3
+gbk_tb_cal_reset_random_m300_s128      0.053 (3.66)  0.306 (3.38)  0.051 (1.28)  done 0, 2, 3; 1 timed out
+gbk_tb_cal_reset_random2_ppm0_s128     0.058 (3.23)  0.527 (3.51)  0.060 (1.26)  done 0, 2, 3; 1 timed out
+gbk_tb_cal_reset_random2_p300_s128     0.057 (3.48)  0.247 (3.48)  0.064 (1.73)  done 0, 1, 2, 3
+gbk_tb_cal_reset_random2_m300_s128     0.051 (3.13)  0.298 (3.71)  0.064 (1.28)  done 0, 1, 2, 3
+gbk_tb_cal_reset_skew_ppm0_s128        0.056 (3.52)  0.325 (3.76)  0.068 (2.29)  done 0, 2, 3; 1 timed out
+gbk_tb_cal_reset_skew_p300_s128        0.055 (3.54)  0.319 (3.38)  0.060 (2.13)  done 0, 1, 2, 3
+gbk_tb_cal_reset_skew_m300_s128        0.052 (3.42)  0.286 (3.60)  0.068 (2.40)  done 0, 1, 2, 3
+gbk_tb_cal_reset_gain_ppm0_s128        0.054 (3.74)  0.318 (1.41)  0.075 (1.49)  done 0, 2, 3; 1 timed out
+gbk_tb_cal_reset_gain_p300_s128        0.050 (3.51)  0.301 (1.41)  0.065 (1.54)  done 0, 1, 2, 3
+gbk_tb_cal_reset_gain_m300_s128        0.054 (3.34)  0.250 (1.41)  0.056 (1.71)  done 0, 1, 2, 3
+Target                                 0.25          0.5           0.2         
+=====================================  ============  ============  ============  ======================
 
-=================  =====  ====  ====  =========  ==============  ===================  ======
-Run                LSB    %     ps    Bits       Symbol errors   Clear words          Result
-=================  =====  ====  ====  =========  ==============  ===================  ======
-s16_0ppm           0.040  1.68  0.94  128,192    12 / 12         0 in 61,328          Fail
-s16_p300           0.045  0.34  0.83  127,968    33 / 33         0 in 61,552          Pass
-s16_m300           0.064  0.47  1.09  128,128    23 / 23         0 in 61,856          Pass
-s16_m150           0.040  0.39  0.82  128,096    23 / 23         0 in 61,520          Pass
-s16_p120_mlse      0.081  0.32  1.32  128,160    7 / 7           0 in 61,792          Pass
-s16_m300_2         0.052  0.46  1.30  128,192    28 / 28         0 in 60,992          Pass
-s16_m300_2_ambig7  0.055  0.25  1.37  110,336    553 / 3428      3238 in 60,768       Fail
-s16_p240           0.082  0.27  1.64  128,096    20 / 20         0 in 61,248          Pass
-s16_0ppm_2         0.050  1.17  0.93  128,096    27 / 27         0 in 61,632          Pass
-s16_0ppm_2_ambig7  0.055  1.15  0.93  100,896    764 / 6043      5762 in 61,952       Fail
-nomlse_m60         0.031  0.44  0.48  128,064    20 / 20         0 in 61,728          Pass
-s128_p300          0.062  0.40  0.83  512,768    12 / 12         0 in 247,680         Fail
-s128_0ppm          0.039  1.24  1.61  4,096,512  85 / 85         0 in 1,968,384       Fail
-s128_m300          0.055  0.46  1.15  4,096,768  108 / 108       0 in 1,969,536       Pass
-s128_m300_ambig7   0.055  0.46  1.15  4,096,768  108 / 108       0 in 1,969,536       Pass
-s128_m150          0.056  0.24  0.68  3,345,920  99327 / 196139  189527 in 1,970,432  Fail
-s128_p150_mlse     0.059  0.36  0.54  4,097,280  26 / 26         0 in 1,974,144       Pass
-s128_m210          0.055  0.24  0.65  3,621,632  83748 / 129578  124996 in 1,974,144  Fail
-s128_p60           0.051  0.33  0.60  4,096,768  106 / 106       0 in 1,972,608       Pass
-=================  =====  ====  ====  =========  ==============  ===================  ======
+Eleven of the twelve runs meet all three targets. The random run at 0 ppm
+on seed 350 misses the gain target at 0.527 % rms and is listed as a known
+issue. At 0 ppm the gain phase times out in every run (SEQ_TIMEOUT[1] of
+13,124 cycles), and it does so once at -300 ppm. The decision-directed skew
+reaches 0.051 to 0.075 ps rms, and offset ends at 0.050 to 0.058 LSB rms.
+The run of ``make test`` at 16 symbols and +300 ppm
+(gbk_tb_cal_reset_residual_s16_p300) ends at 0.044 LSB, 0.262 % and 0.029
+ps rms.
 
-Every run was bit-exact against the model, with no symbol, trim code, PI code,
-interrupt or read mismatch, so each failure above belongs to the loops as the
-interface datasheet specifies them. The figures are summarized below.
+The phases of the bring-up runs are listed below in cycles, each to within
+12 cycles, with TO for a phase that timed out. Total runs from START to
+DONE, and Lock is the upper bound on the cycles from the CDR enable to the
+first read of STATUS.3 set.
 
-* The offset phase takes about 19,300 cycles at 16 symbols and 20,050 at 128,
-  twelve short windows and one of the tracking stage. The gain phase takes
-  about 23,050 and 23,800, one long window more, because the window that
-  starts as the offset phase ends has its length set by the offset loop
-  alone (interface datasheet, section 9.3).
-* The skew phase ends on its first update in 10 of the 19 runs (4,230 to
-  4,290 cycles) and leaves 0.5 to 1.6 ps rms of skew. At 0 ppm and 128 symbols it never
-  settles and times out, as the blind form does not converge at 64
-  interleaves (section 3.8). At 0 ppm the calibration runs at one sampling
-  phase, and the gain loop follows the remaining skew, to 1.68 % rms in
-  gbk_tb_bringup_s16_0ppm (0.33 % with +NO_SKEW).
-* With AMBIG 15 the CDR phase takes 132 to 2,376 cycles at 16 symbols. At 128
-  symbols it times out at +300 ppm (STATUS.3 reads 1 after 5,811 cycles), and
-  at -150 and -210 ppm, between two frequency presets, the loop never locks,
-  like the acquisitions of section 3.10. With the reset AMBIG both runs at 16
-  symbols time out and never hold lock, while the run at 128 symbols and -300
-  ppm locks exactly as with 15.
-* Each adaptation phase counts 256 updates, 20 cycles apart at 16 symbols with
-  the MLSE (the processing time of interface datasheet, section 12.1), 16
-  apart without it (N_LOG2 of 4) and 27 apart at 128 symbols.
-* Wherever the CDR held lock, every symbol error fell in a word next to a
-  bubble, and the checker's three counters equalled the testbench's. Where it
-  did not, the stream slips, the checker drops synchronization (interface
-  datasheet, section 14.3) and counts fewer bits than the testbench.
+=================  =========  =========  =========  =====  =========  =========  =========  =======  =====
+Run                Offset     Gain       Skew       CDR    FFE        DFE        MLSE       Total    Lock
+=================  =========  =========  =========  =====  =========  =========  =========  =======  =====
+s16_0ppm           1,641      6,543      21,339     0      7,695      7,704      7,704      52,626   144
+s16_p300           1,659      4,365      14,997     0      7,695      7,704      7,695      44,115   516
+s16_m150           1,650      4,356      14,955     0      7,686      7,686      7,704      44,037   780
+nomlse_s16_m210    1,650      5,490      13,872     9      6,183      6,165      skip       33,369   912
+nomon_s16_p150     1,659      4,347      10,767     0      7,713      7,704      7,704      39,894   264
+s16_p150           1,668      4,383      10,728     9      7,704      7,695      7,713      39,900   144
+s16_p210           1,659      3,294      9,696      0      7,695      7,713      7,731      37,788   516
+s16_m210           1,668      4,338      10,698     0      7,704      7,695      7,704      39,807   528
+s16_m300           1,659      5,427      18,204     0      7,713      7,686      7,704      48,393   1680
+s128_0ppm          1,821      11,403     25,911     0      65,538 TO  10,368     10,395     125,436  144
+s128_p150          1,812      9,216      19,461     0      65,538 TO  10,377     10,386     116,790  912
+s128_m150          1,821      13,122 TO  28,509     0      65,538 TO  10,395     10,386     129,771  1680
+s128_p210          2,433      11,898     25,941     0      65,538 TO  10,386     10,386     126,582  1416
+s128_m210          1,839      9,180      23,883     0      65,538 TO  10,359     10,386     121,185  528
+s128_p300          2,460      11,916     25,848     0      65,538 TO  13,842     10,377     129,981  1548
+s128_m300          1,839      9,153      23,763     9      65,529 TO  10,377     10,386     121,056  1164
+=================  =========  =========  =========  =====  =========  =========  =========  =======  =====
+
+The state after the same runs is listed below: the offset (LSB), gain (%)
+and skew (ps) residuals when BUSY cleared, the symbol errors of the PRBS
+checker and of the testbench over the counted words, the symbol errors in
+the counted words clear of bubbles, and the result.
+
+=================  =====  =====  =====  ===============  ==================  ======
+Run                LSB    %      ps     Symbol errors    Clear words         Result
+=================  =====  =====  =====  ===============  ==================  ======
+s16_0ppm           0.034  0.49   0.056  10 / 10          0 in 60,608         Pass
+s16_p300           0.042  0.40   0.061  6 / 6            0 in 61,248         Pass
+s16_m150           0.068  0.31   0.060  10 / 10          0 in 61,952         Pass
+nomlse_s16_m210    0.087  0.45   0.097  27 / 27          0 in 61,312         Pass
+nomon_s16_p150     0.078  0.18   0.051  none / 10        0 in 60,912         Pass
+s16_p150           0.105  0.35   0.050  5 / 5            0 in 61,536         Pass
+s16_p210           0.064  0.41   0.054  6 / 6            0 in 61,392         Pass
+s16_m210           0.055  0.34   0.049  5 / 5            0 in 61,456         Pass
+s16_m300           0.056  0.20   0.060  6 / 6            0 in 61,536         Pass
+s128_0ppm          0.051  0.29   0.061  20 / 20          0 in 1,971,712      Fail
+s128_p150          0.039  0.24   0.069  27 / 27          0 in 1,968,128      Fail
+s128_m150          0.046  0.28   0.056  23 / 23          0 in 1,966,848      Fail
+s128_p210          0.061  0.28   0.076  26 / 26          0 in 1,970,560      Fail
+s128_m210          0.048  0.26   0.063  20 / 20          0 in 1,969,024      Fail
+s128_p300          0.049  0.23   0.068  18 / 18          0 in 1,962,880      Fail
+s128_m300          0.043  0.26   0.064  12 / 12          0 in 1,969,408      Fail
+=================  =====  =====  =====  ===============  ==================  ======
+
+Every run at 16 symbols passes, in all three builds. At 128 symbols every
+run fails on the sequence check alone: the FFE phase times out after 65,536
+cycles in all seven runs, and at -150 ppm the gain phase times out as well.
+These runs are listed as known issues. The other phases complete, the CDR
+locks within 1,680 cycles of its enable against the budget of 4,000, and
+after the sequence every run carries its counted words with no symbol error
+in the words clear of bubbles. Every counted symbol error fell in a word
+next to a bubble, and the PRBS checker's three counters equal the
+testbench's in every build with the monitor.
+
+The corner tests of ``make test`` pass. In gbk_tb_seq_long_run_s16 the five
+runs of one level last 5,471 to 7,772 cycles, and no trim port, delay code
+or residue moves in them. In gbk_tb_seq_soft_reset_s16 the soft reset falls
+in the FFE phase, the trims and residues are kept, and the new START
+completes every phase with STATUS.3 read set at most 396 cycles after the
+CDR enable. In gbk_tb_seq_clip_s16 the other interleaves end at 0.055 LSB
+and 0.281 % rms 65,536 cycles after the offset enable. The skew and CDR
+phases time out there, as the datasheet requires, because no window with a
+heavily clipped interleave is solved (section 10.4).
 
 4. Coverage
 ===========
