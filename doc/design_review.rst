@@ -143,23 +143,25 @@ specification.
 ====  ==============================================  ========  =================================================  ===================================================
 No.   Failing case                                    Severity  Fix                                                Covering test or run
 ====  ==============================================  ========  =================================================  ===================================================
-18    Bring-up from reset: the FFE, DFE and MLSE      Serious   Each loop drops to its tracking step after a       Bring-up from reset at 128 and 16 symbols (make
-      phases ran at the acquisition step and ended              programmable count of updates and reports          test, make bringup): every phase ends settled
-      when few updates changed a code. Sign-sign                settled from a measure of the loop after the       within its timeout.
-      LMS keeps changing codes at any step, so                  drop, never from codes standing still.
-      every phase timed out and the loops stayed
-      at their acquisition steps.
+18    Bring-up from reset: the FFE, DFE and MLSE      Serious   Each loop drops to its tracking step after a       Bring-up from reset values with START only (make
+      phases ran at the acquisition step and ended              programmable count of updates and reports          test, make bringup): at 16 symbols every phase
+      when few updates changed a code. Sign-sign                settled from a measure of the loop after the       settles within its timeout in all nine runs, the
+      LMS keeps changing codes at any step, so                  drop, never from codes standing still.             no-MLSE and no-monitor builds included. At 128
+      every phase timed out and the loops stayed                                                                   symbols the FFE phase times out in all seven runs
+      at their acquisition steps.                                                                                  (listed). The CDR locks within 1,680 cycles of its
+                                                                                                                   enable, and no run counts a symbol error in words
+                                                                                                                   clear of bubbles.
 19    A coefficient whose optimum lies between two    Serious   A tracking mode chosen on the fixed-point model:   make adapt-snr with adaptation and the CDR running
       codes toggles between them with a duty cycle              see the adaptation section of the design           through the whole run; the locked runs with
       that encodes the optimum, at any step and                 document.                                          adaptation on.
       with any hysteresis, which cost about 0.7 dB
       of slicer SNR and moves the CDR's lock point.
 20    Decision-directed skew started after CDR lock   Serious   The skew phase enables the CDR with the reset      make cal-residual: residuals 65,536 cycles after
-      and FFE adaptation reached 0.2 ps 30,000 to               taps and runs the decision-directed loop, which    the sequencer enables the offset loop, at 128
-      45,000 cycles later, so counted from                      needs CDR lock only. The reset gain is the fast    symbols, from reset, at 0 and +-300 ppm.
-      calibration start it missed at 65,536 cycles,             starting gain, and the calibration phases are
-      and at the reset gain it missed even then.                budgeted in cycles.
-      With the FFE phase skipped it never started.
+      and FFE adaptation reached 0.2 ps 30,000 to               taps and runs the decision-directed loop, which    the sequencer enables the offset loop, from reset
+      45,000 cycles later, so counted from                      needs CDR lock only. The reset gain is the fast    at 128 symbols and 0 and +-300 ppm. Eleven of
+      calibration start it missed at 65,536 cycles,             starting gain, and the calibration phases are      twelve runs meet all three targets (skew 0.051 to
+      and at the reset gain it missed even then.                budgeted in cycles.                                0.075 ps); one at 0 ppm misses gain at 0.527 %
+      With the FFE phase skipped it never started.                                                                 (listed).
 21    A rotational frequency detector at -210 ppm     Serious   The product is normalized by running means of      make cdr-sweep over +-300 ppm every 10 ppm from
       and 128 symbols: the size of the D-E cross                the magnitudes of D and E, acquisition gains are   eight phases at 128 and 16 symbols; the
       product depends on taps, levels and channel,              kept until the windowed mean of D is near zero,    acquisition tests at 128 symbols.
