@@ -428,8 +428,11 @@ enables its loops by CAL_CTRL writes and counts its 65,536 cycles from that
 write, so none of them measures the target as the datasheet states it. The
 figures below were taken on the datasheet as it stood before SKEW_DD was set
 at reset and before the skew gear, the settle test by converged estimates
-and the later calibration pass were introduced, and have not been taken
-again since. The blind runs are listed below.
+and the later calibration pass were introduced. Of these runs only the nine
+decision-directed runs without +SKEW_SHIFT were taken again on the final
+RTL. All nine then meet the three targets, counted from their switch, with
+offset 0.059 to 0.071 LSB, gain 0.23 to 0.33 % and skew 0.048 to 0.070 ps
+rms. The blind runs are listed below.
 
 ================================  ==================================================
 Run                               Start errors and loops

@@ -694,7 +694,8 @@ package gbk_test_bringup_pkg;
         compare_ports("clipped interleave", held, 2, clipped);
       end
       poll_sequence(status, busy);
-      report_phases();
+      $display("bringup: SEQ_STATUS %h after 65,536 cycles (phase %0d, completed %b, timed out %b)",
+               status, status[2:0], status[14:8], status[22:16]);
       errors.take_snapshot("target");
       r = errors.residual(clipped);
       errors.report("of the other interleaves after 65,536 cycles", r);
