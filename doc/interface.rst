@@ -468,7 +468,10 @@ Shadow write after a commit                         Reaches the shadow only, unt
 TRIM or RES write while the owning estimator        Ignored. The field reads the live value
 is enabled
 PI_CODE write while the CDR is enabled              Ignored. The register reads the live code
-Enable write while the sequencer is busy            Ignored for the enables the sequencer drives (section 15)
+Enable or freeze write while the sequencer is       Ignored for the bits the sequencer drives (section 15.2)
+busy
+MLSE switch-on of the sequencer and an APB          One commit of both (section 15.3)
+commit, same cycle
 Write-one-to-clear and a new event on one bit,      The bit stays set
 same cycle
 ==================================================  ===========================================================
@@ -563,34 +566,41 @@ estimators own a trim or residue field while their enable is set (section
 7.2). TRIM and RES read the live values that drive the trim outputs and the
 correction.
 
-=======  ============  ======  ======  =======  =====================================================
-Addr     Register      Bits    Access  Reset    Field
-=======  ============  ======  ======  =======  =====================================================
-0x200    CAL_CTRL      0       RW      0        OFS_EN, offset estimator
-0x200    CAL_CTRL      1       RW      0        GAIN_EN, gain estimator
-0x200    CAL_CTRL      2       RW      0        SKEW_EN, skew estimator
-0x200    CAL_CTRL      3       RW      0        SKEW_DD, decision-directed skew only (section 10)
-0x200    CAL_CTRL      4       RW      1        GEAR_EN, gear shifting
-0x204    CAL_WINDOW    3:0     RW      12       WIN_LOG2, window of 2^K words, range 8..15
-0x204    CAL_WINDOW    7:4     RW      8        SUB_LOG2, sub-window of 2^K words, range 4..WIN_LOG2
-0x208    CAL_GAIN      3:0     RW      3        OFS_SHIFT, offset loop gain 2^-n
-0x208    CAL_GAIN      7:4     RW      3        GAIN_SHIFT, gain loop gain 2^-n
-0x208    CAL_GAIN      11:8    RW      3        SKEW_SHIFT, skew loop gain 2^-n (section 10.5)
-0x20C    CAL_FLOOR     15:0    RW      0x6000   Window transition density floor, 2^-16
-0x20C    CAL_FLOOR     31:16   RW      0x5000   Sub-window transition density floor, 2^-16
-0x210    CAL_STATUS    2:0     RO      0        Offset, gain and skew loops settled
-0x210    CAL_STATUS    3       RO      0        Last window discarded by the floor
-0x210    CAL_STATUS    10:8    W1C     0        Offset, gain and skew saturation, sticky
-0x1000   TRIM[k]       5:0     RW      0        Offset trim, at 0x1000 + 4k
-0x1000   TRIM[k]       13:8    RW      0        Gain trim
-0x1000   TRIM[k]       21:16   RW      0        Delay trim
-0x1100   RES[k]        7:0     RW      0        Fine offset residue, at 0x1100 + 4k
-0x1100   RES[k]        23:16   RW      0        Fine gain residue
-0x1200   CLIP[0]       31:0    W1C     0        Clip of interleaves 0..31, sticky
-0x1204   CLIP[1]       31:0    W1C     0        Clip of interleaves 32..63, sticky
-=======  ============  ======  ======  =======  =====================================================
+=======  ==============  ======  ======  =======  =====================================================
+Addr     Register        Bits    Access  Reset    Field
+=======  ==============  ======  ======  =======  =====================================================
+0x200    CAL_CTRL        0       RW      0        OFS_EN, offset estimator
+0x200    CAL_CTRL        1       RW      0        GAIN_EN, gain estimator
+0x200    CAL_CTRL        2       RW      0        SKEW_EN, skew estimator
+0x200    CAL_CTRL        3       RW      1        SKEW_DD, decision-directed skew only (section 10)
+0x200    CAL_CTRL        4       RW      1        GEAR_EN, gear shifting
+0x204    CAL_WINDOW      3:0     RW      12       WIN_LOG2, window of 2^K words, range 8..15
+0x204    CAL_WINDOW      7:4     RW      8        SUB_LOG2, sub-window of 2^K words, range 4..WIN_LOG2
+0x208    CAL_GAIN        3:0     RW      3        OFS_SHIFT, offset loop gain 2^-n
+0x208    CAL_GAIN        7:4     RW      3        GAIN_SHIFT, gain loop gain 2^-n
+0x208    CAL_GAIN        11:8    RW      2        SKEW_SHIFT, skew tracking loop gain 2^-n (section 10.5)
+0x20C    CAL_FLOOR       15:0    RW      0x6000   Window transition density floor, 2^-16
+0x20C    CAL_FLOOR       31:16   RW      0x5000   Sub-window transition density floor, 2^-16
+0x210    CAL_STATUS      2:0     RO      0        Offset, gain and skew loops settled
+0x210    CAL_STATUS      3       RO      0        Last window discarded by the floor
+0x210    CAL_STATUS      10:8    W1C     0        Offset, gain and skew saturation, sticky
+0x214    CAL_SKEW_GEAR   3:0     RW      1        FAST_SHIFT, skew fast-stage loop gain 2^-n
+0x214    CAL_SKEW_GEAR   15:8    RW      4        FAST_WINDOWS, updates in the skew fast stage
+0x218    CAL_BOUND       7:0     RW      0x80     OFS_BOUND, offset settle bound, 1/16 code
+0x218    CAL_BOUND       15:8    RW      0x80     GAIN_BOUND, gain settle bound, 1/16 code
+0x218    CAL_BOUND       23:16   RW      0x30     SKEW_BOUND, skew settle bound, 1/16 code
+0x1000   TRIM[k]         5:0     RW      0        Offset trim, at 0x1000 + 4k
+0x1000   TRIM[k]         13:8    RW      0        Gain trim
+0x1000   TRIM[k]         21:16   RW      0        Delay trim
+0x1100   RES[k]          7:0     RW      0        Fine offset residue, at 0x1100 + 4k
+0x1100   RES[k]          23:16   RW      0        Fine gain residue
+0x1200   CLIP[0]         31:0    W1C     0        Clip of interleaves 0..31, sticky
+0x1204   CLIP[1]         31:0    W1C     0        Clip of interleaves 32..63, sticky
+=======  ==============  ======  ======  =======  =====================================================
 
 CLIP[1] is mapped only when ``I > 32``. Bits of CLIP for ``k >= I`` read zero.
+The addresses 0x21C to 0x23C are reserved for calibration registers. They
+are not mapped, so an access to them completes as in section 2.4.
 
 8.5 CDR
 -------
@@ -707,7 +717,7 @@ The high words hold bits 47:32 of each 48-bit counter.
 -------------
 
 The sequencer registers are listed below. Phases are numbered 0 to 6 in the
-order offset, gain, skew, CDR lock, FFE, DFE and MLSE.
+order offset, gain, skew, CDR lock, FFE, DFE and MLSE (section 15).
 
 =======  ==============  ======  ======  ========  =================================================
 Addr     Register        Bits    Access  Reset     Field
@@ -720,8 +730,22 @@ Addr     Register        Bits    Access  Reset     Field
 0x604    SEQ_STATUS      4       RO      0         Done
 0x604    SEQ_STATUS      14:8    RO      0         Phase completed, one bit per phase
 0x604    SEQ_STATUS      22:16   RO      0         Phase timed out, one bit per phase
-0x620    SEQ_TIMEOUT[p]  23:0    RW      0x010000  Timeout of phase p in cycles, at 0x620 + 4p
+0x620    SEQ_TIMEOUT[0]  23:0    RW      0x0011C8  Timeout of the offset phase in cycles
+0x624    SEQ_TIMEOUT[1]  23:0    RW      0x003344  Timeout of the gain phase in cycles
+0x628    SEQ_TIMEOUT[2]  23:0    RW      0x00BAF4  Timeout of the skew phase in cycles
+0x62C    SEQ_TIMEOUT[3]  23:0    RW      0x001100  Timeout of the CDR lock phase in cycles
+0x630    SEQ_TIMEOUT[4]  23:0    RW      0x010000  Timeout of the FFE phase in cycles
+0x634    SEQ_TIMEOUT[5]  23:0    RW      0x010000  Timeout of the DFE phase in cycles
+0x638    SEQ_TIMEOUT[6]  23:0    RW      0x010000  Timeout of the MLSE phase in cycles
 =======  ==============  ======  ======  ========  =================================================
+
+The reset timeouts are the phase budgets of a bring-up from reset at 128
+symbols. The three calibration phases share the 65,536 cycles within which
+calibration must meet its target, counted from the cycle in which the
+sequencer enables the offset loop, in the split given in the
+Grosbeak-RXDSP Microarchitecture, section 5.6. The CDR lock phase allows the 4,000
+cycles within which the CDR must lock once enabled, and one lock detector
+window more for the change to tracking.
 
 8.9 Interrupt causes
 --------------------
@@ -781,8 +805,8 @@ word.
 
 Let ``c`` be the cycle in which the window's last word reaches the
 estimators. The window closes in cycle ``e = c+2``, the update pass of
-section 9.5 runs in cycles ``e+2`` to ``e+I+2``, and the next window begins
-with a restart in cycle ``e+I+3``. A restart also happens whenever the
+section 9.5 runs in cycles ``e+3`` to ``e+I+4``, and the next window begins
+with a restart in cycle ``e+I+5``. A restart also happens whenever the
 calibration becomes active again, and a cycle in which it is not active
 abandons the open window and any update pass that has not finished. The
 timing of windows depends on the valid words and the resets only, never on
@@ -888,9 +912,9 @@ still converge.
 ---------------
 
 The pass of a kept window visits the interleaves in order. Interleave ``k``
-is computed in cycle ``e+2+k``, and its accumulators take their new values at
-the end of cycle ``e+3+k``. The pass of a discarded window takes the same
-cycles and changes nothing.
+is computed in cycles ``e+3+k`` and ``e+4+k``, and its accumulators take
+their new values at the end of cycle ``e+5+k``. The pass of a discarded
+window takes the same cycles and changes nothing.
 
 The gain reference is formed over the ``n`` interleaves that are not heavily
 clipped, with ``T`` the sum of their ``ABS[k]`` and ``lead(T)`` the position
@@ -910,10 +934,10 @@ because ``T`` is normalized by ``2^(lead(T)+1)`` and not by itself. When
 ``T`` is 0 no gain update is made.
 
 An accumulator is updated only when its loop is live (section 9.6) in cycle
-``e+3+k``, the window is kept and interleave ``k`` is not heavily clipped.
+``e+5+k``, the window is kept and interleave ``k`` is not heavily clipped.
 When the unclamped sum lies outside the range, the clamped value is written
 and the loop's saturation bit in CAL_STATUS and IRQ_STATUS.CAL_SAT are set,
-so that reads return them set from cycle ``e+5+k`` (section 2.4).
+so that reads return them set from cycle ``e+7+k`` (section 2.4).
 
 9.6 Trim codes and residues
 ---------------------------
@@ -932,7 +956,7 @@ One trim step is 16 offset residue steps, exactly, and 20.48 gain residue
 steps, which the factor 41/8192 approximates to within 0.1 %.
 
 A loop is live in a cycle when its enable (CAL_CTRL.OFS_EN or GAIN_EN) is set
-in that cycle and in the one before. While its enable is set, the loop drives
+in that cycle and in the two before. While its enable is set, the loop drives
 its trim codes and residues and the register file stores them (section 7.2).
 In every cycle in which the loop is not live, its outputs equal the stored
 values, and at the end of that cycle its output registers and accumulators
@@ -944,10 +968,10 @@ are loaded from them:
    ACC_G = clamp(trim * 4096 + res * 200, -2^17, 2^17 - 1)
 
 The outputs therefore keep the stored values until the interleave's first
-update. An update written at the end of cycle ``e+3+k`` puts the new trim
-code on ``o_trim_offset`` or ``o_trim_gain`` from cycle ``e+4+k``. The new
-residue is applied at the end of cycle ``e+7+k``, if the loop is live in that
-cycle, so it reaches the words offered from cycle ``e+8+k`` on, the same
+update. An update written at the end of cycle ``e+5+k`` puts the new trim
+code on ``o_trim_offset`` or ``o_trim_gain`` from cycle ``e+6+k``. The new
+residue is applied at the end of cycle ``e+9+k``, if the loop is live in that
+cycle, so it reaches the words offered from cycle ``e+10+k`` on, the same
 words that the new trim code reaches. A residue always moves with this delay,
 whether or not its trim code changed.
 
@@ -967,32 +991,57 @@ Bit    Name          Value
 9      GAIN_SAT      A gain accumulator was clamped, sticky
 =====  ============  ==================================================
 
-A settled bit is written at the end of cycle ``e+I+2`` of every kept window
-whose pass ran to its end, for a loop whose enable is set in that cycle. It
-is set when the loop was in stage 3 in cycle ``e`` (or GEAR_EN was clear)
-and no trim code ``ACC >>> 12`` of the loop moved by more than one code in
-the pass, and cleared otherwise. It is also cleared in every cycle in which
-the loop's enable is clear, and by either reset. DISCARDED takes its new
-value in cycle ``e`` of every window, together with ``o_win_close``, and is
-clear in every cycle in which the calibration is not active.
+A settled bit tells that the loop has converged, which it judges from the
+largest correction that a window asks for. For interleave ``k`` of a window,
+the corrections before the gain shift are those of section 9.5 with ``so``
+and ``sg`` at zero:
+
+.. code-block:: text
+
+   po[k]   = (SUM[k] * 2^11) >>> L
+   pg[k]   = ((n * ABS[k] - T) * 2^20) >>> (lead(T) + 1)
+
+Interleave ``k`` is above the offset bound when ``|po[k]| > 256 * OFS_BOUND``
+and above the gain bound when ``|pg[k]| > 256 * GAIN_BOUND``, so both bounds
+are in units of 1/16 of a trim code (CAL_BOUND). A heavily clipped
+interleave is left out of the test, as it is left out of the update, so a
+sub-ADC held at full scale does not keep the other interleaves from
+settling. A window is below a loop's bound when none of its other
+interleaves is above it. A window in which every interleave is heavily
+clipped is above both bounds, and a window with ``T`` of 0 is above the
+gain bound.
+
+A loop judges every kept window whose pass runs to its end, if the loop's
+enable is set in every cycle from ``e+5`` to ``e+I+4``. At the end of cycle
+``e+I+4`` its settled bit is set when the window and the window that the
+loop judged before it are both below the bound, and cleared otherwise. In
+every cycle in which the loop's enable is clear, and at either reset, the
+settled bit is cleared and the loop forgets its judged windows, so it needs
+two more below the bound. A discarded window, and a pass that is abandoned,
+leave the settled bit and the judged windows as they were. The gear stage
+plays no part in the test.
+
+DISCARDED takes its new value in cycle ``e`` of every window, together with
+``o_win_close``, and is clear in every cycle in which the calibration is not
+active.
 
 9.8 Settings, enables and resets
 --------------------------------
 
 WIN_LOG2, SUB_LOG2, both floors and GEAR_EN are taken in the restart cycle
-of a window and hold for the whole window. The shifts of CAL_GAIN and
-GEAR_EN are taken in cycle ``e`` for the window's pass.
+of a window and hold for the whole window. The shifts of CAL_GAIN, GEAR_EN,
+OFS_BOUND and GAIN_BOUND are taken in cycle ``e`` for the window's pass.
 
-Hard reset clears every accumulator, output register, count, stage and status
-bit, so the trims and residues start from zero. Soft reset makes the
+Hard reset clears every accumulator, output register, count, stage and
+status bit, so the trims and residues start from zero. Soft reset makes the
 calibration inactive, which abandons the open window and the unfinished part
-of a pass, and clears the stages, the settled bits and DISCARDED. It keeps the
-accumulators, the trim codes, the residues and any residue change that is
-waiting for its cycle. Clearing a loop's enable clears its stage and settled
-bit. The register file keeps the values that the loop's outputs take at the
-end of its last enabled cycle, including a trim update or residue change
-made in that cycle, and the loop starts again from those when it is enabled
-again.
+of a pass, and clears the stages, the settled bits, the judged windows and
+DISCARDED. It keeps the accumulators, the trim codes, the residues and any
+residue change that is waiting for its cycle. Clearing a loop's enable
+clears its stage and settled bit. The register file keeps the values that
+the loop's outputs take at the end of its last enabled cycle, including a
+trim update or residue change made in that cycle, and the loop starts again
+from those when it is enabled again.
 
 10. Skew estimator
 ==================
@@ -1009,11 +1058,13 @@ It has two forms. The blind form correlates the signs of neighbouring
 corrected samples, and the spacing errors it measures are summed from
 interleave 0 around the ring. The decision-directed form correlates each
 interleave's equalized error with its neighbours' decisions, which measures
-its own timing directly and with far less data noise. With CAL_CTRL.SKEW_DD
-clear every window uses the blind form. With SKEW_DD set a window uses the
-decision-directed form, and a window that does not qualify for it is
-dropped (section 10.4). The measured floors of both forms are given in the
-Grosbeak-RXDSP Microarchitecture, section 8.1.
+its own timing directly and with far less data noise. SKEW_DD in CAL_CTRL is
+set at reset, and while it is set every window uses the decision-directed
+form and a window that does not qualify for it is dropped (section 10.4), so
+no blind estimate is ever applied. With SKEW_DD clear every window uses the
+blind form, which does not meet the skew target with 64 interleaves. The
+measured floors of both forms are given in the Grosbeak-RXDSP
+Microarchitecture, section 8.1.
 
 10.1 Blind sums
 ---------------
@@ -1061,11 +1112,11 @@ and the single term of interleave ``I-1`` counts twice. A sample taken late
 raises the correlation of its error with the next decision and lowers it
 with the previous one, so ``h[k]`` grows with the delay of interleave ``k``.
 
-Each interleave has a 28-bit signed sum ``D[k]``, which saturates at
--2^27 and 2^27-1. A counted word whose decisions are formed in cycle ``t``
-is added at the end of cycle ``t+2``. Because of the seven-cycle offset, the
-last words of a window are added after its close and belong to the next
-window's sums.
+Each interleave has a signed sum ``D[k]``, which is exact because its
+register is wide enough for the longest window. A counted word whose
+decisions are formed in cycle ``t`` is added at the end of cycle ``t+3``.
+Because of the seven-cycle offset, the last words of a window are added
+after its close and belong to the next window's sums.
 
 10.3 Window close and sums
 --------------------------
@@ -1076,7 +1127,7 @@ In the close cycle ``e`` of a window (``o_win_close`` of section 9.1), the
 sums are read as they stand in cycle ``e``, and at the end of cycle ``e``
 they restart from the terms that are added in that cycle alone. ``A``
 therefore holds the words counted at the estimators up to cycle ``e-2``, and
-``D`` the words whose decisions were formed up to cycle ``e-3``.
+``D`` the words whose decisions were formed up to cycle ``e-4``.
 
 10.4 Solution
 -------------
@@ -1103,15 +1154,17 @@ A close in cycle ``e`` is solved when every condition below holds in cycle
   words.
 * With SKEW_DD set, the window qualifies for the decision-directed form.
 
-A window qualifies for the decision-directed form when SKEW_DD is set, the
-CDR is locked (CDR_STATUS.LOCKED) and adaptation runs with the FFE taps free
-(ADAPT_CTRL.EN set and FRZ_FFE clear) in every cycle from ``e'+1`` to ``e``.
-Here ``e'`` is the latest cycle before ``e`` that was a close, a cycle in
-which SKEW_EN was clear or soft reset was in force, or a cycle of hard reset.
+A window qualifies for the decision-directed form when SKEW_DD is set and
+the CDR is locked (CDR_STATUS.LOCKED, as the register would return it) in
+every cycle from ``e'+1`` to ``e``. Here ``e'`` is the latest cycle before
+``e`` that was a close, a cycle in which SKEW_EN was clear or soft reset was
+in force, or a cycle of hard reset. Adaptation plays no part. With the FFE
+taps in force, adapted or not, the residual intersymbol interference is the
+same for every interleave and cancels against interleave 0.
 
-The solution uses the window length ``L`` (``o_win_log2``), the frequency
-accumulator ``F`` (CDR_FREQ, signed) and SKEW_SHIFT ``s``, all taken in
-cycle ``e``. ``F`` is the CDR's mean phase step per word in units of 2^-24
+The solution uses the window length ``L`` (``o_win_log2``) and the frequency
+accumulator ``F`` (CDR_FREQ, signed), both taken in cycle ``e``. ``F`` is
+the CDR's mean phase step per word in units of 2^-24
 UI, or 2^-17 of a PI code step (section 11.4), and ``log2(I)`` and
 ``log2(S)`` are the exact logarithms of the build's widths. The estimate
 ``v[k]`` of interleave ``k`` is positive when it samples late, and it is in
@@ -1162,17 +1215,31 @@ estimate is clamped and scaled by the loop gain ``2^-s``:
    code[k]  = ACC[k] >>> 8
 
 All accumulators take their new values together at the end of cycle
-``e+6``, so ``o_trim_delay`` carries the new codes from cycle ``e+7``, before
-the next window begins to count words. The update is dropped when SKEW_EN is
-clear or either reset is in force in any cycle from ``e`` to ``e+6``. When
-``ACC[k] - step[k]`` lies outside -8192..8191, the clamped value is written
-and CAL_STATUS.SKEW_SAT and IRQ_STATUS.CAL_SAT are set, so that reads
-return them set from cycle ``e+8`` (section 2.4).
+``e+7``, so ``o_trim_delay`` carries the new codes from cycle ``e+8``, before
+the next window begins to count words. This write is the window's update,
+and it is dropped when SKEW_EN is clear or either reset is in force in any cycle from ``e`` to
+``e+7``. When ``ACC[k] - step[k]`` lies outside -8192..8191, the clamped
+value is written and CAL_STATUS.SKEW_SAT and IRQ_STATUS.CAL_SAT are set, so
+that reads return them set from cycle ``e+9`` (section 2.4).
 
-The reset SKEW_SHIFT of 3 suits the blind form. The decision-directed form
-should run with SKEW_SHIFT at 2, because with windows of 4,096 words and a
-shift of 3 each update removes only about a tenth of the skew error, and
-too few updates fit in the 65,536 cycles that the calibration target allows.
+The loop gain follows a gear schedule of two stages, a fast stage and the
+tracking stage. The estimator counts its updates since SKEW_EN was last
+clear, with a count that stops at 255 and is cleared in every cycle in
+which SKEW_EN is clear or either reset is in force. With ``c`` that count in
+cycle ``e``, and the fields of CAL_GAIN and CAL_SKEW_GEAR taken in cycle
+``e``, the shift of the window is:
+
+.. code-block:: text
+
+   s = FAST_SHIFT    if GEAR_EN = 1, SKEW_DD = 1 and c < FAST_WINDOWS
+   s = SKEW_SHIFT    otherwise
+
+With the reset values the first four updates use a shift of 1 and the later
+ones a shift of 2. The blind form always uses SKEW_SHIFT, because it does not
+converge at the fast gain (Grosbeak-RXDSP Microarchitecture, section 8.1). The window length is not part of this schedule. The
+windows come from section 9.3, and in a bring-up they are still short when
+the skew loop starts, because the gain loop has begun its own schedule only
+one phase before.
 
 10.6 Status, enables and resets
 -------------------------------
@@ -1186,11 +1253,17 @@ Bit    Name           Value
 10     SKEW_SAT       A delay code was clamped, sticky
 =====  =============  ====================================================
 
-SKEW_SETTLED is written at the end of cycle ``e+6`` of every update. It is
-set when no delay code ``ACC >>> 8`` moved by more than one code in the
-update, and cleared otherwise. It is also cleared in every cycle in which
-SKEW_EN is clear or soft reset is in force, and by hard reset. A window that
-is not solved leaves it unchanged.
+SKEW_SETTLED tells that the skew loop has converged, by the same kind of
+test as the offset and gain loops (section 9.7). An update is below the
+bound when ``|est[k]| <= SKEW_BOUND`` for every interleave ``k``, with
+SKEW_BOUND of CAL_BOUND taken in cycle ``e``, so the bound is in units of
+1/16 of a delay code on the scale of ``v``. SKEW_SETTLED is written at the
+end of cycle ``e+7`` of every update. It is set when the update and the
+estimator's previous update are both below the bound, and cleared
+otherwise. In every cycle in which SKEW_EN is clear or either reset is in
+force, SKEW_SETTLED is cleared and the estimator forgets its previous
+update. A window that is not solved, and an update that is dropped, leave
+SKEW_SETTLED and the previous update as they were.
 
 While SKEW_EN is set the estimator drives the delay codes and the register
 file stores them (section 7.2). In every cycle in which SKEW_EN is clear,
@@ -1198,9 +1271,9 @@ file stores them (section 7.2). In every cycle in which SKEW_EN is clear,
 every ``ACC[k]`` is loaded with 256 times its stored code, so the estimator
 starts from the stored codes when it is enabled.
 
-Hard reset clears the accumulators, the sums and every status bit. Soft
-reset clears the sums, the solution in flight and SKEW_SETTLED, and keeps the
-accumulators.
+Hard reset clears the accumulators, the sums, the update count and every
+status bit. Soft reset clears the sums, the solution in flight, the update
+count and SKEW_SETTLED, and keeps the accumulators.
 
 11. CDR
 =======
@@ -2234,40 +2307,53 @@ the monitor its registers read zero and ignore writes (section 16).
 15. Sequencer
 =============
 
-The sequencer brings the lane up after reset. A START runs the phases below
-in order, one at a time. Each phase enables its loop and waits until the
-loop reports that it has settled or until the phase's timeout expires, and a
-loop stays enabled for the rest of the sequence once its phase has begun.
-The phases are listed in the table below.
+The sequencer brings the lane up after reset. A START runs the seven phases
+below in order, one at a time. Each phase starts its own loops from the
+acquisition gear and waits until they have dropped to tracking and report
+that they have settled, or until the phase's timeout expires. The loops of
+earlier phases keep running, on their tracking gear, for the rest of the
+sequence and after it. The phases are listed in the table below.
 
-=====  ========  ======================================  ==========================
-Phase  Name      Enabled from this phase on              Settled when
-=====  ========  ======================================  ==========================
-0      Offset    CAL_CTRL.OFS_EN                         CAL_STATUS.OFS_SETTLED
-1      Gain      CAL_CTRL.GAIN_EN                        CAL_STATUS.GAIN_SETTLED
-2      Skew      CAL_CTRL.SKEW_EN                        CAL_STATUS.SKEW_SETTLED
-3      CDR lock  CDR_CTRL.EN                             CDR_STATUS.LOCKED
-4      FFE       ADAPT_CTRL.EN                           256 adaptation updates
-5      DFE       ADAPT_CTRL.EN                           256 adaptation updates
-6      MLSE      ADAPT_CTRL.EN                           256 adaptation updates
-=====  ========  ======================================  ==========================
+=====  ========  ========================================  ================================
+Phase  Name      Loops started                             Settled when
+=====  ========  ========================================  ================================
+0      Offset    Offset calibration                        CAL_STATUS.OFS_SETTLED
+1      Gain      Gain calibration                          CAL_STATUS.GAIN_SETTLED
+2      Skew      Skew estimator and the CDR                CAL_STATUS.SKEW_SETTLED
+3      CDR lock  The CDR, if phase 2 is skipped            CDR_STATUS.SETTLED
+4      FFE       FFE taps and slicer levels                FFE and level loops settled
+5      DFE       DFE tap                                   DFE loop settled
+6      MLSE      Alpha, with the MLSE decisions switched   Alpha loop settled
+                 on
+=====  ========  ========================================  ================================
 
-Adaptation reports only its count of updates (section 12.4), so phases 4 to
-6 each run adaptation for 256 updates, counted as the cycles in which
-ADAPT_STATUS.UPDATES changes. The loops that adapt in each of them are the
-ones that ADAPT_CTRL leaves unfrozen, and software may change the freeze bits
-between phases. An UPDATES count that has saturated at 65535 no longer
-changes, so such a phase ends by its timeout.
+The skew phase enables the CDR on the coefficients in force, which are the
+reset set unless software has committed others, because the
+decision-directed skew form needs CDR lock. The CDR phase confirms lock and
+waits until the CDR has geared itself to tracking (CDR_STATUS.SETTLED,
+section 11.5).
+A CDR that locked during the skew phase is not restarted. The CDR phase
+enables the CDR itself only when the skew phase is skipped. Phase 6 is
+treated as skipped in a build without the MLSE.
+
+The adaptation phases clear the freeze bits of their loops, which the
+adaptation then runs from the acquisition gear (section 12). The sequencer
+never writes FRZ_MAIN or FRZ_PRE1, so the main-cursor tap and the tap at
+``P-1`` follow those bits as software has set them.
+
+While BUSY is clear the sequencer drives nothing, and software can enable,
+freeze and run any loop by hand.
 
 15.1 Phase timing
 -----------------
 
-A SEQ_CTRL write with START set whose access phase completes in cycle
-``t`` starts the sequence if the sequencer is not busy and soft reset is not
-in force in cycle ``t``. At the end of cycle ``t``
-BUSY is set, DONE, every COMPLETED bit and every TIMED_OUT bit are cleared,
-and phase 0 begins. A START while the sequencer is busy or soft reset is in
-force has no effect.
+A SEQ_CTRL write with START set whose access phase completes in cycle ``t``
+starts the sequence if the sequencer is not busy and soft reset is not in
+force in cycle ``t``. At the end of cycle ``t`` BUSY is set, DONE, every
+COMPLETED bit and every TIMED_OUT bit are cleared, and phase 0 begins. A
+START while the sequencer is busy or soft reset is in force has no effect.
+SKIP and STOP_ON_TIMEOUT written by the START write itself apply to the
+sequence that it starts.
 
 Phase ``p`` that begins at the end of cycle ``s`` is in force from cycle
 ``s+1``. In each cycle ``c`` of the phase, with ``n = c - s - 1`` the number
@@ -2276,8 +2362,8 @@ this order:
 
 * SKIP[p] is set, or ``p = 6`` and the build has no MLSE. The phase ends
   with no status.
-* The phase is settled in cycle ``c`` (table above). COMPLETED[p] is set at
-  the end of cycle ``c`` and the phase ends.
+* The phase is settled in cycle ``c``. COMPLETED[p] is set at the end of
+  cycle ``c`` and the phase ends.
 * ``n >= SEQ_TIMEOUT[p]``. TIMED_OUT[p] is set at the end of cycle ``c``, and
   the phase ends. If STOP_ON_TIMEOUT is set, the sequence stops instead:
   BUSY is cleared at the end of cycle ``c`` and DONE stays clear.
@@ -2286,35 +2372,106 @@ this order:
 A phase that ends in cycle ``c`` begins the next phase at the end of cycle
 ``c``, so a skipped phase takes one cycle. When phase 6 ends, BUSY is
 cleared and DONE is set at the end of that cycle. SKIP, STOP_ON_TIMEOUT and
-SEQ_TIMEOUT are read in every cycle. The settle inputs are read as the
-registers would return them in cycle ``c``. Phases 4 to 6 are settled in
-cycle ``c`` when ADAPT_STATUS.UPDATES differs from its value of the cycle
-before in at least 256 of the cycles ``s+1`` to ``c-1``. SEQ_STATUS.PHASE
-holds the phase in force, and after the sequence ends it keeps the last
-phase.
+SEQ_TIMEOUT are read in every cycle. SEQ_STATUS.PHASE holds the phase in
+force, and after the sequence ends it keeps the last phase.
 
-15.2 Enables
-------------
+The settle conditions are read as the status registers would return them in
+cycle ``c``. They are listed in the table below, with ``tracking[x]`` and
+``settled[x]`` the bits ADAPT_STATUS.TRACKING and ADAPT_STATUS.SETTLED of
+adaptation loop ``x`` (section 12.4).
 
-While BUSY is set, the sequencer drives CAL_CTRL.OFS_EN, GAIN_EN and SKEW_EN,
-CDR_CTRL.EN and ADAPT_CTRL.EN, and APB writes to these bits are ignored
-(section 7.2). In a cycle with phase ``p`` in force, the enable of phase
-``q`` is driven set when ``q <= p`` and SKIP[q] is clear, and clear
-otherwise. ADAPT_CTRL.EN is driven set when ``p >= 4`` and SKIP is clear for
-at least one of the phases 4 to 6 (phase 6 counts as skipped in a build
-without the MLSE). A value driven in cycle ``c`` is stored in the register at
-the end of cycle ``c`` and reaches the loop from cycle ``c+1``. When BUSY
-clears, the registers keep the values driven in the last busy cycle, so a
-completed sequence leaves every loop that it did not skip enabled, and
-software owns the bits again.
+=====  ===================================================================
+Phase  Settled in cycle ``c`` when
+=====  ===================================================================
+0      CAL_STATUS.OFS_SETTLED is set
+1      CAL_STATUS.GAIN_SETTLED is set
+2      CAL_STATUS.SKEW_SETTLED is set
+3      CDR_STATUS.SETTLED is set
+4      ``settled[FFE]`` and ``settled[LEVELS]`` are set, and each of the two
+       loops had ``tracking`` clear in at least one cycle from ``s+1`` to
+       ``c-1``
+5      ``settled[DFE]`` is set, and ``tracking[DFE]`` was clear in at least
+       one cycle from ``s+1`` to ``c-1``
+6      ``settled[ALPHA]`` is set, and ``tracking[ALPHA]`` was clear in at
+       least one cycle from ``s+1`` to ``c-1``
+=====  ===================================================================
 
-The sequencer never writes MODE.MLSE_EN. MLSE_EN is a field of the
-committed coefficient set, and switching the detector has to be a commit of
-the MODE group at a word boundary (section 13.5). Software therefore commits
-MLSE_EN, with a suitable ALPHA, before START or between the DFE and MLSE
-phases, and the MLSE phase adapts with whatever MODE is active.
+The condition on ``tracking`` makes an adaptation phase wait until its loops
+have returned to acquisition, so a settled bit left over from an earlier run
+by hand cannot end the phase before its loops have seen the freeze bits
+cleared.
 
-15.3 Interrupt causes and resets
+15.2 Drives
+-----------
+
+While BUSY is set the sequencer drives the enables and freeze bits listed
+below, and APB writes to those bits are ignored (section 7.2). The other
+bits of the same registers are written by software as usual. In a cycle with
+phase ``p`` in force, phase ``q`` is run when ``q <= p`` and SKIP[q] is
+clear in that cycle, with phase 6 never run in a build without the MLSE.
+The value driven for each bit is given in the table below.
+
+======================  ============================
+Bit                     Driven set when
+======================  ============================
+CAL_CTRL.OFS_EN         Phase 0 is run
+CAL_CTRL.GAIN_EN        Phase 1 is run
+CAL_CTRL.SKEW_EN        Phase 2 is run
+CDR_CTRL.EN             Phase 2 or phase 3 is run
+ADAPT_CTRL.EN           Phase 4, 5 or 6 is run
+ADAPT_CTRL.FRZ_FFE      Phase 4 is not run
+ADAPT_CTRL.FRZ_LEVELS   Phase 4 is not run
+ADAPT_CTRL.FRZ_DFE      Phase 5 is not run
+ADAPT_CTRL.FRZ_ALPHA    Phase 6 is not run
+======================  ============================
+
+In phase 0 only the offset loop runs, so a loop of a later phase that
+software left running before START is stopped until its own phase starts it
+from acquisition. The loops of skipped phases stay stopped. A value
+driven in cycle ``c`` is stored in the register at the end of cycle ``c``
+and reaches the loop from cycle ``c+1``. When BUSY clears, the registers
+keep the values driven in the last busy cycle, and software owns the bits
+again. A completed sequence therefore leaves every loop that it did not skip
+enabled and unfrozen, and a sequence stopped on a timeout leaves the loops
+as they were in the phase that timed out.
+
+15.3 MLSE switch-on
+-------------------
+
+In the first cycle ``c = s+1`` of phase 6, if phase 6 is run in that cycle,
+the sequencer switches the MLSE decisions on. At the end of cycle ``c``
+the shadow MODE.MLSE_EN is set, and a commit of the MODE group follows
+exactly as if a COMMIT write with group mask 0x10 had completed in cycle
+``c``. The active set takes MODE from the shadow at the end of cycle
+``c+1``, when SET_ID advances, and the words offered from cycle ``c+2`` on
+are decided by the MLSE (sections 7.1 and 13.5). The switch-on is made in
+cycle ``c`` even if the phase ends in that cycle. PRECODE and THRESH_PROG
+are committed with their shadow values, and ALPHA is not committed, so the
+alpha loop starts from the active alpha. The switch-on is made once per
+sequence, and MLSE_EN stays set in the shadow and the active set after the
+sequence ends.
+
+The switch-on meets APB requests as listed below. Because at most one APB
+access completes in a cycle, a MODE write and a COMMIT write never meet it
+together.
+
+=============================================  ==============================================
+Request                                        Outcome
+=============================================  ==============================================
+MODE write completing in cycle ``c``           The shadow takes the written PRECODE and
+                                               THRESH_PROG, MLSE_EN is set, and the
+                                               switch-on commits those values
+COMMIT write completing in cycle ``c``         One commit of the written groups and the MODE
+                                               group, with MLSE_EN set. SET_ID advances once
+MODE write completing in cycle ``c+1``         Reaches the shadow only. The switch-on
+                                               commits the shadow of the end of cycle ``c``
+COMMIT write completing in cycle ``c+1`` or    A separate, later commit of the shadow
+later
+Adaptation update in cycle ``c+1``             Both apply, because updates never name MODE
+Soft reset in force in cycle ``c`` or ``c+1``  The commit is applied as usual (section 6.2)
+=============================================  ==============================================
+
+15.4 Interrupt causes and resets
 --------------------------------
 
 A phase that times out in cycle ``c`` raises SEQ_TIMEOUT, and the end of the
@@ -2323,12 +2480,14 @@ IRQ_STATUS bit at the end of cycle ``c+1``, so reads return it from cycle
 ``c+2``. A stop on timeout raises SEQ_TIMEOUT alone.
 
 Soft reset returns the sequencer to its reset state at the end of every
-cycle in which it is in force. In the first such cycle the enables are still
-driven from the phase in force, and the register file stores them. At the
-end of the cycle BUSY, DONE, PHASE, COMPLETED, TIMED_OUT and the update
-count are cleared. The enables keep the values that were driven
+cycle in which it is in force. In the first such cycle the bits of section
+15.2 are still driven from the phase in force, the register file stores
+them, and a switch-on due in that cycle is made. At the end of the cycle
+BUSY, DONE, PHASE, COMPLETED, TIMED_OUT and the record of the tracking bits
+are cleared. The enables and freeze bits keep the values that were driven
 in the last busy cycle. Hard reset clears the sequencer and returns the
-enables, like every register, to their reset values.
+enables, the freeze bits and MODE, like every register, to their reset
+values.
 
 16. Build options
 =================

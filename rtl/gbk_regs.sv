@@ -165,6 +165,9 @@ module gbk_regs
   assign owns_delay   = cfg_r[CFG_CAL_CTRL][CAL_SKEW_EN_BIT];
   assign owns_pi_code = cfg_r[CFG_CDR_CTRL][CDR_EN_BIT];
 
+  // Freeze bits of ADAPT_CTRL, in the order of the adaptation loops
+  localparam int FREEZE_BITS[ADAPT_LOOPS] = '{8, 11, 12, 13};
+
   // Bits that a unit drives, so software writes to them are ignored
   always_comb begin
     for (int index = 0; index < CFG_REGS; index++) begin
@@ -176,6 +179,9 @@ module gbk_regs
     cfg_locked[CFG_CAL_CTRL][CAL_SKEW_EN_BIT] = i_seq_drive.busy;
     cfg_locked[CFG_CDR_CTRL][CDR_EN_BIT]      = i_seq_drive.busy;
     cfg_locked[CFG_ADAPT_CTRL][ADAPT_EN_BIT]  = i_seq_drive.busy;
+    for (int loop = 0; loop < ADAPT_LOOPS; loop++) begin
+      cfg_locked[CFG_ADAPT_CTRL][FREEZE_BITS[loop]] = i_seq_drive.busy;
+    end
   end
 
   // Values of the bits that the sequencer drives while busy
@@ -190,6 +196,9 @@ module gbk_regs
     cfg_driven[CFG_CAL_CTRL][CAL_SKEW_EN_BIT] = i_seq_drive.cal_en[2];
     cfg_driven[CFG_CDR_CTRL][CDR_EN_BIT]      = i_seq_drive.cdr_en;
     cfg_driven[CFG_ADAPT_CTRL][ADAPT_EN_BIT]  = i_seq_drive.adapt_en;
+    for (int loop = 0; loop < ADAPT_LOOPS; loop++) begin
+      cfg_driven[CFG_ADAPT_CTRL][FREEZE_BITS[loop]] = !i_seq_drive.adapt_run[loop];
+    end
   end
 
   for (genvar index = 0; index < CFG_REGS; index++) begin : g_cfg
@@ -234,6 +243,8 @@ module gbk_regs
   word_t cal_window;
   word_t cal_gain;
   word_t cal_floor;
+  word_t skew_gear;
+  word_t cal_bound;
   word_t cdr_ctrl;
   word_t cdr_lock;
   word_t adapt_ctrl;
@@ -245,6 +256,8 @@ module gbk_regs
   assign cal_window = cfg_r[CFG_CAL_WINDOW];
   assign cal_gain   = cfg_r[CFG_CAL_GAIN];
   assign cal_floor  = cfg_r[CFG_CAL_FLOOR];
+  assign skew_gear  = cfg_r[CFG_SKEW_GEAR];
+  assign cal_bound  = cfg_r[CFG_CAL_BOUND];
   assign cdr_ctrl   = cfg_r[CFG_CDR_CTRL];
   assign cdr_lock   = cfg_r[CFG_CDR_LOCK];
   assign adapt_ctrl = cfg_r[CFG_ADAPT_CTRL];
@@ -255,9 +268,10 @@ module gbk_regs
   // Bits above the fields read zero and drive nothing
   logic unused_cfg_bits;
   assign unused_cfg_bits = ^{
-    cal_window[31:8], cal_gain[31:12], adapt_step[31:16], cfg_r[CFG_ADAPT_TRACK][31:16],
-    cfg_r[CFG_ADAPT_GEAR][31:16], cfg_r[CFG_ADAPT_SETTLE][31:20], cfg_r[CFG_ADAPT_HOLDS][31:4],
-    cfg_r[CFG_ADAPT_BURST][31:16], cfg_r[CFG_ADAPT_HOLD][31:16], mon_ctrl[31:16], mon_ctrl[7:2],
+    cal_window[31:8], cal_gain[31:12], skew_gear[31:16], skew_gear[7:4], cal_bound[31:24],
+    adapt_step[31:16], cfg_r[CFG_ADAPT_TRACK][31:16], cfg_r[CFG_ADAPT_GEAR][31:16],
+    cfg_r[CFG_ADAPT_SETTLE][31:20], cfg_r[CFG_ADAPT_HOLDS][31:4], cfg_r[CFG_ADAPT_BURST][31:16],
+    cfg_r[CFG_ADAPT_HOLD][31:16], mon_ctrl[31:16], mon_ctrl[7:2],
     seq_ctrl[31:15], seq_ctrl[7:2], seq_ctrl[0]
   };
 
@@ -274,6 +288,11 @@ module gbk_regs
     o_cal_cfg.skew_shift = cal_gain[11:8];
     o_cal_cfg.win_floor = cal_floor[15:0];
     o_cal_cfg.sub_floor = cal_floor[31:16];
+    o_cal_cfg.fast_shift = skew_gear[3:0];
+    o_cal_cfg.fast_windows = skew_gear[15:8];
+    o_cal_cfg.ofs_bound = cal_bound[7:0];
+    o_cal_cfg.gain_bound = cal_bound[15:8];
+    o_cal_cfg.skew_bound = cal_bound[23:16];
 
     o_cdr_cfg.en = cdr_ctrl[CDR_EN_BIT];
     o_cdr_cfg.fd_en = cdr_ctrl[1];
@@ -435,6 +454,11 @@ module gbk_regs
       end
       default:     ;
     endcase
+
+    // The sequencer's MLSE switch-on sets the bit over any MODE write
+    if (HAS_MLSE && i_seq_drive.mlse_on) begin
+      shadow_nxt.mlse_en = 1'b1;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -466,8 +490,20 @@ module gbk_regs
     end
   end
 
-  assign o_commit      = commit_r;
-  assign o_commit_mask = commit_mask_r;
+  // The switch-on commits MODE in the cycle that an APB commit of the same
+  // access cycle would take, and joins its groups when both come together
+  logic switch_on_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      switch_on_r <= 1'b0;
+    end else begin
+      switch_on_r <= HAS_MLSE && i_seq_drive.mlse_on;
+    end
+  end
+
+  assign o_commit      = commit_r || switch_on_r;
+  assign o_commit_mask = commit_mask_r | (switch_on_r ? group_mask_t'(1 << GROUP_MODE) : '0);
 
   // ---------------------------------------------------------------------------
   // Trims and residues
@@ -814,7 +850,7 @@ module gbk_regs
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_commit_one_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |=> !o_commit);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_r |=> !commit_r);
 
   a_commit_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit == (o_commit_mask != '0));

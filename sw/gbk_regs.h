@@ -153,7 +153,7 @@
  * Calibration
  * -------------------------------------------------------------------------- */
 #define GBK_CAL_CTRL                    0x0200u
-#define GBK_CAL_CTRL_RESET              0x00000010u
+#define GBK_CAL_CTRL_RESET              0x00000018u
 #define GBK_CAL_CTRL_OFS_EN_SHIFT       0
 #define GBK_CAL_CTRL_OFS_EN_MASK        0x00000001u
 #define GBK_CAL_CTRL_GAIN_EN_SHIFT      1
@@ -177,7 +177,7 @@
 #define GBK_CAL_WINDOW_SUB_LOG2_MIN     4u
 
 #define GBK_CAL_GAIN                    0x0208u
-#define GBK_CAL_GAIN_RESET              0x00000333u
+#define GBK_CAL_GAIN_RESET              0x00000233u
 #define GBK_CAL_GAIN_OFS_SHIFT_SHIFT    0
 #define GBK_CAL_GAIN_OFS_SHIFT_MASK     0x0000000Fu
 #define GBK_CAL_GAIN_GAIN_SHIFT_SHIFT   4
@@ -201,6 +201,23 @@
 #define GBK_CAL_STATUS_DISCARDED_MASK   0x00000008u
 #define GBK_CAL_STATUS_SAT_SHIFT        8
 #define GBK_CAL_STATUS_SAT_MASK         0x00000700u
+
+#define GBK_CAL_SKEW_GEAR               0x0214u
+#define GBK_CAL_SKEW_GEAR_RESET         0x00000401u
+#define GBK_CAL_SKEW_GEAR_FAST_SHIFT_SHIFT   0
+#define GBK_CAL_SKEW_GEAR_FAST_SHIFT_MASK    0x0000000Fu
+#define GBK_CAL_SKEW_GEAR_FAST_WINDOWS_SHIFT 8
+#define GBK_CAL_SKEW_GEAR_FAST_WINDOWS_MASK  0x0000FF00u
+
+/* Settle bounds in 1/16 of a trim code */
+#define GBK_CAL_BOUND                   0x0218u
+#define GBK_CAL_BOUND_RESET             0x00308080u
+#define GBK_CAL_BOUND_OFS_SHIFT         0
+#define GBK_CAL_BOUND_OFS_MASK          0x000000FFu
+#define GBK_CAL_BOUND_GAIN_SHIFT        8
+#define GBK_CAL_BOUND_GAIN_MASK         0x0000FF00u
+#define GBK_CAL_BOUND_SKEW_SHIFT        16
+#define GBK_CAL_BOUND_SKEW_MASK         0x00FF0000u
 
 /* Per-interleave arrays, k < SYMBOLS/2 */
 #define GBK_TRIM(k)                     (0x1000u + 4u * (unsigned)(k))
@@ -492,7 +509,10 @@
 /* Phases in order: offset, gain, skew, CDR lock, FFE, DFE, MLSE */
 #define GBK_SEQ_PHASES                  7u
 #define GBK_SEQ_TIMEOUT(p)              (0x0620u + 4u * (unsigned)(p))
-#define GBK_SEQ_TIMEOUT_RESET           0x00010000u
+/* Reset timeouts are the phase budgets of a bring-up from reset */
+#define GBK_SEQ_TIMEOUT_RESET(p)        ((p) == 0u ? 0x000011C8u : (p) == 1u ? 0x00003344u : \
+                                         (p) == 2u ? 0x0000BAF4u : (p) == 3u ? 0x00001100u : \
+                                         0x00010000u)
 #define GBK_SEQ_TIMEOUT_CYCLES_SHIFT    0
 #define GBK_SEQ_TIMEOUT_CYCLES_MASK     0x00FFFFFFu
 
