@@ -587,7 +587,7 @@ Addr     Register        Bits    Access  Reset    Field
 0x214    CAL_SKEW_GEAR   3:0     RW      1        FAST_SHIFT, skew fast-stage loop gain 2^-n
 0x214    CAL_SKEW_GEAR   15:8    RW      4        FAST_WINDOWS, updates in the skew fast stage
 0x218    CAL_BOUND       7:0     RW      0x80     OFS_BOUND, offset settle bound, 1/16 code
-0x218    CAL_BOUND       15:8    RW      0x80     GAIN_BOUND, gain settle bound, 1/16 code
+0x218    CAL_BOUND       15:8    RW      0xA0     GAIN_BOUND, gain settle bound, 1/16 code
 0x218    CAL_BOUND       23:16   RW      0x30     SKEW_BOUND, skew settle bound, 1/16 code
 0x1000   TRIM[k]         5:0     RW      0        Offset trim, at 0x1000 + 4k
 0x1000   TRIM[k]         13:8    RW      0        Gain trim

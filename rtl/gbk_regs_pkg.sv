@@ -197,7 +197,7 @@ package gbk_regs_pkg;
       CFG_MON_LOL:     return '{bits: 32'hFFFF_FFFF, reset: 32'hFFFF_FFFF};
       CFG_SEQ_CTRL:    return '{bits: 32'h0000_7F02, reset: 32'h0000_0000};
       CFG_SKEW_GEAR:   return '{bits: 32'h0000_FF0F, reset: 32'h0000_0401};
-      CFG_CAL_BOUND:   return '{bits: 32'h00FF_FFFF, reset: 32'h0030_8080};
+      CFG_CAL_BOUND:   return '{bits: 32'h00FF_FFFF, reset: 32'h0030_A080};
       // SEQ_TIMEOUT[p]
       default:         return '{bits: 32'h00FF_FFFF, reset: seq_timeout_reset(index)};
     endcase

@@ -211,7 +211,7 @@
 
 /* Settle bounds in 1/16 of a trim code */
 #define GBK_CAL_BOUND                   0x0218u
-#define GBK_CAL_BOUND_RESET             0x00308080u
+#define GBK_CAL_BOUND_RESET             0x0030A080u
 #define GBK_CAL_BOUND_OFS_SHIFT         0
 #define GBK_CAL_BOUND_OFS_MASK          0x000000FFu
 #define GBK_CAL_BOUND_GAIN_SHIFT        8
