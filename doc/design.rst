@@ -249,14 +249,18 @@ Window   Offset mean  Offset max  Offset > 128  Gain mean  Gain max  Gain > 128
 4,096    34.5         84.9        0 of 64       65.2       125.3     0 of 64
 =======  ===========  ==========  ============  =========  ========  ==========
 
-The running loop adds its own residue to these figures. Both reset bounds
-are 128, that is 8 codes. The offset start error of up to 6 LSB is 384, so
-the offset loop settles at the end of its first gear stage or early in its
-second. A gain start error of 6 % reads as about 160, so a window below 128
-is not a start error, and the gain loop settles in its third stage, with
-windows of 2,048 words. The skew bound of 48 (three delay codes, 0.45 ps) is
-set by the same reasoning on the decision-directed estimate. It was not
-measured here.
+The running loop adds its own residue to these figures. The offset bound of
+128 (8 codes) lies far below the offset start error of up to 6 LSB, which
+reads as 384, so the offset loop settles at the end of its first gear stage
+or early in its second. The gain bound of 160 (10 codes) is about the
+largest start error, 6 %, and lies above most windows of 1,024 words, so the
+gain loop settles in its second or third stage, once the loop at a shift of
+0 has removed the start error. A gain bound of 128 was tried first and let
+the gain phase of a bring-up from reset at 128 symbols run into its timeout
+of 20,480 cycles (``gbk_tb_cal_reset_random_ppm0_s128``), because the running
+loop adds its residue to the noise. The skew bound of 48 (three delay codes,
+0.45 ps) is set by the same reasoning on the decision-directed estimate. It
+was not measured here.
 
 5.6 Phase budget
 ----------------
@@ -272,25 +276,41 @@ datasheet), so windows of 512, 1,024, 2,048 and 4,096 words take 588, 1,100,
 Phase           Windows                                     Cycles       Ends by
 ==============  ==========================================  ===========  ==========
 Offset          4 of 512 words, 2 of 1,024                  4,552        4,552
-Gain            4 of 512, 4 of 1,024, 3 of 2,048            13,124       17,676
-CDR lock        Within the skew phase, from CDR_CTRL.EN     4,000        21,676
-First update    The window open at lock and one more        8,344        30,020
-Skew            4 fast and 4 tracking updates               35,516       65,536
+Gain            4 of 512, 4 of 1,024, 1 of 2,048            8,876        13,428
+CDR lock        Within the skew phase, from CDR_CTRL.EN     4,000        17,428
+First update    The window open at lock and one more        8,344        25,772
+Skew            At least 9 updates, the first 4 fast        39,764       65,536
 ==============  ==========================================  ===========  ==========
 
 The gain loop sets the window length during the gain phase, because it is
-the lowest stage, and reaches its tracking stage at about 19,800 cycles,
-after which every window is 4,096 words long. A decision-directed window
-qualifies only when the CDR was locked from the close before it, so the
-window that is open when lock comes is lost. The figures are worst cases
-for each phase. The skew loop then has at least eight updates: four at a
-shift of 1, which remove about 0.42 of the error each, and four at a shift
-of 2, which remove about 0.21 each. Together they leave about 4 % of a start
-error of 1.6 ps rms, against interleave 0, or 0.07 ps. The floor study of
-section 8.1 puts the tracking floor near 0.07 ps, so the two add to about
-0.1 ps against the target of 0.2 ps. Measured decision-directed runs at a
-shift of 2 with windows of 4,096 words needed 30,000 to 45,000 cycles from a
-late start, which the fast stage shortens.
+the lowest stage, and reaches its tracking stage at most about 19,800
+cycles after OFS_EN, after which every window is 4,096 words long. A
+decision-directed window qualifies only when the CDR was locked from the
+close before it, so the window that is open when lock comes is lost. The
+figures are worst cases for each phase, and the skew loop then has at least
+nine updates: four at a shift of 1, which remove about 0.42 of the error
+each, and five at a shift of 2, which remove about 0.21 each. Together they
+leave about 3 % of a start error of 1.6 ps rms, against interleave 0, or
+0.05 ps. The floor study of section 8.1 puts the tracking floor near
+0.07 ps, so the two add to below 0.1 ps against the target of 0.2 ps.
+
+The runs below were measured at 128 symbols from reset with every register
+at its reset value and only START written. The phase figures are the phase
+lengths in cycles from ``make bringup``, and the residuals are those of
+``make cal-residual`` at 65,536 cycles after OFS_EN.
+
+=================================  ==============================================
+Run                                Figures
+=================================  ==============================================
+gbk_tb_bringup_s128_0ppm           Offset 1,821, gain 7,011, skew 21,687 cycles,
+                                   CDR locked within 144 cycles of its enable
+gbk_tb_cal_reset_random_ppm0_s128  Offset 0.057 LSB, gain 0.266 %, skew
+                                   0.046 ps rms, phases 0 to 3 completed
+=================================  ==============================================
+
+Both runs end with mismatches against the reference model in the PI code,
+so they count as failed, and their figures are those of the CDR of the
+time.
 
 The gain loop follows the skew, because a skewed interleave samples a
 different point of the pulse and reads a different mean magnitude. It
