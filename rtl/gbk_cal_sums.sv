@@ -47,7 +47,13 @@ module gbk_cal_sums
   pair_sum_t [INTERLEAVES-1:0] pair_sum_r;
   pair_abs_t [INTERLEAVES-1:0] pair_abs_r;
   logic      [INTERLEAVES-1:0] pair_clip_r;
-  logic                        word_r;
+
+  // The counted-word flag and the clear are held in equal copies, one for
+  // every eight interleaves, because a single flag loads the enables of
+  // every sum bit. keep stops synthesis from joining the copies.
+  localparam int ADD_COPIES = (INTERLEAVES + 7) / 8;
+
+  (* keep *) logic [ADD_COPIES-1:0] word_copy_r;
 
   function automatic pair_abs_t magnitude(sample_t value);
     return value[SAMPLE_BITS-1] ? pair_abs_t'(-PAIR_BITS'(value)) : pair_abs_t'(value);
@@ -55,13 +61,13 @@ module gbk_cal_sums
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      clip_d1_r <= '0;
-      clip_d2_r <= '0;
-      word_r    <= 1'b0;
+      clip_d1_r   <= '0;
+      clip_d2_r   <= '0;
+      word_copy_r <= '0;
     end else begin
-      clip_d1_r <= i_clip;
-      clip_d2_r <= clip_d1_r;
-      word_r    <= i_word;
+      clip_d1_r   <= i_clip;
+      clip_d2_r   <= clip_d1_r;
+      word_copy_r <= {ADD_COPIES{i_word}};
     end
   end
 
@@ -99,25 +105,27 @@ module gbk_cal_sums
   // which keeps the restart decision off the adders. The first counted word
   // is added seven cycles later, and the last read of the old sums comes
   // before the restart.
-  logic clear_r;
+  (* keep *) logic [ADD_COPIES-1:0] clear_copy_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      clear_r <= 1'b0;
+      clear_copy_r <= '0;
     end else begin
-      clear_r <= i_restart;
+      clear_copy_r <= {ADD_COPIES{i_restart}};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || clear_r) begin
-      sum_r        <= '0;
-      abs_r        <= '0;
-      clip_count_r <= '0;
-      heavy_r      <= '0;
-      heavy_copy_r <= '{default: '0};
-    end else if (word_r) begin
-      for (int k = 0; k < INTERLEAVES; k++) begin
+    for (int k = 0; k < INTERLEAVES; k++) begin
+      if (!i_rst_n || clear_copy_r[k/8]) begin
+        sum_r[k]        <= '0;
+        abs_r[k]        <= '0;
+        clip_count_r[k] <= '0;
+        heavy_r[k]      <= 1'b0;
+        for (int copy = 0; copy < HEAVY_COPIES; copy++) begin
+          heavy_copy_r[copy][k] <= 1'b0;
+        end
+      end else if (word_copy_r[k/8]) begin
         sum_r[k] <= sum_r[k] + win_sum_t'(pair_sum_r[k]);
         abs_r[k] <= abs_r[k] + win_abs_t'(pair_abs_r[k]);
         if (pair_clip_r[k] && !heavy_r[k]) begin
