@@ -129,7 +129,10 @@ after the last word.
 The sums are cleared in the cycle after the restart from a registered copy
 of it. The restart depends on the enables of the same cycle, and clearing
 from it directly put the enables in front of every sum adder. Nothing is
-added before the first counted word, seven cycles after the restart.
+added before the first counted word, seven cycles after the restart. The
+registered clear and the counted-word flag are held in one copy for every
+eight interleaves, and the copies are kept, because one flag loaded the
+enables of every sum bit.
 
 5.2 Update pass
 ---------------
