@@ -307,13 +307,22 @@ Run                                Figures
 =================================  ==============================================
 gbk_tb_bringup_s128_0ppm           Offset 1,821, gain 7,011, skew 21,687 cycles,
                                    CDR locked within 144 cycles of its enable
-gbk_tb_cal_reset_random_ppm0_s128  Offset 0.057 LSB, gain 0.266 %, skew
-                                   0.046 ps rms, phases 0 to 3 completed
+gbk_tb_cal_reset_random_ppm0_s128  Offset 0.058 LSB, gain 0.270 %, skew
+                                   0.050 ps rms, phases 0 to 3 completed
+gbk_tb_cal_reset_random2_ppm0_s128 Offset 0.054 LSB, gain 0.330 %, skew
+                                   0.052 ps rms, phases 0 to 3 completed
+gbk_tb_cal_reset_gain_m300_s128    Offset 0.057 LSB, gain 0.299 %, skew
+                                   0.054 ps rms, phases 0 to 3 completed
+gbk_tb_cal_reset_skew_p300_s128    Offset 0.049 LSB, gain 0.343 %, skew
+                                   1.30 ps rms, skew phase timed out
 =================================  ==============================================
 
-Both runs end with mismatches against the reference model in the PI code,
-so they count as failed, and their figures are those of the CDR of the
-time.
+Every run ends with mismatches against the reference model in the PI code,
+so each counts as failed, and the figures are those of the RTL alone. In
+the run at +300 ppm the CDR did not stay locked long enough for a window to
+qualify during the skew phase, and the first skew update came about 57,000
+cycles after OFS_EN, so the skew target was missed there. The budget's
+4,000 cycles for CDR lock were not met in that run.
 
 The gain loop follows the skew, because a skewed interleave samples a
 different point of the pulse and reads a different mean magnitude. It
