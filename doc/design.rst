@@ -302,20 +302,20 @@ at its reset value and only START written. The phase figures are the phase
 lengths in cycles from ``make bringup``, and the residuals are those of
 ``make cal-residual`` at 65,536 cycles after OFS_EN.
 
-=================================  ==============================================
-Run                                Figures
-=================================  ==============================================
-gbk_tb_bringup_s128_0ppm           Offset 1,821, gain 7,011, skew 21,687 cycles,
-                                   CDR locked within 144 cycles of its enable
-gbk_tb_cal_reset_random_ppm0_s128  Offset 0.058 LSB, gain 0.270 %, skew
-                                   0.050 ps rms, phases 0 to 3 completed
-gbk_tb_cal_reset_random2_ppm0_s128 Offset 0.054 LSB, gain 0.330 %, skew
-                                   0.052 ps rms, phases 0 to 3 completed
-gbk_tb_cal_reset_gain_m300_s128    Offset 0.057 LSB, gain 0.299 %, skew
-                                   0.054 ps rms, phases 0 to 3 completed
-gbk_tb_cal_reset_skew_p300_s128    Offset 0.049 LSB, gain 0.343 %, skew
-                                   1.30 ps rms, skew phase timed out
-=================================  ==============================================
+==================================  ==============================================
+Run                                 Figures
+==================================  ==============================================
+gbk_tb_bringup_s128_0ppm            Offset 1,821, gain 7,011, skew 21,687 cycles,
+                                    CDR locked within 144 cycles of its enable
+gbk_tb_cal_reset_random_ppm0_s128   Offset 0.058 LSB, gain 0.270 %, skew
+                                    0.050 ps rms, phases 0 to 3 completed
+gbk_tb_cal_reset_random2_ppm0_s128  Offset 0.054 LSB, gain 0.330 %, skew
+                                    0.052 ps rms, phases 0 to 3 completed
+gbk_tb_cal_reset_gain_m300_s128     Offset 0.057 LSB, gain 0.299 %, skew
+                                    0.054 ps rms, phases 0 to 3 completed
+gbk_tb_cal_reset_skew_p300_s128     Offset 0.049 LSB, gain 0.343 %, skew
+                                    1.30 ps rms, skew phase timed out
+==================================  ==============================================
 
 Every run ends with mismatches against the reference model in the PI code,
 so each counts as failed, and the figures are those of the RTL alone. In
