@@ -318,7 +318,9 @@ gbk_tb_cal_reset_skew_p300_s128     Offset 0.049 LSB, gain 0.343 %, skew
 ==================================  ==============================================
 
 Every run ends with mismatches against the reference model in the PI code,
-so each counts as failed, and the figures are those of the RTL alone. In
+because the model still used a gain bound of 128 and so enabled the CDR at
+another cycle, so each counts as failed, and the figures are those of the
+RTL alone. In
 the run at +300 ppm the CDR did not stay locked long enough for a window to
 qualify during the skew phase, and the first skew update came about 57,000
 cycles after OFS_EN, so the skew target was missed there. The budget's
