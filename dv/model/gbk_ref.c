@@ -137,7 +137,7 @@ static void reset_regs(void) {
   r->cal_gain      = 0x233;
   r->cal_floor     = 0x50006000;
   r->cal_skew_gear = 0x401;
-  r->cal_bound     = 0x308080;
+  r->cal_bound     = 0x30A080;
   r->cdr_ctrl    = 0xA40E;
   r->cdr_lock    = 0x02FF0080;
   r->cdr_fd      = 0xC45;
