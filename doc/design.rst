@@ -677,6 +677,7 @@ Cycle  Module              Work
 9      gbk_cdr_loop        Gear, gain shifts of the proportional and
                            integral terms, magnitude of the word sum
 10     gbk_cdr_loop        Phase step, frequency accumulator, lock detector
+10     gbk_cdr_fd          Block sums, normalized cross product and means
 =====  ==================  ===================================================
 
 9.1 Detector
@@ -740,19 +741,23 @@ takes the position of the leading one of each mean and shifts the scaled
 block value by it, so the detector has no divider. The block sums, the
 leading-one shifts, the two 8-bit products and the means all come from
 registers in cycle 10, and the product is registered and applied to the
-accumulator in the next update.
+accumulator in the next update. The means are formed for all eight values of
+MEAN_SHIFT and the setting selects one, so the setting meets only a
+multiplexer.
 
 The lock detector judges windows as before, with the ambiguous test scaled
 per 16 symbols. Each window also sums the judged word sums and the clamped
 proportional steps in saturating 32-bit registers. The first sum steps the
 gear down once the mean word sum is near zero, and the second finds a slip
-after lock. A window that fails unlocked with few large word sums sits at a
-false lock point of the detector, where the eye is closed, and starts a slew
-of half a UI, with the sign alternating from one slew to the next. The slew
+after lock. A window that fails with a small mean word sum while the
+frequency detector is armed sits at a false lock point of the detector, where
+the eye is closed, and starts a slew of half a UI, with the sign alternating
+from one slew to the next. The slew
 replaces the proportional term by a full clamped step, so it never exceeds
-the step clamp. The settle test multiplies MEAN_LIMIT by the judged count
-of the window, a 16-bit product that is the longest setting path of the
-lock detector.
+the step clamp. The settle and slew tests multiply MEAN_LIMIT and LIMIT by
+the judged count of the window before the current word, and take the word's
+own share of the limit off the sum beside the multiplier. These products are
+the longest setting paths of the lock detector.
 
 9.4 Proof and assertions
 ------------------------

@@ -40,21 +40,20 @@ module gbk_cdr_loop
 
   assign restart = !i_cfg.en || i_soft_rst;
 
-  phase_t               phase_r;
-  freq_t                freq_r;
-  logic                 locked_r;
-  logic                 settled_r;
-  logic [SLEW_BITS-1:0] slew_r;
-  logic                 slew_up_r;
-  logic                 next_slew_up_r;
-  count_t               window_r;
-  count_t               judged_r;
-  count_t               bad_r;
-  count_t               large_r;
-  window_sum_t          sum_r;
-  window_sum_t          steps_r;
+  phase_t                      phase_r;
+  freq_t                       freq_r;
+  logic                        locked_r;
+  logic                        settled_r;
+  logic        [SLEW_BITS-1:0] slew_r;
+  logic                        slew_up_r;
+  logic                        next_slew_up_r;
+  count_t                      window_r;
+  count_t                      judged_r;
+  count_t                      bad_r;
+  window_sum_t                 sum_r;
+  window_sum_t                 steps_r;
 
-  logic                 armed;
+  logic                        armed;
 
   assign armed = !locked_r && i_cfg.fd_en;
 
@@ -215,7 +214,7 @@ module gbk_cdr_loop
   logic                      freq_clamped;
 
   assign fd_shifted = (FD_BITS'(cross_product) <<< GAIN_BITS) >>> (i_cfg.fd_shift + 5'(WORD_SHIFT));
-  assign fd_term    = armed ? fd_shifted : '0;
+  assign fd_term = armed ? fd_shifted : '0;
   assign freq_sum = step_t'(freq_r) + integral_r + step_t'(fd_term);
 
   always_comb begin
@@ -244,7 +243,6 @@ module gbk_cdr_loop
   ambiguous_t                  ambiguous_limit;
   count_t                      judged_total;
   count_t                      bad_total;
-  count_t                      large_total;
   count_t                      judged_more;
   count_t                      bad_more;
   logic                        pass_unjudged;
@@ -269,7 +267,6 @@ module gbk_cdr_loop
   // Counts stay below the window length, but saturate all the same
   assign judged_total = &judged_r ? judged_r : judged_r + count_t'(judged);
   assign bad_total = &bad_r ? bad_r : bad_r + count_t'(bad);
-  assign large_total = &large_r ? large_r : large_r + count_t'(judged && large_sum);
 
   // The verdict is formed for each outcome of this cycle's word and selected
   // by it, to keep the limit comparisons apart from the count comparison.
@@ -290,24 +287,24 @@ module gbk_cdr_loop
   function automatic window_sum_t add_saturated(window_sum_t sum, window_sum_t addend,
                                                 output logic saturated);
     logic signed [WINDOW_SUM_BITS:0] total;
-    total     = (WINDOW_SUM_BITS + 1)'(sum) + (WINDOW_SUM_BITS + 1)'(addend);
+    total = (WINDOW_SUM_BITS + 1)'(sum) + (WINDOW_SUM_BITS + 1)'(addend);
     saturated = total > (WINDOW_SUM_BITS + 1)'(WINDOW_SUM_MAX) || total < (WINDOW_SUM_BITS + 1)'(WINDOW_SUM_MIN);
     if (total > (WINDOW_SUM_BITS + 1)'(WINDOW_SUM_MAX)) return WINDOW_SUM_MAX;
     if (total < (WINDOW_SUM_BITS + 1)'(WINDOW_SUM_MIN)) return WINDOW_SUM_MIN;
     return window_sum_t'(total);
   endfunction
 
-  step_t                           proportional;
-  step_t                           proportional_step;
-  window_sum_t                     sum_total;
-  window_sum_t                     steps_total;
-  logic                            sum_clamped;
-  logic                            steps_clamped;
-  logic        [SETTLE_BITS-1:0]   sum_magnitude;
-  logic        [SETTLE_BITS-1:0]   steps_magnitude;
-  logic        [SETTLE_BITS-1:0]   settle_limit;
-  logic                            settle;
-  logic                            slip;
+  step_t                         proportional;
+  step_t                         proportional_step;
+  window_sum_t                   sum_total;
+  window_sum_t                   steps_total;
+  logic                          sum_clamped;
+  logic                          steps_clamped;
+  logic        [SETTLE_BITS-1:0] sum_magnitude;
+  logic        [SETTLE_BITS-1:0] steps_magnitude;
+  logic        [SETTLE_BITS-1:0] settle_limit;
+  logic                          settle;
+  logic                          slip;
 
   assign proportional = slewing ? slew_step : proportional_r;
 
@@ -330,36 +327,50 @@ module gbk_cdr_loop
     end
   end
 
-  assign sum_magnitude   = sum_total < 0 ? -SETTLE_BITS'(sum_total) : SETTLE_BITS'(sum_total);
+  // The settle limit is MEAN_LIMIT times the window's judged count. The
+  // product is taken over the count before this cycle's word, and the word's
+  // own share of the limit is taken off the sum beside the multiplier.
+  logic [SETTLE_BITS:0] sum_beyond;
+  logic                 counted;
+
+  assign sum_magnitude = sum_total < 0 ? -SETTLE_BITS'(sum_total) : SETTLE_BITS'(sum_total);
   assign steps_magnitude = steps_total < 0 ? -SETTLE_BITS'(steps_total) : SETTLE_BITS'(steps_total);
-  assign settle_limit    = SETTLE_BITS'(i_cfg.mean_limit) * SETTLE_BITS'(judged_total);
-  assign settle          = sum_magnitude <= settle_limit;
-  assign slip            = locked_r && steps_magnitude >= (SETTLE_BITS'(i_cfg.slip) << SLIP_LSB);
+  assign counted = judged && !(&judged_r);
+  assign sum_beyond      = counted ? (SETTLE_BITS + 1)'(sum_magnitude) - (SETTLE_BITS + 1)'(i_cfg.mean_limit)
+                                   : (SETTLE_BITS + 1)'(sum_magnitude);
+  assign settle_limit = SETTLE_BITS'(i_cfg.mean_limit) * SETTLE_BITS'(judged_r);
+  assign settle = $signed(sum_beyond) <= $signed({1'b0, settle_limit});
+  assign slip = locked_r && steps_magnitude >= (SETTLE_BITS'(i_cfg.slip) << SLIP_LSB);
 
-  // A window that fails on ambiguous symbols rather than on large sums sits
-  // at a false lock point, and while the detector is armed it starts a slew
-  logic false_lock;
+  // A window that fails with a small mean word sum sits at a false lock
+  // point, where the eye is closed, and while the detector is armed it starts
+  // a slew. The limit is LIMIT times the judged count, taken as above.
+  logic [  SETTLE_BITS:0] sum_over_limit;
+  logic [SETTLE_BITS-1:0] false_limit;
+  logic                   false_lock;
 
-  assign false_lock = (RATIO_BITS'(large_total) << BAD_RATIO_LOG2) <= RATIO_BITS'(judged_total);
+  assign sum_over_limit = counted ? (SETTLE_BITS + 1)'(sum_magnitude) - (SETTLE_BITS + 1)'(limit)
+                                  : (SETTLE_BITS + 1)'(sum_magnitude);
+  assign false_limit = SETTLE_BITS'(limit) * SETTLE_BITS'(judged_r);
+  assign false_lock = $signed(sum_over_limit) <= $signed({1'b0, false_limit});
 
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  phase_t               phase_nxt;
-  freq_t                freq_nxt;
-  logic                 locked_nxt;
-  logic                 settled_nxt;
-  count_t               window_nxt;
-  count_t               judged_nxt;
-  count_t               bad_nxt;
-  count_t               large_nxt;
-  window_sum_t          sum_nxt;
-  window_sum_t          steps_nxt;
-  logic [SLEW_BITS-1:0] slew_nxt;
-  logic                 slew_up_nxt;
-  logic                 next_slew_up_nxt;
-  logic                 saturated_nxt;
-  cdr_events_t          events_nxt;
+  phase_t                      phase_nxt;
+  freq_t                       freq_nxt;
+  logic                        locked_nxt;
+  logic                        settled_nxt;
+  count_t                      window_nxt;
+  count_t                      judged_nxt;
+  count_t                      bad_nxt;
+  window_sum_t                 sum_nxt;
+  window_sum_t                 steps_nxt;
+  logic        [SLEW_BITS-1:0] slew_nxt;
+  logic                        slew_up_nxt;
+  logic                        next_slew_up_nxt;
+  logic                        saturated_nxt;
+  cdr_events_t                 events_nxt;
 
   always_comb begin
     phase_nxt                  = phase_step;
@@ -369,7 +380,6 @@ module gbk_cdr_loop
     window_nxt                 = window_r + 1'b1;
     judged_nxt                 = judged_total;
     bad_nxt                    = bad_total;
-    large_nxt                  = large_total;
     sum_nxt                    = sum_total;
     steps_nxt                  = steps_total;
     slew_nxt                   = slewing ? slew_r - 1'b1 : '0;
@@ -384,7 +394,6 @@ module gbk_cdr_loop
       window_nxt = '0;
       judged_nxt = '0;
       bad_nxt    = '0;
-      large_nxt  = '0;
       sum_nxt    = '0;
       steps_nxt  = '0;
       if (!pass || slip) begin
@@ -410,7 +419,6 @@ module gbk_cdr_loop
       window_nxt       = '0;
       judged_nxt       = '0;
       bad_nxt          = '0;
-      large_nxt        = '0;
       sum_nxt          = '0;
       steps_nxt        = '0;
       slew_nxt         = '0;
@@ -424,6 +432,7 @@ module gbk_cdr_loop
   logic        saturated_r;
   cdr_events_t events_r;
 
+  // Loop state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       phase_r        <= '0;
@@ -433,13 +442,6 @@ module gbk_cdr_loop
       slew_r         <= '0;
       slew_up_r      <= 1'b1;
       next_slew_up_r <= 1'b1;
-      window_r       <= '0;
-      judged_r       <= '0;
-      bad_r          <= '0;
-      large_r        <= '0;
-      sum_r          <= '0;
-      steps_r        <= '0;
-      saturated_r    <= 1'b0;
       events_r       <= '0;
     end else begin
       phase_r        <= phase_nxt;
@@ -449,14 +451,26 @@ module gbk_cdr_loop
       slew_r         <= slew_nxt;
       slew_up_r      <= slew_up_nxt;
       next_slew_up_r <= next_slew_up_nxt;
-      window_r    <= window_nxt;
-      judged_r       <= judged_nxt;
-      bad_r          <= bad_nxt;
-      large_r        <= large_nxt;
-      sum_r          <= sum_nxt;
-      steps_r        <= steps_nxt;
-      saturated_r    <= saturated_nxt;
       events_r       <= events_nxt;
+    end
+  end
+
+  // Window counts and sums
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_r    <= '0;
+      judged_r    <= '0;
+      bad_r       <= '0;
+      sum_r       <= '0;
+      steps_r     <= '0;
+      saturated_r <= 1'b0;
+    end else begin
+      window_r    <= window_nxt;
+      judged_r    <= judged_nxt;
+      bad_r       <= bad_nxt;
+      sum_r       <= sum_nxt;
+      steps_r     <= steps_nxt;
+      saturated_r <= saturated_nxt;
     end
   end
 
@@ -479,8 +493,7 @@ module gbk_cdr_loop
   assert property (@(posedge i_clk) disable iff (!i_rst_n) settled_r |-> locked_r);
 
   a_counts_judged :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_r <= judged_r && large_r <= bad_r
-      && judged_r <= window_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_r <= judged_r && judged_r <= window_r);
 
   a_no_x_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
