@@ -32,6 +32,7 @@
 #define PHASE_BURST    1
 #define PHASE_HOLD     2
 #define K_MAX          65535
+#define COUNTS         7
 #define WINDOW_MAX     524287
 #define WINDOW_MIN     (-524288)
 
@@ -115,12 +116,14 @@ typedef struct {
   // Tracking: phase and update count of each loop, burst sums of the codes
   int     phase[LOOPS];
   int     phase_count[LOOPS];
+  int     burst_log2[LOOPS];
+  int     hold_log2[LOOPS];
   int64_t burst_sum[COEFS];
 
   // Last delivered word's set, and counts for tests
   int                out_level[LEVELS];
   int                out_dfe;
-  unsigned long long count[5];
+  unsigned long long count[COUNTS];
 } adapt_t;
 
 static adapt_t ad;
@@ -228,7 +231,7 @@ static void engine_reset(void) {
 // Hooks
 // -----------------------------------------------------------------------------
 void gbk_adapt_reset(void) {
-  unsigned long long count[5];
+  unsigned long long count[COUNTS];
   memcpy(count, ad.count, sizeof(count));
   memset(&ad, 0, sizeof(ad));
   memcpy(ad.count, count, sizeof(count));
@@ -361,24 +364,28 @@ static void loops_update(int merging) {
     if (ad.phase[l] == PHASE_OFF) track_restart(l, PHASE_BURST);
     ad.phase_count[l]++;
     if (ad.phase[l] == PHASE_HOLD) {
-      if (ad.phase_count[l] >= (1 << field_of(ad.hold, l))) track_restart(l, PHASE_BURST);
+      ad.count[6]++;
+      if (ad.phase_count[l] >= (1 << ad.hold_log2[l])) track_restart(l, PHASE_BURST);
       continue;
     }
+
+    // Lengths taken at the first update of a burst and at its last
+    if (ad.phase_count[l] == 1) ad.burst_log2[l] = field_of(ad.burst, l);
     for (int i = 0; i < COEFS; i++) {
       if (loop_of(i) != l) continue;
       ad.burst_sum[i] += ad.write[i] ? ad.value[i] : *active_coef((coef_set_t *)active, i);
     }
-    if (ad.phase_count[l] < (1 << field_of(ad.burst, l))) continue;
-    {
-      int burst_log2 = field_of(ad.burst, l);
-      for (int i = 0; i < COEFS; i++) {
-        if (loop_of(i) != l || ad.frozen_now[i]) continue;
-        ad.write[i] = 1;
-        ad.value[i] = (int)asr(ad.burst_sum[i] + ((int64_t)1 << burst_log2 >> 1), burst_log2);
-        ad.new_fraction[i] = FRACTION_RESET;
-      }
+    if (ad.phase_count[l] < (1 << ad.burst_log2[l])) continue;
+    for (int i = 0; i < COEFS; i++) {
+      int shift = ad.burst_log2[l];
+      if (loop_of(i) != l || ad.frozen_now[i]) continue;
+      ad.write[i]        = 1;
+      ad.value[i]        = (int)asr(ad.burst_sum[i] + ((int64_t)1 << shift >> 1), shift);
+      ad.new_fraction[i] = FRACTION_RESET;
     }
+    ad.hold_log2[l] = field_of(ad.hold, l);
     track_restart(l, PHASE_HOLD);
+    ad.count[5]++;
   }
   gbk_m.r.adapt_restart = 0;
 }
@@ -533,7 +540,7 @@ int gbk_ref_adapt_out_coef(int which) {
 }
 
 unsigned long long gbk_ref_adapt_count(int kind) {
-  return (kind >= 0 && kind < 5) ? ad.count[kind] : 0;
+  return (kind >= 0 && kind < COUNTS) ? ad.count[kind] : 0;
 }
 
 int gbk_ref_adapt_fraction(int index) {

@@ -51,6 +51,8 @@ package gbk_test_adapt_pkg;
   // Counts kept by the model
   localparam int COUNT_UPDATES = 0;
   localparam int COUNT_CAPTURES = 3;
+  localparam int COUNT_HELD = 5;
+  localparam int COUNT_HOLD_UPDATES = 6;
 
   localparam string DEFAULT_CASE = "dv/tests/cases/chan_20db_coef.txt";
 
@@ -290,18 +292,20 @@ package gbk_test_adapt_pkg;
 
       start_channel();
 
-      // MLSE detector on, alpha adapted from 0.25
-      if (mlse) begin
+      // Pass-through set, which the reset set no longer is, and with the
+      // MLSE detector on alpha adapted from 0.25
+      begin
         gbk_coef_set set = new();
         set.make_unit(RESET_CURSOR);
+        set.dfe_tap = 0;
         set.level   = '{-96, -32, 32, 96};
         set.thresh  = '{-64, 0, 64};
-        set.alpha   = 16;
-        set.mlse_en = 1'b1;
+        set.alpha   = mlse ? 16 : 0;
+        set.mlse_en = mlse;
         program_set(set, 5'h1F);
       end
 
-      // Reset coefficients first, for comparison
+      // Pass-through coefficients first, for comparison
       run_words(64);
       measure = 1'b1;
       run_words(cfg.words / 10);
@@ -328,7 +332,7 @@ package gbk_test_adapt_pkg;
                gbk_ref_adapt_count(COUNT_CAPTURES), gbk_ref_adapt_count(COUNT_UPDATES));
       $display("adapt: active set %s", coefs_text(value));
       $display(
-          "adapt: slicer SNR %.2f dB with the reset coefficients, %.2f dB adapted (%0d symbols)",
+          "adapt: slicer SNR %.2f dB with a unit main tap, %.2f dB adapted (%0d symbols)",
           start_snr, snr_db(), snr_symbols);
       $display("adapt: DUT symbol error rate %0d / %0d = %.3e", env.ser_errors, env.ser_symbols,
                env.ser_symbols > 0 ? real'(env.ser_errors) / real'(env.ser_symbols) : 0.0);
@@ -644,6 +648,11 @@ package gbk_test_adapt_pkg;
       int          reads = cfg.words / 100;
 
       start_channel();
+      set.make_unit(RESET_CURSOR);
+      set.dfe_tap = 0;
+      set.level   = '{-96, -32, 32, 96};
+      set.thresh  = '{-64, 0, 64};
+      program_set(set, 5'h07);
       write(ADDR_IRQ_ENABLE, 32'(1 << IRQ_ADAPT));
       set_adapt(ctrl_word(4, FRZ_PRE1 | FRZ_LEVELS), 32'h2225, (cfg.symbols - 1) / 2);
       drive_to(127, reads);
@@ -660,7 +669,8 @@ package gbk_test_adapt_pkg;
       write(ADDR_ADAPT_CTRL, 32'h0000_0040);
       set.make_unit(RESET_CURSOR);
       set.tap[RESET_CURSOR] = -64;
-      program_set(set, 5'h01);
+      set.dfe_tap = 0;
+      program_set(set, 5'h03);
       write(ADDR_ADAPT_STATUS, LIMIT_MASK);
       write(ADDR_ADAPT_CTRL, ctrl_word(4, FRZ_PRE1 | FRZ_LEVELS));
       drive_to(-128, reads);
@@ -783,13 +793,6 @@ package gbk_test_adapt_pkg;
         if (round % 2 == 0)
           expect_read(ADDR_ADAPT_CTRL, ADAPT_CTRL_RESET, "ADAPT_CTRL after hard reset");
         expect_read(ADDR_ADAPT_STEP, ADAPT_STEP_RESET, "ADAPT_STEP after hard reset");
-        expect_read(ADDR_ADAPT_TRACK, 0, "ADAPT_TRACK after hard reset");
-        expect_read(ADDR_ADAPT_GEAR, ADAPT_GEAR_RESET, "ADAPT_GEAR after hard reset");
-        expect_read(ADDR_ADAPT_SETTLE, ADAPT_SETTLE_RESET, "ADAPT_SETTLE after hard reset");
-        expect_read(HOLDS_ADDR, HOLDS_RESET, "ADAPT_HOLDS after hard reset");
-        expect_read(BURST_ADDR, BURST_RESET, "ADAPT_BURST after hard reset");
-        expect_read(HOLD_ADDR, HOLD_RESET, "ADAPT_HOLD after hard reset");
-        expect_read(PHASE_ADDR, 0, "ADAPT_PHASE after hard reset");
         // The reset floor is S/8, a count that every word width can reach
         expect_read(ADDR_ADAPT_FLOOR, 32'(cfg.symbols / 8), "ADAPT_FLOOR after hard reset");
         expect_read(ADDR_ADAPT_STATUS, 0, "ADAPT_STATUS after hard reset");
@@ -797,6 +800,14 @@ package gbk_test_adapt_pkg;
         expect_read(ADDR_ACT_FFE_TAP + 16'(4 * RESET_CURSOR), 32'(RESET_MAIN_TAP),
                     "ACT main tap after hard reset");
         expect_read(ADDR_ACT_LEVELS, 32'h6020E0A0, "ACT_LEVELS after hard reset");
+        expect_read(ADDR_ADAPT_TRACK, 0, "ADAPT_TRACK after hard reset");
+        expect_read(ADDR_ADAPT_GEAR, ADAPT_GEAR_RESET, "ADAPT_GEAR after hard reset");
+        expect_read(ADDR_ADAPT_SETTLE, ADAPT_SETTLE_RESET, "ADAPT_SETTLE after hard reset");
+        expect_read(HOLDS_ADDR, HOLDS_RESET, "ADAPT_HOLDS after hard reset");
+        expect_read(BURST_ADDR, BURST_RESET, "ADAPT_BURST after hard reset");
+        expect_read(HOLD_ADDR, HOLD_RESET, "ADAPT_HOLD after hard reset");
+        // Still in acquisition, so no loop is in a burst or hold yet
+        expect_read(PHASE_ADDR, 0, "ADAPT_PHASE after hard reset");
         write(ADDR_ADAPT_CTRL, ADAPT_CTRL_RESET);
         run_words(20 + $urandom_range(40));
       end
@@ -885,6 +896,276 @@ package gbk_test_adapt_pkg;
   endclass
 
   // ===========================================================================
+  // Every coefficient driven to both ends: uniform random codes give sums of
+  // random sign, and a step of 2^15 saturates every update
+  // ===========================================================================
+  class gbk_adapt_saturate_all_test extends gbk_adapt_test;
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      int        value   [COEFS];
+      bit        at_low  [COEFS];
+      bit        at_high [COEFS];
+      bit [31:0] data;
+      int        rounds = cfg.words / 40;
+      int        limits;
+
+      start_channel();
+      env.adc.source = SRC_UNIFORM;
+      write(ADDR_IRQ_ENABLE, 32'(1 << IRQ_ADAPT));
+      write(ADDR_ADAPT_TRACK, 32'h0000_FFFF);
+      write(BURST_ADDR, 32'h0000_2222);
+      write(HOLD_ADDR, 32'h0000_0000);
+      set_adapt(ctrl_word(3, 0), 32'h0000_FFFF, 1);
+
+      // Each round starts from a spread set, because a saturated set can
+      // leave words without transitions, which stops the loops
+      for (int round = 0; round < rounds; round++) begin
+        program_set(case_set(20), 5'h0F);
+        write(ADDR_ADAPT_STATUS, LIMIT_MASK);
+        run_words(2 * (cfg.latency + cfg.symbols / 16 + 8) + $urandom_range(8));
+        read_coefs(value);
+        foreach (value[i]) begin
+          if (value[i] == -128) at_low[i] = 1'b1;
+          if (value[i] == 127) at_high[i] = 1'b1;
+        end
+        read(ADDR_ADAPT_STATUS, data);
+        if ((data & LIMIT_MASK) != 0) limits++;
+      end
+      $display("adapt: LIMIT read 1 after %0d of %0d rounds", limits, rounds);
+      check(limits > rounds / 2, "ADAPT_STATUS.LIMIT set in half of the rounds or fewer");
+      for (int i = 0; i < COEFS; i++) begin
+        if (i == COEF_ALPHA && !cfg.has_mlse) continue;
+        check(at_low[i], $sformatf("coefficient %0d never read -128", i));
+        check(at_high[i], $sformatf("coefficient %0d never read 127", i));
+      end
+      read(ADDR_IRQ_STATUS, data);
+      check(data[IRQ_ADAPT], "IRQ_STATUS.ADAPT_SAT not set");
+      write(ADDR_IRQ_ENABLE, 32'h0);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Bursts and holds with short lengths under commits, freezes, restarts and
+  // resets; the scoreboard follows every word and read against the model
+  // ===========================================================================
+  class gbk_adapt_holds_test extends gbk_adapt_test;
+    localparam bit [31:0] RESTART_ALL = 32'h000F_0000;
+    localparam bit [31:0] PHASE_BURST_MASK = 32'h0000_000F;
+    localparam bit [31:0] PHASE_HOLD_MASK = 32'h0000_00F0;
+
+    int holds_seen;
+    int steady_checks;
+
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    // Short gear, bursts of 1 to 8 updates and holds of 1 to 16
+    task short_settings();
+      write(ADDR_ADAPT_GEAR, 32'(2 + $urandom_range(6)));
+      write(ADDR_ADAPT_TRACK, 32'($urandom_range(16'h2222)));
+      write(BURST_ADDR, 32'($urandom_range(3)) | 32'($urandom_range(3)) << 4 |
+                        32'($urandom_range(3)) << 8 | 32'($urandom_range(3)) << 12);
+      write(HOLD_ADDR, 32'($urandom_range(4)) | 32'($urandom_range(4)) << 4 |
+                       32'($urandom_range(4)) << 8 | 32'($urandom_range(4)) << 12);
+      write(HOLDS_ADDR, 32'hF);
+    endtask
+
+    // While a loop holds, its coefficients stay. Two reads of the FFE taps
+    // inside one hold must agree: the hold is long enough that no burst fits
+    // between them.
+    task check_hold_steady();
+      bit [31:0] phase_before, phase_after, status_before, status_after;
+      int        first[COEFS], second[COEFS];
+      write(HOLD_ADDR, 32'h0000_8888);
+      write(BURST_ADDR, 32'h0000_3333);
+      repeat (40) begin
+        read(PHASE_ADDR, phase_before);
+        if (phase_before[4]) break;
+        run_words(2);
+      end
+      if (!phase_before[4]) return;
+      read(ADDR_ADAPT_STATUS, status_before);
+      read_coefs(first);
+      run_words(4);
+      read_coefs(second);
+      read(ADDR_ADAPT_STATUS, status_after);
+      read(PHASE_ADDR, phase_after);
+      // Fewer updates than one burst in between, FFE still holding
+      if (!phase_after[4] || status_after[15:0] - status_before[15:0] >= 8) return;
+      steady_checks++;
+      for (int k = 0; k < FFE_TAPS; k++)
+        check(first[k] == second[k], $sformatf(
+              "FFE tap %0d moved from %0d to %0d inside a hold", k, first[k], second[k]));
+    endtask
+
+    task body();
+      int steps = cfg.words / 30;
+
+      start_channel();
+      program_set(case_set(1), 5'h1F);
+      write(ADDR_IRQ_ENABLE, 32'(1 << IRQ_ADAPT));
+      short_settings();
+      set_adapt(ctrl_word(3, FRZ_DEFAULT), 32'h2222, (cfg.symbols - 1) / 3);
+      run_words(200);
+
+      for (int step = 0; step < steps; step++) begin
+        int choice = $urandom_range(99);
+        env.adc.gap_pct = $urandom_range(3) == 0 ? 20 : 2;
+        env.adc.gap_max = 1 + $urandom_range(4);
+
+        if (choice < 15) begin
+          // Commit of random groups next to an update
+          post_set(case_set(3), 5'($urandom_range(1, 15)));
+          env.apb.wait_all();
+          timed_commits(5'($urandom_range(1, 15)), 0, $urandom_range(4) - 2);
+        end else if (choice < 25) begin
+          // Whole-loop and single-tap freezes
+          write(ADDR_ADAPT_CTRL, ctrl_word(3, 32'($urandom_range(63)) << 8));
+          run_words(10 + $urandom_range(40));
+          write(ADDR_ADAPT_CTRL, ctrl_word(3, FRZ_DEFAULT));
+        end else if (choice < 32) begin
+          // EN clear for a while, sometimes next to an update
+          if ($urandom_range(1)) timed_write(ADDR_ADAPT_CTRL, ctrl_word(3, FRZ_DEFAULT) & ~CTRL_EN,
+                                             $urandom_range(4) - 2);
+          else write(ADDR_ADAPT_CTRL, ctrl_word(3, FRZ_DEFAULT) & ~CTRL_EN);
+          run_words($urandom_range(20));
+          write(ADDR_ADAPT_CTRL, ctrl_word(3, FRZ_DEFAULT));
+        end else if (choice < 40) begin
+          // Restart of some loops, or the gear moved under them
+          if ($urandom_range(1)) post_write(ADDR_ADAPT_GEAR, 32'($urandom_range(15)) << 16 |
+                                            32'(2 + $urandom_range(6)), 4'($urandom), 0);
+          else post_write(ADDR_ADAPT_GEAR, 32'($urandom_range(60)), 4'hF, 0);
+        end else if (choice < 48) begin
+          // Bursts and holds switched per loop, lengths rewritten
+          post_write(HOLDS_ADDR, 32'($urandom_range(15)), 4'($urandom), $urandom_range(2));
+          if ($urandom_range(1)) post_write(BURST_ADDR, $urandom, 4'($urandom), 0);
+          if ($urandom_range(1)) post_write(HOLD_ADDR, 32'($urandom) & 32'h3333, 4'($urandom), 0);
+        end else if (choice < 53) begin
+          // Soft reset in the middle of a burst or hold
+          write(ADDR_CTRL, 32'h1);
+          env.wait_cycles($urandom_range(20));
+          post_write(ADDR_CTRL, 32'h0);
+          post_read(PHASE_ADDR, 0);
+        end else if (choice < 56) begin
+          check_hold_steady();
+          short_settings();
+        end else if (choice < 75) begin
+          read_active();
+          post_read(ADDR_ADAPT_STATUS);
+          post_read(PHASE_ADDR);
+        end else if (choice < 80) begin
+          short_settings();
+        end
+        env.apb.wait_all();
+        run_words(5 + $urandom_range(30));
+      end
+      $display("adapt: model %0d updates, %0d bursts ended with held values, %0d hold updates",
+               gbk_ref_adapt_count(COUNT_UPDATES), gbk_ref_adapt_count(COUNT_HELD),
+               gbk_ref_adapt_count(COUNT_HOLD_UPDATES));
+      $display("adapt: %0d steady-hold checks", steady_checks);
+      check(gbk_ref_adapt_count(COUNT_HELD) > 0, "no burst ended with held values");
+      check(gbk_ref_adapt_count(COUNT_HOLD_UPDATES) > 0, "no update fell in a hold");
+      check(steady_checks > 0, "no hold was long enough for the steady-hold check");
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Locked CDR with FFE, DFE, level and alpha adaptation (MLSE on) at the
+  // reset gear, bursts and holds: windows of 20,000 cycles against 1/64 UI
+  // rms, and the lock never lost
+  // ===========================================================================
+  class gbk_adapt_cdr_hold_test extends gbk_test_cdr_pkg::gbk_cdr_adapt_phase_test;
+    localparam bit [31:0] ADAPT_RUN = 32'h0000_0641;
+    localparam bit [31:0] ADAPT_STOP = 32'h0000_0640;
+    localparam bit [31:0] MODE_MLSE = 32'h0000_0002;
+    localparam bit [31:0] TRACKING_MASK = 32'h00F0_0000;
+
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      real    points [3] = '{0.0, 300.0, -300.0};
+      int     windows;
+      int     lost;
+      longint cycles;
+      bit     mlse = cfg.has_mlse;
+      int     period;
+      if (!$value$plusargs("WINDOWS=%d", windows)) windows = 4;
+      // The acquisition gear moves the taps faster than the CDR tests assume,
+      // so the optimum is found again four times as often
+      if (!$value$plusargs("TAP_PERIOD=%d", period)) period = TAP_PERIOD / 4;
+      setup_channel();
+
+      foreach (points[i]) begin
+        bit          locked;
+        bit   [31:0] status, phase, value;
+        string       what = $sformatf("%.0f ppm", points[i]);
+
+        if (!load_case(cfg.case_file)) return;
+        find_optimum();
+        lock_for_test(points[i], 1'b1, what, locked);
+        if (!locked) continue;
+        wait_ticks(gbk_test_cdr_pkg::SETTLE);
+
+        // MLSE on, then adaptation with the reset freeze bits, gear, bursts and holds
+        if (mlse) begin
+          write(ADDR_MODE, MODE_MLSE);
+          write(ADDR_COMMIT, 32'(1 << GROUP_MODE));
+        end
+        if ($value$plusargs("ADAPT_STEP=%h", value)) write(ADDR_ADAPT_STEP, value);
+        if ($value$plusargs("ADAPT_GEAR=%d", value)) write(ADDR_ADAPT_GEAR, value);
+        write(ADDR_ADAPT_CTRL, ADAPT_RUN);
+
+        for (int w = 0; w < windows; w++) begin
+          longint slips_before = slips;
+          longint window_end = tick + WINDOW;
+          string  name = $sformatf("window %0d at %s", w, what);
+          start_measure();
+          while (tick + period <= window_end) begin
+            bit [31:0] cdr;
+            wait_ticks(period);
+            follow_taps();
+            read(ADDR_CDR_STATUS, cdr);
+            if (!cdr[gbk_test_cdr_pkg::CDR_LOCKED_BIT]) lost++;
+          end
+          if (tick < window_end) wait_ticks(int'(window_end - tick));
+          cycles += measured;
+          void'(stop_measure(name, gbk_test_cdr_pkg::RMS_LIMIT));
+          env.log.checks++;
+          if (slips != slips_before)
+            env.log.error($sformatf("%s: %0d slips", name, slips - slips_before));
+        end
+
+        read(ADDR_ADAPT_STATUS, status);
+        read(PHASE_ADDR, phase);
+        $display("adapt: %s: ADAPT_STATUS %h, ADAPT_PHASE %h, taps %p, DFE tap %0d", what, status,
+                 phase, taps, dfe_tap);
+        env.log.checks++;
+        if ((status & TRACKING_MASK) == 0)
+          env.log.error($sformatf("%s: no loop reached tracking", what));
+        write(ADDR_ADAPT_CTRL, ADAPT_STOP);
+        if (mlse) begin
+          write(ADDR_MODE, 0);
+          write(ADDR_COMMIT, 32'(1 << GROUP_MODE));
+        end
+      end
+
+      env.log.checks++;
+      if (lost != 0) env.log.error($sformatf("CDR_STATUS.LOCKED read 0 in %0d polls", lost));
+      env.log.checks++;
+      if (cycles < longint'(windows) * 3 * (WINDOW - 2 * period))
+        env.log.error($sformatf("only %0d locked cycles measured with adaptation on", cycles));
+      $display("adapt: %0d locked cycles measured with adaptation on", cycles);
+      report_symbols();
+    endtask
+  endclass
+
+  // ===========================================================================
   // Test by name
   // ===========================================================================
   function automatic gbk_test create_test(string name, gbk_env env);
@@ -896,6 +1177,9 @@ package gbk_test_adapt_pkg;
     gbk_adapt_reset_soft_test reset_soft;
     gbk_adapt_reset_hard_test reset_hard;
     gbk_adapt_random_test     random;
+    gbk_adapt_holds_test      holds;
+    gbk_adapt_saturate_all_test saturate_all;
+    gbk_adapt_cdr_hold_test   cdr_hold;
     case (name)
       "adapt_channel": begin
         channel = new(env);
@@ -928,6 +1212,18 @@ package gbk_test_adapt_pkg;
       "adapt_random": begin
         random = new(env);
         return random;
+      end
+      "adapt_saturate_all": begin
+        saturate_all = new(env);
+        return saturate_all;
+      end
+      "adapt_holds": begin
+        holds = new(env);
+        return holds;
+      end
+      "adapt_cdr_hold": begin
+        cdr_hold = new(env);
+        return cdr_hold;
       end
       default: return null;
     endcase
