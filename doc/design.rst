@@ -924,8 +924,8 @@ cycles. The timeouts are listed below.
 Phase  Name      Timeout (cycles)  Budget
 =====  ========  ================  ==========================================
 0      Offset    4,552             Section 5.6
-1      Gain      13,124            Section 5.6
-2      Skew      47,860            Rest of the 65,536-cycle target
+1      Gain      8,876             Section 5.6
+2      Skew      52,108            Rest of the 65,536-cycle target
 3      CDR lock  4,352             4,000-cycle lock and one 128-cycle window
 4      FFE       65,536            No datasheet budget
 5      DFE       65,536            No datasheet budget

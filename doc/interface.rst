@@ -731,8 +731,8 @@ Addr     Register        Bits    Access  Reset     Field
 0x604    SEQ_STATUS      14:8    RO      0         Phase completed, one bit per phase
 0x604    SEQ_STATUS      22:16   RO      0         Phase timed out, one bit per phase
 0x620    SEQ_TIMEOUT[0]  23:0    RW      0x0011C8  Timeout of the offset phase in cycles
-0x624    SEQ_TIMEOUT[1]  23:0    RW      0x003344  Timeout of the gain phase in cycles
-0x628    SEQ_TIMEOUT[2]  23:0    RW      0x00BAF4  Timeout of the skew phase in cycles
+0x624    SEQ_TIMEOUT[1]  23:0    RW      0x0022AC  Timeout of the gain phase in cycles
+0x628    SEQ_TIMEOUT[2]  23:0    RW      0x00CB8C  Timeout of the skew phase in cycles
 0x62C    SEQ_TIMEOUT[3]  23:0    RW      0x001100  Timeout of the CDR lock phase in cycles
 0x630    SEQ_TIMEOUT[4]  23:0    RW      0x010000  Timeout of the FFE phase in cycles
 0x634    SEQ_TIMEOUT[5]  23:0    RW      0x010000  Timeout of the DFE phase in cycles

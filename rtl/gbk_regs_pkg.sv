@@ -170,8 +170,8 @@ package gbk_regs_pkg;
   function automatic word_t seq_timeout_reset(int index);
     case (index - CFG_SEQ_TIMEOUT)
       0:       return 32'h0000_11C8;
-      1:       return 32'h0000_3344;
-      2:       return 32'h0000_BAF4;
+      1:       return 32'h0000_22AC;
+      2:       return 32'h0000_CB8C;
       3:       return 32'h0000_1100;
       default: return 32'h0001_0000;
     endcase
