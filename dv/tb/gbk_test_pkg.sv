@@ -565,7 +565,7 @@ package gbk_test_pkg;
       if (addr >= ADDR_MON_HIST && addr < ADDR_MON_HIST + 16'(4 * 16 * LEVELS)) return 1;
       if (addr >= ADDR_SEQ_TIMEOUT && addr < ADDR_SEQ_TIMEOUT + 16'(4 * SEQ_PHASES)) begin
         int phase = (addr - ADDR_SEQ_TIMEOUT) / 4;
-        value = phase == 0 ? 32'h11C8 : phase == 1 ? 32'h3344 : phase == 2 ? 32'hBAF4 :
+        value = phase == 0 ? 32'h11C8 : phase == 1 ? 32'h22AC : phase == 2 ? 32'hCB8C :
             phase == 3 ? 32'h1100 : 32'h1_0000;
         return 1;
       end
@@ -584,7 +584,7 @@ package gbk_test_pkg;
         ADDR_CAL_GAIN: value = 32'h233;
         ADDR_CAL_FLOOR: value = 32'h5000_6000;
         ADDR_CAL_STATUS + 16'h04: value = 32'h0401;
-        ADDR_CAL_STATUS + 16'h08: value = 32'h0030_8080;
+        ADDR_CAL_STATUS + 16'h08: value = 32'h0030_A080;
         ADDR_CDR_CTRL: value = 32'hA40E;
         ADDR_CDR_LOCK: value = 32'h02FF_0080;
         16'h0318: value = 32'h0000_0C45;
