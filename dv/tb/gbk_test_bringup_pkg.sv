@@ -40,7 +40,7 @@ package gbk_test_bringup_pkg;
   localparam int MODE_MLSE_BIT = 1;
   localparam bit [31:0] ADAPT_FREEZES = 32'h0000_3900;
   localparam int SEQ_TIMEOUT_RESET[SEQ_PHASES] = '{
-      32'h11C8, 32'h3344, 32'hBAF4, 32'h1100, 32'h10000, 32'h10000, 32'h10000
+      32'h11C8, 32'h22AC, 32'hCB8C, 32'h1100, 32'h10000, 32'h10000, 32'h10000
   };
   localparam int SEQ_BUSY_BIT = 3;
   localparam int SEQ_DONE_BIT = 4;
