@@ -1348,280 +1348,6 @@ synchronization on the third bad word by the resynchronization test. A model
 that takes a read from the access cycle instead of the setup cycle was caught
 by gbk_tb_seq_s16 and gbk_tb_mon_prbs_s16.
 
-3.11 Adaptation
----------------
-
-The adaptation tests run the channel model with the 20 dB pulse and the PI
-code of the channel test, without calibration, except where the table below
-says otherwise. The reference model carries the adaptation engine of the
-interface datasheet, section 12: the capture rule, the block sums, the update
-with its hidden fractions, the commit window, SET_ID and ADAPT_STATUS. The
-symbol check of section 1.3 therefore compares the design's adapted
-coefficients with the model's on every word, and the scoreboard compares
-every read of the ACT registers, SET_ID, ADAPT_STATUS and IRQ_STATUS, and
-``o_irq`` in every cycle. Each test also checks its own property from
-register reads, without the model. The tests are listed below.
-
-===========================  ==================  ================================================  ======
-Test                         Build               Content                                           Review
-===========================  ==================  ================================================  ======
-gbk_tb_adapt_chan_s16        S=16                Adaptation from the reset coefficients with the
-                                                 default freeze bits over 20,000 words. UPDATES
-                                                 must advance, and the slicer SNR must gain at
-                                                 least 6 dB on the reset coefficients
-gbk_tb_adapt_chan_s128       S=128               As above, 4,000 words
-gbk_tb_adapt_mlse_s16        S=16                1 + 0.5 D channel at 1.0 LSB rms of noise with
-                                                 MODE.MLSE_EN set and alpha starting at 16, so
-                                                 that the word's error is the MLSE error and
-                                                 alpha adapts
-gbk_tb_adapt_commit_s16      S=16                Single and back-to-back commits of random          2
-                                                 partial masks placed from nine cycles before to
-                                                 one after the update cycle, commits of the
-                                                 adapted groups in the cycle before the update,
-                                                 shadow writes in traffic, ADAPT_CTRL.EN cleared
-                                                 around the update cycle, ADAPT_STEP, the freeze
-                                                 bits and ADAPT_FLOOR changed around cycle U-2,
-                                                 N_LOG2 from 3 to 6 and valid gaps. At least four
-                                                 commits must complete in cycle U-1 and four
-                                                 between a capture and its update
-gbk_tb_adapt_long_run_s16    S=16                Eight runs of one level of 400 words each (ADC     5
-                                                 codes 2, 26, 38 and 61, with one code of dither)
-                                                 during adaptation with ADAPT_FLOOR at 4. Every
-                                                 coefficient, SET_ID and UPDATES read the same
-                                                 before and after the run, at least ten captures
-                                                 fall inside it, and UPDATES advances again when
-                                                 the data return
-gbk_tb_adapt_freeze_s16      S=16                Each freeze bit alone (FRZ_FFE, FRZ_MAIN,          12
-                                                 FRZ_PRE1 with the CDR off and on, FRZ_DFE,
-                                                 FRZ_ALPHA, FRZ_LEVELS) and none. A frozen
-                                                 coefficient never changes over ten reads of the
-                                                 active set, and every loop with a free
-                                                 coefficient changes
-gbk_tb_adapt_freeze_nomlse   S=16, HAS_MLSE=0    As above without the CDR phase. Alpha never
-                                                 adapts in this build
-gbk_tb_adapt_saturate_s16    S=16                Channel of 3 LSB amplitude with FRZ_LEVELS, so
-                                                 the main tap is driven past its range. It
-                                                 reaches 127 and stays near it, LIMIT and
-                                                 IRQ_STATUS.ADAPT_SAT read 1, and both are set
-                                                 again after a clear. LIMIT is read through a
-                                                 soft reset. The same with the main tap inverted,
-                                                 to -128. Then 24 approaches from 127 with the
-                                                 fraction at 128 and a step of one fraction LSB,
-                                                 so that an update can land exactly on the end
-                                                 of the range
-gbk_tb_adapt_reset_soft_s16  S=16                Soft reset at a random point of a capture in
-                                                 flight, with a commit during it in every second
-                                                 round. TRIM, RES and PI_CODE read their written
-                                                 values, UPDATES reads 0, an access in the first
-                                                 cycle after the release, UPDATES advances again
-gbk_tb_adapt_reset_hard_s16  S=16                Hard reset of 1 to 5 cycles at a random point of
-                                                 a capture in flight, with a read or an
-                                                 ADAPT_CTRL write in the first cycle after it.
-                                                 ADAPT_CTRL, ADAPT_STEP, ADAPT_FLOOR,
-                                                 ADAPT_STATUS, SET_ID and the active set read
-                                                 their reset values
-gbk_tb_adapt_random_s16_1    S=16                Steps of 5 to 35 words mixing writes of the        2
-                                                 adaptation registers with random data and
-                                                 strobes, random freeze bits and N_LOG2, sets
-                                                 near the case with random masks and double
-                                                 commits, soft resets with a commit inside, hard
-                                                 resets, readback, valid gaps and uniform random
-                                                 codes in place of the channel
-gbk_tb_adapt_random_s16_2    S=16, HAS_MLSE=0    As above, seed 412
-===========================  ==================  ================================================  ======
-
-Two plusargs belong to these tests: +MLSE sets MODE.MLSE_EN in the channel
-test, and +NO_CDR leaves out the freeze phase with the CDR on. Review row 12
-is covered for its freeze rule only. The long locked run with adaptation on,
-and its phase error, remain the planned test of section 5.1.
-
-The slicer SNR of the channel tests is taken from the model's FFE outputs,
-the levels and DFE tap of each word's own set, and the transmitted levels.
-With ``a`` and ``a'`` the transmitted level indices of a symbol and of the
-symbol before it, it is the mean square of ``L[a]`` over the mean square of
-``y - b (2a' - 3) - L[a]``. Symbol 0 of each word is left out. The symbol
-check holds bit-exact, so the model's FFE outputs stand for the design's.
-Apart from the gain of 6 dB, the figures are reported and are not pass
-criteria. They are listed below, each from ``make test``.
-
-==========================================  ===========================  =========================
-Result                                      Figure                       Test
-==========================================  ===========================  =========================
-Slicer SNR, reset coefficients, S=16        8.84 dB                      gbk_tb_adapt_chan_s16
-Slicer SNR, adapted, S=16, second half of   25.03 dB, 0 symbol errors    gbk_tb_adapt_chan_s16
-20,000 words                                in 160,800
-Slicer SNR, adapted, S=128, second half of  21.27 dB, 0 symbol errors    gbk_tb_adapt_chan_s128
-4,000 words                                 in 263,424
-Slicer SNR, 1 + 0.5 D channel, MLSE on      5.66 dB at reset, 17.63 dB   gbk_tb_adapt_mlse_s16
-                                            adapted, SER 8.9e-4
-==========================================  ===========================  =========================
-
-The equalization targets are measured by ``make adapt-snr``, outside ``make
-ci``. The measurement program runs the model's cycle interface at 128
-symbols per word on the 20 dB channel, beside the floating-point twin with
-the MMSE taps, PI code and cursor of the same search as the link program. The model
-starts from a unit main tap at the twin's cursor and adapts for 200,000
-cycles with FRZ_LEVELS and FRZ_PRE1 set and N_LOG2 at 3, with steps of 8,
-then 2, then 1 fraction LSB per unit of sum. Both receivers are then scored
-on the same 10^7 symbols, once with adaptation running and once with it
-stopped. The slicer SNR is measured at the channel's noise of 0.5 LSB rms,
-and the BER at 1.5 LSB rms, where the twin makes 444 errors. The target fails
-if any run misses a limit. The figures are listed below.
-
-==========================  ====================  ====================  ===================
-Run                         Float twin            Adapted model         Result
-==========================  ====================  ====================  ===================
-Slicer SNR, adapting        26.49 dB              25.40 dB              Gap 1.09 dB, fails
-Slicer SNR, stopped         26.49 dB              26.10 dB              Gap 0.39 dB, passes
-BER at 1.5 LSB, adapting    2.22e-5 (444)         4.82e-5 (964)         Ratio 2.17, fails
-BER at 1.5 LSB, stopped     2.22e-5 (444)         3.34e-5 (668)         Ratio 1.50, passes
-==========================  ====================  ====================  ===================
-
-With adaptation running at the finest step, the coefficients keep moving by
-a code around their means. The stopped runs hold one snapshot of the adapted
-set, and the 0.7 dB between the two slicer SNR runs is the cost of that
-dither.
-
-3.12 Link monitor
------------------
-
-The reference model carries the link monitor of the interface datasheet,
-section 14: the error of every symbol from the DFE decisions, the histograms,
-the MSE window, loss of lock, the PRBS31Q checker with its three-cycle counter
-pipeline and its loss of synchronization, the snapshot and CLEAR one cycle
-after their write, and the three interrupt causes. The scoreboard
-therefore compares every read of MON_CTRL, MON_MSE, MON_STATUS, the counter
-snapshot and the 64 bins, STATUS.4 and IRQ_STATUS, and ``o_irq`` in every
-cycle. Each test also checks its own property without the model.
-
-The PRBS tests count bits, bit errors and symbol errors of every output word
-against the transmitted bits of the channel model, in the testbench. A
-SNAPSHOT and CLEAR write completing in cycle ``t1`` and a SNAPSHOT write
-completing in cycle ``t`` must give exactly the independent count of the
-output words of cycles ``t1-2`` to ``t-3``. The channel runs at 2.0 LSB rms
-of noise, which gives a bit error ratio near 1e-3, and a run without a bit
-error fails. The tests are listed below.
-
-============================  ====================  ================================================
-Test                          Build                 Content
-============================  ====================  ================================================
-gbk_tb_mon_prbs_s16           S=16                  The checker synchronizes on the channel's
-                                                    PRBS31Q data, then six snapshots over 20,000
-                                                    words against the independent count. Each
-                                                    snapshot is read again 50 words later and must
-                                                    not have moved. Bit errors lie between the
-                                                    symbol errors and twice them, PRBS_ERR is set
-                                                    if a bit error was counted, and every bin,
-                                                    MON_MSE and MON_STATUS are read at the end
-gbk_tb_mon_prbs_gaps_s16      S=16                  As above with 30 % bubbles, through which the
-                                                    checker runs free, and 150 snapshots over
-                                                    10,000 words
-gbk_tb_mon_prbs_nomlse_s16    S=16, HAS_MLSE=0      As above without bubbles, where the statistics
-                                                    stage lies past the output, 10,000 words
-gbk_tb_mon_prbs_clear_s16     S=16                  100 writes with SNAPSHOT and CLEAR both set and
-                                                    30 % bubbles. Each snapshot must hold exactly
-                                                    the words since the one before, so that no
-                                                    word is lost or counted twice between them
-gbk_tb_mon_resync_s16         S=16                  Loss of synchronization with 10 % bubbles. The
-                                                    testbench predicts the checker from the
-                                                    channel's bits (below). Stretches of 400 words
-                                                    at 5 LSB rms of noise, each followed by 40
-                                                    quiet words, give bad words and losses, and
-                                                    go on until a run of three has been broken by
-                                                    a good word (at most eight). 200 words at 10 LSB
-                                                    from a synchronized checker trip the rule, and
-                                                    quiet traffic synchronizes it again. The
-                                                    snapshot over all of it must equal the
-                                                    prediction, and MON_STATUS.0 is read against
-                                                    it every 20 words. Then 90 words of random data
-                                                    clear MON_STATUS.0 and raise PRBS_ERR, the
-                                                    symbol error count grows by at least S, and
-                                                    after the PRBS31 data resume out of step the
-                                                    checker synchronizes again and 1,000 words
-                                                    match the prediction
-gbk_tb_mon_sat_s16            S=16                  Code 63 on every field with the top level at
-                                                    -128, so that every symbol adds 16129 to the
-                                                    window and 16 to bin 15 of level 3. The bin
-                                                    reads 65535 after 4,146 words, MON_SAT is set,
-                                                    and set again after a clear while the bin stays
-                                                    clamped. After CLEAR the window sum, which CLEAR
-                                                    leaves alone, saturates near word 16,644 of a
-                                                    window of 2^15. One word after MSE_LOG2 is set
-                                                    to 0, MON_MSE reads 0xFFFFFFFF, then 258064
-gbk_tb_mon_lol_s16            S=16                  MON_LOL at four times the quiet window sum plus
-                                                    a margin, then a burst of 6 LSB rms of noise
-                                                    for 300 words sets MON_STATUS.LOL, STATUS.4 and
-                                                    IRQ_STATUS.LOL. Quiet again, LOL clears at the
-                                                    next window. The same with a step of the
-                                                    channel's frequency offset to 300 ppm and
-                                                    back. A second burst, then EN cleared, which
-                                                    clears LOL
-gbk_tb_mon_lol_cdr_s16        S=16                  Loss of lock from LOCKED with MON_LOL at its
-                                                    reset value. The CDR acquires from a quarter
-                                                    UI away with LOL clear, then a burst of 6 LSB
-                                                    rms of noise and a step of the channel to
-                                                    2000 ppm each clear LOCKED, which sets
-                                                    MON_STATUS.LOL, STATUS.4 and IRQ_STATUS.LOL.
-                                                    Quiet traffic at 0 ppm relocks and clears LOL.
-                                                    EN cleared while LOL is set clears it, and
-                                                    with EN set again LOL stays clear until the
-                                                    CDR has locked once more
-gbk_tb_mon_reset_s16          S=16                  Three rounds of a hard reset with a MON_STATUS
-                                                    read held through it, a hard reset with a setup
-                                                    phase in the first cycle after it, and a soft
-                                                    reset with a read in the first cycle after its
-                                                    release, each while the checker counts.
-                                                    Counters, snapshot, MON_MSE and bins read zero
-                                                    afterwards, and MON_CTRL its reset value after
-                                                    a hard reset and its own value after a soft one
-gbk_tb_mon_absent_s16         S=16, HAS_MONITOR=0   Every monitor register and bin reads zero
-                                                    after writes of all ones and 2,000 words of
-                                                    traffic, and the three causes stay clear
-gbk_tb_mon_random_s16_1       S=16                  Steps of 5 to 45 words with random MON_CTRL
-                                                    values and strobes (EN, PRBS_EN, MSE_LOG2,
-                                                    HIST_SHIFT, SNAPSHOT, CLEAR), MON_LOL, random
-                                                    coefficient sets with MLSE_EN, uniform data,
-                                                    bubbles, soft and hard resets, and random
-                                                    reads of the monitor registers, all against
-                                                    the model
-gbk_tb_mon_random_s16_2       S=16, HAS_MLSE=0      As above, seed 312
-gbk_tb_mon_random_s128        S=128                 As above, 3,000 words
-============================  ====================  ================================================
-
-The 48-bit counters cannot be driven to saturation in simulation. At 16
-symbols per word the bit counter grows by 32 a cycle, so it reaches 2^48 - 1
-after about 8.8e12 cycles, and the error counters grow more slowly. Their
-clamp is checked only by the model's code and the RTL's own assertions.
-
-While the checker is synchronized, its sequence is the transmitted one, so
-the errors of an output word against the channel's bits are the checker's.
-The resynchronization test therefore runs the rule of the datasheet on the
-testbench's own count: a word of at least S/4 symbol errors is bad, the
-fourth bad word in a row (bubbles hold the run) clears the flag three cycles
-after it was checked, the words checked in those three cycles are counted,
-and the checker synchronizes again on the first two consecutive valid words
-without an error. The random data of its last part cannot be predicted this
-way, because the checker's sequence runs on through them while the
-transmitter's holds, and only the datasheet's visible signs are checked
-there.
-
-The loss-of-lock test reads MON_STATUS between two CDR_STATUS reads and
-counts the read only when both show the same LOCKED, so LOL is checked
-against LOCKED without the model. A lock window of 128 cycles is far longer
-than the reads.
-
-Two mutants of the model's monitor were run once by hand against these
-tests: reading HIST_SHIFT one cycle late was caught by the random test, and
-a counter pipeline of two cycles instead of three by the PRBS test with 30 %
-bubbles, whose 150 snapshots put word boundaries next to bubbles. Three more
-were run once by hand against gbk_tb_mon_random_s16_1 and
-gbk_tb_mon_resync_s16. A model that never loses synchronization and one that
-synchronizes again over its stored sequence instead of the previous received
-word were caught by the random test, and a prediction that loses
-synchronization on the third bad word by the resynchronization test. A model
-that takes a read from the access cycle instead of the setup cycle was caught
-by gbk_tb_seq_s16 and gbk_tb_mon_prbs_s16.
-
 3.13 Sequencer
 --------------
 
