@@ -304,14 +304,19 @@ package gbk_test_pkg;
       int per_step = cfg.words / (2 * FFE_TAPS);
       if (per_step < 8) per_step = 8;
 
-      // Unit main tap at every cursor, checked as slices of the input
-      env.lat.passthrough = 1'b1;
-      env.adc.gap_pct     = 25;
-      env.adc.gap_max     = 6;
+      // Unit main tap at every cursor, checked as slices of the input. The
+      // reset set is an equalizer, so the check starts once the first unit
+      // set, with no DFE tap, has reached the output.
+      env.adc.gap_pct = 25;
+      env.adc.gap_max = 6;
       for (int p = 0; p < FFE_TAPS; p++) begin
         gbk_coef_set set = new();
         set.make_unit(p);
-        program_set(set, 5'b00001);
+        program_set(set, 5'b00011);
+        if (p == 0) begin
+          run_words(32);
+          env.lat.passthrough = 1'b1;
+        end
         run_words(per_step);
       end
       env.lat.passthrough = 1'b0;
@@ -1107,11 +1112,14 @@ package gbk_test_pkg;
     // -------------------------------------------------------------------------
     // Commit
     // -------------------------------------------------------------------------
+    // Reset set of the datasheet, section 8.3
     function gbk_coef_set reset_set();
       gbk_coef_set set = new();
-      set.make_unit(int'(RESET_CURSOR));
-      set.level  = '{-96, -32, 32, 96};
-      set.thresh = '{-64, 0, 64};
+      set.cursor  = 2;
+      set.tap     = '{0, -8, 80, -8, 0, 0, 0, 0, 0, 0, 0, 0};
+      set.dfe_tap = 9;
+      set.level   = '{-96, -32, 32, 96};
+      set.thresh  = '{-64, 0, 64};
       return set;
     endfunction
 
@@ -1439,11 +1447,11 @@ package gbk_test_pkg;
         write(ADDR_CDR_CTRL, {16'($urandom), 8'hA4, 4'($urandom), CDR_HOLD_BITS, next[CDR_BIT]},
               strb, $urandom_range(2));
       end else begin
-        write(ADDR_CAL_CTRL, {24'($urandom), 3'($urandom), 2'b10, next[2:0]}, strb, $urandom_range(2
+        write(ADDR_CAL_CTRL, {24'($urandom), 3'($urandom), 2'b11, next[2:0]}, strb, $urandom_range(2
               ));
       end
       if (strb[0]) enables = next;
-      check_read(ADDR_CAL_CTRL, {27'd0, 2'b10, enables[2:0]}, "CAL_CTRL");
+      check_read(ADDR_CAL_CTRL, {27'd0, 2'b11, enables[2:0]}, "CAL_CTRL");
       check_read(ADDR_CDR_CTRL, CDR_CTRL_HELD | 32'(enables[CDR_BIT]), "CDR_CTRL");
     endtask
 
@@ -1517,7 +1525,7 @@ package gbk_test_pkg;
       move_to(4'hF, 1'b0);
       move_to(4'h0, 1'b0);
       write_all_fields();
-      check_read(ADDR_CAL_CTRL, 32'h10, "CAL_CTRL at the end");
+      check_read(ADDR_CAL_CTRL, 32'h18, "CAL_CTRL at the end");
       check_read(ADDR_CDR_CTRL, CDR_CTRL_HELD, "CDR_CTRL at the end");
 
       $display("ownership: %0d field writes landed, %0d ignored", landed, ignored);
