@@ -121,34 +121,49 @@ alignment stage and are delayed two cycles to meet the corrected samples.
 The transition count of a word is a popcount of ``S-1`` slice comparisons,
 registered before it is added to the window and sub-window counts. Both
 counts are exact (22 bits at 128 symbols), and the floors are turned from
-densities into counts once per window, at the restart, by a product with the
-constant ``S-1`` and a shift. The floor comparison of the last word is made in
-the cycle after, so the close is registered two cycles after the last word.
+densities into counts once per window, in the cycle after the restart, by a
+product with the constant ``S-1`` and a shift. The floor comparison of the
+last word is made in the cycle after, so the close is registered two cycles
+after the last word.
+
+The sums are cleared in the cycle after the restart from a registered copy
+of it. The restart depends on the enables of the same cycle, and clearing
+from it directly put the enables in front of every sum adder. Nothing is
+added before the first counted word, seven cycles after the restart.
 
 5.2 Update pass
 ---------------
 
 The pass handles one interleave per cycle, which is allowed because it runs
-once per window. The gain reference is formed in the two cycles after the
-close by two levels of adders over groups of eight interleaves, and the gain
-shift, from its leading one, is registered in the cycle after that. The pass
-then has four stages per interleave, listed below with the cycle of
-interleave ``k`` after a close in cycle ``e``.
+once per window. The gain reference is formed in the three cycles after the
+close. Each group of eight masked sums is reduced to carry-save form in the
+close cycle, the groups are reduced to one carry-save pair in the next, and
+the pair is added in the third. The leading one of the reference is found
+in the cycle after that. The pass then has five stages per interleave,
+listed below with the cycle of interleave ``k`` after a close in cycle
+``e``.
 
 =======  =======  =========================================================
 Stage    Cycle    Work
 =======  =======  =========================================================
-Fetch    e+k      Select the interleave's sums
-Product  e+1+k    Form ``n * ABS`` in carry-save form
-Read     e+2+k    Shift the offset error, form ``n * ABS - T``
-Write    e+3+k    Shift the gain error by the leading one, add both updates
-                  to the accumulators, clamp, derive trim codes and residues
+Fetch    e+1+k    Select the interleave's sums
+Product  e+2+k    Form ``n * ABS`` in carry-save form
+Read     e+3+k    Shift the offset error, form ``n * ABS - T``, test the
+                  offset correction against its settle bound
+Scale    e+4+k    Shift the gain error by the leading one, test the gain
+                  correction against its settle bound
+Write    e+5+k    Add both updates to the accumulators, clamp, derive trim
+                  codes and residues
 =======  =======  =========================================================
 
 The sums hold still from two cycles after the window's last word, so the
 fetch can run two cycles ahead of the read. The product and the subtraction
 of ``T`` are split because a multiplier and a subtractor in series do not fit
-one cycle at the word clock.
+one cycle at the word clock. A single-cycle gain reference, eight masked
+sums and a carry chain, missed the clock at 128 symbols, which is why the
+pass starts a cycle later than the sums would allow. The gain shift has a
+stage of its own for the same reason, because the shift, the accumulator's
+carry chain and its clamp in one cycle left no margin.
 
 The fetch selects one of ``I`` sums through a multiplexer and the write
 selects one accumulator per loop the same way, so the logic per interleave is
@@ -159,9 +174,14 @@ keeps the adder narrow and avoids negating the wide shifted value. The delay
 line of a residue holds the accumulator's fraction, and the gain residue's
 constant product is formed on the way out of it, off the update path.
 
-The test for a trim code that moves by more than one, which keeps a loop
-from settling, takes the code move from the accumulator's fraction less the
-step, beside the accumulator's own subtraction instead of after its clamp.
+The settle test takes the correction before the loop gain from a second
+shifter beside each loop's own, by the window length for the offset and by
+the leading one for the gain, and compares its magnitude with the bound.
+One flag per loop collects the interleaves of the pass that lie above the
+bound. It starts over at interleave 0 and is forced set while the loop is
+disabled, so a pass that the loop does not see whole is never taken as
+below the bound. A second flag holds the outcome of the previous judged
+window.
 
 The write stage reads the slot's accumulator a cycle ahead into a register,
 so the selection of one of ``I`` accumulators stays off the update. The new
@@ -174,12 +194,17 @@ than about ten loads. Synthesis would merge such copies, so they are kept.
 5.3 Trims, residues and ownership
 ---------------------------------
 
-A loop's outputs come from its own registers while the loop is live and from
-the register file's stored values otherwise, and those registers and the
-accumulators load the stored values in every cycle in which the loop is not
-live. The first enabled cycle therefore shows the stored values, as the
-ownership rule of the register file requires, and nothing depends on the
-enable edge itself.
+A loop's outputs come from its own registers in every cycle after an enabled
+or live cycle and from the register file's stored values otherwise, and
+those registers and the accumulators load the stored values in every cycle
+in which the loop is not live. The select is a register, so the enables
+never reach the outputs in the same cycle. In the cycles in which the two
+sources differ from the ownership rule of the register file, they hold the
+same values. A loop is live only after two enabled cycles, so the register
+that reads the accumulator ahead of the write can take the loaded
+accumulator while the loop is not live. In those two cycles the register
+file already owns the stored values, which therefore cannot change under
+the load.
 
 A residue change waits in a four-entry delay line of interleave number and
 value, which suffices because the pass writes at most one interleave per
@@ -203,6 +228,75 @@ with a 6 LSB offset and a 6 % gain error already clips a few per cent of its
 samples at the start. A count of a sixteenth of the window would freeze such
 an interleave for good, because it stops the very loop that would end its
 clipping, while an interleave held at full scale clips in every word.
+
+5.5 Settle bounds
+-----------------
+
+A settled bit says that a loop has removed its start error down to the
+noise of its windows, so the bound has to lie above the largest correction
+that noise alone asks for at the window length where the loop is meant to
+settle, and below the start error. ``make cal-noise`` measures the largest
+offset and gain correction of a window, before the loop gain, on the 20 dB
+channel with no sub-ADC errors, over 64 windows of each length. The figures
+below are in 1/16 of a trim code, the unit of CAL_BOUND.
+
+=======  ===========  ==========  ============  =========  ========  ==========
+Window   Offset mean  Offset max  Offset > 128  Gain mean  Gain max  Gain > 128
+=======  ===========  ==========  ============  =========  ========  ==========
+512      85.2         145.1       3 of 64       173.8      360.6     56 of 64
+1,024    64.8         122.6       0 of 64       127.2      209.2     28 of 64
+2,048    46.4         94.8        0 of 64       93.1       208.3     3 of 64
+4,096    34.5         84.9        0 of 64       65.2       125.3     0 of 64
+=======  ===========  ==========  ============  =========  ========  ==========
+
+The running loop adds its own residue to these figures. Both reset bounds
+are 128, that is 8 codes. The offset start error of up to 6 LSB is 384, so
+the offset loop settles at the end of its first gear stage or early in its
+second. A gain start error of 6 % reads as about 160, so a window below 128
+is not a start error, and the gain loop settles in its third stage, with
+windows of 2,048 words. The skew bound of 48 (three delay codes, 0.45 ps) is
+set by the same reasoning on the decision-directed estimate. It was not
+measured here.
+
+5.6 Phase budget
+----------------
+
+The calibration target counts 65,536 cycles from the cycle in which the
+sequencer sets OFS_EN. The budget below is computed for 128 symbols with a
+valid word in every cycle, where a window of ``2^L`` words takes
+``2^L + 76`` cycles from restart to restart (section 9.1 of the interface
+datasheet), so windows of 512, 1,024, 2,048 and 4,096 words take 588, 1,100,
+2,124 and 4,172 cycles.
+
+==============  ==========================================  ===========  ==========
+Phase           Windows                                     Cycles       Ends by
+==============  ==========================================  ===========  ==========
+Offset          4 of 512 words, 2 of 1,024                  4,552        4,552
+Gain            4 of 512, 4 of 1,024, 3 of 2,048            13,124       17,676
+CDR lock        Within the skew phase, from CDR_CTRL.EN     4,000        21,676
+First update    The window open at lock and one more        8,344        30,020
+Skew            4 fast and 4 tracking updates               35,516       65,536
+==============  ==========================================  ===========  ==========
+
+The gain loop sets the window length during the gain phase, because it is
+the lowest stage, and reaches its tracking stage at about 19,800 cycles,
+after which every window is 4,096 words long. A decision-directed window
+qualifies only when the CDR was locked from the close before it, so the
+window that is open when lock comes is lost. The figures are worst cases
+for each phase. The skew loop then has at least eight updates: four at a
+shift of 1, which remove about 0.42 of the error each, and four at a shift
+of 2, which remove about 0.21 each. Together they leave about 4 % of a start
+error of 1.6 ps rms, against interleave 0, or 0.07 ps. The floor study of
+section 8.1 puts the tracking floor near 0.07 ps, so the two add to about
+0.1 ps against the target of 0.2 ps. Measured decision-directed runs at a
+shift of 2 with windows of 4,096 words needed 30,000 to 45,000 cycles from a
+late start, which the fast stage shortens.
+
+The gain loop follows the skew, because a skewed interleave samples a
+different point of the pulse and reads a different mean magnitude. It
+tracks in its stage 3 while the skew loop converges, with a time constant of
+about ten windows. This is the tightest part of the budget and is checked
+by the residual runs at 128 symbols, not by this computation.
 
 6. MLSE detector
 ================
@@ -478,52 +572,71 @@ closed are given in the test plan, section 3.11.
 8. Skew estimator
 =================
 
-``gbk_cal_skew`` holds the delay codes and the window bookkeeping, and three
-modules do the arithmetic. ``gbk_cal_skew_blind`` forms the sign agreements
-of neighbouring corrected samples at cycle 3 and sums them per interleave
-pair, and counts the clipped words of every interleave so that a window with
-a heavily clipped interleave can be left unsolved. ``gbk_cal_skew_dd`` forms
-the equalized error of every symbol against its neighbours' decisions at
-cycle 10 and sums it per interleave. ``gbk_cal_skew_solve`` turns the window
-sums into one estimate per interleave in six pipeline stages after the
-close, listed below. Each delay code is the upper six bits of an accumulator
-with eight fraction bits, because a step rounded to whole codes would leave
-a dead band of several codes at the smaller loop gains.
+``gbk_cal_skew`` holds the delay codes, the window bookkeeping, the gear
+count and the settle test, and three modules do the arithmetic.
+``gbk_cal_skew_blind`` forms the sign agreements of neighbouring corrected
+samples at cycle 3 and sums them per interleave pair, and counts the clipped
+words of every interleave so that a window with a heavily clipped
+interleave can be left unsolved. ``gbk_cal_skew_dd`` registers the
+decisions, FFE outputs and slicer set of each word as they arrive at cycle
+10, forms the equalized error of every symbol against its neighbours'
+decisions a cycle later, and sums it per interleave. ``gbk_cal_skew_solve``
+turns the window sums into one estimate per interleave in seven pipeline
+stages after the close, listed below. Each delay code is the upper six bits
+of an accumulator with eight fraction bits, because a step rounded to whole
+codes would leave a dead band of several codes at the smaller loop gains.
 
 =======  ==============================================================
 Cycle    Work
 =======  ==============================================================
-e+1      Copy of the sums, totals of groups of eight pairs, D[k] - D[0],
-         13 F
-e+2      Total over all pairs, multiples 0 to 7 of 13 F
-e+3      Negated spacing terms SA - I A[j], scaled decision-directed sums,
-         drift term of every interleave
-e+4      First half of the running sum, decision-directed sum
-e+5      Second half of the running sum, decision-directed estimate
-         clamped
-e+6      Blind estimate, choice of form, step scaled by the loop gain
-e+7      Accumulators updated, new delay codes on ``o_trim_delay``
+e+1      Copy of the agreement sums, totals of groups of eight pairs,
+         low and high parts of D[k] - D[0], ``F``
+e+2      Total over all pairs, D[k] - D[0] joined, 13 F
+e+3      Negated spacing terms SA - I A[j], scaled decision-directed
+         sums, multiples 0 to 7 of 13 F
+e+4      First half of the running sum, multiples of 13 F joined
+e+5      Second half of the running sum, drift term of every interleave
+e+6      Blind estimate, decision-directed estimate with its drift,
+         choice of form, clamp
+e+7      Step scaled by the loop gain, bound check of every estimate
+e+8      Accumulators updated, new delay codes on ``o_trim_delay``,
+         settled bit written
 =======  ==============================================================
 
 The running sum is a log-depth prefix over the interleave pairs. Its first
 four levels are formed on the pair agreements in cycles ``e+1`` and ``e+2``,
-so that cycles ``e+4`` and ``e+5`` each add one level. The total and the
-multiples of ``13 F`` are replicated, and the copies kept, to limit their
-fan-out. A
-serial pass like the offset and gain update would take ``I`` cycles after
-the close, which the window restart does not leave. The decision-directed
-sums take the counted words seven cycles late, so the last words of a window
-fall into the next one. That costs less than 1 % of a window and keeps the
-solution ahead of the next window's first counted word.
+so that cycles ``e+4`` and ``e+5`` each add one level. The total is
+replicated, and the copies and the multiples of ``13 F`` are kept, to limit
+their fan-out. A serial pass like the offset and gain update
+would take ``I`` cycles after the close, which the window restart does not
+leave. The decision-directed sums take the counted words seven cycles late,
+so the last words of a window fall into the next one. That costs less than
+1 % of a window and keeps the solution ahead of the next window's first
+counted word.
+
+Each decision-directed sum is kept as a 14-bit low part, a high part and
+the carry of the last low addition, which the high part takes a cycle
+later, so no adder of the word path is wider than half the sum. The first
+solution stage subtracts the parts of ``D[0]`` from those of every other
+sum, the low and the high parts apart, and the second takes the borrow of
+the low difference into the high one. The sums cannot overflow, because the
+largest term (about 3,800) over 2^15 words and the few that spill from the
+previous window stays below 2^27, so they need no clamp.
 
 The spacing terms are negated where they are formed, so the blind estimate
 takes the running sum without a negation. With ``k`` written as ``8a+b``, the
 drift term of interleave ``k`` is 8 times multiple ``a`` plus multiple ``b``
-of ``13 F``, rounded, which keeps each of its two stages to one addition. The
-settle check of the update takes the code move from the accumulator's
-fraction less the step, beside the accumulator's own subtraction, and the
-per-interleave results are registered and combined after the registers to
-keep the 64-input AND off the update path.
+of ``13 F``, rounded. The multiples leave cycle ``e+3`` in carry-save form
+and are joined in the next stage, so that no stage of the drift holds more
+than one carry chain.
+
+The gear count and the shift it selects are formed in the close cycle from
+registers, and the shift and the settle bound are held for the solution.
+The bound check of every estimate is registered beside its step, and the
+64 results are combined in the update cycle, so the wide OR stays off the
+estimate path. The heavy-clip flags are registered beside the clip counts,
+so that the close reads them from flip-flops and the window length never
+reaches the solution's start in the same cycle.
 
 8.1 Floor study
 ---------------
@@ -553,9 +666,12 @@ Decision-directed without drift removal     +300   0.264 ps       0.226 ps      
 The decision-directed form meets the 0.2 ps target at both gains, and its
 floor of about 0.07 ps includes the 0.043 ps rms quantization of the delay
 code. Without the drift removal it misses the target at 300 ppm. The study
-starts the decision-directed form at once, while the block reaches it only
-after CDR lock and adaptation, so the figures at 65,536 cycles are a lower
-bound for the calibration test.
+starts the decision-directed form at once and with an MMSE equalizer, while
+the block reaches it only after CDR lock and with the taps in force, so the
+figures at 65,536 cycles are a lower bound for the calibration test. The
+taps in force need not be adapted, because the intersymbol interference
+that they leave is the same for every interleave and cancels against
+interleave 0.
 
 The blind form does not converge with 64 interleaves. The floor of about
 0.25 ps that was expected for it counted only the data noise. On this
@@ -747,29 +863,67 @@ judged and that a loss of synchronization comes only with the flag set.
 =============
 
 ``gbk_seq`` is a small state machine that holds the phase in force, a
-24-bit cycle timer and a 9-bit count of adaptation updates. It decides the
-end of a phase in one cycle from registered state and the live status of the
-loops, so every phase, skipped ones included, costs a fixed number of cycles
-beyond the wait for its loop. It works one phase at a time because the
-phases are meant to follow one another, and no throughput is asked of it.
-The skip bits and the phase timeouts are read through vectors of eight
-entries, one for every code of the 3-bit phase register, so no read passes
-the end of a vector. The eighth code is never reached, and it would count as
-skipped with a timeout of zero.
+24-bit cycle timer and one bit per adaptation loop that records whether the
+loop has shown its acquisition gear in the phase. It decides the end of a
+phase in one cycle from registered state and the live status of the loops,
+so every phase, skipped ones included, costs a fixed number of cycles beyond
+the wait for its loop. It works one phase at a time because the phases are
+meant to follow one another, and no throughput is asked of it. The skip bits
+and the phase timeouts are read through vectors of eight entries, one for
+every code of the 3-bit phase register, so no read passes the end of a
+vector. The eighth code is never reached, and it would count as skipped with
+a timeout of zero.
 
-The enables are a function of the phase in force and the skip bits, and the
-register file stores them in the plain registers while BUSY is set. Storing
-them, rather than overriding the outputs, leaves the loops running with the
-values of the last busy cycle when the sequence ends, which is what software
-expects after a completed bring-up.
+The drives are a function of the phase in force and the skip bits, and the
+register file stores them in the plain registers while BUSY is set: the
+calibration and CDR enables, ADAPT_CTRL.EN and the four freeze bits of the
+FFE, level, DFE and alpha loops. Storing them, rather than overriding the
+outputs, leaves the loops running with the values of the last busy cycle
+when the sequence ends, which is what software expects after a completed
+bring-up. The sequencer gears no loop itself. Each loop returns to its
+acquisition gear when it is started and drops to tracking by its own rule,
+so the sequencer only starts loops and reads their settled status.
 
-Adaptation reports no settled flag, only a saturating count of updates. The
-sequencer counts the cycles in which that count changes, which works because
-an update comes at most once per processing time of the engine, and it
-counts 256 of them before an adaptation phase is taken as settled.
+The MLSE switch-on is a single-cycle drive in the first cycle of the MLSE
+phase. The register file turns it into a write of the shadow MLSE_EN bit and
+a commit of the MODE group through the same commit register as an APB
+COMMIT write, so the switch reaches the coefficient bank as an ordinary
+commit and stays aligned to a word. Writing the shadow as well keeps the
+shadow and the active MODE equal, so a later software commit of MODE does
+not switch the detector off unless software clears the bit.
 
-The sequencer leaves MODE.MLSE_EN to software, because it is a committed
-coefficient field that must change at a word boundary through a commit. It
-asserts that the phase stays in range, that BUSY and DONE are never set
-together, and that the MLSE phase of a build without the MLSE ends at once
-without status.
+11.1 Phase budget
+-----------------
+
+The reset timeouts are the budget of a bring-up from reset at 128 symbols.
+The calibration phases take the split of section 5.6, which fills the
+65,536 cycles of the calibration target, and the CDR lock inside the skew
+phase is part of that split. The CDR phase itself allows the 4,000-cycle
+lock budget and one window of the reset lock DWELL of 128 cycles, which is
+what it needs when the skew phase is skipped. The adaptation phases have no
+budget in the datasheet, and each keeps the former common timeout of 65,536
+cycles. The timeouts are listed below.
+
+=====  ========  ================  ==========================================
+Phase  Name      Timeout (cycles)  Budget
+=====  ========  ================  ==========================================
+0      Offset    4,552             Section 5.6
+1      Gain      13,124            Section 5.6
+2      Skew      47,860            Rest of the 65,536-cycle target
+3      CDR lock  4,352             4,000-cycle lock and one 128-cycle window
+4      FFE       65,536            No datasheet budget
+5      DFE       65,536            No datasheet budget
+6      MLSE      65,536            No datasheet budget
+=====  ========  ================  ==========================================
+
+A timeout does not stop a loop. Unless STOP_ON_TIMEOUT is set, the loop of
+a phase that times out keeps running through the later phases, so a
+calibration phase that overruns its share only marks the overrun.
+
+11.2 Assertions
+---------------
+
+The sequencer asserts that the phase stays in range, that BUSY and DONE are
+never set together, that the MLSE phase of a build without the MLSE ends at
+once without status, and that the switch-on drive is high only in the first
+cycle of a run MLSE phase.

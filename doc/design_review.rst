@@ -47,10 +47,9 @@ No.   Failing case                                    Severity  Fix             
       need 4.0 ps of correction against a 3.1 ps                (+-16 %).                                          gbk_tb_cal_gain_extreme_s16. make cal-residual runs
       range, and one interleave at -6 % gain among                                                                 both patterns at 128 symbols: the blind form misses
       others at +6 % needs 12.6 % against +-8 %.                                                                   skew; the decision-directed form at 0 and +-300 ppm
-                                                                                                                   meets all three targets with SKEW_SHIFT 2, except
-                                                                                                                   the skew pattern at -300 ppm where the CDR lost
-                                                                                                                   lock, and misses skew at the reset SKEW_SHIFT
-                                                                                                                   (misses listed in the README).
+                                                                                                                   with the reset gear meets all three targets in all
+                                                                                                                   nine runs, 65,536 cycles after its switch-on (skew
+                                                                                                                   0.053 to 0.063 ps, gain 0.25 to 0.33 %).
 5     A long run of one level inside an estimator     Serious   Adaptation checks the transition count of its own  gbk_tb_adapt_long_run_s16: eight runs of one level
       window let adaptation apply about 256                     captured word against a per-word floor.            during adaptation, every coefficient holds.
       updates before the window's count was known,
@@ -64,12 +63,12 @@ No.   Failing case                                    Severity  Fix             
 7     An MLSE swap at word W made W-1's traceback     Moderate  The warm-up and traceback spans are formed again   gbk_tb_mlse_commit_s16 and _s128: alpha and level
       use W's branch metrics and W's warm-up use                with the word's own references.                    commits during MLSE traffic, bit-exact against a
       W-1's, mixing sets within a word.                                                                            model that applies one set per word.
-8     Blind sign correlation of random PAM4 leaves    Serious   Skew accumulates from calibration start and        make skew-floor: decision-directed form 0.117 ps
-      a skew floor of 0.22 to 0.32 ps rms even                  switches to a decision-directed form once the      rms, blind form 0.99 ps. make cal-residual at 128
-      after 65,536 cycles.                                      CDR locks and the FFE adapts.                      symbols: blind form 1.30 ps, missed and listed;
-                                                                                                                   decision-directed form 0.056 to 0.093 ps in 8 of 9
-                                                                                                                   runs with SKEW_SHIFT 2, and 0.23 to 0.53 ps at the
-                                                                                                                   reset SKEW_SHIFT (listed).
+8     Blind sign correlation of random PAM4 leaves    Serious   The decision-directed form is used once the        make skew-floor: decision-directed form 0.117 ps
+      a skew floor of 0.22 to 0.32 ps rms even                  CDR locks. SKEW_DD is set at reset, so no blind    rms, blind form 0.99 ps. make cal-residual at 128
+      after 65,536 cycles.                                      estimate is applied, and a fast gear stage of      symbols: blind form 1.30 ps, missed and listed;
+                                                                four updates at a shift of 1 precedes tracking at  decision-directed form with the reset gear 0.053 to
+                                                                a shift of 2.                                      0.063 ps in 9 of 9 runs, counted from its switch-on.
+                                                                a shift of 2.
 
 9     An MLSE min-plus level was estimated at 1.8     Moderate  Four-way minimum by six parallel comparisons, and  Synthesis timing of the MLSE at full width (make
       to 2.5 ns, and the start-vector cycle                     start vectors built up the tree one level per      synth): every stage meets 2409 ps, worst +192 ps.
@@ -152,12 +151,14 @@ specification.
 ====  ==============================================  ========  =================================================  ===================================================
 No.   Failing case                                    Severity  Fix                                                Covering test or run
 ====  ==============================================  ========  =================================================  ===================================================
-18    Bring-up from reset: the FFE, DFE and MLSE      Serious   Each loop drops to its tracking step after a       Bring-up from reset at 128 and 16 symbols (make
-      phases ran at the acquisition step and ended              programmable count of updates and reports          test, make bringup): every phase ends settled
-      when few updates changed a code. Sign-sign                settled from a measure of the loop after the       within its timeout.
-      LMS keeps changing codes at any step, so                  drop, never from codes standing still.
-      every phase timed out and the loops stayed
-      at their acquisition steps.
+18    Bring-up from reset: the FFE, DFE and MLSE      Serious   Each loop drops to its tracking step after a       Bring-up from reset values with START only (make
+      phases ran at the acquisition step and ended              programmable count of updates and reports          test, make bringup): at 16 symbols every phase
+      when few updates changed a code. Sign-sign                settled from a measure of the loop after the       settles within its timeout in all nine runs, the
+      LMS keeps changing codes at any step, so                  drop, never from codes standing still.             no-MLSE and no-monitor builds included. At 128
+      every phase timed out and the loops stayed                                                                   symbols the FFE phase times out in all seven runs
+      at their acquisition steps.                                                                                  (listed). The CDR locks within 1,680 cycles of its
+                                                                                                                   enable, and no run counts a symbol error in words
+                                                                                                                   clear of bubbles.
 19    A coefficient whose optimum lies between two    Serious   A tracking mode chosen on the fixed-point model:   make adapt-snr with the reset gear, bursts and
       codes toggles between them with a duty cycle              see the adaptation section of the design           holds, and the CDR loop closed through the scored
       that encodes the optimum, at any step and                 document.                                          10^7 symbols: slicer SNR 0.28 dB below the
@@ -168,11 +169,11 @@ No.   Failing case                                    Severity  Fix             
                                                                                                                    the bursts and holds word by word against the
                                                                                                                    model.
 20    Decision-directed skew started after CDR lock   Serious   The skew phase enables the CDR with the reset      make cal-residual: residuals 65,536 cycles after
-      and FFE adaptation reached 0.2 ps 30,000 to               taps and runs the decision-directed loop, which    the sequencer enables the offset loop, at 128
-      45,000 cycles later, so counted from                      needs CDR lock only. The reset gain is the fast    symbols, from reset, at 0 and +-300 ppm.
-      calibration start it missed at 65,536 cycles,             starting gain, and the calibration phases are
-      and at the reset gain it missed even then.                budgeted in cycles.
-      With the FFE phase skipped it never started.
+      and FFE adaptation reached 0.2 ps 30,000 to               taps and runs the decision-directed loop, which    the sequencer enables the offset loop, from reset
+      45,000 cycles later, so counted from                      needs CDR lock only. The reset gain is the fast    at 128 symbols and 0 and +-300 ppm. Eleven of
+      calibration start it missed at 65,536 cycles,             starting gain, and the calibration phases are      twelve runs meet all three targets (skew 0.051 to
+      and at the reset gain it missed even then.                budgeted in cycles.                                0.075 ps); one at 0 ppm misses gain at 0.527 %
+      With the FFE phase skipped it never started.                                                                 (listed).
 21    A rotational frequency detector at -210 ppm     Serious   The product is normalized by running means of      make cdr-sweep over +-300 ppm every 10 ppm from
       and 128 symbols: the size of the D-E cross                the magnitudes of D and E, acquisition gains are   eight phases at 128 and 16 symbols: with the
       product depends on taps, levels and channel,              kept until the windowed mean of D is near zero,    case's coefficients every start locks within

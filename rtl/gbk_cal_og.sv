@@ -60,17 +60,20 @@ module gbk_cal_og
   logic             active;
   logic [LOOPS-1:0] enable;
   logic [LOOPS-1:0] enable_r;
+  logic [LOOPS-1:0] enable_rr;
   logic [LOOPS-1:0] live;
 
   assign active = (i_cfg.ofs_en || i_cfg.gain_en || i_cfg.skew_en) && !i_soft_rst;
   assign enable = {i_cfg.gain_en, i_cfg.ofs_en};
-  assign live   = enable & enable_r;
+  assign live   = enable & enable_r & enable_rr;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      enable_r <= '0;
+      enable_r  <= '0;
+      enable_rr <= '0;
     end else begin
-      enable_r <= enable;
+      enable_r  <= enable;
+      enable_rr <= enable_r;
     end
   end
 
@@ -117,8 +120,6 @@ module gbk_cal_og
   // Shifts and tracking of the pass, taken at the close
   shift_t [LOOPS-1:0] shift_nxt;
   shift_t [LOOPS-1:0] shift_r;
-  logic   [LOOPS-1:0] track_nxt;
-  logic   [LOOPS-1:0] track_r;
   gear_t  [LOOPS-1:0] pass_stage;
   shift_t [LOOPS-1:0] loop_shift;
 
@@ -137,17 +138,27 @@ module gbk_cal_og
     for (int loop = 0; loop < LOOPS; loop++) begin
       pass_stage[loop] = i_cfg.gear_en ? stage_r[loop] : gear_t'(GEAR_LAST);
       shift_nxt[loop]  = stage_shift(loop_shift[loop], pass_stage[loop]);
-      track_nxt[loop]  = pass_stage[loop] == gear_t'(GEAR_LAST);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       shift_r <= '0;
-      track_r <= '0;
     end else if (close) begin
       shift_r <= shift_nxt;
-      track_r <= track_nxt;
+    end
+  end
+
+  // Settle bounds of the pass, taken at the close
+  typedef logic [7:0] bound_t;
+
+  bound_t [LOOPS-1:0] bound_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bound_r <= '0;
+    end else if (close) begin
+      bound_r <= {i_cfg.gain_bound, i_cfg.ofs_bound};
     end
   end
 
@@ -284,11 +295,18 @@ module gbk_cal_og
   assign ofs_amount = OFS_AMOUNT_BITS'(o_win_log2) + OFS_AMOUNT_BITS'(shift_r[LOOP_OFFSET]);
   assign diff_nxt   = product_sum_r + product_carry_r - diff_t'(total);
 
-  logic                   read_r;
-  logic  [INDEX_BITS-1:0] index_r;
-  logic                   heavy_r;
-  step_t                  ofs_step_r;
-  diff_t                  diff_r;
+  logic                       read_r;
+  logic      [INDEX_BITS-1:0] index_r;
+  logic                       heavy_r;
+  step_t                      ofs_step_r;
+  diff_t                      diff_r;
+  logic                       ofs_above_r;
+  ofs_wide_t                  ofs_whole;
+  ofs_wide_t                  ofs_bound;
+
+  // Offset correction before the loop gain, against the settle bound
+  assign ofs_whole = ofs_scaled >>> o_win_log2;
+  assign ofs_bound = ofs_wide_t'(bound_r[LOOP_OFFSET]) <<< SETTLE_BOUND_SHIFT;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -299,15 +317,16 @@ module gbk_cal_og
   end
 
   always_ff @(posedge i_clk) begin
-    index_r    <= read_index;
-    heavy_r    <= product_heavy_r;
+    index_r <= read_index;
+    heavy_r <= product_heavy_r;
     ofs_step_r <= clamp_step(GAIN_WIDE_BITS'(ofs_scaled >>> ofs_amount));
-    diff_r     <= diff_nxt;
+    diff_r <= diff_nxt;
+    ofs_above_r <= count == '0 || (!product_heavy_r && (ofs_whole > ofs_bound || ofs_whole < -ofs_bound));
   end
 
-  // The gain shift is registered a cycle ahead of the write, from the gain
-  // reference's leading one, which holds still through the pass. shift_r
-  // changes only at a close, three cycles before the first write.
+  // The gain shift is registered a cycle ahead of the scale stage, from the
+  // gain reference's leading one, which holds still through the pass.
+  // shift_r changes only at a close, four cycles before the first scale.
   localparam int AMOUNT_COPIES = 4;
 
   typedef logic [GAIN_AMOUNT_BITS-1:0] gain_amount_t;
@@ -319,9 +338,10 @@ module gbk_cal_og
 
   // The shift amount is held in several equal registers, each of which
   // selects for every fourth bit of the gain shifter, because one register
-  // loaded with all the shifter's selects sat at the start of the write.
+  // loaded with all the shifter's selects sat at the start of the stage.
   // keep stops synthesis from joining the copies back into one.
-  (* keep *) gain_amount_t gain_amount_r[AMOUNT_COPIES];
+  (* keep *)gain_amount_t gain_amount_r[AMOUNT_COPIES];
+  gain_amount_t gain_lead_r;
 
   always_ff @(posedge i_clk) begin
     for (int copy = 0; copy < AMOUNT_COPIES; copy++) begin
@@ -333,19 +353,25 @@ module gbk_cal_og
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Update pass, write stage
-  // ---------------------------------------------------------------------------
-  logic                           slot;
-  gain_wide_t                     gain_scaled;
-  step_t                          gain_step;
-  logic       [              1:0] gain_limit;
-  logic       [        LOOPS-1:0] write;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gain_lead_r <= '0;
+    end else begin
+      gain_lead_r <= GAIN_AMOUNT_BITS'(lead) + GAIN_AMOUNT_BITS'(1);
+    end
+  end
 
+  // ---------------------------------------------------------------------------
+  // Update pass, scale stage
+  // ---------------------------------------------------------------------------
+  // The gain error is shifted by the leading one here, a stage ahead of the
+  // accumulators, so that the write holds only the accumulator's adder.
+  gain_wide_t                     gain_scaled;
   gain_wide_t [AMOUNT_COPIES-1:0] gain_shifted_copy;
   gain_wide_t                     gain_shifted;
+  gain_wide_t                     gain_whole;
+  gain_wide_t                     gain_bound;
 
-  assign slot = read_r && active;
   assign gain_scaled = gain_wide_t'(diff_r) <<< GAIN_UPDATE_SHIFT;
 
   always_comb begin
@@ -357,12 +383,90 @@ module gbk_cal_og
     end
   end
 
+  // Gain correction before the loop gain, against the settle bound
+  assign gain_whole = gain_scaled >>> gain_lead_r;
+  assign gain_bound = gain_wide_t'(bound_r[LOOP_GAIN]) <<< SETTLE_BOUND_SHIFT;
+
+  logic                   scale_r;
+  logic  [INDEX_BITS-1:0] scale_index_r;
+  logic                   scale_heavy_r;
+  logic                   scale_empty_r;
+  step_t                  scale_ofs_step_r;
+  step_t                  scale_gain_step_r;
+  logic  [           1:0] scale_gain_limit_r;
+  logic  [     LOOPS-1:0] scale_above_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scale_r <= 1'b0;
+    end else begin
+      scale_r <= read_r && active;
+    end
+  end
+
   // The accumulator clamps by the limit flags, so the gain step is not
   // clamped here.
-  assign gain_step = step_t'(gain_shifted);
-  assign gain_limit = {gain_shifted > STEP_HIGH, gain_shifted < STEP_LOW};
-  assign write[LOOP_OFFSET] = slot && !heavy_r;
-  assign write[LOOP_GAIN] = slot && !heavy_r && total != '0;
+  always_ff @(posedge i_clk) begin
+    scale_index_r <= index_r;
+    scale_heavy_r <= heavy_r;
+    scale_empty_r <= total == '0;
+    scale_ofs_step_r <= ofs_step_r;
+    scale_gain_step_r <= step_t'(gain_shifted);
+    scale_gain_limit_r <= {gain_shifted > STEP_HIGH, gain_shifted < STEP_LOW};
+    scale_above_r[LOOP_OFFSET] <= ofs_above_r;
+    scale_above_r[LOOP_GAIN]   <= total == '0
+                                || (!heavy_r && (gain_whole > gain_bound || gain_whole < -gain_bound));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Update pass, write stage
+  // ---------------------------------------------------------------------------
+  logic             slot;
+  logic [LOOPS-1:0] write;
+
+  assign slot = scale_r && active;
+  assign write[LOOP_OFFSET] = slot && !scale_heavy_r;
+  assign write[LOOP_GAIN] = slot && !scale_heavy_r && !scale_empty_r;
+
+  // ---------------------------------------------------------------------------
+  // Settle test
+  // ---------------------------------------------------------------------------
+  // A loop has settled when the largest correction of each of two judged
+  // windows in a row, before the loop gain, lies within its bound. Heavily
+  // clipped interleaves are left out, as they are from the update. A loop
+  // that is disabled during a pass marks the pass as above the bound, which
+  // has the effect of not judging it, because disabling has already
+  // cleared the loop's settled bit and forgotten its last window.
+  localparam logic [INDEX_BITS-1:0] INDEX_LAST = INDEX_BITS'(INTERLEAVES - 1);
+
+  logic [LOOPS-1:0] seen_above_r;
+  logic [LOOPS-1:0] below_prev_r;
+  logic [LOOPS-1:0] settled_r;
+  logic [LOOPS-1:0] below;
+
+  always_comb begin
+    for (int loop = 0; loop < LOOPS; loop++) begin
+      below[loop] = !scale_above_r[loop] && !(scale_index_r != '0 && seen_above_r[loop]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int loop = 0; loop < LOOPS; loop++) begin
+      if (!i_rst_n || i_soft_rst || !enable[loop]) begin
+        seen_above_r[loop] <= 1'b1;
+        below_prev_r[loop] <= 1'b0;
+        settled_r[loop]    <= 1'b0;
+      end else if (slot) begin
+        seen_above_r[loop] <= !below[loop];
+        if (scale_index_r == INDEX_LAST) begin
+          below_prev_r[loop] <= below[loop];
+          settled_r[loop]    <= below[loop] && below_prev_r[loop];
+        end
+      end
+    end
+  end
+
+  assign o_settled = settled_r;
 
   // ---------------------------------------------------------------------------
   // Accumulators
@@ -373,22 +477,19 @@ module gbk_cal_og
   ) u_offset (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_soft_rst   (i_soft_rst),
       .i_en         (enable[LOOP_OFFSET]),
       .i_live       (live[LOOP_OFFSET]),
       .i_trim       (i_trim_offset),
       .i_res        (i_res_offset),
       .i_slot       (slot),
       .i_write      (write[LOOP_OFFSET]),
-      .i_index      (index_r),
-      .i_index_ahead(read_index),
-      .i_step       (ofs_step_r),
+      .i_index      (scale_index_r),
+      .i_index_ahead(index_r),
+      .i_step       (scale_ofs_step_r),
       .i_step_limit (2'b00),
-      .i_track      (track_r[LOOP_OFFSET]),
       .o_trim       (o_trim_offset),
       .o_res        (o_res_offset),
-      .o_saturated  (o_saturated[LOOP_OFFSET]),
-      .o_settled    (o_settled[LOOP_OFFSET])
+      .o_saturated  (o_saturated[LOOP_OFFSET])
   );
 
   gbk_cal_acc #(
@@ -397,26 +498,25 @@ module gbk_cal_og
   ) u_gain (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_soft_rst   (i_soft_rst),
       .i_en         (enable[LOOP_GAIN]),
       .i_live       (live[LOOP_GAIN]),
       .i_trim       (i_trim_gain),
       .i_res        (i_res_gain),
       .i_slot       (slot),
       .i_write      (write[LOOP_GAIN]),
-      .i_index      (index_r),
-      .i_index_ahead(read_index),
-      .i_step       (gain_step),
-      .i_step_limit (gain_limit),
-      .i_track      (track_r[LOOP_GAIN]),
+      .i_index      (scale_index_r),
+      .i_index_ahead(index_r),
+      .i_step       (scale_gain_step_r),
+      .i_step_limit (scale_gain_limit_r),
       .o_trim       (o_trim_gain),
       .o_res        (o_res_gain),
-      .o_saturated  (o_saturated[LOOP_GAIN]),
-      .o_settled    (o_settled[LOOP_GAIN])
+      .o_saturated  (o_saturated[LOOP_GAIN])
   );
 
   logic unused;
-  assign unused = ^{i_cfg.skew_dd, i_cfg.skew_shift};
+  assign unused = ^{
+    i_cfg.skew_dd, i_cfg.skew_shift, i_cfg.fast_shift, i_cfg.fast_windows, i_cfg.skew_bound
+  };
 
   // ---------------------------------------------------------------------------
   // Assertions

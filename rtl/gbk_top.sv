@@ -386,34 +386,38 @@ module gbk_top
   // ---------------------------------------------------------------------------
   logic skew_settled;
   logic skew_saturated;
+
+  // The decision-directed skew form needs CDR lock only, so the adaptation
+  // activity is not used here
   logic adapt_active;
+  logic unused_adapt_active;
+  assign unused_adapt_active = adapt_active;
 
   gbk_cal_skew #(
       .SYMBOLS(SYMBOLS)
   ) u_cal_skew (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_soft_rst    (soft_rst),
-      .i_cfg         (cal_cfg),
-      .i_valid       (corr_valid),
-      .i_sample      (corr_sample),
-      .i_clip        (clip),
-      .i_dec_valid   (dfe_valid),
-      .i_dec         (dfe_dec),
-      .i_dec_y       (dec_y),
-      .i_dec_set     (dec_set),
-      .i_win_word    (win_word),
-      .i_win_close   (win_close),
-      .i_win_keep    (win_keep),
-      .i_win_log2    (win_log2),
-      .i_ofs_settled (og_settled[0]),
-      .i_cdr_locked  (cdr_status.locked),
-      .i_cdr_freq    (cdr_status.freq),
-      .i_adapt_active(adapt_active),
-      .i_trim_delay  (trim_delay),
-      .o_trim_delay  (cal_trim_delay),
-      .o_settled     (skew_settled),
-      .o_saturated   (skew_saturated)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_soft_rst   (soft_rst),
+      .i_cfg        (cal_cfg),
+      .i_valid      (corr_valid),
+      .i_sample     (corr_sample),
+      .i_clip       (clip),
+      .i_dec_valid  (dfe_valid),
+      .i_dec        (dfe_dec),
+      .i_dec_y      (dec_y),
+      .i_dec_set    (dec_set),
+      .i_win_word   (win_word),
+      .i_win_close  (win_close),
+      .i_win_keep   (win_keep),
+      .i_win_log2   (win_log2),
+      .i_ofs_settled(og_settled[0]),
+      .i_cdr_locked (cdr_status.locked),
+      .i_cdr_freq   (cdr_status.freq),
+      .i_trim_delay (trim_delay),
+      .o_trim_delay (cal_trim_delay),
+      .o_settled    (skew_settled),
+      .o_saturated  (skew_saturated)
   );
 
   assign cal_status.settled   = {skew_settled, og_settled};

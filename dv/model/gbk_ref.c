@@ -123,16 +123,21 @@ static void reset_set(coef_set_t *s) {
   memcpy(s->thresh, thresh, sizeof(thresh));
 }
 
+static const uint32_t seq_timeout_reset[SEQ_PHASES] = {0x0011C8, 0x003344, 0x00BAF4, 0x001100,
+                                                       0x010000, 0x010000, 0x010000};
+
 static void reset_regs(void) {
   regs_t *r = &gbk_m.r;
   memset(r, 0, sizeof(*r));
   reset_set(&r->shadow);
   reset_set(&r->active);
   reset_set(&r->commit_set);
-  r->cal_ctrl    = 0x10;
-  r->cal_window  = 0x8C;
-  r->cal_gain    = 0x333;
-  r->cal_floor   = 0x50006000;
+  r->cal_ctrl      = 0x18;
+  r->cal_window    = 0x8C;
+  r->cal_gain      = 0x233;
+  r->cal_floor     = 0x50006000;
+  r->cal_skew_gear = 0x401;
+  r->cal_bound     = 0x308080;
   r->cdr_ctrl    = 0xA40E;
   r->cdr_lock    = 0x02FF0080;
   r->cdr_fd      = 0xC45;
@@ -147,7 +152,7 @@ static void reset_regs(void) {
   r->adapt_hold  = 0x8888;
   r->mon_ctrl    = 0xA00;
   r->mon_lol     = 0xFFFFFFFFu;
-  for (int p = 0; p < SEQ_PHASES; p++) r->seq_timeout[p] = 0x010000;
+  for (int p = 0; p < SEQ_PHASES; p++) r->seq_timeout[p] = seq_timeout_reset[p];
 }
 
 static void kill_words(void) {
@@ -280,6 +285,8 @@ static int reg_read(unsigned a, uint32_t *v) {
     case 0x208: *v = r->cal_gain; return 1;
     case 0x20C: *v = r->cal_floor; return 1;
     case 0x210: *v = gbk_cal_status(); return 1;
+    case 0x214: *v = r->cal_skew_gear; return 1;
+    case 0x218: *v = r->cal_bound; return 1;
     case 0x300: *v = r->cdr_ctrl; return 1;
     case 0x304: case 0x308: case 0x30C: case 0x310: *v = gbk_cdr_read(a); return 1;
     case 0x314: *v = r->cdr_lock; return 1;
@@ -405,6 +412,8 @@ static int reg_write(unsigned a, uint32_t wd, int strb, uint32_t *clip_clear,
       break;
     case 0x208: r->cal_gain = merge(r->cal_gain, wd, mask & 0xFFF); break;
     case 0x20C: r->cal_floor = merge(r->cal_floor, wd, mask); break;
+    case 0x214: r->cal_skew_gear = merge(r->cal_skew_gear, wd, mask & 0xFF0F); break;
+    case 0x218: r->cal_bound = merge(r->cal_bound, wd, mask & 0xFFFFFF); break;
     case 0x310: gbk_cdr_status_clear(wd & mask); break;
     case 0x210: gbk_cal_status_clear(wd & mask); break;
     case 0x300: r->cdr_ctrl = merge(r->cdr_ctrl, wd, mask & 0xFF0F); break;
@@ -580,7 +589,7 @@ void gbk_ref_clock(int rst_n, int adc_valid) {
   if (access && gbk_m.apb_write && !gbk_m.pslverr)
     commit = reg_write(gbk_m.apb_addr, gbk_m.apb_wdata, gbk_m.apb_strb, clip_clear, &irq_clear);
   gbk_m.apb_valid = 0;
-  gbk_seq_drive();
+  commit |= gbk_seq_drive();
 
   // Sticky bits, a new event wins over a clear
   r->clip = (r->clip & ~((uint64_t)clip_clear[0] | (uint64_t)clip_clear[1] << 32)) | clip_set;
