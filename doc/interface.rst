@@ -668,7 +668,7 @@ Addr     Register      Bits    Access  Reset    Field
 0x390    ADAPT_TRACK   15:12   RW      0        Level tracking step
 0x394    ADAPT_GEAR    15:0    RW      256      ACQ_UPDATES, updates of a loop in acquisition
 0x394    ADAPT_GEAR    19:16   W1P     0        RESTART, one bit per loop
-0x398    ADAPT_SETTLE  15:0    RW      512      LIMIT, bound on a window sum
+0x398    ADAPT_SETTLE  15:0    RW      512      LIMIT, bound on a window sum per 16 symbols
 0x398    ADAPT_SETTLE  19:16   RW      7        WIN_LOG2, settle window 2^n updates, range 1..12
 0x3A0    ADAPT_HOLDS   3:0     RW      0xF      EN, bursts and holds in tracking, one bit per loop
 0x3A4    ADAPT_BURST   15:0    RW      0x6666   BL, burst of 2^n updates, one field per loop
@@ -1780,8 +1780,8 @@ Each loop starts in acquisition, with the steps of ADAPT_STEP, and drops to
 tracking, with the steps of ADAPT_TRACK, after ADAPT_GEAR.ACQ_UPDATES
 updates. In tracking it adds up the block sums of each of its coefficients
 over windows of ``2^WIN_LOG2`` updates, and it reports itself settled when
-every such window sum of the last window lies within ADAPT_SETTLE.LIMIT of
-zero. The sums are watched rather than the codes, because a sign-sign loop
+every such window sum of the last window lies within the settle bound ``B``
+of zero. The sums are watched rather than the codes, because a sign-sign loop
 changes some code at almost every update even when it has settled. Every
 loop keeps the following state:
 
@@ -1790,6 +1790,16 @@ loop keeps the following state:
 * ``A[j]``, the window sum of each of its coefficients, signed and
   saturated to -524288..524287.
 * SETTLED, one bit.
+
+The settle bound scales with the word width, because a block sum is taken
+over ``S-1`` symbols:
+
+.. code-block:: text
+
+   B = LIMIT * max(1, S/16)
+
+where LIMIT is ADAPT_SETTLE.LIMIT and ``S`` is ``SYMBOLS``. ``B`` is exact
+and lies within the range of ``A``.
 
 The loop is in tracking in a cycle when it is running and ``K >=
 ACQ_UPDATES``, and in acquisition otherwise. A capture counts for a loop
@@ -1808,7 +1818,7 @@ every cycle ``c`` the first of the following rules that applies is taken:
   coefficient's sum ``G`` of section 12.2, or ``A'[j] = A[j]`` if the
   coefficient is frozen (section 12.3, read in cycle ``U-2``), saturated to
   the range of ``A``. If ``w + 1 >= 2^WIN_LOG2`` the window closes: SETTLED
-  is set if ``|A'[j]| <= LIMIT`` for every coefficient of the loop and
+  is set if ``|A'[j]| <= B`` for every coefficient of the loop and
   cleared otherwise, and ``w`` and every ``A[j]`` are cleared. Otherwise
   ``w`` increases by one and every ``A[j]`` takes ``A'[j]``.
 * In every other cycle the state is kept.
@@ -1820,11 +1830,14 @@ loop restarted by software, while raising ACQ_UPDATES above ``K`` returns a
 loop to acquisition and lowering it to ``K`` or below moves it to tracking at
 once. With ACQ_UPDATES at zero a loop tracks from its first update.
 
-The reset values suit bring-up at 128 symbols. Acquisition takes 256
+The reset values suit bring-up at every word width. Acquisition takes 256
 updates at a step of 4 fraction LSB per unit of sum, and tracking runs at 1
 fraction LSB per unit of sum, so a window of 128 updates moves a coefficient
-by ``A[j] / 256`` codes and the reset LIMIT of 512 allows a drift of two
-codes. A loop that settles on its first window reports SETTLED 384 updates
+by ``A[j] / 256`` codes, and at 16 symbols the reset LIMIT of 512 allows a
+drift of two codes. In tracking with bursts and holds (section 12.5) a
+coefficient whose optimum lies between two codes is held at one of them, and
+its block sums keep a bias that grows in proportion to ``S``. The bound
+grows with it, so the same LIMIT serves every width. A loop that settles on its first window reports SETTLED 384 updates
 after it starts, which is about 10,400 cycles with the MLSE at the reset
 N_LOG2.
 
