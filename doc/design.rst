@@ -521,8 +521,10 @@ holds 4,096 sums of 128 exactly and saturates beyond. The block sums and
 freeze bits of a capture are held from cycle ``U-2``, and a window sum moves
 only in an update cycle, so ``A' = A + G`` and its magnitude are registered
 in cycle ``U-1`` from the value that ``A`` will hold in cycle ``U``. The update
-cycle then only compares the magnitudes with LIMIT and ANDs them over the
-loop. The window counts are 12 bits wide, because WIN_LOG2 is held to 12 by
+cycle then only compares the magnitudes with the settle bound and ANDs them
+over the loop. The bound is LIMIT times the build constant ``max(1, S/16)``,
+which is a wired shift at 16 and 128 symbols, and its largest value (524,280)
+still fits the 20-bit magnitude. The window counts are 12 bits wide, because WIN_LOG2 is held to 12 by
 the register file.
 
 ``gbk_adapt_burst`` keeps the burst and hold phase of each loop, its count

@@ -585,7 +585,9 @@ module gbk_adapt
   // ---------------------------------------------------------------------------
   assign loop_counted = counted ? loop_run_r : '0;
 
-  gbk_adapt_gear u_gear (
+  gbk_adapt_gear #(
+      .SYMBOLS(SYMBOLS)
+  ) u_gear (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_running    (running),

@@ -6,7 +6,9 @@ module gbk_adapt_gear
   import gbk_pkg::*;
   import gbk_regs_pkg::*;
   import gbk_adapt_pkg::*;
-(
+#(
+    parameter int SYMBOLS = 128
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -27,6 +29,7 @@ module gbk_adapt_gear
 );
 
   localparam int WINDOW_MAX_LOG2 = WINDOW_COUNT_BITS;
+  localparam int BOUND_SCALE = SYMBOLS >= 16 ? SYMBOLS / 16 : 1;
 
   // ---------------------------------------------------------------------------
   // Gear
@@ -88,9 +91,13 @@ module gbk_adapt_gear
     end
   end
 
+  // Settle bound, scaled by the word width
+  magnitude_t bound;
+  assign bound = magnitude_t'(i_limit) * magnitude_t'(BOUND_SCALE);
+
   always_comb begin
     for (int c = 0; c < COEFS; c++) begin
-      coef_ok[c] = next_magnitude_r[c] <= magnitude_t'(i_limit);
+      coef_ok[c] = next_magnitude_r[c] <= bound;
     end
   end
 
