@@ -328,15 +328,16 @@ static void loops_update(int merging) {
       gear_clear(l, 0);
       if (update && ad.gear_count[l] < K_MAX) ad.gear_count[l]++;
     } else if (update) {
-      int close = ad.window_count[l] + 1 >= (1 << ad.settle_log2);
-      int quiet = 1;
+      int     close = ad.window_count[l] + 1 >= (1 << ad.settle_log2);
+      int     quiet = 1;
+      int64_t bound = (int64_t)ad.settle_limit * (gbk_m.symbols >= 16 ? gbk_m.symbols / 16 : 1);
       for (int i = 0; i < COEFS; i++) {
         int64_t sum;
         if (loop_of(i) != l) continue;
         sum = ad.window_sum[i] + (ad.frozen_now[i] ? 0 : ad.sum[i]);
         if (sum > WINDOW_MAX) sum = WINDOW_MAX;
         if (sum < WINDOW_MIN) sum = WINDOW_MIN;
-        if (sum > ad.settle_limit || sum < -ad.settle_limit) quiet = 0;
+        if (sum > bound || sum < -bound) quiet = 0;
         ad.window_sum[i] = close ? 0 : (int32_t)sum;
       }
       if (close) {
