@@ -443,10 +443,11 @@ package gbk_test_mlse_pkg;
       int per_step = cfg.words / 8;
       gbk_coef_set set;
 
-      // Unit tap, default levels, no DFE tap or precoder, so each symbol is a slice
-      env.lat.passthrough = 1'b1;
-      env.adc.gap_pct     = 20;
-      env.adc.gap_max     = 6;
+      // Unit tap, default levels, no DFE tap or precoder, so each symbol is a
+      // slice. The reset set is an equalizer, so the check starts once the
+      // first such set has reached the output.
+      env.adc.gap_pct = 20;
+      env.adc.gap_max = 6;
       for (int step = 0; step < 4; step++) begin
         set = new();
         set.make_unit(int'(RESET_CURSOR));
@@ -459,6 +460,10 @@ package gbk_test_mlse_pkg;
           write(ADDR_MODE, 32'h2);
           expect_read(ADDR_MODE, cfg.has_mlse ? 32'h2 : 32'h0, "MODE with MLSE_EN written");
           write(ADDR_MODE, 32'h0);
+        end
+        if (step == 0) begin
+          run_words(32);
+          env.lat.passthrough = 1'b1;
         end
         run_words(per_step);
       end
