@@ -1301,7 +1301,7 @@ setting as they are in cycle ``c``.
    F      = ((X * 2^8) >>> FD_SHIFT) >>> W      if the detector is armed, otherwise 0
    s      = min(max(P + f, -C * 2^17), C * 2^17)
    phi'   = (phi + s) mod 2^24
-   f'     = min(max(f + I + F, -2^23), 2^23 - 1)
+   f'     = min(max(f + I + F, -C * 2^17), C * 2^17)
 
 ``X`` is the cross product of the frequency detector registered at the end of
 cycle ``c - 1``, and the detector is armed when it is in cycle ``c`` (section
@@ -1313,8 +1313,11 @@ clamped to ``C`` codes in the cycle of the update, whatever the registered
 terms hold, so the PI code moves by at most ``C`` codes (modulo 128) from one
 cycle to the next, which gives 488 ppm of slew at every word width. The phase
 register wraps modulo 2^24, so the PI code wraps from 127 to 0 and back. The
-frequency accumulator saturates and never wraps. A cycle in which
-``f + I + F`` lies outside the range is a saturation event. A write of
+frequency accumulator saturates at the step clamp and never wraps, because a
+larger value would only slip at the clamp while the frequency detector drove
+it further, and it would then take the detector far longer than the lock
+budget to bring it back. A cycle in which ``f + I + F`` lies outside
+``-C * 2^17`` to ``C * 2^17`` is a saturation event. A write of
 KP_SHIFT, KI_SHIFT, KA_SHIFT or GEAR_EN first reaches the terms formed in the
 cycle after the write completes, and the phase one cycle later.
 

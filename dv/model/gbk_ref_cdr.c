@@ -15,8 +15,6 @@
 #define PHASE_BITS    24
 #define PHASE_MASK    ((1u << PHASE_BITS) - 1u)
 #define CODE_SHIFT    17
-#define FREQ_MAX      ((1 << 23) - 1)
-#define FREQ_MIN      (-(1 << 23))
 #define SUM_BITS      32
 #define STEPS_BITS    32
 #define DETECT_STAGE  6
@@ -380,8 +378,10 @@ static void loop_clock(const term_t *word) {
 
   // Frequency
   f_next = cdr.freq + i + fd;
-  if (f_next > FREQ_MAX || f_next < FREQ_MIN) cdr.sat_pending = 1;
-  cdr.freq = (int32_t)clamp64(f_next, FREQ_MIN, FREQ_MAX);
+  // The accumulator is held to the step clamp, because a larger value only
+  // slips at the clamp and would leave the detector far to come back from
+  if (f_next > code_step || f_next < -code_step) cdr.sat_pending = 1;
+  cdr.freq = (int32_t)clamp64(f_next, -code_step, code_step);
 
   frequency_detector(word, mean_shift);
 
