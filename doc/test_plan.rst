@@ -844,8 +844,9 @@ gbk_tb_cdr_acquire_s16          S=16                    80 acquisitions: eight s
                                                         cycles without a slip
 gbk_tb_cdr_acquire_s128_1       S=128                   The 24 of those acquisitions at -150 and
                                                         +300 ppm and at the drawn offset
-gbk_tb_cdr_acquire_s128_2       S=128                   make cdr-acquire: the 32 at 0, +-75 and
-                                                        +150 ppm
+gbk_tb_cdr_acquire_s128_2       S=128                   make cdr-acquire (outside make ci, two
+                                                        runs of about three minutes): the 32 at 0,
+                                                        +-75 and +150 ppm
 gbk_tb_cdr_acquire_s128_3       S=128                   make cdr-acquire: the 24 at +-210 and
                                                         -300 ppm
 gbk_tb_cdr_track_s16            S=16                    Locked at 0, +300 and -300 ppm for 20,000
@@ -926,23 +927,26 @@ listed below.
 Result                                   Figure                Test
 =======================================  ====================  ====================================
 Sample-to-PI-code latency                10 cycles, limit 10   gbk_tb_cdr_latency_s16, _s128
-Rms phase error, locked, 0 ppm           1/298 UI (S=16)       gbk_tb_cdr_track_s16, _s128
+Rms phase error, locked, 0 ppm           1/298 UI (S=16),      gbk_tb_cdr_track_s16, _s128
+                                         1/525 UI (S=128)
 Rms phase error, locked, +300 ppm        1/283 UI (S=16),      gbk_tb_cdr_track_s16, _s128
                                          1/88 UI (S=128)
 Rms phase error, locked, -300 ppm        1/273 UI (S=16),      gbk_tb_cdr_track_s16, _s128
                                          1/88 UI (S=128)
-PI code wraps in 20,000 cycles at        96 (S=16),            gbk_tb_cdr_track_s16, _s128
-+-300 ppm                                768 (S=128)
-Acquisitions locked within 4,000         80 of 80 (S=16),      gbk_tb_cdr_acquire_s16, _s128_1
-cycles                                   24 of 24 (S=128)
-Longest lock among those in time         2,240 cycles (S=16),  gbk_tb_cdr_acquire_s16, _s128_1
-                                         1,172 cycles (S=128)
+PI code wraps at +-300 ppm               96 in 20,000 cycles   gbk_tb_cdr_track_s16, _s128
+                                         (S=16), 307 in 8,000
+                                         cycles (S=128)
+Acquisitions locked within 4,000         80 of 80 (S=16),      gbk_tb_cdr_acquire_s16, _s128_1,
+cycles                                   80 of 80 (S=128)      make cdr-acquire
+Longest lock among those in time         2,240 cycles (S=16),  gbk_tb_cdr_acquire_s16, _s128_1,
+                                         1,566 cycles (S=128)  make cdr-acquire
 Relock after soft reset at -150 ppm      129 cycles (S=16),    gbk_tb_cdr_events_s16, _s128
                                          365 cycles (S=128)
-Relock after hard reset at -150 ppm      214 cycles (S=128)    gbk_tb_cdr_events_s128
+Relock after hard reset at -150 ppm      74 cycles (S=16),     gbk_tb_cdr_events_s16, _s128
+                                         214 cycles (S=128)
 Slips after 20 invalid words at          0 in 6 runs at each   gbk_tb_cdr_events_s16, _s128
 +-300 ppm                                width
-Rms phase error with adaptation, worst   1/55 UI (S=16),       gbk_tb_cdr_adapt_phase_hold
+Rms phase error with adaptation, worst   1/57 UI (S=16),       gbk_tb_cdr_adapt_phase_hold
 window of 20,000 cycles                  6 of 12 windows
                                          above 1/64 UI
 =======================================  ====================  ====================================
@@ -982,11 +986,8 @@ Worst rms error after lock          1/66 UI (S=16),             1/66 UI (S=16),
 Curve winding number                -1                          -1
 ==================================  ==========================  ==========================
 
-With adaptation running, the window figures range from 1/91 to 1/55 UI, with
-no slip and no symbol error. The adapted taps dither by one or two LSB around
-the case's values, and the optimum found from them ranged from -0.111 to
--0.067 UI over the run, against -0.101 UI for the case's taps. The test is
-listed as a known issue.
+With adaptation running, the window figures range from 1/94 to 1/57 UI, with
+no slip. The test is listed as a known issue.
 
 At 128 symbols per word a word spans 0.038 UI of drift at 300 ppm, and that
 drift alone gives 0.011 UI rms over the symbols of a word, which is most of
