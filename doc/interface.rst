@@ -1516,11 +1516,7 @@ phases at every 10 ppm from -300 to +300 ppm, with +-2 ps of uniform
 per-interleave skew left uncalibrated. The loop locked within the 4,000-cycle
 budget from every one of the 488 starts at each width, both with the reset
 coefficient set and with the channel case's starting set, and with the case's
-set also without skew. With the reset set the slicer levels do not match the
-unequalized channel, so tentative decision errors move the detector's zero
-about 0.2 UI earlier than the zero of the ideal Mueller-Muller balance. The
-loop locks to the detector's own zero, where the fewest symbols are
-ambiguous.
+set also without skew.
 
 12. Adaptation
 ==============

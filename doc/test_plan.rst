@@ -966,12 +966,11 @@ mean detector sum ``D`` and the centred mean ambiguous count over one UI, with
 its winding number about the origin, and the run fails if any start misses or
 the curve does not wind once.
 
-With the reset set the slicer levels (+-96 and +-32) do not match the
-unequalized channel (about +-80 and +-27), and the tentative decision errors
-move the detector's zero about 0.2 UI earlier than the zero of the formula
-above, to where the fewest symbols are ambiguous. Those runs therefore judge
-lock against the falling zero of the measured loop-open ``D`` nearest the
-fewest ambiguous symbols (option ``-z``). The figures are listed below.
+The optimum of each run comes from the formula above with the taps of its
+set, read from the model's registers after reset for the reset set. The
+loop-open curve also prints the falling zero of the measured ``D`` nearest
+the fewest ambiguous symbols, which at 128 symbols lies within 0.005 UI of
+the formula's optimum for both sets. The figures are listed below.
 
 ==================================  ==========================  ==========================
 Result                              Case coefficients           Reset coefficients
@@ -981,7 +980,7 @@ Starts locked in 4,000 cycles       488 of 488 (S=16),          488 of 488 (S=16
                                     same without skew
 Longest lock                        1,919 cycles (S=16),        2,687 cycles (S=16),
                                     2,631 cycles (S=128)        3,327 cycles (S=128)
-Worst rms error after lock          1/66 UI (S=16),             1/66 UI (S=16),
+Worst rms error after lock          1/66 UI (S=16),             1/70 UI (S=16),
                                     1/77 UI (S=128)             1/84 UI (S=128)
 Curve winding number                -1                          -1
 ==================================  ==========================  ==========================

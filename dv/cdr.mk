@@ -12,11 +12,9 @@ CDR_MODEL := $(wildcard dv/model/gbk_ref*.c) dv/model/gbk_chan.c
 # reset coefficient set is the one in force after reset, the case set is the
 # starting set that software commits before it enables the loop. The case
 # set also runs without skew, where the detector has a stronger false point.
-# With the reset set the slicer levels do not match the unequalized channel,
-# so lock is judged against the measured zero of the detector (-z).
 CDR_RUNS := \
-  s128_reset:-S,128,-z \
-  s16_reset:-S,16,-z \
+  s128_reset:-S,128 \
+  s16_reset:-S,16 \
   s128_case:-S,128,-C,$(CDR_CASE) \
   s16_case:-S,16,-C,$(CDR_CASE) \
   s128_case_noskew:-S,128,-k,0,-C,$(CDR_CASE) \

@@ -143,10 +143,15 @@ static void parse(int argc, char **argv) {
 // -----------------------------------------------------------------------------
 // Coefficients and the optimum phase
 // -----------------------------------------------------------------------------
+// Reset coefficient set, as the model's registers read after reset
+static int signed8(uint32_t v) { return (int)(v & 0xFF) - ((v & 0x80) ? 256 : 0); }
+
 static void reset_taps(void) {
   memset(&eq, 0, sizeof eq);
-  eq.taps[2] = 64;
-  eq.cursor  = 2;
+  gbk_ref_init(opt.symbols, 1, 1);
+  for (int k = 0; k < TAPS; k++) eq.taps[k] = signed8(gbk_ref_reg_value(ADDR_FFE_TAP + 4u * (unsigned)k));
+  eq.cursor = (int)(gbk_ref_reg_value(ADDR_FFE_CURSOR) & 15);
+  eq.dfe    = signed8(gbk_ref_reg_value(ADDR_DFE_TAP));
 }
 
 static void read_case(const char *path) {
