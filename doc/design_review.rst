@@ -166,7 +166,7 @@ No.   Failing case                                    Severity  Fix             
       product depends on taps, levels and channel,              kept until the windowed mean of D is near zero,    case's coefficients every start locks within
       falls to zero once the phase loop stops                   and the detector re-arms on any slip after lock.   4,000 cycles, with and without +-2 ps skew, and
       slipping, and stepping the gains down at that                                                                so does every start with the reset coefficients
-      moment returns the loop to the failing                                                                       (worst 3,327 cycles at 128 symbols).
+      moment returns the loop to the failing                                                                       (worst 2,687 cycles at 128 symbols).
       pull-in case.                                                                                                gbk_tb_cdr_acquire_s128_1 and make cdr-acquire at
                                                                                                                    the top level.
 22    A reduced build that closes with 40 ps of       Moderate  Each of the three shipped builds must show at      make synth of the three builds at 128 symbols.

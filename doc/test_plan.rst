@@ -979,9 +979,9 @@ Starts locked in 4,000 cycles       488 of 488 (S=16),          488 of 488 (S=16
                                     488 of 488 (S=128), the     488 of 488 (S=128)
                                     same without skew
 Longest lock                        1,919 cycles (S=16),        2,687 cycles (S=16),
-                                    2,631 cycles (S=128)        3,327 cycles (S=128)
+                                    2,631 cycles (S=128)        2,687 cycles (S=128)
 Worst rms error after lock          1/66 UI (S=16),             1/70 UI (S=16),
-                                    1/77 UI (S=128)             1/84 UI (S=128)
+                                    1/77 UI (S=128)             1/77 UI (S=128)
 Curve winding number                -1                          -1
 ==================================  ==========================  ==========================
 
