@@ -217,12 +217,14 @@ module gbk_cdr_loop
   assign fd_term = armed ? fd_shifted : '0;
   assign freq_sum = step_t'(freq_r) + integral_r + step_t'(fd_term);
 
+  // The accumulator is held to the step clamp, because a larger value only
+  // slips at the clamp while the detector drives it further away
   always_comb begin
     freq_clamped = 1'b1;
-    if (freq_sum > step_t'(FREQ_MAX)) begin
-      freq_integrated = FREQ_MAX;
-    end else if (freq_sum < step_t'(FREQ_MIN)) begin
-      freq_integrated = FREQ_MIN;
+    if (freq_sum > STEP_LIMIT) begin
+      freq_integrated = freq_t'(STEP_LIMIT);
+    end else if (freq_sum < -STEP_LIMIT) begin
+      freq_integrated = freq_t'(-STEP_LIMIT);
     end else begin
       freq_integrated = freq_t'(freq_sum);
       freq_clamped    = 1'b0;

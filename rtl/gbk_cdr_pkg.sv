@@ -42,8 +42,6 @@ package gbk_cdr_pkg;
   typedef logic signed [SCALED_BITS-1:0] scaled_t;
   typedef logic signed [STEP_BITS-1:0] step_t;
 
-  localparam freq_t FREQ_MAX = freq_t'((1 << (CDR_FREQ_BITS - 1)) - 1);
-  localparam freq_t FREQ_MIN = freq_t'(-(1 << (CDR_FREQ_BITS - 1)));
 
   // ---------------------------------------------------------------------------
   // Frequency detector
