@@ -1496,8 +1496,9 @@ package gbk_test_pkg;
       env.adc.hold = 1'b1;
       env.adc.force_valid = 1;
       write(ADDR_CDR_CTRL, CDR_CTRL_HELD, 4'hF, 0);
-      write(ADDR_FFE_TAP + 16'(4 * RESET_CURSOR), 0, 4'hF, 0);
-      write(ADDR_COMMIT, 32'(1 << GROUP_FFE), 4'hF, 0);
+      for (int k = 0; k < FFE_TAPS; k++) write(ADDR_FFE_TAP + 16'(4 * k), 0, 4'hF, 0);
+      write(ADDR_DFE_TAP, 0, 4'hF, 0);
+      write(ADDR_COMMIT, 32'((1 << GROUP_FFE) | (1 << GROUP_DFE)), 4'hF, 0);
       check_read(ADDR_CDR_CTRL, CDR_CTRL_HELD, "CDR_CTRL");
 
       // Reset values
