@@ -112,9 +112,10 @@ No.   Failing case                                    Severity  Fix             
                                                                                                                    1/54 UI, and the later windows stay between 1/68
                                                                                                                    and 1/236 UI with no loss of lock; listed. With
                                                                                                                    ACQ_UPDATES at 0 that first window is 1/70 UI.
-13    From 300 ppm with the frequency accumulator     Serious   A frequency search steps the accumulator through   make cdr-sweep (model in closed loop, every 10 ppm,
-      at zero, the 13-cycle loop delay and the                  presets covering +-300 ppm, with a lock detector   eight phases, +-2 ps skew): 488 of 488 starts lock
-      1 UI detector range make a proportional loop              and a dwell (CDR_CTRL.FSEARCH, CDR_LOCK).          within 4,000 cycles at 16 and at 128 symbols, with
+13    From 300 ppm with the frequency accumulator     Serious   A frequency search with a lock detector and a      make cdr-sweep (model in closed loop, every 10 ppm,
+      at zero, the 13-cycle loop delay and the                  dwell. The first build stepped through presets     eight phases, +-2 ps skew): 488 of 488 starts lock
+      1 UI detector range make a proportional loop              and left gaps at 128 symbols; the rotational       within 4,000 cycles at 16 and at 128 symbols, with
+      slip cycles and never lock.                               frequency detector of row 21 replaces them.
       slip cycles and never lock.                                                                                  the reset and with the case's coefficients.
                                                                                                                    gbk_tb_cdr_acquire_s16 (80 of 80),
                                                                                                                    gbk_tb_cdr_acquire_s128_1 (24 of 24) and make
@@ -130,9 +131,10 @@ No.   Failing case                                    Severity  Fix             
                                                                                                                    removal is needed at +-300 ppm (0.26 ps without it,
                                                                                                                    0.11 ps with it).
 16    Absolute-error branch metrics raise the MLSE    Serious   Squared-error branch metrics, sized before the     gbk_tb_mlse_window_a03_s128, _a05_s128 and
-      error rate about fourfold over squared error,             tree is synthesized, and squared error in the      _a05_n2_s128 against the full-length Viterbi (the
-      and the full-length check with the same                   floating-point MLSE reference.                     last misses 1e-4 and is listed); make mlse-ber
-      metric hides it.                                                                                             against the floating-point MLSE.
+      error rate about fourfold over squared error,             tree is synthesized, and squared error in the      _a05_n2_s128 against the full-length detector with
+      and the full-length check with the same                   floating-point MLSE reference.                     the same tie rule: 0 symbols differ; make mlse-ber
+      metric hides it.                                                                                             (10^7 symbols a run, 0 differ, BER within 1.18
+                                                                                                                   times the floating-point MLSE).
 17    With 20 invalid words at 300 ppm, a held        Serious   For a bubble the detector term is zero and the     gbk_tb_cdr_events_s16: 20 invalid words while
       phase register lets the sampling phase move               frequency accumulator holds, but its value is      locked at 300 ppm, six times, no symbol slip.
       0.77 UI, and the loop relocks one symbol                  still added to the phase register.
