@@ -1524,10 +1524,11 @@ Window                                                 Result
 =====================================================  ==========================
 Fails, or holds a slip                                 LOCKED and SETTLED clear
 Passes with LOCKED clear                               LOCKED set
-Passes with LOCKED set and ``|SUM'| <= MEAN_LIMIT *    SETTLED set
-judged``
+Passes with LOCKED set and a small mean word sum       SETTLED set
 Passes otherwise                                       No change
 =====================================================  ==========================
+
+The mean word sum is small when ``|SUM'| <= MEAN_LIMIT * judged``.
 
 The window's judged and bad counts and both sums are cleared for the next
 window.
