@@ -1031,14 +1031,14 @@ Test                         Build               Content                        
 gbk_tb_adapt_chan_s16        S=16                Adaptation from a pass-through set (unit main
                                                  tap, no DFE tap, reset levels) with the default
                                                  freeze bits over 20,000 words. UPDATES must
-                                                 advance, and the slicer SNR must gain at least
-                                                 6 dB on the pass-through set
+                                                 advance, and the slicer SNR must gain at least 6
+                                                 dB on the pass-through set
 gbk_tb_adapt_chan_s128       S=128               As above, 4,000 words
 gbk_tb_adapt_mlse_s16        S=16                1 + 0.5 D channel at 1.0 LSB rms of noise with
                                                  MODE.MLSE_EN set and alpha starting at 16, so
                                                  that the word's error is the MLSE error and
                                                  alpha adapts
-gbk_tb_adapt_commit_s16      S=16                Single and back-to-back commits of random          2
+gbk_tb_adapt_commit_s16      S=16                Single and back-to-back commits of random         2
                                                  partial masks placed from nine cycles before to
                                                  one after the update cycle, commits of the
                                                  adapted groups in the cycle before the update,
@@ -1048,14 +1048,14 @@ gbk_tb_adapt_commit_s16      S=16                Single and back-to-back commits
                                                  N_LOG2 from 3 to 6 and valid gaps. At least four
                                                  commits must complete in cycle U-1 and four
                                                  between a capture and its update
-gbk_tb_adapt_long_run_s16    S=16                Eight runs of one level of 400 words each (ADC     5
+gbk_tb_adapt_long_run_s16    S=16                Eight runs of one level of 400 words each (ADC    5
                                                  codes 2, 26, 38 and 61, with one code of dither)
                                                  during adaptation with ADAPT_FLOOR at 4. Every
                                                  coefficient, SET_ID and UPDATES read the same
                                                  before and after the run, at least ten captures
                                                  fall inside it, and UPDATES advances again when
                                                  the data return
-gbk_tb_adapt_freeze_s16      S=16                Each freeze bit alone (FRZ_FFE, FRZ_MAIN,          12
+gbk_tb_adapt_freeze_s16      S=16                Each freeze bit alone (FRZ_FFE, FRZ_MAIN,         12
                                                  FRZ_PRE1 with the CDR off and on, FRZ_DFE,
                                                  FRZ_ALPHA, FRZ_LEVELS) and none. A frozen
                                                  coefficient never changes over ten reads of the
@@ -1071,16 +1071,16 @@ gbk_tb_adapt_saturate_s16    S=16                Channel of 3 LSB amplitude with
                                                  soft reset. The same with the main tap inverted,
                                                  to -128. Then 24 approaches from 127 with the
                                                  fraction at 128 and a step of one fraction LSB,
-                                                 so that an update can land exactly on the end
-                                                 of the range
+                                                 so that an update can land exactly on the end of
+                                                 the range
 gbk_tb_adapt_sat_all_s16     S=16                Uniform random codes and steps of 2^15 in both
                                                  gears, with holds of one update. Each of 150
                                                  rounds commits a set spread 20 codes around the
                                                  case and lets two updates run. Every coefficient
-                                                 (alpha only with the MLSE) must read -128 and 127
-                                                 in some round, LIMIT must be set in more than
-                                                 half of the rounds, and IRQ_STATUS.ADAPT_SAT at
-                                                 the end
+                                                 (alpha only with the MLSE) must read -128 and
+                                                 127 in some round, LIMIT must be set in more
+                                                 than half of the rounds, and
+                                                 IRQ_STATUS.ADAPT_SAT at the end
 gbk_tb_adapt_reset_soft_s16  S=16                Soft reset at a random point of a capture in
                                                  flight, with a commit during it in every second
                                                  round. TRIM, RES and PI_CODE read their written
@@ -1094,7 +1094,7 @@ gbk_tb_adapt_reset_hard_s16  S=16                Hard reset of 1 to 5 cycles at 
                                                  ADAPT_TRACK, ADAPT_GEAR, ADAPT_SETTLE,
                                                  ADAPT_HOLDS, ADAPT_BURST, ADAPT_HOLD and
                                                  ADAPT_PHASE read their reset values
-gbk_tb_adapt_random_s16_1    S=16                Steps of 5 to 35 words mixing writes of the        2
+gbk_tb_adapt_random_s16_1    S=16                Steps of 5 to 35 words mixing writes of the       2
                                                  adaptation registers with random data and
                                                  strobes, random freeze bits and N_LOG2, sets
                                                  near the case with random masks and double
@@ -1102,29 +1102,30 @@ gbk_tb_adapt_random_s16_1    S=16                Steps of 5 to 35 words mixing w
                                                  resets, readback, valid gaps and uniform random
                                                  codes in place of the channel
 gbk_tb_adapt_random_s16_2    S=16, HAS_MLSE=0    As above, seed 412
-gbk_tb_adapt_holds_s16       S=16                Bursts of 1 to 8 updates and holds of 1 to 16      19
+gbk_tb_adapt_holds_s16       S=16                Bursts of 1 to 8 updates and holds of 1 to 16     19
                                                  after a gear of 2 to 7 updates, with random
-                                                 tracking steps. Commits of random groups next
-                                                 to an update, whole-loop and single-tap
-                                                 freezes, EN cleared next to an update, RESTART
-                                                 and ACQ_UPDATES writes, ADAPT_HOLDS, ADAPT_BURST
-                                                 and ADAPT_HOLD rewritten inside bursts and holds,
+                                                 tracking steps. Commits of random groups next to
+                                                 an update, whole-loop and single-tap freezes, EN
+                                                 cleared next to an update, RESTART and
+                                                 ACQ_UPDATES writes, ADAPT_HOLDS, ADAPT_BURST and
+                                                 ADAPT_HOLD rewritten inside bursts and holds,
                                                  soft resets and valid gaps. Inside one hold of
                                                  256 updates, two reads of the FFE taps fewer
                                                  than eight updates apart must agree. At least
                                                  one burst must end in a hold
-gbk_tb_adapt_holds_s128      S=128               As above, 4,000 words                              19
-gbk_tb_adapt_cdr_hold_s16    S=16                CDR locked at 0, +300 and -300 ppm from a hard     12
+gbk_tb_adapt_holds_s128      S=128               As above, 4,000 words                             19
+gbk_tb_adapt_cdr_hold_s16    S=16                CDR locked at 0, +300 and -300 ppm from a hard    12
                                                  reset with the case taps, then MODE.MLSE_EN set
                                                  and adaptation of the FFE taps (main and P-1
-                                                 frozen), the DFE tap, the levels and alpha at the
-                                                 reset gear, bursts and holds, for four windows of
-                                                 20,000 cycles at each point. Every window must
-                                                 stay below 1/64 UI rms against the optimum of the
-                                                 taps in force (read back every 1,000 cycles),
-                                                 with no slip, CDR_STATUS.LOCKED read 1 at every
-                                                 poll and some loop in tracking at the end
-gbk_tb_adapt_cdr_hold_s128   S=128               As above with one window at each point. The        12
+                                                 frozen), the DFE tap, the levels and alpha at
+                                                 the reset gear, bursts and holds, for four
+                                                 windows of 20,000 cycles at each point. Every
+                                                 window must stay below 1/64 UI rms against the
+                                                 optimum of the taps in force (read back every
+                                                 1,000 cycles), with no slip, CDR_STATUS.LOCKED
+                                                 read 1 at every poll and some loop in tracking
+                                                 at the end
+gbk_tb_adapt_cdr_hold_s128   S=128               As above with one window at each point. The       12
                                                  four-window runs at both widths are ``make
                                                  adapt-cdr-hold``
 ===========================  ==================  ================================================  ======
