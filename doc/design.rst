@@ -963,3 +963,43 @@ The sequencer asserts that the phase stays in range, that BUSY and DONE are
 never set together, that the MLSE phase of a build without the MLSE ends at
 once without status, and that the switch-on drive is high only in the first
 cycle of a run MLSE phase.
+
+12. Timing closure
+==================
+
+Synthesis trades every picosecond of slack that it is not told to keep for
+area, and two runs of the same RTL differ by about 100 ps. ``make synth``
+therefore builds each shipped build with 200 ps added to the setup
+uncertainty of the constraints, then reports every figure against the
+constraints as written, where each build must show 100 ps of worst slack
+with an ideal clock and a layout estimate that is not negative.
+
+The table below gives, for each unit of the default build at 128 symbols,
+the worst path that ends in it, from the run of ``make synth`` on the RTL
+before the adaptation settle bound was scaled with the word width and the
+CDR frequency accumulator was clamped to the step limit. Neither change
+touches the paths listed.
+
+==================  ===========================================================  =========
+Unit                Worst path ending in the unit                                Slack, ps
+==================  ===========================================================  =========
+Coefficient bank    Adaptation burst counter to the set identifier                   -57
+Adaptation          APB select to a settle window sum                                 77
+Skew calibration    Solution group register to the running total                      59
+CDR                 Eye mean of the frequency detector to its cross product           97
+Register file       APB address to the registered select                             109
+MLSE                Sample register to a block's branch metric                       244
+Offset and gain     Window total to the window difference                            287
+Link monitor        MSE window sum to the loss-of-lock event                         300
+FFE                 Carry-save rows to the next stage                                458
+Sequencer           Phase to the acquired flags                                      525
+==================  ===========================================================  =========
+
+The alignment, correction, DFE and symbol output, and the decision delay lines
+that carry the DFE decisions to the MLSE's output cycle, all have more than
+500 ps. The worst path of the layout estimate (-10 ps) runs from the register
+file's calibration enables through the trim selection to ``o_trim_delay``,
+which the constraints give 40 % of the period as an output. The first path
+needs the adaptation update registered once more before it reaches the
+coefficient bank, which moves the update cycle of the specification by one
+and was not done in this release.
