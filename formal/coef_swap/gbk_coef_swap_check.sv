@@ -70,8 +70,11 @@ module gbk_coef_swap_check
 
   always_comb begin
     reset_set            = '0;
-    reset_set.ffe_tap[2] = 8'sd64;
+    reset_set.ffe_tap[1] = -8'sd8;
+    reset_set.ffe_tap[2] = 8'sd80;
+    reset_set.ffe_tap[3] = -8'sd8;
     reset_set.ffe_cursor = 4'd2;
+    reset_set.dfe_tap    = 8'sd9;
     reset_set.level[0]   = -8'sd96;
     reset_set.level[1]   = -8'sd32;
     reset_set.level[2]   = 8'sd32;
