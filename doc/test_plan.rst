@@ -1701,22 +1701,26 @@ by no other test, and ``gbk_tb_cal_skew_dd_p300_short_s16`` reaches it in
 about 80,000 cycles. The list of left-out tests is ``VLT_SKIP`` in
 ``dv/verilator.mk``.
 
-The figures of the last full run, in ``make ci`` on a clean clone, are
-listed below.
+The figures of the last full run of ``make coverage`` on this release's
+RTL, in a clean clone, are listed below. The waivers were moved to the new
+lines of their constructs after that run, and the report was read again with
+them, with no waiver left stale.
 
 =========  ============  ===============  ====
 Figure     With waivers  Without waivers  Goal
 =========  ============  ===============  ====
-Lines      99.5 %        89.5 %           90 %
-Branches   98.6 %        95.7 %           90 %
+Lines      99.7 %        89.9 %           90 %
+Branches   97.8 %        95.4 %           90 %
 =========  ============  ===============  ====
 
-That run took 17 minutes to build the ten Verilator builds and run the tests
-on eight cores, most of it in the two 128-symbol builds. The figures count
-no data from the seven tests that failed, all listed known issues. Two of
-them fail only in Verilator, which draws its own random stimulus from the
-seed: ``gbk_tb_adapt_freeze_s16`` (alpha did not move in one free phase) and
-``gbk_tb_cal_converge_s128`` (no skew correction on two interleaves).
+Every one of the 79 cover-point bins was hit. That run took 44 minutes with
+other jobs sharing the eight cores. The figures count no data from the four
+tests that failed, all listed known issues. Three of them fail only in
+Verilator, which draws its own random stimulus from the seed:
+``gbk_tb_adapt_freeze_s16`` (alpha did not move in one free phase),
+``gbk_tb_adapt_holds_s128`` (no hold long enough for the steady-hold check)
+and ``gbk_tb_cal_converge_s128`` (blind skew residual above the test's
+limit).
 
 4.2 Cover points of the main path
 ---------------------------------
