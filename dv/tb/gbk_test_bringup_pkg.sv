@@ -40,7 +40,13 @@ package gbk_test_bringup_pkg;
   localparam int MODE_MLSE_BIT = 1;
   localparam bit [31:0] ADAPT_FREEZES = 32'h0000_3900;
   localparam int SEQ_TIMEOUT_RESET[SEQ_PHASES] = '{
-      32'h11C8, 32'h22AC, 32'hCB8C, 32'h1100, 32'h10000, 32'h10000, 32'h10000
+      32'h11C8,
+      32'h22AC,
+      32'hCB8C,
+      32'h1100,
+      32'h10000,
+      32'h10000,
+      32'h10000
   };
   localparam int SEQ_BUSY_BIT = 3;
   localparam int SEQ_DONE_BIT = 4;
@@ -84,7 +90,7 @@ package gbk_test_bringup_pkg;
     int                 phase_seen;
 
     // Cycles whose word was a bubble
-    bit                 bubble          [   longint];
+    bit                 bubble[longint];
 
     function new(gbk_env env);
       super.new(env);
@@ -227,8 +233,10 @@ package gbk_test_bringup_pkg;
         $display("bringup: phase %0d %s %6d cycles, %s", p, PHASE_NAMES[p], to - from, result);
       end
       if (lock_cycle >= 0)
-        $display("bringup: STATUS.3 (CDR locked) first read 1 at most %0d cycles after the CDR enable",
-                 lock_wait());
+        $display(
+            "bringup: STATUS.3 (CDR locked) first read 1 at most %0d cycles after the CDR enable",
+            lock_wait()
+        );
       else $display("bringup: STATUS.3 (CDR locked) never read 1 during the sequence");
       $display("bringup: START to DONE %0d cycles, phases to within %0d cycles",
                end_cycle - start_cycle, STATUS_POLL + 6);
@@ -298,16 +306,16 @@ package gbk_test_bringup_pkg;
     // The PRBS checker against the testbench's own count, or the testbench's
     // count alone in a build without the monitor
     task check_traffic();
-      longint from;
-      longint to;
-      longint bits;
-      longint berr;
-      longint serr;
-      longint exp_bits;
-      longint exp_berr;
-      longint exp_serr;
-      longint clear_symbols;
-      longint clear_errors;
+      longint        from;
+      longint        to;
+      longint        bits;
+      longint        berr;
+      longint        serr;
+      longint        exp_bits;
+      longint        exp_berr;
+      longint        exp_serr;
+      longint        clear_symbols;
+      longint        clear_errors;
       bit     [31:0] status;
 
       if (cfg.has_monitor) begin
@@ -326,8 +334,9 @@ package gbk_test_bringup_pkg;
       clear_range(from - CLEAR_LAG, to - SNAPSHOT_LAG, clear_symbols, clear_errors);
       $display("bringup: counted from cycle %0d to cycle %0d", from, to);
       if (cfg.has_monitor)
-        $display("bringup: PRBS checker %0d bits, %0d bit errors, %0d symbol errors", bits, berr,
-                 serr);
+        $display(
+            "bringup: PRBS checker %0d bits, %0d bit errors, %0d symbol errors", bits, berr, serr
+        );
       $display("bringup: testbench count %0d bits, %0d bit errors, %0d symbol errors", exp_bits,
                exp_berr, exp_serr);
       $display("bringup: words clear of bubbles %0d symbol errors in %0d symbols", clear_errors,
@@ -442,8 +451,11 @@ package gbk_test_bringup_pkg;
     function real port_skew();
       real sum;
       for (int k = 0; k < cfg.interleaves; k++) begin
-        real error = errors.skew_ps[k] + DELAY_STEP_PS * errors.port_trim(2, k) -
-            errors.skew_ps[0] - DELAY_STEP_PS * errors.port_trim(2, 0);
+        real error = errors.skew_ps[k] + DELAY_STEP_PS * errors.port_trim(
+            2, k
+        ) - errors.skew_ps[0] - DELAY_STEP_PS * errors.port_trim(
+            2, 0
+        );
         sum += error * error;
       end
       return $sqrt(sum / cfg.interleaves);
@@ -489,8 +501,8 @@ package gbk_test_bringup_pkg;
       errors.report($sformatf("after %0d cycles from the offset enable at %.0f ppm", cal_cycles, ppm
                     ), r);
       poll_sequence(status, busy);
-      $display("cal: SEQ_STATUS %h at the snapshot (phase %0d, completed %b, timed out %b)", status,
-               status[2:0], status[14:8], status[22:16]);
+      $display("cal: SEQ_STATUS %h at the snapshot (phase %0d, completed %b, timed out %b)",
+               status, status[2:0], status[14:8], status[22:16]);
       read(ADDR_CAL_CTRL, value);
       $display("cal: CAL_CTRL %h, CAL_GAIN read next", value);
       post_read(ADDR_CAL_GAIN);
@@ -571,13 +583,6 @@ package gbk_test_bringup_pkg;
       end
     endfunction
 
-    function bit [MAX_SYMBOLS*ADC_BITS-1:0] level_word(bit high);
-      bit [MAX_SYMBOLS*ADC_BITS-1:0] word;
-      int code = high ? 56 + $urandom_range(4) : 3 + $urandom_range(4);
-      for (int f = 0; f < cfg.symbols; f++) word[6*f+:6] = 6'(code);
-      return word;
-    endfunction
-
     // -------------------------------------------------------------------------
     // Runs of one level after the sequence
     // -------------------------------------------------------------------------
@@ -630,9 +635,9 @@ package gbk_test_bringup_pkg;
     task soft_reset_restart();
       bit [31:0] status;
       bit        busy;
-      int        held[3][MAX_INTERLEAVES];
+      int        held      [3][MAX_INTERLEAVES];
       int        res_before[2][MAX_INTERLEAVES];
-      int        kept[3][MAX_INTERLEAVES];
+      int        kept      [3][MAX_INTERLEAVES];
 
       write_start();
       forever begin
@@ -643,7 +648,8 @@ package gbk_test_bringup_pkg;
       end
       env.log.checks++;
       if (!busy) begin
-        env.log.error($sformatf("SEQ_STATUS %h: sequence ended before an adaptation phase", status));
+        env.log.error($sformatf("SEQ_STATUS %h: sequence ended before an adaptation phase", status
+                      ));
         return;
       end
       env.wait_cycles(50 + $urandom_range(400));
@@ -655,7 +661,9 @@ package gbk_test_bringup_pkg;
       errors.take_snapshot("in the soft reset");
       res_before = errors.res;
       expect_read(ADDR_SEQ_STATUS, 0, "SEQ_STATUS in the soft reset");
-      repeat (20 + $urandom_range(200)) begin
+      repeat (20 + $urandom_range(
+          200
+      )) begin
         @(posedge env.lane.clk);
         #1;
         compare_ports("soft reset", held, 3);
@@ -679,11 +687,11 @@ package gbk_test_bringup_pkg;
     // One interleave at full scale through the sequence
     // -------------------------------------------------------------------------
     task clip_sequence();
-      int        held[3][MAX_INTERLEAVES];
-      bit [31:0] status;
-      bit        busy;
-      longint    measure_cycle;
-      residual_t r;
+      int               held          [3][MAX_INTERLEAVES];
+      bit        [31:0] status;
+      bit               busy;
+      longint           measure_cycle;
+      residual_t        r;
 
       hold_ports(held);
       write_start();

@@ -449,13 +449,6 @@ package gbk_test_cal_pkg;
       super.new(env);
     endfunction
 
-    function bit [MAX_SYMBOLS*ADC_BITS-1:0] level_word(bit high);
-      bit [MAX_SYMBOLS*ADC_BITS-1:0] word;
-      int code = high ? 56 + $urandom_range(4) : 3 + $urandom_range(4);
-      for (int f = 0; f < cfg.symbols; f++) word[6*f+:6] = 6'(code);
-      return word;
-    endfunction
-
     task body();
       int fractions[FRACTIONS] = '{70, 15, 40, 55, 85, 95};
       int runs;

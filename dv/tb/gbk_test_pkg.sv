@@ -137,6 +137,15 @@ package gbk_test_pkg;
       env.finish();
     endtask
 
+    // ADC word of one level near the top or the bottom of the range, for runs
+    // of one level
+    function bit [MAX_SYMBOLS*ADC_BITS-1:0] level_word(bit high);
+      bit [MAX_SYMBOLS*ADC_BITS-1:0] word;
+      int code = high ? 56 + $urandom_range(4) : 3 + $urandom_range(4);
+      for (int f = 0; f < cfg.symbols; f++) word[6*f+:6] = 6'(code);
+      return word;
+    endfunction
+
     // -------------------------------------------------------------------------
     // Register access
     // -------------------------------------------------------------------------
