@@ -572,7 +572,7 @@ Addr     Register        Bits    Access  Reset    Field
 0x200    CAL_CTRL        0       RW      0        OFS_EN, offset estimator
 0x200    CAL_CTRL        1       RW      0        GAIN_EN, gain estimator
 0x200    CAL_CTRL        2       RW      0        SKEW_EN, skew estimator
-0x200    CAL_CTRL        3       RW      1        SKEW_DD, decision-directed skew only (section 10)
+0x200    CAL_CTRL        3       RO      0        Reserved, reads zero and ignores writes
 0x200    CAL_CTRL        4       RW      1        GEAR_EN, gear shifting
 0x204    CAL_WINDOW      3:0     RW      12       WIN_LOG2, window of 2^K words, range 8..15
 0x204    CAL_WINDOW      7:4     RW      8        SUB_LOG2, sub-window of 2^K words, range 4..WIN_LOG2
@@ -1049,56 +1049,25 @@ from those when it is enabled again.
 The skew estimator measures the sampling instant of every interleave against
 interleave 0 once per calibration window and moves each delay code toward
 its estimate. Interleave 0 is the reference, and its delay code never
-changes while the estimator runs. The estimator uses the windows of section
-9, so its windows are kept or discarded together with those of the offset
-and gain loops. Every number in this section is an exact integer, and
-``>>>`` is an arithmetic shift right (a floor).
-
-It has two forms. The blind form correlates the signs of neighbouring
-corrected samples, and the spacing errors it measures are summed from
-interleave 0 around the ring. The decision-directed form correlates each
-interleave's equalized error with its neighbours' decisions, which measures
-its own timing directly and with far less data noise. SKEW_DD in CAL_CTRL is
-set at reset, and while it is set every window uses the decision-directed
-form and a window that does not qualify for it is dropped (section 10.4), so
-no blind estimate is ever applied. With SKEW_DD clear every window uses the
-blind form, which does not meet the skew target with 64 interleaves. The
-measured floors of both forms are given in the Grosbeak-RXDSP
+changes while the estimator runs. The estimate of an interleave is the
+correlation of its equalized error with the difference of its two
+neighbours' decisions, which measures its own timing against interleave 0.
+The estimator uses the windows of section 9, so its windows are kept or
+discarded together with those of the offset and gain loops, and it accepts a
+window only if the CDR held lock through it. Every number in this section is
+an exact integer, and ``>>>`` is an arithmetic shift right (a floor). The
+measured floor of the estimator is given in the Grosbeak-RXDSP
 Microarchitecture, section 8.1.
 
-10.1 Blind sums
----------------
+10.1 Window sums
+----------------
 
-The blind form takes every word that is counted by the window (section 9.1).
-With ``z`` the corrected samples of the word and ``sgn(z)`` its sign bit
-``z[7]``, the word contributes an agreement count ``a[j]`` to each
-interleave pair ``j`` (interleaves ``j`` and ``j+1``, and pair ``I-1`` for
-interleaves ``I-1`` and 0):
-
-.. code-block:: text
-
-   g[n]    = 1 if sgn(z[n]) = sgn(z[n+1]), else 0        n = 0 .. S-2
-   a[j]    = g[j] + g[j+I]                                j = 0 .. I-2
-   a[I-1]  = 2 * g[I-1]
-
-Pair ``I-1`` is taken only between symbols ``I-1`` and ``I`` of one word,
-because across a word boundary the PI code step of the CDR would shorten
-that spacing. Its single agreement counts twice so that every pair carries
-the same weight.
-
-Each pair has a 17-bit unsigned sum ``A[j]``, which saturates at 131071.
-A word counted at the estimators in cycle ``t`` is added at the end of cycle
-``t+1``.
-
-10.2 Decision-directed sums
----------------------------
-
-The decision-directed form takes the same counted words seven cycles later,
-when their DFE decisions ``d[n]`` and FFE outputs ``y[n]`` are formed
-(cycle 10). With ``Lv[0..3]`` the levels and ``b`` the DFE tap of the
-word's own coefficient set, and ``d[-1]`` the last decision of the previous
-valid word, as in section 4.4, every interleave ``k`` takes the term
-``h[k]``:
+The estimator takes every word that is counted by the window (section 9.1)
+seven cycles after it reaches the estimators, when its DFE decisions
+``d[n]`` and FFE outputs ``y[n]`` are formed (cycle 10). With ``Lv[0..3]``
+the levels and ``b`` the DFE tap of the word's own coefficient set, and
+``d[-1]`` the last decision of the previous valid word, as in section 4.4,
+every interleave ``k`` takes the term ``h[k]``:
 
 .. code-block:: text
 
@@ -1108,9 +1077,12 @@ valid word, as in section 4.4, every interleave ``k`` takes the term
    h[I-1]  = 2 * q[I-1]
 
 Symbol ``S-1`` is left out because its right neighbour is in the next word,
-and the single term of interleave ``I-1`` counts twice. A sample taken late
-raises the correlation of its error with the next decision and lowers it
-with the previous one, so ``h[k]`` grows with the delay of interleave ``k``.
+and the single term of interleave ``I-1`` counts twice. The pair of
+interleave ``I-1`` and interleave 0 is therefore taken only inside a word,
+because across a word boundary the PI code step of the CDR would shorten
+that spacing. A sample taken late raises the correlation of its error with
+the next decision and lowers it with the previous one, so ``h[k]`` grows
+with the delay of interleave ``k``.
 
 Each interleave has a signed sum ``D[k]``, which is exact because its
 register is wide enough for the longest window. A counted word whose
@@ -1118,86 +1090,93 @@ decisions are formed in cycle ``t`` is added at the end of cycle ``t+3``.
 Because of the seven-cycle offset, the last words of a window are added
 after its close and belong to the next window's sums.
 
-10.3 Window close and sums
---------------------------
+The estimator also keeps, for every interleave, a clip count of the counted
+words that set its CLIP condition (section 9.4). A word counted at the
+estimators in cycle ``t`` is added to the clip counts at the end of cycle
+``t+1``.
 
-In every cycle in which SKEW_EN is clear or either reset is in force, ``A``,
-``D`` and the clip counts of section 10.4 are cleared and nothing is added.
-In the close cycle ``e`` of a window (``o_win_close`` of section 9.1), the
-sums are read as they stand in cycle ``e``, and at the end of cycle ``e``
-they restart from the terms that are added in that cycle alone. ``A``
-therefore holds the words counted at the estimators up to cycle ``e-2``, and
-``D`` the words whose decisions were formed up to cycle ``e-4``.
+10.2 Window close
+-----------------
+
+In every cycle in which SKEW_EN is clear or either reset is in force, ``D``
+and the clip counts are cleared and nothing is added. In the close cycle
+``e`` of a window (``o_win_close`` of section 9.1), the sums are read as
+they stand in cycle ``e``, and at the end of cycle ``e`` they restart from
+the terms that are added in that cycle alone. ``D`` therefore holds the
+terms of decisions formed up to cycle ``e-4``, and the clip counts hold the
+words counted at the estimators up to cycle ``e-2``.
+
+In the rules below, ``e'`` is the latest cycle before ``e`` that was a
+close, a cycle in which SKEW_EN was clear or soft reset was in force, or a
+cycle of hard reset. The sums read in cycle ``e`` hold no decision formed
+before cycle ``e'-3``.
+
+10.3 Accepted windows
+---------------------
+
+A close in cycle ``e`` is accepted when every condition below holds.
+
+* ``o_win_keep`` is high in cycle ``e``, so the window met its transition
+  density floors (section 9.2).
+* SKEW_EN is set and soft reset is not in force in cycle ``e``.
+* The CDR was locked in every cycle from ``e'-3`` to ``e``. The CDR is
+  locked in a cycle when CDR_STATUS.LOCKED, as the register would return it,
+  is set in that cycle (section 11.5), and it counts as unlocked in every
+  cycle of hard reset. The span starts three cycles before ``e'`` because
+  the sums restart with the terms of decisions formed in cycle ``e'-3``.
+* The offset loop was settled (CAL_STATUS.OFS_SETTLED), or OFS_EN was
+  clear, in some cycle before ``e`` and after the last cycle in which
+  SKEW_EN was clear or either reset was in force. The decisions of an
+  interleave with a large offset error are biased, so the windows before
+  the offset loop first settles are discarded.
+* No interleave was heavily clipped, that is no clip count was at least
+  ``2^(L-1)`` in cycle ``e``. A clipped interleave gives a wrong estimate,
+  and a clipped interleave 0 spoils every estimate.
+* Every word counted at the estimators since the latest close or reset
+  before ``e`` was added to the clip counts, because SKEW_EN was set in the
+  cycle of its addition. A window in which SKEW_EN is set part-way fails
+  this test, because its sums miss the window's first words.
+
+Any other close is discarded. A discarded window changes no delay code, does
+not advance the gear count of section 10.5 and is not judged by the settle
+test of section 10.6. It also makes the estimator forget its previous
+update, so settling needs two accepted windows in a row. Adaptation plays no
+part in acceptance. With the FFE taps in force, adapted or not, the residual
+intersymbol interference is the same for every interleave and cancels
+against interleave 0.
+
+The offset and gain loops judge the transition floors and their own settle
+test by section 9 alone, so a window that the skew estimator discards for
+lock, offset, clipping or a part-way enable can still update them.
 
 10.4 Solution
 -------------
 
-A close in cycle ``e`` is solved when every condition below holds in cycle
-``e``:
-
-* ``o_win_keep`` is high, so the window is kept (section 9.2).
-* SKEW_EN is set and soft reset is not in force.
-* The offset loop was settled (CAL_STATUS.OFS_SETTLED), or OFS_EN was
-  clear, in some cycle before ``e`` and after the last cycle in which SKEW_EN
-  was clear or either reset was in force. Offset residues bias the sign
-  correlation, so the windows before the offset loop first settles are
-  discarded.
-* No interleave was heavily clipped in the window. The estimator keeps its
-  own count per interleave of the counted words that set its CLIP condition
-  (section 9.4), summed and restarted like ``A``, and an interleave with a
-  count of at least ``2^(L-1)`` in cycle ``e`` is heavily clipped. A clipped
-  interleave spoils both of its pairs and, through the running sum, every
-  estimate after it.
-* Since the previous close or reset, no counted word was left out of ``A``
-  because SKEW_EN was clear in the cycle of its addition. This happens when
-  SKEW_EN is set in the middle of a window, whose sums then miss its first
-  words.
-* With SKEW_DD set, the window qualifies for the decision-directed form.
-
-A window qualifies for the decision-directed form when SKEW_DD is set and
-the CDR is locked (CDR_STATUS.LOCKED, as the register would return it) in
-every cycle from ``e'+1`` to ``e``. Here ``e'`` is the latest cycle before
-``e`` that was a close, a cycle in which SKEW_EN was clear or soft reset was
-in force, or a cycle of hard reset. Adaptation plays no part. With the FFE
-taps in force, adapted or not, the residual intersymbol interference is the
-same for every interleave and cancels against interleave 0.
-
-The solution uses the window length ``L`` (``o_win_log2``) and the frequency
-accumulator ``F`` (CDR_FREQ, signed), both taken in cycle ``e``. ``F`` is
-the CDR's mean phase step per word in units of 2^-24
-UI, or 2^-17 of a PI code step (section 11.4), and ``log2(I)`` and
-``log2(S)`` are the exact logarithms of the build's widths. The estimate
-``v[k]`` of interleave ``k`` is positive when it samples late, and it is in
-units of 1/16 of a delay code on the 20 dB channel.
+The solution of an accepted window uses the window length ``L``
+(``o_win_log2``) and the frequency accumulator ``F`` (CDR_FREQ, signed),
+both taken in cycle ``e``. ``F`` is the CDR's mean phase step per word in
+units of 2^-24 UI, or 2^-17 of a PI code step (section 11.4). It is read
+only in the close cycle of an accepted window, so a discarded window plays
+no part in the drift term. ``log2(S)`` is the exact logarithm of the
+build's width. The estimate ``v[k]`` of interleave ``k`` is positive when it
+samples late, and it is in units of 1/16 of a delay code on the 20 dB
+channel:
 
 .. code-block:: text
 
-   blind form
-   SA      = A[0] + A[1] + ... + A[I-1]
-   u[j]    = I * A[j] - SA
-   R[k]    = u[0] + u[1] + ... + u[k-1]                   R[0] = 0
-   v[k]    = (-R[k]) >>> (L + log2(I) - 11)
-
-   decision-directed form
    m       = log2(S) + 17
    drift   = (13 * k * F + 2^(m-1)) >>> m
    v[k]    = ((D[k] - D[0]) >>> (L - 3)) + drift
 
-Both forms give ``v[0] = 0``. ``u[j]`` is ``I`` times pair ``j``'s agreement
-count less the mean over all pairs, which is proportional to the error in the
-spacing of interleaves ``j`` and ``j+1``. The running sum ``R[k]`` is then
-interleave ``k``'s delay error against interleave 0, because the spacing
-errors around the ring add up to zero. The shifts scale both forms so that
-16 units of ``v`` are close to one delay code on the 20 dB channel (0.6 code
-for the blind form and 0.84 code for the decision-directed form). The blind
-shift needs ``S`` of 16 or more.
+This gives ``v[0] = 0``. The shift scales the estimate so that 16 units of
+``v`` are close to 0.84 of a delay code on the 20 dB channel.
 
 The drift term removes ``k/S`` of the CDR's mean phase step per word from
 interleave ``k``. A frequency offset moves the sampling instants along the
 word while the PI code steps once per word, so without the term interleave
 ``k`` would read ``k/S`` of the step as its own delay. One PI code step is
-0.147 ps and reads as about 13/16 of a delay code in the decision-directed
-estimate, hence the factor 13 on the scale of 1/16 code.
+0.147 ps and reads as about 13/16 of a delay code in the estimate, hence the
+factor 13 on the scale of 1/16 code.
 
 10.5 Delay code update
 ----------------------
@@ -1215,28 +1194,29 @@ estimate is clamped and scaled by the loop gain ``2^-s``:
    code[k]  = ACC[k] >>> 8
 
 All accumulators take their new values together at the end of cycle
-``e+7``, so ``o_trim_delay`` carries the new codes from cycle ``e+8``, before
+``e+7``, so the estimator's delay codes change from cycle ``e+8``, before
 the next window begins to count words. This write is the window's update,
-and it is dropped when SKEW_EN is clear or either reset is in force in any cycle from ``e`` to
-``e+7``. When ``ACC[k] - step[k]`` lies outside -8192..8191, the clamped
-value is written and CAL_STATUS.SKEW_SAT and IRQ_STATUS.CAL_SAT are set, so
-that reads return them set from cycle ``e+9`` (section 2.4).
+and it is dropped when SKEW_EN is clear or either reset is in force in any
+cycle from ``e`` to ``e+7``. When ``ACC[k] - step[k]`` lies outside
+-8192..8191, the clamped value is written and CAL_STATUS.SKEW_SAT and
+IRQ_STATUS.CAL_SAT are set, so that reads return them set from cycle
+``e+9`` (section 2.4).
 
 The loop gain follows a gear schedule of two stages, a fast stage and the
 tracking stage. The estimator counts its updates since SKEW_EN was last
-clear, with a count that stops at 255 and is cleared in every cycle in
-which SKEW_EN is clear or either reset is in force. With ``c`` that count in
-cycle ``e``, and the fields of CAL_GAIN and CAL_SKEW_GEAR taken in cycle
-``e``, the shift of the window is:
+clear, with a count that stops at 255 and is cleared in every cycle in which
+SKEW_EN is clear or either reset is in force. Only accepted windows make
+updates, and a dropped update is not counted. With ``c`` that count in cycle
+``e``, and the fields of CAL_GAIN and CAL_SKEW_GEAR taken in cycle ``e``,
+the shift of the window is:
 
 .. code-block:: text
 
-   s = FAST_SHIFT    if GEAR_EN = 1, SKEW_DD = 1 and c < FAST_WINDOWS
+   s = FAST_SHIFT    if GEAR_EN = 1 and c < FAST_WINDOWS
    s = SKEW_SHIFT    otherwise
 
 With the reset values the first four updates use a shift of 1 and the later
-ones a shift of 2. The blind form always uses SKEW_SHIFT, because it does not
-converge at the fast gain (Grosbeak-RXDSP Microarchitecture, section 8.1). The window length is not part of this schedule. The
+ones a shift of 2. The window length is not part of this schedule. The
 windows come from section 9.3, and in a bring-up they are still short when
 the skew loop starts, because the gain loop has begun its own schedule only
 one phase before.
@@ -1258,18 +1238,25 @@ test as the offset and gain loops (section 9.7). An update is below the
 bound when ``|est[k]| <= SKEW_BOUND`` for every interleave ``k``, with
 SKEW_BOUND of CAL_BOUND taken in cycle ``e``, so the bound is in units of
 1/16 of a delay code on the scale of ``v``. SKEW_SETTLED is written at the
-end of cycle ``e+7`` of every update. It is set when the update and the
-estimator's previous update are both below the bound, and cleared
-otherwise. In every cycle in which SKEW_EN is clear or either reset is in
-force, SKEW_SETTLED is cleared and the estimator forgets its previous
-update. A window that is not solved, and an update that is dropped, leave
-SKEW_SETTLED and the previous update as they were.
+end of cycle ``e+7`` of every update. It is set when the update is below the
+bound and the estimator still holds a previous update that was below the
+bound, and cleared otherwise.
+
+The estimator holds an update from the end of its cycle ``e+7`` until the
+next update. It forgets it at the end of the close cycle of a discarded
+window, and in every cycle in which SKEW_EN is clear or either reset is in
+force. A discarded window and a dropped update leave SKEW_SETTLED as it was.
+In every cycle in which SKEW_EN is clear or either reset is in force,
+SKEW_SETTLED is cleared. The sequencer's skew phase (section 15.1) therefore
+ends only after two accepted windows in a row are below the bound, or on
+its timeout, which counts cycles whether or not windows are accepted.
 
 While SKEW_EN is set the estimator drives the delay codes and the register
 file stores them (section 7.2). In every cycle in which SKEW_EN is clear,
-``o_trim_delay`` equals the stored TRIM values, and at the end of that cycle
-every ``ACC[k]`` is loaded with 256 times its stored code, so the estimator
-starts from the stored codes when it is enabled.
+the estimator's delay codes equal the stored TRIM values, and at the end of
+that cycle every ``ACC[k]`` is loaded with 256 times its stored code, so the
+estimator starts from the stored codes when it is enabled. How the delay
+codes reach ``o_trim_delay`` is given in section 3.3.
 
 Hard reset clears the accumulators, the sums, the update count and every
 status bit. Soft reset clears the sums, the solution in flight, the update
