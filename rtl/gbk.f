@@ -25,7 +25,7 @@ rtl/gbk_cal_sums.sv
 rtl/gbk_cal_acc.sv
 rtl/gbk_cal_og.sv
 rtl/gbk_cal_skew_pkg.sv
-rtl/gbk_cal_skew_blind.sv
+rtl/gbk_cal_skew_clip.sv
 rtl/gbk_cal_skew_dd.sv
 rtl/gbk_cal_skew_solve.sv
 rtl/gbk_cal_skew.sv

@@ -17,10 +17,9 @@ module gbk_cal_skew
 
     input cal_cfg_t i_cfg,
 
-    // Corrected samples, cycle 3, and clip flags of the aligned word, cycle 1
-    input logic                      i_valid,
-    input sample_t [    SYMBOLS-1:0] i_sample,
-    input logic    [INTERLEAVES-1:0] i_clip,
+    // Word at the estimators, cycle 3, and clip flags of the aligned word, cycle 1
+    input logic                   i_valid,
+    input logic [INTERLEAVES-1:0] i_clip,
 
     // DFE decisions with their FFE outputs and slicer set, cycle 10
     input logic                   i_dec_valid,
@@ -52,10 +51,8 @@ module gbk_cal_skew
   // Enables
   // ---------------------------------------------------------------------------
   logic run;
-  logic directed_ok;
 
-  assign run         = i_cfg.skew_en && !i_soft_rst;
-  assign directed_ok = i_cfg.skew_dd && i_cdr_locked;
+  assign run = i_cfg.skew_en && !i_soft_rst;
 
   // Window settings reach this unit through i_win_log2
   logic unused_cfg;
@@ -72,18 +69,22 @@ module gbk_cal_skew
   };
 
   // ---------------------------------------------------------------------------
-  // Window bookkeeping
+  // Window acceptance
   // ---------------------------------------------------------------------------
   // armed: the offset loop has settled since the estimator was enabled.
-  // whole: no counted word of the open window went by while disabled.
-  // directed_all: the decision-directed conditions held since the last close.
-  logic armed_r;
-  logic whole_r;
-  logic directed_all_r;
-  logic blind_word;
-  logic heavy;
-  logic start;
-  logic directed;
+  // whole: every counted word of the open window reached the clip counts.
+  // locked_all: the CDR held lock from three cycles before the window's sums
+  // restarted, because a restart keeps the terms of the decisions in flight.
+  localparam int LOCK_LOOKBACK = 3;
+
+  logic                     armed_r;
+  logic                     whole_r;
+  logic [LOCK_LOOKBACK-1:0] lock_history_r;
+  logic                     locked_all_r;
+  logic                     counted_word;
+  logic                     heavy;
+  logic                     start;
+  logic                     discard;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !run) begin
@@ -96,48 +97,50 @@ module gbk_cal_skew
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_soft_rst || i_win_close) begin
       whole_r <= 1'b1;
-    end else if (blind_word && !i_cfg.skew_en) begin
+    end else if (counted_word && !i_cfg.skew_en) begin
       whole_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !run || i_win_close) begin
-      directed_all_r <= 1'b1;
-    end else if (!directed_ok) begin
-      directed_all_r <= 1'b0;
+    if (!i_rst_n) begin
+      lock_history_r <= '0;
+    end else begin
+      lock_history_r <= {lock_history_r[LOCK_LOOKBACK-2:0], i_cdr_locked};
     end
   end
 
-  // A heavily clipped interleave spoils both of its pairs and, through the
-  // running sum, every estimate after it, so such a window is not solved.
-  // With SKEW_DD set, a window that cannot use the decision-directed form is
-  // dropped rather than solved blind, because the blind form does not
-  // converge on a lossy channel sampled near the pulse peak.
-  assign directed = directed_all_r && directed_ok;
-  assign start    = i_win_close && i_win_keep && run && armed_r && whole_r && !heavy
-                 && (directed || !i_cfg.skew_dd);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      locked_all_r <= 1'b0;
+    end else if (!run || i_win_close) begin
+      locked_all_r <= &{lock_history_r, i_cdr_locked};
+    end else if (!i_cdr_locked) begin
+      locked_all_r <= 1'b0;
+    end
+  end
+
+  assign start = i_win_close && i_win_keep && run && armed_r && whole_r && !heavy
+              && locked_all_r && i_cdr_locked;
+  assign discard = i_win_close && run && !start;
 
   // ---------------------------------------------------------------------------
   // Window sums
   // ---------------------------------------------------------------------------
-  skew_agree_t    [INTERLEAVES-1:0] agree;
   skew_dd_parts_t [INTERLEAVES-1:0] dd;
   logic           [  DEC_DELAY-1:0] counted_r;
 
-  gbk_cal_skew_blind #(
+  gbk_cal_skew_clip #(
       .SYMBOLS(SYMBOLS)
-  ) u_blind (
+  ) u_clip (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_word    (i_valid && i_win_word),
-      .i_sample  (i_sample),
       .i_clip    (i_clip),
       .i_win_log2(i_win_log2),
       .i_run     (run),
       .i_close   (i_win_close),
-      .o_word    (blind_word),
-      .o_agree   (agree),
+      .o_word    (counted_word),
       .o_heavy   (heavy)
   );
 
@@ -168,9 +171,8 @@ module gbk_cal_skew
   // ---------------------------------------------------------------------------
   // Gear schedule
   // ---------------------------------------------------------------------------
-  // The fast stage lasts for the first FAST_WINDOWS updates since the
-  // estimator was enabled, and only for the decision-directed form, because
-  // the blind form diverges at the fast gain. The count stops at its top.
+  // Only updates advance the count, so discarded windows do not use up the
+  // fast stage. The count stops at its top.
   typedef logic [7:0] update_count_t;
 
   update_count_t update_count_r;
@@ -186,11 +188,11 @@ module gbk_cal_skew
     end
   end
 
-  assign fast  = i_cfg.gear_en && i_cfg.skew_dd && update_count_r < i_cfg.fast_windows;
+  assign fast  = i_cfg.gear_en && update_count_r < i_cfg.fast_windows;
   assign shift = fast ? i_cfg.fast_shift : i_cfg.skew_shift;
 
   // ---------------------------------------------------------------------------
-  // Direct solution
+  // Solution
   // ---------------------------------------------------------------------------
   logic                         est_valid;
   skew_step_t [INTERLEAVES-1:0] step;
@@ -202,10 +204,8 @@ module gbk_cal_skew
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_start   (start),
-      .i_directed(directed),
       .i_win_log2(i_win_log2),
       .i_cdr_freq(i_cdr_freq),
-      .i_agree   (agree),
       .i_dd      (dd),
       .i_shift   (shift),
       .i_bound   (i_cfg.skew_bound),
@@ -266,8 +266,8 @@ module gbk_cal_skew
     end
   end
 
-  // Settled: the largest estimate of this update and of the one before lie
-  // within the bound
+  // Settled: this update and the one before lie within the bound, with no
+  // discarded window between them
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !run) begin
       below_prev_r <= 1'b0;
@@ -275,6 +275,8 @@ module gbk_cal_skew
     end else if (update) begin
       below_prev_r <= !above;
       settled_r    <= !above && below_prev_r;
+    end else if (discard) begin
+      below_prev_r <= 1'b0;
     end
   end
 
@@ -308,6 +310,18 @@ module gbk_cal_skew
   ) |-> code == $past(
       code
   ));
+
+  a_accept_locked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> i_cdr_locked && $past(
+      i_cdr_locked
+  ) && $past(
+      i_cdr_locked, 2
+  ) && $past(
+      i_cdr_locked, 3
+  ));
+
+  a_discard_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(update && discard));
 
   a_update_after_close :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) est_valid |-> $past(start, 7));

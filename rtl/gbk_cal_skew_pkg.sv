@@ -10,26 +10,16 @@ package gbk_cal_skew_pkg;
   // Window sums
   // ---------------------------------------------------------------------------
   // Sized for the widest build (64 interleaves) and 2^15 words per window.
-  localparam int SKEW_AGREE_BITS = 17;
-  localparam int SKEW_TOTAL_BITS = SKEW_AGREE_BITS + 6;
-  localparam int SKEW_SPACING_BITS = SKEW_TOTAL_BITS + 2;
-  localparam int SKEW_RUN_BITS = SKEW_SPACING_BITS + 6;
-
   localparam int SKEW_ERROR_BITS = 11;
   localparam int SKEW_TERM_BITS = 13;
   localparam int SKEW_DD_BITS = 28;
   localparam int SKEW_DIFF_BITS = SKEW_DD_BITS + 1;
 
-  typedef logic [SKEW_AGREE_BITS-1:0] skew_agree_t;
-  typedef logic [SKEW_TOTAL_BITS-1:0] skew_total_t;
-  typedef logic signed [SKEW_SPACING_BITS-1:0] skew_spacing_t;
-  typedef logic signed [SKEW_RUN_BITS-1:0] skew_run_t;
   typedef logic signed [SKEW_ERROR_BITS-1:0] skew_error_t;
   typedef logic signed [SKEW_TERM_BITS-1:0] skew_term_t;
   typedef logic signed [SKEW_DD_BITS-1:0] skew_dd_t;
   typedef logic signed [SKEW_DIFF_BITS-1:0] skew_diff_t;
 
-  localparam skew_agree_t SKEW_AGREE_MAX = '1;
   // A decision-directed sum as its adders hold it: the value is
   // (high + carry) * 2^SKEW_DD_LOW_BITS + low, with low unsigned
   localparam int SKEW_DD_LOW_BITS = 14;
@@ -52,11 +42,9 @@ package gbk_cal_skew_pkg;
   // ---------------------------------------------------------------------------
   // Solution
   // ---------------------------------------------------------------------------
-  // The blind sums are scaled by 2^(L + log2(I) - SKEW_BLIND_SCALE) and the
-  // decision-directed ones by 2^(L + SKEW_DD_SCALE), which puts one unit of
-  // the estimate near one delay code on the 20 dB channel. The estimate
-  // keeps SKEW_EST_FRAC bits below that unit.
-  localparam int SKEW_BLIND_SCALE = 7;
+  // The decision-directed sums are scaled by 2^(L + SKEW_DD_SCALE), which
+  // puts one unit of the estimate near one delay code on the 20 dB channel.
+  // The estimate keeps SKEW_EST_FRAC bits below that unit.
   localparam int SKEW_DD_SCALE = 1;
   localparam int SKEW_EST_FRAC = 4;
 

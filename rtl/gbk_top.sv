@@ -401,7 +401,6 @@ module gbk_top
       .i_soft_rst   (soft_rst),
       .i_cfg        (cal_cfg),
       .i_valid      (corr_valid),
-      .i_sample     (corr_sample),
       .i_clip       (clip),
       .i_dec_valid  (dfe_valid),
       .i_dec        (dfe_dec),
