@@ -514,9 +514,7 @@ module gbk_cal_og
   );
 
   logic unused;
-  assign unused = ^{
-    i_cfg.skew_dd, i_cfg.skew_shift, i_cfg.fast_shift, i_cfg.fast_windows, i_cfg.skew_bound
-  };
+  assign unused = ^{i_cfg.skew_shift, i_cfg.fast_shift, i_cfg.fast_windows, i_cfg.skew_bound};
 
   // ---------------------------------------------------------------------------
   // Assertions

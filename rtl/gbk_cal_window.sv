@@ -306,7 +306,7 @@ module gbk_cal_window
 
   logic unused;
   assign unused = ^{
-    i_cfg.ofs_en, i_cfg.gain_en, i_cfg.skew_en, i_cfg.skew_dd, i_cfg.gear_en, i_cfg.ofs_shift,
+    i_cfg.ofs_en, i_cfg.gain_en, i_cfg.skew_en, i_cfg.gear_en, i_cfg.ofs_shift,
     i_cfg.gain_shift, i_cfg.skew_shift, i_cfg.fast_shift, i_cfg.fast_windows, i_cfg.ofs_bound,
     i_cfg.gain_bound, i_cfg.skew_bound
   };

@@ -279,7 +279,6 @@ module gbk_regs
     o_cal_cfg.ofs_en = cal_ctrl[CAL_OFS_EN_BIT];
     o_cal_cfg.gain_en = cal_ctrl[CAL_GAIN_EN_BIT];
     o_cal_cfg.skew_en = cal_ctrl[CAL_SKEW_EN_BIT];
-    o_cal_cfg.skew_dd = cal_ctrl[3];
     o_cal_cfg.gear_en = cal_ctrl[4];
     o_cal_cfg.win_log2 = cal_window[WIN_LOG2_LSB+:LOG2_BITS];
     o_cal_cfg.sub_log2 = cal_window[SUB_LOG2_LSB+:LOG2_BITS];

@@ -153,15 +153,13 @@
  * Calibration
  * -------------------------------------------------------------------------- */
 #define GBK_CAL_CTRL                    0x0200u
-#define GBK_CAL_CTRL_RESET              0x00000018u
+#define GBK_CAL_CTRL_RESET              0x00000010u
 #define GBK_CAL_CTRL_OFS_EN_SHIFT       0
 #define GBK_CAL_CTRL_OFS_EN_MASK        0x00000001u
 #define GBK_CAL_CTRL_GAIN_EN_SHIFT      1
 #define GBK_CAL_CTRL_GAIN_EN_MASK       0x00000002u
 #define GBK_CAL_CTRL_SKEW_EN_SHIFT      2
 #define GBK_CAL_CTRL_SKEW_EN_MASK       0x00000004u
-#define GBK_CAL_CTRL_SKEW_DD_SHIFT      3
-#define GBK_CAL_CTRL_SKEW_DD_MASK       0x00000008u
 #define GBK_CAL_CTRL_GEAR_EN_SHIFT      4
 #define GBK_CAL_CTRL_GEAR_EN_MASK       0x00000010u
 
