@@ -66,7 +66,6 @@ package gbk_cal_skew_pkg;
   localparam int SKEW_ACC_BITS = TRIM_BITS + SKEW_ACC_FRAC;
   localparam int SKEW_STEP_BITS = SKEW_ACC_BITS + 6;
 
-  typedef logic signed [SKEW_FREQ13_BITS-1:0] skew_freq13_t;
   typedef logic signed [SKEW_DRIFT_BITS-1:0] skew_drift_t;
   typedef logic signed [SKEW_VALUE_BITS-1:0] skew_value_t;
   typedef logic signed [SKEW_EST_BITS-1:0] skew_est_t;

@@ -95,10 +95,39 @@ module gbk_cal_skew_solve
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: differences joined, drift gain
+  // Multiples of the drift gain
   // ---------------------------------------------------------------------------
-  skew_diff_t   [INTERLEAVES-1:0] diff2_r;
-  skew_freq13_t                   freq13_r;
+  // Multiple j is 13 j F, exact in the width of 7 * 13 F. It is built in
+  // carry-save form in stage 2 and joined over stages 3 and 4, half the width
+  // in each, so that no stage of the drift holds a full-width carry chain.
+  localparam int MULTIPLE_BITS = SKEW_FREQ13_BITS + DIGIT_BITS;
+  localparam int GAIN_BITS = SKEW_DRIFT_GAIN_BITS + DIGIT_BITS;
+  localparam int LOW_BITS = MULTIPLE_BITS / 2;
+  localparam int HIGH_BITS = MULTIPLE_BITS - LOW_BITS;
+
+  typedef logic signed [MULTIPLE_BITS-1:0] multiple_t;
+  typedef logic [LOW_BITS:0] multiple_low_t;
+  typedef logic [HIGH_BITS-1:0] multiple_high_t;
+
+  typedef struct packed {
+    multiple_t sum;
+    multiple_t carry;
+  } carry_save_t;
+
+  function automatic carry_save_t add3(multiple_t a, multiple_t b, multiple_t c);
+    carry_save_t result;
+    result.sum   = a ^ b ^ c;
+    result.carry = ((a & b) | (a & c) | (b & c)) << 1;
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: differences joined, multiples in carry-save form
+  // ---------------------------------------------------------------------------
+  // keep on the multiples: bits that two multiples share would otherwise be
+  // joined into single registers.
+  skew_diff_t  [INTERLEAVES-1:0] diff2_r;
+  (* keep *)carry_save_t [     DIGITS-1:0] multiple2_r;
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < INTERLEAVES; k++) begin
@@ -107,45 +136,52 @@ module gbk_cal_skew_solve
       diff2_r[k] <= (skew_diff_t'(high) <<< SKEW_DD_LOW_BITS)
                   | skew_diff_t'(low_diff1_r[k][SKEW_DD_LOW_BITS-1:0]);
     end
-    freq13_r <= skew_freq13_t'(SKEW_DRIFT_GAIN) * skew_freq13_t'(freq1_r);
+    for (int j = 0; j < DIGITS; j++) begin
+      logic [GAIN_BITS-1:0] gain;
+      multiple_t [GAIN_BITS-1:0] row;
+      carry_save_t level1_a, level1_b, level2, level3;
+      gain = GAIN_BITS'(SKEW_DRIFT_GAIN * j);
+      for (int b = 0; b < GAIN_BITS; b++) begin
+        row[b] = gain[b] ? multiple_t'(freq1_r) <<< b : '0;
+      end
+      level1_a = add3(row[0], row[1], row[2]);
+      level1_b = add3(row[3], row[4], row[5]);
+      level2   = add3(level1_a.sum, level1_a.carry, level1_b.sum);
+      level3   = add3(level1_b.carry, row[6], level2.sum);
+      multiple2_r[j] <= add3(level2.carry, level3.sum, level3.carry);
+    end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: scaled sums, multiples of the drift gain
+  // Stage 3: scaled sums, low halves of the multiples
   // ---------------------------------------------------------------------------
-  // The multiples leave this stage in carry-save form, one 3:2 compression
-  // of the shifted copies of 13 F, so that their carry chain falls into the
-  // next stage. The two vectors are exact modulo the width of 7 * 13 F,
-  // which holds the true value. keep on the multiples: bits that two
-  // multiples share would otherwise be joined into single registers.
   skew_value_t [INTERLEAVES-1:0] directed3_r;
-  (* keep *)skew_drift_t [     DIGITS-1:0] multiple_sum_r;
-  (* keep *)skew_drift_t [     DIGITS-1:0] multiple_carry_r;
+  (* keep *) multiple_low_t [DIGITS-1:0] multiple_low3_r;
+  (* keep *) multiple_high_t [DIGITS-1:0] multiple_sum3_r;
+  (* keep *) multiple_high_t [DIGITS-1:0] multiple_carry3_r;
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < INTERLEAVES; k++) begin
       directed3_r[k] <= skew_value_t'(diff2_r[k]) >>> (shift_wide_t'(log2_r[2]) + shift_wide_t'(SKEW_DD_SCALE) - shift_wide_t'(SKEW_EST_FRAC));
     end
     for (int j = 0; j < DIGITS; j++) begin
-      skew_drift_t [DIGIT_BITS-1:0] row;
-      for (int b = 0; b < DIGIT_BITS; b++) begin
-        row[b] = ((j >> b) & 1) != 0 ? skew_drift_t'(freq13_r) <<< b : '0;
-      end
-      multiple_sum_r[j]   <= row[0] ^ row[1] ^ row[2];
-      multiple_carry_r[j] <= ((row[0] & row[1]) | (row[0] & row[2]) | (row[1] & row[2])) << 1;
+      multiple_t sum;
+      multiple_t carry;
+      sum   = multiple2_r[j].sum;
+      carry = multiple2_r[j].carry;
+      multiple_low3_r[j] <= multiple_low_t'(sum[LOW_BITS-1:0]) + multiple_low_t'(carry[LOW_BITS-1:0]);
+      multiple_sum3_r[j] <= sum[MULTIPLE_BITS-1:LOW_BITS];
+      multiple_carry3_r[j] <= carry[MULTIPLE_BITS-1:LOW_BITS];
     end
   end
 
   // ---------------------------------------------------------------------------
   // Stages 4 and 5: drift of every interleave, sums clamped
   // ---------------------------------------------------------------------------
-  // The multiples are joined in stage 4, at the width of 7 * 13 F. Interleave
+  // The high halves take the carry of the low ones in stage 4. Interleave
   // k = 8a + b takes its drift in stage 5 from 8 times multiple a plus
   // multiple b, rounded.
-  localparam int MULTIPLE_BITS = SKEW_FREQ13_BITS + DIGIT_BITS;
-
-  typedef logic signed [MULTIPLE_BITS-1:0] multiple_t;
-
+  //
   // The drift stays below 512 in magnitude, so a sum that is clamped to
   // +-16383 before the drift is added still clamps to the same estimate, and
   // the last addition is only 17 bits wide.
@@ -172,9 +208,10 @@ module gbk_cal_skew_solve
   always_ff @(posedge i_clk) begin
     directed4_r <= directed3_r;
     for (int j = 0; j < DIGITS; j++) begin
-      multiple_t joined;
-      joined = multiple_t'(multiple_sum_r[j]) + multiple_t'(multiple_carry_r[j]);
-      multiple4_r[j] <= skew_drift_t'(joined);
+      multiple_high_t high;
+      high = multiple_sum3_r[j] + multiple_carry3_r[j]
+           + multiple_high_t'(multiple_low3_r[j][LOW_BITS]);
+      multiple4_r[j] <= skew_drift_t'(multiple_t'({high, multiple_low3_r[j][LOW_BITS-1:0]}));
     end
   end
 
