@@ -25,7 +25,7 @@ Register file               gbk_regs        APB4 slave, shadows, trims, residues
 Delay line                  gbk_delay       Valid-qualified pipeline delay of words
 Coefficient delay line      gbk_coef_line   Delay of a set field group, reset to its reset value
 Offset and gain estimators  gbk_cal_og      Window, sums, update pass, trims and residues (section 5)
-Skew estimator              gbk_cal_skew    Neighbour correlations, direct solution, delay codes (section 8)
+Skew estimator              gbk_cal_skew    Error against neighbour decisions, delay codes (section 8)
 MLSE                        gbk_mlse        Windowed min-plus detector (section 6)
 CDR                         gbk_cdr         Phase detector, loop filter, search and lock (section 9)
 Adaptation                  gbk_adapt       Capture, sign correlation and integrators (section 7)
@@ -288,8 +288,9 @@ Skew            At least 9 updates, the first 4 fast        39,764       65,536
 The gain loop sets the window length during the gain phase, because it is
 the lowest stage, and reaches its tracking stage at most about 19,800
 cycles after OFS_EN, after which every window is 4,096 words long. A
-decision-directed window qualifies only when the CDR was locked from the
-close before it, so the window that is open when lock comes is lost. The
+decision-directed window is accepted only when the CDR was locked from
+three cycles before the close before it, so the window that is open when
+lock comes is lost. The
 figures are worst cases for each phase, and the skew loop then has at least
 nine updates: four at a shift of 1, which remove about 0.42 of the error
 each, and five at a shift of 2, which remove about 0.21 each. Together they
@@ -608,63 +609,68 @@ closed are given in the test plan, section 3.11.
 8. Skew estimator
 =================
 
-``gbk_cal_skew`` holds the delay codes, the window bookkeeping, the gear
-count and the settle test, and three modules do the arithmetic.
-``gbk_cal_skew_blind`` forms the sign agreements of neighbouring corrected
-samples at cycle 3 and sums them per interleave pair, and counts the clipped
-words of every interleave so that a window with a heavily clipped
-interleave can be left unsolved. ``gbk_cal_skew_dd`` registers the
-decisions, FFE outputs and slicer set of each word as they arrive at cycle
-10, forms the equalized error of every symbol against its neighbours'
-decisions a cycle later, and sums it per interleave. ``gbk_cal_skew_solve``
-turns the window sums into one estimate per interleave in seven pipeline
-stages after the close, listed below. Each delay code is the upper six bits
-of an accumulator with eight fraction bits, because a step rounded to whole
-codes would leave a dead band of several codes at the smaller loop gains.
+``gbk_cal_skew`` holds the delay codes, the window acceptance, the gear
+count and the settle test, and three modules do the rest.
+``gbk_cal_skew_dd`` registers the decisions, FFE outputs and slicer set of
+each word as they arrive at cycle 10, forms the equalized error of every
+symbol against its neighbours' decisions a cycle later, and sums it per
+interleave. ``gbk_cal_skew_clip`` counts the clipped words of every
+interleave, so that a window with a heavily clipped interleave is not
+accepted. ``gbk_cal_skew_solve`` turns the window sums into one estimate
+per interleave in seven pipeline stages after the close, listed below. Each
+delay code is the upper six bits of an accumulator with eight fraction bits,
+because a step rounded to whole codes would leave a dead band of several
+codes at the smaller loop gains.
 
 =======  ==============================================================
 Cycle    Work
 =======  ==============================================================
-e+1      Copy of the agreement sums, totals of groups of eight pairs,
-         low and high parts of D[k] - D[0], ``F``
-e+2      Total over all pairs, D[k] - D[0] joined, 13 F
-e+3      Negated spacing terms SA - I A[j], scaled decision-directed
-         sums, multiples 0 to 7 of 13 F
-e+4      First half of the running sum, multiples of 13 F joined
-e+5      Second half of the running sum, drift term of every interleave
-e+6      Blind estimate, decision-directed estimate with its drift,
-         choice of form, clamp
+e+1      Low and high parts of D[k] - D[0], ``F``
+e+2      D[k] - D[0] joined, multiples 0 to 7 of 13 F in carry-save form
+e+3      Sums scaled by the window length, low halves of the multiples
+         joined
+e+4      High halves of the multiples joined
+e+5      Sums clamped, drift term of every interleave
+e+6      Estimate with its drift, clamp
 e+7      Step scaled by the loop gain, bound check of every estimate
-e+8      Accumulators updated, new delay codes on ``o_trim_delay``,
-         settled bit written
+e+8      Accumulators updated, new delay codes, settled bit written
 =======  ==============================================================
 
-The running sum is a log-depth prefix over the interleave pairs. Its first
-four levels are formed on the pair agreements in cycles ``e+1`` and ``e+2``,
-so that cycles ``e+4`` and ``e+5`` each add one level. The total is
-replicated, and the copies and the multiples of ``13 F`` are kept, to limit
-their fan-out. A serial pass like the offset and gain update
-would take ``I`` cycles after the close, which the window restart does not
-leave. The decision-directed sums take the counted words seven cycles late,
-so the last words of a window fall into the next one. That costs less than
-1 % of a window and keeps the solution ahead of the next window's first
-counted word.
+The solution holds the update at cycle ``e+7``, which the specification
+fixes, and still ends well before the next window counts its first word.
+The spare stages are spent on the drift term, so that no stage holds a
+full-width carry chain.
 
-Each decision-directed sum is kept as a 14-bit low part, a high part and
-the carry of the last low addition, which the high part takes a cycle
-later, so no adder of the word path is wider than half the sum. The first
-solution stage subtracts the parts of ``D[0]`` from those of every other
-sum, the low and the high parts apart, and the second takes the borrow of
-the low difference into the high one. The sums cannot overflow, because the
-largest term (about 3,800) over 2^15 words and the few that spill from the
-previous window stays below 2^27, so they need no clamp.
+The decision-directed sums take the counted words seven cycles late, so the
+last words of a window fall into the next one. That costs less than 1 % of
+a window. Each sum is kept as a 14-bit low part, a high part and the carry
+of the last low addition, which the high part takes a cycle later, so no
+adder of the word path is wider than half the sum. The first solution stage
+subtracts the parts of ``D[0]`` from those of every other sum, the low and
+the high parts apart, and the second takes the borrow of the low difference
+into the high one. The sums cannot overflow, because the largest term
+(about 3,800) over 2^15 words and the few that spill from the previous
+window stays below 2^27, so they need no clamp.
 
-The spacing terms are negated where they are formed, so the blind estimate
-takes the running sum without a negation. With ``k`` written as ``8a+b``, the
-drift term of interleave ``k`` is 8 times multiple ``a`` plus multiple ``b``
-of ``13 F``, rounded. The multiples leave cycle ``e+3`` in carry-save form
-and are joined in the next stage, so that no stage of the drift holds more
-than one carry chain.
+With ``k`` written as ``8a+b``, the drift term of interleave ``k`` is 8
+times multiple ``a`` plus multiple ``b`` of ``13 F``, rounded. Each multiple
+``13 j F`` is reduced from its shifted copies of ``F`` to two rows by four
+levels of 3:2 compression in cycle ``e+2``, and the two rows are added over
+the next two cycles, the low 15 bits first and the high 16 bits with their
+carry after. The 31-bit addition in one cycle that this replaces was the
+worst path of the unit.
+
+A window is accepted only if the CDR lock qualifier held from three cycles
+before the previous close. The sums restart at a close with the terms of
+the decisions still in the three-stage term pipeline, so those decisions
+belong to the new window and must have been taken in lock. A three-bit
+history of the qualifier is sampled at every close and every stopped cycle,
+and a single flag then records any cycle without lock up to the next close.
+A discarded window also clears the record of the previous update, so that
+the settle test only ever compares two accepted windows in a row. Without
+that, a loop that had one good window before a long run of discarded ones
+(a run of one level, or a CDR that loses lock) could settle on the first
+accepted window after them.
 
 The gear count and the shift it selects are formed in the close cycle from
 registers, and the shift and the settle bound are held for the solution.
@@ -677,7 +683,7 @@ reaches the solution's start in the same cycle.
 8.1 Floor study
 ---------------
 
-Both forms were run in floating point on the 20 dB channel by
+The estimator was run in floating point on the 20 dB channel by
 ``make skew-floor``, which builds ``dv/model/gbk_skew_floor.c`` on the
 channel model. The study follows the update arithmetic of the interface
 datasheet, section 10, on floating-point sums. It starts from uniform skews
@@ -691,36 +697,28 @@ SKEW_SHIFT of 3 (``make skew-floor``) and for SKEW_SHIFT 1
 ==========================================  =====  =============  ============  =============
 Form                                        ppm    s = 3, 65,536  s = 3, later  s = 1, 65,536
 ==========================================  =====  =============  ============  =============
-Blind                                       0      0.987 ps       0.988 ps      2.255 ps
-Blind                                       +300   0.873 ps       0.979 ps      2.493 ps
 Decision-directed                           0      0.117 ps       0.070 ps      0.061 ps
 Decision-directed                           +300   0.114 ps       0.071 ps      0.065 ps
 Decision-directed                           -300   0.117 ps       0.072 ps      0.064 ps
 Decision-directed without drift removal     +300   0.264 ps       0.226 ps      0.211 ps
 ==========================================  =====  =============  ============  =============
 
-The decision-directed form meets the 0.2 ps target at both gains, and its
-floor of about 0.07 ps includes the 0.043 ps rms quantization of the delay
-code. Without the drift removal it misses the target at 300 ppm. The study
-starts the decision-directed form at once and with an MMSE equalizer, while
-the block reaches it only after CDR lock and with the taps in force, so the
-figures at 65,536 cycles are a lower bound for the calibration test. The
-taps in force need not be adapted, because the intersymbol interference
-that they leave is the same for every interleave and cancels against
-interleave 0.
+The estimator meets the 0.2 ps target at both gains, and its floor of about
+0.07 ps includes the 0.043 ps rms quantization of the delay code. Without
+the drift removal it misses the target at 300 ppm. The study starts the
+estimator at once and with an MMSE equalizer, while the block reaches it
+only after CDR lock and with the taps in force, so the figures at 65,536
+cycles are a lower bound for the calibration test. The taps in force need
+not be adapted, because the intersymbol interference that they leave is
+the same for every interleave and cancels against interleave 0.
 
-The blind form does not converge with 64 interleaves. The floor of about
-0.25 ps that was expected for it counted only the data noise. On this
-channel the sign agreement of two neighbouring samples depends on where
-each of them sits on the pulse as well as on their spacing, because PAM4
-data sampled at the symbol rate is cyclostationary. A late sample changes
-the agreement of both of its pairs in the same direction, and the running
-sum turns that into an error that grows along the ring. The slow modes of
-the ring then do not decay at any usable loop gain. For that reason a
-window that does not qualify for the decision-directed form is dropped when
-SKEW_DD is set, instead of being solved blind. The blind form remains for
-SKEW_DD clear. It was not measured here at 8 interleaves, the 16-symbol
-build, where the ring has no slow modes of that kind.
+An earlier blind form, which correlated the signs of neighbouring corrected
+samples and summed the spacing errors around the ring, is not built. PAM4
+data sampled at the symbol rate is cyclostationary, so the sign agreement of
+two neighbouring samples depends on where each sits on the pulse as well as
+on their spacing. A late sample moves both of its pair agreements the same
+way, and the running sum turns that into an error that grows along the
+64-interleave ring and does not decay at any usable loop gain.
 
 9. CDR
 ======
