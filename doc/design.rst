@@ -657,8 +657,7 @@ times multiple ``a`` plus multiple ``b`` of ``13 F``, rounded. Each multiple
 ``13 j F`` is reduced from its shifted copies of ``F`` to two rows by four
 levels of 3:2 compression in cycle ``e+2``, and the two rows are added over
 the next two cycles, the low 15 bits first and the high 16 bits with their
-carry after. The 31-bit addition in one cycle that this replaces was the
-worst path of the unit.
+carry after.
 
 A window is accepted only if the CDR lock qualifier held from three cycles
 before the previous close. The sums restart at a close with the terms of
