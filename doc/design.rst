@@ -634,6 +634,8 @@ e+5      Sums clamped, drift term of every interleave
 e+6      Estimate with its drift, clamp
 e+7      Step scaled by the loop gain, bound check of every estimate
 e+8      Accumulators updated, new delay codes, settled bit written
+e+9      New codes on ``o_trim_delay`` from the register file's trim
+         registers
 =======  ==============================================================
 
 The solution holds the update at cycle ``e+7``, which the specification

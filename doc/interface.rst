@@ -1194,7 +1194,7 @@ estimate is clamped and scaled by the loop gain ``2^-s``:
    code[k]  = ACC[k] >>> 8
 
 All accumulators take their new values together at the end of cycle
-``e+7``, so the estimator's delay codes change from cycle ``e+8``, before
+``e+7``, so ``o_trim_delay`` carries the new codes from cycle ``e+9``, before
 the next window begins to count words. This write is the window's update,
 and it is dropped when SKEW_EN is clear or either reset is in force in any
 cycle from ``e`` to ``e+7``. When ``ACC[k] - step[k]`` lies outside
@@ -1252,11 +1252,12 @@ ends only after two accepted windows in a row are below the bound, or on
 its timeout, which counts cycles whether or not windows are accepted.
 
 While SKEW_EN is set the estimator drives the delay codes and the register
-file stores them (section 7.2). In every cycle in which SKEW_EN is clear,
-the estimator's delay codes equal the stored TRIM values, and at the end of
-that cycle every ``ACC[k]`` is loaded with 256 times its stored code, so the
-estimator starts from the stored codes when it is enabled. How the delay
-codes reach ``o_trim_delay`` is given in section 3.3.
+file stores them (section 7.2). At the end of every cycle in which SKEW_EN
+is clear, and of the first cycle in which it is set again, every ``ACC[k]``
+is loaded with 256 times its stored code. In that first cycle the estimator
+drives the stored codes themselves. The estimator therefore starts from the
+stored codes, including a TRIM write that completed in the cycle before
+SKEW_EN was set, and no delay code moves when SKEW_EN is set.
 
 Hard reset clears the accumulators, the sums, the update count and every
 status bit. Soft reset clears the sums, the solution in flight, the update
