@@ -51,25 +51,8 @@ module gbk_cal_skew
   // Enables
   // ---------------------------------------------------------------------------
   logic run;
-  logic enabled_r;
-  logic follow;
 
   assign run = i_cfg.skew_en && !i_soft_rst;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      enabled_r <= 1'b0;
-    end else begin
-      enabled_r <= i_cfg.skew_en;
-    end
-  end
-
-  // follow: the accumulators load from the stored codes. In the first enabled
-  // cycle the codes are the stored ones, which take a hand write that
-  // completed in the cycle before, and the codes of the last enabled cycle
-  // still come from the accumulators, so that an update written then is
-  // handed over.
-  assign follow = !i_cfg.skew_en || !enabled_r;
 
   // Window settings reach this unit through i_win_log2
   logic unused_cfg;
@@ -245,7 +228,7 @@ module gbk_cal_skew
 
   always_comb begin
     for (int k = 0; k < INTERLEAVES; k++) begin
-      code[k] = enabled_r ? trim_t'(acc_r[k] >>> SKEW_ACC_FRAC) : i_trim_delay[k];
+      code[k] = trim_t'(acc_r[k] >>> SKEW_ACC_FRAC);
       moved[k] = skew_step_t'(acc_r[k]) - step[k];
       clamped_low[k] = moved[k] < skew_step_t'(SKEW_ACC_MIN);
       clamped_high[k] = moved[k] > skew_step_t'(SKEW_ACC_MAX);
@@ -263,7 +246,8 @@ module gbk_cal_skew
   // ---------------------------------------------------------------------------
   // Delay codes and status
   // ---------------------------------------------------------------------------
-  // Soft reset keeps the accumulators
+  // While disabled the accumulators follow the stored codes, so enabling
+  // starts from them. Soft reset keeps them.
   logic below_prev_r;
   logic settled_r;
   logic saturated_r;
@@ -273,7 +257,7 @@ module gbk_cal_skew
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       acc_r <= '0;
-    end else if (follow) begin
+    end else if (!i_cfg.skew_en) begin
       for (int k = 0; k < INTERLEAVES; k++) begin
         acc_r[k] <= {i_trim_delay[k], {SKEW_ACC_FRAC{1'b0}}};
       end
