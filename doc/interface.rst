@@ -1245,7 +1245,7 @@ bound, and cleared otherwise.
 The estimator holds an update from the end of its cycle ``e+7`` until the
 next update. It forgets it at the end of the close cycle of a discarded
 window, and in every cycle in which SKEW_EN is clear or either reset is in
-force. A discarded window and a dropped update leave SKEW_SETTLED as it was.
+force. A discarded window leaves SKEW_SETTLED as it was.
 In every cycle in which SKEW_EN is clear or either reset is in force,
 SKEW_SETTLED is cleared. The sequencer's skew phase (section 15.1) therefore
 ends only after two accepted windows in a row are below the bound, or on
