@@ -1077,8 +1077,8 @@ every interleave ``k`` takes the term ``h[k]``:
    h[I-1]  = 2 * q[I-1]
 
 Symbol ``S-1`` is left out because its right neighbour is in the next word,
-and the single term of interleave ``I-1`` counts twice. The pair of
-interleave ``I-1`` and interleave 0 is therefore taken only inside a word,
+and the single term of interleave ``I-1`` counts twice. Interleave ``I-1``
+therefore meets interleave 0 only inside a word (symbols ``I-1`` and ``I``),
 because across a word boundary the PI code step of the CDR would shorten
 that spacing. A sample taken late raises the correlation of its error with
 the next decision and lowers it with the previous one, so ``h[k]`` grows
