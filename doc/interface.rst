@@ -1194,8 +1194,9 @@ estimate is clamped and scaled by the loop gain ``2^-s``:
    code[k]  = ACC[k] >>> 8
 
 All accumulators take their new values together at the end of cycle
-``e+7``, so ``o_trim_delay`` carries the new codes from cycle ``e+9``, before
-the next window begins to count words. This write is the window's update,
+``e+7``, so the estimator's delay codes change from cycle ``e+8`` and
+``o_trim_delay`` carries them from cycle ``e+9``, before the next window
+begins to count words. This write is the window's update,
 and it is dropped when SKEW_EN is clear or either reset is in force in any
 cycle from ``e`` to ``e+7``. When ``ACC[k] - step[k]`` lies outside
 -8192..8191, the clamped value is written and CAL_STATUS.SKEW_SAT and
