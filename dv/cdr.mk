@@ -48,3 +48,47 @@ cdr-acquire:
 	  --timeout $(CDR_ACQ_TIMEOUT) --jobs $(CDR_ACQ_JOBS) --logdir $(CDR_DIR)/acquire || rc=1; \
 	grep -H -e '^cdr: .*locked after' -e '^cdr: .*no lock' -e '^cdr: [0-9]* acquisitions' \
 	  -e '^TEST' $(CDR_DIR)/acquire/*.log | sed 's|^$(CDR_DIR)/acquire/||'; exit $$rc
+
+# -----------------------------------------------------------------------------
+# Locked CDR with adaptation running, on the reference model
+# -----------------------------------------------------------------------------
+.PHONY: cdr-hold-study
+
+CDR_HOLD_JOBS ?= 3
+
+# Runs: name, then the options of the study program, comma separated. Each
+# point runs with ACQ_UPDATES at the reset value of 16 and at the previous
+# reset value of 256, written just before adaptation starts so that the
+# figures do not depend on the model's own reset table. The runs at +-300 ppm
+# and 128 symbols add the windows after a soft reset and after a forced loss
+# of lock. Only the runs at 16 decide the target.
+CDR_HOLD_RUNS := \
+  s128_p300_acq16:-S,128,-p,300,-E,-w,394=10 \
+  s128_m300_acq16:-S,128,-p,-300,-E,-w,394=10 \
+  s128_0_acq16:-S,128,-p,0,-w,394=10 \
+  s16_p300_acq16:-S,16,-p,300,-w,394=10 \
+  s16_m300_acq16:-S,16,-p,-300,-w,394=10 \
+  s16_0_acq16:-S,16,-p,0,-w,394=10
+CDR_HOLD_REPORTS := \
+  s128_p300_acq256:-S,128,-p,300,-E,-w,394=100 \
+  s128_m300_acq256:-S,128,-p,-300,-E,-w,394=100 \
+  s128_0_acq256:-S,128,-p,0,-w,394=100 \
+  s16_p300_acq256:-S,16,-p,300,-w,394=100 \
+  s16_m300_acq256:-S,16,-p,-300,-w,394=100 \
+  s16_0_acq256:-S,16,-p,0,-w,394=100
+
+cdr-hold-study:
+	@mkdir -p $(CDR_DIR)
+	gcc -std=c99 -D_DEFAULT_SOURCE -O2 -Wall -Idv/model -o $(CDR_DIR)/gbk_cdr_hold \
+	  dv/model/gbk_cdr_hold.c $(CDR_MODEL) -lm
+	@for run in $(CDR_HOLD_RUNS) $(CDR_HOLD_REPORTS); do echo $$run; done | \
+	  xargs -P $(CDR_HOLD_JOBS) -I{} sh -c '\
+	  run={}; name=$${run%%:*}; options=$$(echo $${run#*:} | tr "," " "); \
+	  $(CDR_DIR)/gbk_cdr_hold $$options > $(CDR_DIR)/hold_$$name.txt; \
+	  echo $$? > $(CDR_DIR)/hold_$$name.rc'
+	@rc=0; for run in $(CDR_HOLD_RUNS) $(CDR_HOLD_REPORTS); do name=$${run%%:*}; \
+	  echo "==== $$name"; grep -e '^lock point' -e '^window' -e '^after' -e '^relocked' -e '^FAIL' $(CDR_DIR)/hold_$$name.txt; \
+	done; \
+	for run in $(CDR_HOLD_RUNS); do name=$${run%%:*}; \
+	  [ "$$(cat $(CDR_DIR)/hold_$$name.rc)" = 0 ] || { echo "cdr-hold-study: $$name missed"; rc=1; }; \
+	done; exit $$rc
