@@ -350,7 +350,7 @@ COMMIT                   Named groups apply to words offered in cycle t+2 and la
                          and SET_ID and the ACT registers read the new set from t+2
 RES[k]                   Applies to words offered in cycle t+1 and later
 TRIM[k]                  New code on the trim output from cycle t+1
-PI_CODE                  New code on ``o_pi_code`` from cycle t+1
+PI_CODE                  With the CDR disabled, new code on ``o_pi_code`` from cycle t+2
 CTRL.SOFT_RESET          Soft reset in force from cycle t+1 while the bit is set
 Shadow registers         No effect on traffic until committed
 =======================  ====================================================
@@ -1415,18 +1415,25 @@ budget to bring it back. A cycle in which ``f + I + F`` lies outside
 KP_SHIFT, KI_SHIFT, KA_SHIFT or GEAR_EN first reaches the terms formed in the
 cycle after the write completes, and the phase one cycle later.
 
-While CDR_CTRL.EN is set, ``o_pi_code`` is ``phi[23:17]``, and at the end of
-every such cycle the PI_CODE register takes the code that was on
-``o_pi_code`` in that cycle. While CDR_CTRL.EN is clear, ``o_pi_code`` equals
-the PI_CODE register in the same cycle, and ``phi'`` is ``PI_CODE * 2^17``.
-In a cycle with the soft reset in force and CDR_CTRL.EN set, ``phi`` holds.
+``o_pi_code`` is ``phi[23:17]`` in every cycle, because the port is driven
+by the phase register itself. At the end of every cycle with CDR_CTRL.EN set,
+the PI_CODE register takes the code that was on ``o_pi_code`` in that cycle.
+In a cycle ``c`` with CDR_CTRL.EN clear, ``phi'`` is ``PI_CODE * 2^17`` with
+PI_CODE as it stands in cycle ``c``, so a PI_CODE write that completes in
+cycle ``w`` reaches ``o_pi_code`` in cycle ``w + 2``. In a cycle with the soft
+reset in force and CDR_CTRL.EN set, ``phi`` holds.
 The terms registered in a cycle with CDR_CTRL.EN clear or either reset in
 force are zero (section 11.2), so the first update after the loop is enabled
 or after a soft reset adds only ``f``, which the acquisition start has
 cleared (section 11.5). Enabling the loop therefore starts from the current
-code, and disabling it leaves the code of the last enabled cycle on
-``o_pi_code``, both without a jump. ``f`` is the mean phase advance per
-cycle, so in lock ``f = -ppm * 1e-6 * S * 2^24`` for a sampling clock whose
+code without a jump, unless a PI_CODE write completes in the last cycle
+before the enable (possible only when the sequencer sets CDR_CTRL.EN), in
+which case the written code appears in the first enabled cycle. When CDR_CTRL.EN is clear from cycle ``d`` on,
+``o_pi_code`` in cycle ``d`` still shows the result of the update of cycle
+``d - 1``, and from cycle ``d + 1`` on it shows the PI_CODE register, which
+holds the code of cycle ``d - 1``. The code therefore moves back by that last
+step, at most ``C`` codes, one cycle after the loop is disabled. ``f`` is the
+mean phase advance per cycle, so in lock ``f = -ppm * 1e-6 * S * 2^24`` for a sampling clock whose
 phase drifts later by ``ppm`` (644,245 units at -300 ppm and ``S = 128``).
 Positive values move the sampling instant later.
 
@@ -1585,7 +1592,7 @@ CDR_STATUS.8      Sticky saturation of ``f``, write one to clear
 CDR_STATUS.9      Sticky slip, set by a window that holds a slip
 CDR_STATUS.10     Sticky saturation of SUM
 CDR_STATUS.11     Sticky saturation of STEPS
-PI_CODE           The live code while CDR_CTRL.EN is set (section 7.2)
+PI_CODE           ``o_pi_code`` in every cycle (section 11.4)
 ================  ==============================================================
 
 The loop state follows section 11.5 in every cycle, so in the first cycle
@@ -1593,8 +1600,18 @@ with CDR_CTRL.EN clear, CDR_PHASE, CDR_FREQ, LOCKED and SETTLED still show the
 values of the last enabled cycle's update. From the next cycle on, CDR_PHASE
 reads the previous cycle's PI_CODE in bits 15:9 and zeros below, CDR_FREQ reads
 zero, and LOCKED and SETTLED are clear. CDR_STATUS.0 and STATUS.3 read LOCKED
-as it is, without regard to CDR_CTRL.EN. The FFE output of a valid word whose
+as it is, without regard to CDR_CTRL.EN. A PI_CODE read whose setup cycle
+directly follows the cycle in which a PI_CODE write completed returns the
+previous code, because the phase register takes the written code one cycle
+after the register file does. The FFE output of a valid word whose
 neighbour is a bubble is used as it is (section 3.2).
+
+LOCKED is the block's one lock qualifier, present in every build, and the
+decision-directed loops (adaptation and the skew estimator) are held by it.
+It is cleared by a hard reset, by every cycle with CDR_CTRL.EN clear or the
+soft reset in force (the acquisition start of section 11.5), and by the end
+of a window that fails or holds a slip. It is set only at the end of a
+window that passes while LOCKED is clear, and nothing else changes it.
 
 An event of CDR_STATUS bits 8 to 11 in cycle ``c`` sets its bit at the end of
 cycle ``c + 1``, and a write of one to clear the bit in cycle ``c + 1`` leaves

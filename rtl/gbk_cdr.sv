@@ -80,9 +80,10 @@ module gbk_cdr
   // ---------------------------------------------------------------------------
   // PI code and status
   // ---------------------------------------------------------------------------
-  // While the loop is off the manual code passes straight through, because a
-  // PI_CODE write must reach the interpolator in the next cycle.
-  assign o_pi_code               = i_cfg.en ? phase[PHASE_BITS-1-:PI_BITS] : i_cfg.pi_code;
+  // The port is the phase register itself in every cycle. While the loop is
+  // off that register loads PI_CODE, so a manual code arrives one cycle after
+  // the register file takes it.
+  assign o_pi_code               = phase[PHASE_BITS-1-:PI_BITS];
 
   assign o_status.phase          = phase[PHASE_BITS-1-:STATUS_PHASE_BITS];
   assign o_status.freq           = freq;
@@ -98,7 +99,9 @@ module gbk_cdr
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // The code moves by at most STEP_CODES modulo 128 between enabled cycles
+  // The code moves by at most STEP_CODES modulo 128 between enabled cycles.
+  // The first enabled cycle is left out, because it can still show a manual
+  // code that the phase register took in the last disabled cycle.
   function automatic logic step_ok(pi_code_t current, pi_code_t previous);
     pi_code_t ahead;
     ahead = current - previous;
@@ -108,6 +111,8 @@ module gbk_cdr
   a_pi_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n
+  ) && $past(
+      i_cfg.en
   ) && i_cfg.en |-> step_ok(
       o_pi_code, $past(o_pi_code)
   ));

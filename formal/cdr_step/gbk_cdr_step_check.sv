@@ -67,6 +67,8 @@ module gbk_cdr_step_check
   logic     previous_restart_r;
   logic     earlier_restart_r;
   logic     previous_en_r;
+  pi_code_t previous_manual_r;
+  pi_code_t earlier_manual_r;
 
   always_ff @(posedge i_clk) begin
     previous_rst_n_r   <= i_rst_n;
@@ -75,6 +77,27 @@ module gbk_cdr_step_check
     previous_restart_r <= !i_cfg.en || i_soft_rst;
     earlier_restart_r  <= previous_restart_r;
     previous_en_r      <= i_cfg.en;
+    previous_manual_r  <= i_cfg.pi_code;
+    earlier_manual_r   <= previous_manual_r;
+  end
+
+  // ---------------------------------------------------------------------------
+  // PI_CODE as the register file drives it
+  // ---------------------------------------------------------------------------
+  // The register takes the live code in every enabled cycle. A PI_CODE write
+  // and the write that sets EN are separate transfers, so the register does
+  // not change in the cycle before the first enabled cycle. Both registers
+  // leave a hard reset at their reset values.
+  always_comb begin
+    if (started_r && !previous_rst_n_r) begin
+      assume (i_cfg.pi_code == '0 && !i_cfg.en);
+    end
+    if (started_r && previous_rst_n_r && previous_en_r) begin
+      assume (i_cfg.pi_code == previous_code_r);
+    end
+    if (started_r && i_cfg.en && !previous_en_r) begin
+      assume (previous_manual_r == earlier_manual_r);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -93,13 +116,15 @@ module gbk_cdr_step_check
   end
 
   // ---------------------------------------------------------------------------
-  // No move in the two cycles after a restart
+  // No move from the first update after a restart
   // ---------------------------------------------------------------------------
   // The first update after an enable or a soft reset adds the cleared
-  // frequency accumulator and a term register loaded with zero.
+  // frequency accumulator and a term register loaded with zero. The first
+  // enabled cycle itself may still show the manual code arriving, which the
+  // step check above bounds.
   logic restart_quiet;
 
-  assign restart_quiet = previous_restart_r || (earlier_restart_r && previous_en_r);
+  assign restart_quiet = (previous_restart_r && previous_en_r) || (earlier_restart_r && previous_en_r);
 
   always_comb begin
     if (started_r && earlier_rst_n_r && previous_rst_n_r && i_rst_n && i_cfg.en && restart_quiet) begin
