@@ -666,7 +666,7 @@ Addr     Register      Bits    Access  Reset    Field
 0x390    ADAPT_TRACK   7:4     RW      0        DFE tracking step
 0x390    ADAPT_TRACK   11:8    RW      0        Alpha tracking step
 0x390    ADAPT_TRACK   15:12   RW      0        Level tracking step
-0x394    ADAPT_GEAR    15:0    RW      16       ACQ_UPDATES, updates of a loop in acquisition
+0x394    ADAPT_GEAR    15:0    RW      0        ACQ_UPDATES, updates of a loop in acquisition
 0x394    ADAPT_GEAR    19:16   W1P     0        RESTART, one bit per loop
 0x398    ADAPT_SETTLE  15:0    RW      512      LIMIT, bound on a window sum per 16 symbols
 0x398    ADAPT_SETTLE  19:16   RW      7        WIN_LOG2, settle window 2^n updates, range 1..12
@@ -1847,20 +1847,26 @@ loop restarted by software, while raising ACQ_UPDATES above ``K`` returns a
 loop to acquisition and lowering it to ``K`` or below moves it to tracking at
 once. With ACQ_UPDATES at zero a loop tracks from its first update.
 
-The reset values suit bring-up at every word width. Acquisition takes 16
-updates at a step of 4 fraction LSB per unit of sum, and tracking runs at 1
-fraction LSB per unit of sum, so a window of 128 updates moves a coefficient
-by ``A[j] / 256`` codes, and at 16 symbols the reset LIMIT of 512 allows a
-drift of two codes. In tracking with bursts and holds (section 12.5) a
-coefficient whose optimum lies between two codes is held at one of them, and
-its block sums keep a bias that grows in proportion to ``S``. The bound
-grows with it, so the same LIMIT serves every width. A loop that settles on its first window reports SETTLED 144 updates
-after it starts, which is about 3,900 cycles with the MLSE at the reset
-N_LOG2. The acquisition is kept short because at 128 symbols one update at
-the acquisition step can move the DFE tap and the tap after the main cursor
-by two codes, and each code of those taps moves the CDR's lock point by
-0.01 to 0.025 UI on the 20 dB channel, faster than the loop can follow
-(``make cdr-hold-study``).
+The reset values suit bring-up at every word width. With ACQ_UPDATES at its
+reset value of 0 every loop tracks from its first update, with bursts and
+holds (section 12.5). Tracking runs at 1 fraction LSB per unit of sum, so a
+window of 128 updates moves a coefficient by ``A[j] / 256`` codes, and at 16
+symbols the reset LIMIT of 512 allows a drift of two codes. In tracking with
+bursts and holds a coefficient whose optimum lies between two codes is held
+at one of them, and its block sums keep a bias that grows in proportion to
+``S``. The bound grows with it, so the same LIMIT serves every width. A loop
+that settles on its first window reports SETTLED 128 updates after it
+starts, which is about 3,500 cycles with the MLSE at the reset N_LOG2.
+
+The acquisition gear is off at reset because of the CDR. The DFE tap and
+the FFE tap after the main cursor move the CDR's lock point by 0.025 UI and
+0.010 UI per code on the 20 dB channel, and at 128 symbols one update at the
+acquisition step of ADAPT_STEP (4 fraction LSB per unit of sum) can move each
+by two codes, about every 27 cycles, faster than the loop can follow. A
+plain sign-sign loop keeps toggling them at any step, and only the holds of
+tracking keep that toggling to a fifth of the updates. With ACQ_UPDATES
+above zero at 128 symbols, the rms phase error of the CDR can therefore
+exceed 1/64 UI while a loop acquires (``make cdr-hold-study``).
 
 ADAPT_STATUS.TRACKING[l] reads one in every cycle in which loop ``l`` is in
 tracking, and ADAPT_STATUS.SETTLED[l] reads the loop's SETTLED bit, so a

@@ -57,18 +57,18 @@ cdr-acquire:
 CDR_HOLD_JOBS ?= 3
 
 # Runs: name, then the options of the study program, comma separated. Each
-# point runs with ACQ_UPDATES at the reset value of 16 and at the previous
+# point runs with ACQ_UPDATES at the reset value of 0 and at the previous
 # reset value of 256, written just before adaptation starts so that the
 # figures do not depend on the model's own reset table. The runs at +-300 ppm
 # and 128 symbols add the windows after a soft reset and after a forced loss
-# of lock. Only the runs at 16 decide the target.
+# of lock. Only the runs at 0 decide the target.
 CDR_HOLD_RUNS := \
-  s128_p300_acq16:-S,128,-p,300,-E,-w,394=10 \
-  s128_m300_acq16:-S,128,-p,-300,-E,-w,394=10 \
-  s128_0_acq16:-S,128,-p,0,-w,394=10 \
-  s16_p300_acq16:-S,16,-p,300,-w,394=10 \
-  s16_m300_acq16:-S,16,-p,-300,-w,394=10 \
-  s16_0_acq16:-S,16,-p,0,-w,394=10
+  s128_p300_acq0:-S,128,-p,300,-E,-w,394=0 \
+  s128_m300_acq0:-S,128,-p,-300,-E,-w,394=0 \
+  s128_0_acq0:-S,128,-p,0,-w,394=0 \
+  s16_p300_acq0:-S,16,-p,300,-w,394=0 \
+  s16_m300_acq0:-S,16,-p,-300,-w,394=0 \
+  s16_0_acq0:-S,16,-p,0,-w,394=0
 CDR_HOLD_REPORTS := \
   s128_p300_acq256:-S,128,-p,300,-E,-w,394=100 \
   s128_m300_acq256:-S,128,-p,-300,-E,-w,394=100 \

@@ -195,7 +195,7 @@ package gbk_regs_pkg;
       CFG_ADAPT_STEP:  return '{bits: 32'h0000_FFFF, reset: 32'h0000_2222};
       CFG_ADAPT_FLOOR: return '{bits: 32'h0000_00FF, reset: adapt_floor_reset(symbols)};
       CFG_ADAPT_TRACK: return '{bits: 32'h0000_FFFF, reset: 32'h0000_0000};
-      CFG_ADAPT_GEAR:  return '{bits: 32'h0000_FFFF, reset: 32'h0000_0010};
+      CFG_ADAPT_GEAR:  return '{bits: 32'h0000_FFFF, reset: 32'h0000_0000};
       CFG_ADAPT_SETTLE: return '{bits: 32'h000F_FFFF, reset: 32'h0007_0200};
       CFG_ADAPT_HOLDS: return '{bits: 32'h0000_000F, reset: 32'h0000_000F};
       CFG_ADAPT_BURST: return '{bits: 32'h0000_FFFF, reset: 32'h0000_6666};

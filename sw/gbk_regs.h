@@ -391,7 +391,7 @@
 
 /* RESTART is write one for a single-cycle action, reads zero */
 #define GBK_ADAPT_GEAR                  0x0394u
-#define GBK_ADAPT_GEAR_RESET            0x00000010u
+#define GBK_ADAPT_GEAR_RESET            0x00000000u
 #define GBK_ADAPT_GEAR_ACQ_UPDATES_SHIFT 0
 #define GBK_ADAPT_GEAR_ACQ_UPDATES_MASK 0x0000FFFFu
 #define GBK_ADAPT_GEAR_RESTART_SHIFT    16
