@@ -121,100 +121,113 @@ module gbk_cdr_detect
     end
   end
 
-  // Multiples of the tap, indexed by the sign of the product and by which of
-  // its two levels are outer ones. They are zero when the tap is not
-  // subtracted.
-  localparam int TAP_SIGNS = 2;
-  localparam int TAP_OUTER_CASES = 4;
+  // The tap part b (a[n-2] a[n] - a[n-1]^2) takes the values 0, 2b, 8b, -2b,
+  // -4b, -6b, -8b, -10b, -12b and -18b, each the sum of two rows from the
+  // short lists below. Every row is b or -b shifted, so the tap reaches the
+  // symbols after one negation instead of the adds of 3b and 9b.
+  localparam int ROW_X_CHOICES = 6;
+  localparam int ROW_Y_CHOICES = 2;
 
-  term_t [TAP_SIGNS-1:0][TAP_OUTER_CASES-1:0] tap_multiple_nxt;
+  typedef enum int {
+    X_PLUS_2,
+    X_MINUS_2,
+    X_MINUS_4,
+    X_PLUS_8,
+    X_MINUS_8,
+    X_MINUS_16
+  } row_x_t;
+
+  typedef enum int {
+    Y_MINUS_2,
+    Y_MINUS_4
+  } row_y_t;
+
+  term_t [ROW_X_CHOICES-1:0] row_x_multiple;
+  term_t [ROW_Y_CHOICES-1:0] row_y_multiple;
 
   always_comb begin
-    term_t single;
-    term_t triple;
-    term_t nine;
-    single                 = i_dfe_sub ? term_t'(i_set.dfe_tap) : '0;
-    triple                 = single + (single <<< 1);
-    nine                   = triple + (triple <<< 1);
-    tap_multiple_nxt[0][0] = single;
-    tap_multiple_nxt[0][1] = triple;
-    tap_multiple_nxt[0][2] = triple;
-    tap_multiple_nxt[0][3] = nine;
-    tap_multiple_nxt[1][0] = -single;
-    tap_multiple_nxt[1][1] = -triple;
-    tap_multiple_nxt[1][2] = -triple;
-    tap_multiple_nxt[1][3] = -nine;
+    term_t tap;
+    term_t tap_negative;
+    tap                        = i_dfe_sub ? term_t'(i_set.dfe_tap) : '0;
+    tap_negative               = -tap;
+    row_x_multiple[X_PLUS_2]   = tap <<< 1;
+    row_x_multiple[X_MINUS_2]  = tap_negative <<< 1;
+    row_x_multiple[X_MINUS_4]  = tap_negative <<< 2;
+    row_x_multiple[X_PLUS_8]   = tap <<< 3;
+    row_x_multiple[X_MINUS_8]  = tap_negative <<< 3;
+    row_x_multiple[X_MINUS_16] = tap_negative <<< 4;
+    row_y_multiple[Y_MINUS_2]  = tap_negative <<< 1;
+    row_y_multiple[Y_MINUS_4]  = tap_negative <<< 2;
   end
 
-  // The outputs, their triples, the tap multiples and each symbol's own
-  // selects go to cycle 8, which forms the terms. The thresholds fan out to
-  // every symbol from the port, so cycle 7 ends at the decisions, and the
-  // selects are decoded there so that no decision fans out across the word in
-  // cycle 8.
   typedef logic signed [TRIPLE_BITS-1:0] triple_t;
 
-  // Tap product b a[n-2] a[n], one-hot over +b, +3b, +9b, -b, -3b and -9b
-  localparam int TAP_CHOICES = 6;
-
   typedef struct packed {
-    logic                   first_outer;
-    logic                   first_negative;
-    logic                   second_outer;
-    logic                   second_negative;
-    logic [TAP_CHOICES-1:0] tap;
+    logic                     first_outer;
+    logic                     first_negative;
+    logic                     second_outer;
+    logic                     second_negative;
+    logic [ROW_X_CHOICES-1:0] row_x;
+    logic [ROW_Y_CHOICES-1:0] row_y;
   } select_t;
 
+  // The product a[n-2] a[n] is negative when the signs differ, and its
+  // magnitude is 1, 3 or 9 for zero, one or two outer levels. a[n-1]^2 is 1
+  // or 9.
   function automatic select_t decode(dec_t earlier, dec_t previous, dec_t current);
     select_t       select;
     logic    [1:0] outer_count;
     logic          negative;
-    select.first_outer                 = is_outer(previous);
-    select.first_negative              = !previous[1];
-    select.second_outer                = is_outer(current);
-    select.second_negative             = current[1];
-    negative                           = earlier[1] ^ current[1];
-    outer_count                        = 2'(is_outer(earlier)) + 2'(is_outer(current));
-    select.tap                         = '0;
-    select.tap[3*negative+outer_count] = 1'b1;
+    select.first_outer     = is_outer(previous);
+    select.first_negative  = !previous[1];
+    select.second_outer    = is_outer(current);
+    select.second_negative = current[1];
+    negative               = earlier[1] ^ current[1];
+    outer_count            = 2'(is_outer(earlier)) + 2'(is_outer(current));
+    select.row_x           = '0;
+    select.row_y           = '0;
+    case ({
+      is_outer(previous), negative, outer_count
+    })
+      4'b0_1_00: select.row_x[X_MINUS_2] = 1'b1;
+      4'b0_0_01: select.row_x[X_PLUS_2] = 1'b1;
+      4'b0_1_01: select.row_x[X_MINUS_4] = 1'b1;
+      4'b0_0_10: select.row_x[X_PLUS_8] = 1'b1;
+      4'b0_1_10: begin
+        select.row_x[X_MINUS_8] = 1'b1;
+        select.row_y[Y_MINUS_2] = 1'b1;
+      end
+      4'b1_0_00: select.row_x[X_MINUS_8] = 1'b1;
+      4'b1_1_00: begin
+        select.row_x[X_MINUS_8] = 1'b1;
+        select.row_y[Y_MINUS_2] = 1'b1;
+      end
+      4'b1_0_01: begin
+        select.row_x[X_MINUS_4] = 1'b1;
+        select.row_y[Y_MINUS_2] = 1'b1;
+      end
+      4'b1_1_01: begin
+        select.row_x[X_MINUS_8] = 1'b1;
+        select.row_y[Y_MINUS_4] = 1'b1;
+      end
+      4'b1_1_10: begin
+        select.row_x[X_MINUS_16] = 1'b1;
+        select.row_y[Y_MINUS_2]  = 1'b1;
+      end
+      default:   ;
+    endcase
     return select;
   endfunction
 
-  select_t [SYMBOLS-1:0] select_nxt;
+  select_t [SYMBOLS-1:0] symbol_select;
 
   always_comb begin
     for (int n = 0; n < SYMBOLS; n++) begin
-      select_nxt[n] = decode(tentative[n+HISTORY-2], tentative[n+HISTORY-1], tentative[n+HISTORY]);
+      symbol_select[n] =
+          decode(tentative[n+HISTORY-2], tentative[n+HISTORY-1], tentative[n+HISTORY]);
     end
   end
 
-  sample_t [SPAN-1:FIRST_OUTPUT]                      held_y_r;
-  triple_t [SPAN-1:FIRST_OUTPUT]                      held_triple_r;
-  select_t [        SYMBOLS-1:0]                      select_r;
-  term_t   [      TAP_SIGNS-1:0][TAP_OUTER_CASES-1:0] tap_multiple_r;
-  logic    [        SYMBOLS-1:0]                      ambiguous_r;
-  logic                                               term_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    for (int k = FIRST_OUTPUT; k < SPAN; k++) begin
-      held_y_r[k]      <= span[k];
-      held_triple_r[k] <= triple_t'(span[k]) + (triple_t'(span[k]) <<< 1);
-    end
-    select_r       <= select_nxt;
-    tap_multiple_r <= tap_multiple_nxt;
-    ambiguous_r    <= ambiguous_nxt;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (clear) begin
-      term_valid_r <= 1'b0;
-    end else begin
-      term_valid_r <= i_valid;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Cycle 8: terms and their sum over the word
-  // ---------------------------------------------------------------------------
   // u[n] a[n-1] - u[n-1] a[n] with u[n] = y[n] - b a[n-1], expanded into
   // y[n] a[n-1] - y[n-1] a[n] + b a[n-2] a[n] - b a[n-1]^2. The tap products
   // are picked from the multiples. A sample product is y or 3y, inverted
@@ -227,29 +240,65 @@ module gbk_cdr_detect
     return negative ? ~magnitude : magnitude;
   endfunction
 
-  function automatic term_t tap_product(logic [TAP_CHOICES-1:0] choice,
-                                        term_t [TAP_SIGNS-1:0][TAP_OUTER_CASES-1:0] multiple);
-    return ({TERM_BITS{choice[0]}} & multiple[0][0]) | ({TERM_BITS{choice[1]}} & multiple[0][1])
-        | ({TERM_BITS{choice[2]}} & multiple[0][3]) | ({TERM_BITS{choice[3]}} & multiple[1][0])
-        | ({TERM_BITS{choice[4]}} & multiple[1][1]) | ({TERM_BITS{choice[5]}} & multiple[1][3]);
+  function automatic term_t pick(logic [ROW_X_CHOICES-1:0] choice,
+                                 term_t [ROW_X_CHOICES-1:0] multiple);
+    term_t row;
+    row = '0;
+    for (int i = 0; i < ROW_X_CHOICES; i++) begin
+      row |= {TERM_BITS{choice[i]}} & multiple[i];
+    end
+    return row;
   endfunction
 
-  term_t [SYMBOLS-1:0][ADDENDS-1:0] addend;
+  // The addends are picked at the end of cycle 7 and registered, so that
+  // cycle 8 holds nothing but the carry-save tree. Each select then fans out
+  // inside its own symbol in cycle 7, where the decisions leave time for it.
+  triple_t [SPAN-1:FIRST_OUTPUT]              span_triple;
+  term_t   [        SYMBOLS-1:0][ADDENDS-1:0] addend_nxt;
 
   always_comb begin
+    for (int k = FIRST_OUTPUT; k < SPAN; k++) begin
+      span_triple[k] = triple_t'(span[k]) + (triple_t'(span[k]) <<< 1);
+    end
     for (int n = 0; n < SYMBOLS; n++) begin
       automatic int k = n + HISTORY;
-      automatic select_t select = select_r[n];
-
-      addend[n][0] =
-          sample_product(held_y_r[k], held_triple_r[k], select.first_outer, select.first_negative);
-      addend[n][1] = sample_product(held_y_r[k-1], held_triple_r[k-1], select.second_outer,
-                                    select.second_negative);
-      addend[n][2] = tap_product(select.tap, tap_multiple_r);
-      addend[n][3] = tap_multiple_r[1][{2{select.first_outer}}];
+      addend_nxt[n][0] = sample_product(span[k], span_triple[k], symbol_select[n].first_outer,
+                                        symbol_select[n].first_negative);
+      addend_nxt[n][1] = sample_product(span[k-1], span_triple[k-1], symbol_select[n].second_outer,
+                                        symbol_select[n].second_negative);
+      addend_nxt[n][2] = pick(symbol_select[n].row_x, row_x_multiple);
+      addend_nxt[n][3] =
+          ({TERM_BITS{symbol_select[n].row_y[Y_MINUS_2]}} & row_y_multiple[Y_MINUS_2])
+          | ({TERM_BITS{symbol_select[n].row_y[Y_MINUS_4]}} & row_y_multiple[Y_MINUS_4]);
     end
   end
 
+  term_t [SYMBOLS-1:0][ADDENDS-1:0] addend_r;
+  logic  [SYMBOLS-1:0]              first_negative_r;
+  logic  [SYMBOLS-1:0]              second_negative_r;
+  logic  [SYMBOLS-1:0]              ambiguous_r;
+  logic                             term_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    addend_r    <= addend_nxt;
+    ambiguous_r <= ambiguous_nxt;
+    for (int n = 0; n < SYMBOLS; n++) begin
+      first_negative_r[n]  <= symbol_select[n].first_negative;
+      second_negative_r[n] <= symbol_select[n].second_negative;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      term_valid_r <= 1'b0;
+    end else begin
+      term_valid_r <= i_valid;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cycle 8: sum over the word
+  // ---------------------------------------------------------------------------
   // The first sample product of symbol n is negative when d[n-1] < 2 and the
   // second when d[n] >= 2, so the ones left out by the inversions add up to
   // S - d[-1][1] + d[S-1][1] over the word, where d[-1][1] is the inverse of
@@ -258,7 +307,7 @@ module gbk_cdr_detect
 
   always_comb begin
     case ({
-      select_r[0].first_negative, select_r[SYMBOLS-1].second_negative
+      first_negative_r[0], second_negative_r[SYMBOLS-1]
     })
       2'b00:   inverted_ones = detect_t'(SYMBOLS - 1);
       2'b11:   inverted_ones = detect_t'(SYMBOLS + 1);
@@ -281,7 +330,7 @@ module gbk_cdr_detect
     detect_t [ROWS-1:0] row;
 
     for (genvar k = 0; k < GROUP_ROWS; k++) begin : g_row
-      assign row[k] = detect_t'(addend[(group*GROUP_ROWS+k)/ADDENDS][(group*GROUP_ROWS+k)%ADDENDS]);
+      assign row[k] = detect_t'(addend_r[(group*GROUP_ROWS+k)/ADDENDS][(group*GROUP_ROWS+k)%ADDENDS]);
     end
 
     if (group == 0) begin : g_ones
@@ -337,10 +386,11 @@ module gbk_cdr_detect
 `ifndef SYNTHESIS
   // Each term is its four addends and the ones of its inverted products
   function automatic logic terms_in_range(term_t [SYMBOLS-1:0][ADDENDS-1:0] addends,
-                                          select_t [SYMBOLS-1:0] selects);
+                                          logic [SYMBOLS-1:0] first_negative,
+                                          logic [SYMBOLS-1:0] second_negative);
     int term;
     for (int n = 0; n < SYMBOLS; n++) begin
-      term = int'(selects[n].first_negative) + int'(selects[n].second_negative);
+      term = int'(first_negative[n]) + int'(second_negative[n]);
       for (int i = 0; i < ADDENDS; i++) term += int'(addends[n][i]);
       if (term > TERM_LIMIT || term < -TERM_LIMIT) return 1'b0;
     end
@@ -349,7 +399,7 @@ module gbk_cdr_detect
 
   a_term_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) term_valid_r |-> terms_in_range(
-      addend, select_r
+      addend_r, first_negative_r, second_negative_r
   ));
 
   a_no_x_valid :

@@ -14,6 +14,7 @@ module gbk_cdr_fd
     input  logic             i_used,
     input  detect_t          i_detect,
     input  ambiguous_t       i_ambiguous,
+    input  ambiguous_t       i_ambiguous_next,
     input  logic       [2:0] i_mean_shift,
     output cross_t           o_cross
 );
@@ -70,22 +71,22 @@ module gbk_cdr_fd
     return normal_t'(value);
   endfunction
 
-  // Eye metric: the block's ambiguous count against its running mean
-  logic signed [  EYE_BITS:0] spread;
-  logic        [EYE_BITS-1:0] eye;
-
-  assign eye    = block_count << 4;
-  assign spread = $signed({1'b0, eye}) - $signed({1'b0, eye_mean_r});
+  // Eye metric: the block's ambiguous count against its running mean. It is
+  // formed a cycle ahead from the next cycle's count and mean and registered,
+  // so that the cross product starts from a register.
+  logic signed [         EYE_BITS:0] spread_r;
 
   logic signed [SCALED_SUM_BITS-1:0] sum_scaled;
   logic signed [  SCALED_EYE_BITS:0] spread_scaled;
   normal_t                           sum_normal;
   normal_t                           spread_normal;
 
-  assign sum_scaled = (SCALED_SUM_BITS'(block_sum) <<< 4) >>> leading_one(sum_mean_r);
-  assign spread_scaled = ((SCALED_EYE_BITS + 1)'(spread) <<< 4) >>> leading_one(
-      SUM_MEAN_BITS'(spread_mean_r)
-  );
+  // The leading-one positions of the means are kept in registers beside them
+  logic        [                4:0] sum_shift_r;
+  logic        [                4:0] spread_shift_r;
+
+  assign sum_scaled = (SCALED_SUM_BITS'(block_sum) <<< 4) >>> sum_shift_r;
+  assign spread_scaled = ((SCALED_EYE_BITS + 1)'(spread_r) <<< 4) >>> spread_shift_r;
   assign sum_normal = clamp_normal(sum_scaled);
   assign spread_normal = clamp_normal(SCALED_SUM_BITS'(spread_scaled));
 
@@ -108,9 +109,9 @@ module gbk_cdr_fd
   logic        [     EYE_BITS-1:0] spread_magnitude;
 
   assign sum_magnitude    = SUM_MEAN_BITS'(block_sum < 0 ? -block_sum : block_sum);
-  assign spread_magnitude = EYE_BITS'(spread < 0 ? -spread : spread);
+  assign spread_magnitude = EYE_BITS'(spread_r < 0 ? -spread_r : spread_r);
   assign sum_distance     = $signed({1'b0, sum_magnitude}) - $signed({1'b0, sum_mean_r});
-  assign eye_distance     = spread;
+  assign eye_distance     = spread_r;
   assign spread_distance  = $signed({2'b0, spread_magnitude}) - $signed({2'b0, spread_mean_r});
 
   // The means are formed for every MEAN_SHIFT and the setting selects one, so
@@ -139,10 +140,40 @@ module gbk_cdr_fd
   assign eye_mean_next    = eye_mean_by_shift[i_mean_shift];
   assign spread_mean_next = spread_mean_by_shift[i_mean_shift];
 
+  // Count and mean that the next cycle starts from, as the state below
+  // leaves them
+  logic        [EYE_BITS-1:0] count_ahead;
+  logic        [EYE_BITS-1:0] eye_mean_ahead;
+  logic        [EYE_BITS-1:0] eye_ahead;
+  logic signed [  EYE_BITS:0] spread_nxt;
+
+  always_comb begin
+    if (i_restart) begin
+      count_ahead    = '0;
+      eye_mean_ahead = '0;
+    end else if (block_last) begin
+      count_ahead    = '0;
+      eye_mean_ahead = block_good ? eye_mean_next : eye_mean_r;
+    end else begin
+      count_ahead    = block_count;
+      eye_mean_ahead = eye_mean_r;
+    end
+    eye_ahead  = (count_ahead + EYE_BITS'(i_ambiguous_next)) << 4;
+    spread_nxt = $signed({1'b0, eye_ahead}) - $signed({1'b0, eye_mean_ahead});
+  end
+
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
   cross_t cross_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spread_r <= '0;
+    end else begin
+      spread_r <= spread_nxt;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart) begin
@@ -154,6 +185,8 @@ module gbk_cdr_fd
       sum_mean_r        <= '0;
       eye_mean_r        <= '0;
       spread_mean_r     <= '0;
+      sum_shift_r       <= '0;
+      spread_shift_r    <= '0;
       sum_previous_r    <= '0;
       spread_previous_r <= '0;
       cross_r           <= '0;
@@ -168,6 +201,8 @@ module gbk_cdr_fd
         sum_mean_r        <= sum_mean_next;
         eye_mean_r        <= eye_mean_next;
         spread_mean_r     <= spread_mean_next;
+        sum_shift_r       <= leading_one(sum_mean_next);
+        spread_shift_r    <= leading_one(SUM_MEAN_BITS'(spread_mean_next));
         sum_previous_r    <= sum_normal;
         spread_previous_r <= spread_normal;
       end
@@ -189,6 +224,20 @@ module gbk_cdr_fd
   a_means_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) eye_mean_r <= EYE_BITS'(2048)
       && spread_mean_r <= EYE_BITS'(2048) && sum_mean_r <= SUM_MEAN_BITS'(393216));
+
+  a_spread_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spread_r == $signed(
+      {1'b0, block_count << 4}
+  ) - $signed(
+      {1'b0, eye_mean_r}
+  ));
+
+  a_shifts_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sum_shift_r == leading_one(
+      sum_mean_r
+  ) && spread_shift_r == leading_one(
+      SUM_MEAN_BITS'(spread_mean_r)
+  ));
 
   a_cross_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cross_r <= cross_t'(CROSS_MAX)

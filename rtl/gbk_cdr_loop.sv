@@ -27,6 +27,9 @@ module gbk_cdr_loop
   localparam int WORD_SHIFT = word_shift(SYMBOLS);
   localparam int SYMBOLS_LOG2 = $clog2(SYMBOLS);
   localparam step_t STEP_LIMIT = step_t'(step_codes(SYMBOLS)) <<< CODE_LSB;
+  localparam step_t PROPORTIONAL_LIMIT = STEP_LIMIT <<< 1;
+  localparam int PROPORTIONAL_BITS = CODE_LSB + $clog2(2 * step_codes(SYMBOLS) + 1) + 1;
+  localparam int SUM_BITS = (PROPORTIONAL_BITS > CDR_FREQ_BITS ? PROPORTIONAL_BITS : CDR_FREQ_BITS) + 2;
   localparam int MAGNITUDE_BITS = DETECT_BITS - 1;
   localparam int SLEW_CYCLES = SLEW_CODES / step_codes(SYMBOLS);
   localparam int SLEW_BITS = $clog2(SLEW_CYCLES + 1);
@@ -99,18 +102,39 @@ module gbk_cdr_loop
     end
   end
 
+  // The proportional term is held to twice the step clamp. Beyond that the
+  // clamped step and the window's step sum are the same, because the
+  // frequency accumulator never exceeds the clamp, and the narrower term
+  // shortens the sign tests of cycle 10.
+  typedef logic signed [PROPORTIONAL_BITS-1:0] proportional_t;
+
+  step_t         proportional_shifted;
+  proportional_t proportional_nxt;
+
+  assign proportional_shifted = step_t'(scaled) >>> kp;
+
+  always_comb begin
+    if (proportional_shifted > PROPORTIONAL_LIMIT) begin
+      proportional_nxt = proportional_t'(PROPORTIONAL_LIMIT);
+    end else if (proportional_shifted < -PROPORTIONAL_LIMIT) begin
+      proportional_nxt = proportional_t'(-PROPORTIONAL_LIMIT);
+    end else begin
+      proportional_nxt = proportional_t'(proportional_shifted);
+    end
+  end
+
   logic       [MAGNITUDE_BITS-1:0] magnitude_nxt;
   ambiguous_t                      ambiguous_nxt;
 
   assign magnitude_nxt = MAGNITUDE_BITS'(detect < 0 ? -detect : detect);
   assign ambiguous_nxt = used ? i_ambiguous : '0;
 
-  logic                            used_r;
-  detect_t                         detect_r;
-  step_t                           proportional_r;
-  step_t                           integral_r;
-  logic       [MAGNITUDE_BITS-1:0] magnitude_r;
-  ambiguous_t                      ambiguous_r;
+  logic                               used_r;
+  detect_t                            detect_r;
+  proportional_t                      proportional_r;
+  step_t                              integral_r;
+  logic          [MAGNITUDE_BITS-1:0] magnitude_r;
+  ambiguous_t                         ambiguous_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -123,7 +147,7 @@ module gbk_cdr_loop
     end else begin
       used_r         <= used;
       detect_r       <= detect;
-      proportional_r <= step_t'(scaled) >>> kp;
+      proportional_r <= proportional_nxt;
       integral_r     <= step_t'(scaled) >>> ki;
       magnitude_r    <= magnitude_nxt;
       ambiguous_r    <= ambiguous_nxt;
@@ -135,15 +159,17 @@ module gbk_cdr_loop
   // ---------------------------------------------------------------------------
   // The sum and both clamped alternatives are formed side by side and then
   // selected, to keep an add, a clamp and a second add out of one cycle.
-  step_t  above;
-  step_t  below;
+  typedef logic signed [SUM_BITS-1:0] sum_t;
+
+  sum_t   above;
+  sum_t   below;
   phase_t phase_free;
   phase_t phase_up;
   phase_t phase_down;
   phase_t phase_tracked;
 
-  assign above      = proportional_r + step_t'(freq_r) - STEP_LIMIT;
-  assign below      = proportional_r + step_t'(freq_r) + STEP_LIMIT;
+  assign above      = sum_t'(proportional_r) + sum_t'(freq_r) - sum_t'(STEP_LIMIT);
+  assign below      = sum_t'(proportional_r) + sum_t'(freq_r) + sum_t'(STEP_LIMIT);
   assign phase_free = phase_r + phase_t'(proportional_r) + phase_t'(freq_r);
   assign phase_up   = phase_r + phase_t'(STEP_LIMIT);
   assign phase_down = phase_r - phase_t'(STEP_LIMIT);
@@ -196,14 +222,15 @@ module gbk_cdr_loop
   gbk_cdr_fd #(
       .SYMBOLS(SYMBOLS)
   ) u_fd (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_restart   (restart),
-      .i_used      (used_r),
-      .i_detect    (detect_r),
-      .i_ambiguous (ambiguous_r),
-      .i_mean_shift(i_cfg.mean_shift),
-      .o_cross     (cross_product)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_restart       (restart),
+      .i_used          (used_r),
+      .i_detect        (detect_r),
+      .i_ambiguous     (ambiguous_r),
+      .i_ambiguous_next(ambiguous_nxt),
+      .i_mean_shift    (i_cfg.mean_shift),
+      .o_cross         (cross_product)
   );
 
   // Both shifts of the detector term are floors, so they are taken as one
@@ -308,7 +335,7 @@ module gbk_cdr_loop
   logic                          settle;
   logic                          slip;
 
-  assign proportional = slewing ? slew_step : proportional_r;
+  assign proportional = slewing ? slew_step : step_t'(proportional_r);
 
   always_comb begin
     if (proportional > STEP_LIMIT) begin
