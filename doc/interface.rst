@@ -1417,22 +1417,22 @@ cycle after the write completes, and the phase one cycle later.
 
 ``o_pi_code`` is ``phi[23:17]`` in every cycle, because the port is driven
 by the phase register itself. At the end of every cycle with CDR_CTRL.EN set,
-the PI_CODE register takes the code that was on ``o_pi_code`` in that cycle.
-In a cycle ``c`` with CDR_CTRL.EN clear, ``phi'`` is ``PI_CODE * 2^17`` with
-PI_CODE as it stands in cycle ``c``, so a PI_CODE write that completes in
-cycle ``w`` reaches ``o_pi_code`` in cycle ``w + 2``. In a cycle with the soft
-reset in force and CDR_CTRL.EN set, ``phi`` holds.
+and of the first cycle with it clear after such a cycle, the PI_CODE register
+takes the code that was on ``o_pi_code`` in that cycle. In that first cycle
+with CDR_CTRL.EN clear, ``phi`` holds. In every later cycle ``c`` with
+CDR_CTRL.EN clear, ``phi'`` is ``PI_CODE * 2^17`` with PI_CODE as it stands in
+cycle ``c``, so a PI_CODE write that completes in cycle ``w`` reaches
+``o_pi_code`` in cycle ``w + 2``. In a cycle with the soft reset in force and
+CDR_CTRL.EN set, ``phi`` holds.
 The terms registered in a cycle with CDR_CTRL.EN clear or either reset in
 force are zero (section 11.2), so the first update after the loop is enabled
 or after a soft reset adds only ``f``, which the acquisition start has
 cleared (section 11.5). Enabling the loop therefore starts from the current
 code without a jump, unless a PI_CODE write completes in the last cycle
 before the enable (possible only when the sequencer sets CDR_CTRL.EN), in
-which case the written code appears in the first enabled cycle. When CDR_CTRL.EN is clear from cycle ``d`` on,
-``o_pi_code`` in cycle ``d`` still shows the result of the update of cycle
-``d - 1``, and from cycle ``d + 1`` on it shows the PI_CODE register, which
-holds the code of cycle ``d - 1``. The code therefore moves back by that last
-step, at most ``C`` codes, one cycle after the loop is disabled. ``f`` is the
+which case the written code appears in the first enabled cycle. Disabling the
+loop leaves the code of its last update on ``o_pi_code``, also without a
+jump, and only the fraction bits of ``phi`` are cleared one cycle later. ``f`` is the
 mean phase advance per cycle, so in lock ``f = -ppm * 1e-6 * S * 2^24`` for a sampling clock whose
 phase drifts later by ``ppm`` (644,245 units at -300 ppm and ``S = 128``).
 Positive values move the sampling instant later.
@@ -1597,9 +1597,10 @@ PI_CODE           ``o_pi_code`` in every cycle (section 11.4)
 
 The loop state follows section 11.5 in every cycle, so in the first cycle
 with CDR_CTRL.EN clear, CDR_PHASE, CDR_FREQ, LOCKED and SETTLED still show the
-values of the last enabled cycle's update. From the next cycle on, CDR_PHASE
-reads the previous cycle's PI_CODE in bits 15:9 and zeros below, CDR_FREQ reads
-zero, and LOCKED and SETTLED are clear. CDR_STATUS.0 and STATUS.3 read LOCKED
+values of the last enabled cycle's update. From the next cycle on, CDR_FREQ
+reads zero and LOCKED and SETTLED are clear, while CDR_PHASE keeps its value
+for one more cycle and then reads the previous cycle's PI_CODE in bits 15:9
+and zeros below. CDR_STATUS.0 and STATUS.3 read LOCKED
 as it is, without regard to CDR_CTRL.EN. A PI_CODE read whose setup cycle
 directly follows the cycle in which a PI_CODE write completed returns the
 previous code, because the phase register takes the written code one cycle

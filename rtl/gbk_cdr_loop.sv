@@ -55,6 +55,7 @@ module gbk_cdr_loop
   count_t                      bad_r;
   window_sum_t                 sum_r;
   window_sum_t                 steps_r;
+  logic                        enabled_r;
 
   logic                        armed;
 
@@ -440,8 +441,11 @@ module gbk_cdr_loop
       end
     end
 
+    // The phase holds in the first cycle with the loop off, because the
+    // register file takes the live code at the end of that cycle and PI_CODE
+    // still holds the code of the cycle before.
     if (restart) begin
-      phase_nxt        = i_cfg.en ? phase_r : phase_t'(i_cfg.pi_code) << CODE_LSB;
+      phase_nxt        = i_cfg.en || enabled_r ? phase_r : phase_t'(i_cfg.pi_code) << CODE_LSB;
       freq_nxt         = '0;
       locked_nxt       = 1'b0;
       settled_nxt      = 1'b0;
@@ -472,6 +476,7 @@ module gbk_cdr_loop
       slew_up_r      <= 1'b1;
       next_slew_up_r <= 1'b1;
       events_r       <= '0;
+      enabled_r      <= 1'b0;
     end else begin
       phase_r        <= phase_nxt;
       freq_r         <= freq_nxt;
@@ -481,6 +486,7 @@ module gbk_cdr_loop
       slew_up_r      <= slew_up_nxt;
       next_slew_up_r <= next_slew_up_nxt;
       events_r       <= events_nxt;
+      enabled_r      <= i_cfg.en;
     end
   end
 

@@ -67,6 +67,7 @@ module gbk_cdr_step_check
   logic     previous_restart_r;
   logic     earlier_restart_r;
   logic     previous_en_r;
+  logic     earlier_en_r;
   pi_code_t previous_manual_r;
   pi_code_t earlier_manual_r;
 
@@ -77,6 +78,7 @@ module gbk_cdr_step_check
     previous_restart_r <= !i_cfg.en || i_soft_rst;
     earlier_restart_r  <= previous_restart_r;
     previous_en_r      <= i_cfg.en;
+    earlier_en_r       <= previous_en_r;
     previous_manual_r  <= i_cfg.pi_code;
     earlier_manual_r   <= previous_manual_r;
   end
@@ -84,7 +86,8 @@ module gbk_cdr_step_check
   // ---------------------------------------------------------------------------
   // PI_CODE as the register file drives it
   // ---------------------------------------------------------------------------
-  // The register takes the live code in every enabled cycle. A PI_CODE write
+  // The register takes the live code in every enabled cycle and in the first
+  // cycle after the loop is turned off. A PI_CODE write
   // and the write that sets EN are separate transfers, so the register does
   // not change in the cycle before the first enabled cycle. Both registers
   // leave a hard reset at their reset values.
@@ -92,7 +95,7 @@ module gbk_cdr_step_check
     if (started_r && !previous_rst_n_r) begin
       assume (i_cfg.pi_code == '0 && !i_cfg.en);
     end
-    if (started_r && previous_rst_n_r && previous_en_r) begin
+    if (started_r && previous_rst_n_r && (previous_en_r || earlier_en_r)) begin
       assume (i_cfg.pi_code == previous_code_r);
     end
     if (started_r && i_cfg.en && !previous_en_r) begin
