@@ -734,9 +734,9 @@ section 11, and the stages are listed below.
 =====  ==================  ===================================================
 Cycle  Module              Work
 =====  ==================  ===================================================
-7      gbk_cdr_detect      Plain slices, tentative decisions and ambiguous
-                           symbols
-8      gbk_cdr_detect      Terms of every symbol and their sum over the word
+7      gbk_cdr_detect      Plain slices, tentative decisions, ambiguous
+                           symbols and the four addends of every term
+8      gbk_cdr_detect      Carry-save sum of the addends over the word
 9      gbk_cdr_loop        Gear, gain shifts of the proportional and
                            integral terms, magnitude of the word sum
 10     gbk_cdr_loop        Phase step, frequency accumulator, lock detector
@@ -753,23 +753,26 @@ bands (section 9.3), beside its plain slice, so the plain slice only steers
 four-way selects of finished results. The plain slice compares ``2y + 1``
 with the sum of the speculative thresholds of slicers 1 and 2, which is the
 same as comparing ``y`` with their midpoint, so the CDR needs neither a copy
-of the slicer group nor the midpoint's add. Cycle 7 ends with the tentative
-decisions, because every threshold fans out to all symbols straight from the
-port. The outputs and their triples, the multiples of the DFE tap and each
-symbol's own selects, decoded from the decisions, are registered with them,
-so that no decision fans out across the word in cycle 8.
+of the slicer group nor the midpoint's add. Cycle 7 ends with the four
+addends of every symbol's term, picked by that symbol's selects, which are
+decoded from its decisions. A select fans out only within its own symbol, and
+cycle 8 holds nothing but the carry-save tree.
 
 The term ``u[n] a[n-1] - u[n-1] a[n]`` is expanded into the sample products
-and a tap product, ``b (a[n-2] a[n] - a[n-1]^2)``. Every product is a
-sample or the DFE tap times a constant from a small set. In cycle 8 the
-registered selects pick four addends per symbol: ``y`` or ``3y`` for each
-sample product, inverted bitwise where the product is negative, and two of
-``b``, ``3b``, ``9b`` and their negatives. The ones that the inversions leave
-out add up to ``S - d[-1][1] + d[S-1][1]`` over the word and enter as one
-more row. All rows of the word are reduced to eight carry-save rows at the
-20-bit width of the word sum, and the loop adds them in cycle 9. The detector carries the last three
-outputs of the previous valid word and slices them again with the current
-word's set, so a word boundary needs no stored decisions.
+and a tap part, ``b (a[n-2] a[n] - a[n-1]^2)``. Every product is a sample or
+the DFE tap times a constant from a small set. The selects pick four addends
+per symbol: ``y`` or ``3y`` for each sample product, inverted bitwise where
+the product is negative, and two tap rows. The tap part takes only the
+values 0, 2b, 8b, -2b, -4b, -6b, -8b, -10b, -12b and -18b, and each is the
+sum of one row from 2b, -2b, -4b, 8b, -8b and -16b and one from -2b and -4b
+(either may be zero). Every row is ``b`` or ``-b`` shifted, so the tap
+reaches the symbols through one negation and no adder. The ones that the
+inversions leave out add up to ``S - d[-1][1] + d[S-1][1]`` over the word
+and enter as one more row. All rows of the word are reduced to eight
+carry-save rows at the 20-bit width of the word sum, and the loop adds them
+in cycle 9. The detector carries the last three outputs of the previous
+valid word and slices them again with the current word's set, so a word
+boundary needs no stored decisions.
 
 9.2 Loop filter
 ---------------
@@ -780,6 +783,11 @@ the phase without a shift. The word sum is scaled to the 128-symbol width by
 a shift of ``W`` before the gains, so the loop has the same dynamics in
 cycles at every word width, while the noise of a word sum grows as the word
 narrows.
+
+The proportional term is held to twice the step clamp when it is
+registered. That changes neither the step nor the window's step sum, because
+``|f|`` never exceeds the clamp, and it keeps the sign tests of the phase
+update to 26 bits at 128 symbols.
 
 The clamp is applied without chaining an add, a clamp and a second add. The
 sums ``P + f - C`` and ``P + f + C`` and the free phase ``phi + P + f`` are
@@ -808,7 +816,11 @@ takes the position of the leading one of each mean and shifts the scaled
 block value by it, so the detector has no divider. The block sums, the
 leading-one shifts, the two 8-bit products and the means all come from
 registers in cycle 10, and the product is registered and applied to the
-accumulator in the next update. The means are formed for all eight values of
+accumulator in the next update. The eye metric, the block's ambiguous count
+less its running mean, is formed one cycle ahead from the count of the next
+update and the mean as this update leaves it, and registered, because the
+subtraction in front of the shift, the clamp and the products was the
+longest path of the CDR. The means are formed for all eight values of
 MEAN_SHIFT and the setting selects one, so the setting meets only a
 multiplexer.
 
@@ -826,7 +838,71 @@ the judged count of the window before the current word, and take the word's
 own share of the limit off the sum beside the multiplier. These products are
 the longest setting paths of the lock detector.
 
-9.4 Proof and assertions
+LOCKED is the block's one lock qualifier. The loop clears it on a hard reset,
+on every restart (CDR_CTRL.EN clear or soft reset) and at the end of a window
+that fails or holds a slip, and sets it only at the end of a passing window.
+``o_pi_code`` is the top of the phase register in every cycle. In the first
+cycle with the loop off the register holds, while the register file copies
+the live code into PI_CODE, and from then on it loads PI_CODE, so a manual
+code reaches the port one cycle after the register file takes it.
+
+9.4 Phase error with adaptation running
+---------------------------------------
+
+The Mueller-Muller lock point is the zero of ``h(1) - b - h(-1)``, so every
+code of the DFE tap ``b`` and of the FFE tap after the main cursor moves it.
+On the 20 dB channel case one code moves it by 0.025 UI for ``b``, 0.010 UI
+for tap ``P+1`` and 0.010 UI for tap ``P-1`` (frozen while the CDR runs), and
+by less than 0.003 UI for every other tap. Sign-sign LMS moves ``b`` and tap
+``P+1`` together, since both correlate the error with the previous symbol.
+At 128 symbols one update at the acquisition step (4 fraction LSB per unit
+of a block sum of up to 127) can move each by two codes, once in about 27
+cycles with the MLSE on, while the loop needs its 14 cycles of delay and
+about 25 cycles more to follow a step of its lock point. At 16 symbols the
+same step moves a code by at most a quarter per update, which the loop
+follows.
+
+``make cdr-hold-study`` runs ``dv/model/gbk_cdr_hold.c`` on the bit-exact
+model. It locks on the channel case, turns on the MLSE and every adaptation
+loop with the reset freeze bits, and reports the rms phase error of four
+windows of 20,000 cycles from lock, against the optimum of the taps in force
+in every cycle and against one found again every 250 cycles as the top-level
+test does. It runs at 0 and +-300 ppm and at 128 and 16 symbols, and at +-300
+ppm and 128 symbols it adds a window from the relock after a soft reset and
+one from the relock after a forced loss of lock. The results below are the
+worst window of each row against the optimum in force, with ACQ_UPDATES at
+256 (the previous reset value) and at 0.
+
+===================================  ==================  ==================
+Point                                ACQ_UPDATES 256     ACQ_UPDATES 0
+===================================  ==================  ==================
+128 symbols, +300 ppm, first window  1/54.4 UI           1/74.5 UI
+128 symbols, -300 ppm, first window  1/54.5 UI           1/76.8 UI
+128 symbols, +-300 ppm, windows 1-3  1/75.3 UI           1/71.2 UI
+128 symbols, 0 ppm, every window     1/89.1 UI           1/126.8 UI
+128 symbols, after soft reset        1/55.2 UI           1/74.5 UI
+128 symbols, after loss of lock      1/77.4 UI           1/77.8 UI
+16 symbols, every point and window   1/117.4 UI          1/195.1 UI
+===================================  ==================  ==================
+
+Against the optimum found every 250 cycles, the worst window with
+ACQ_UPDATES at 0 is 1/71.1 UI. At +-300 ppm and 128 symbols the phase ramp
+across one word alone gives 1/90 UI, so the taps may add no more than about
+0.011 UI rms. The other settings were tried on the first window at +300 and
+-300 ppm. An acquisition step of 1 fraction LSB per unit of sum gave 1/64, a
+DFE acquisition step of 1 with the others at 4 gave 1/59, a proportional
+shift of 3 gave 1/62 to 1/64, and one of 5 gave 1/47, while a shift of 2 does
+not hold lock. Acquisitions of 16, 32 and 64 updates gave 1/72, 1/72 and
+1/69, and with 16 the measure of the top-level test (optimum found every 250
+cycles) reached 1/62 to 1/69 on four channel seeds, against 1/70 to 1/74
+with none. The plain sign-sign loop toggles
+``b`` at any step, and only the bursts and holds of tracking keep the
+toggling to a fifth of the updates, so ACQ_UPDATES resets to 0. With it the
+slicer SNR of the ``make adapt-snr`` measurement (0.5 LSB noise, unit main
+tap start) is 0.30 dB from the floating-point receiver, against 0.22 dB
+with 256.
+
+9.5 Proof and assertions
 ------------------------
 
 ``formal/cdr_step`` proves by k-induction at 8 symbols per word that the
