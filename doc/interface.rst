@@ -467,7 +467,8 @@ Commit during soft reset                            Applied as usual (section 6.
 Shadow write after a commit                         Reaches the shadow only, until the next commit
 TRIM or RES write while the owning estimator        Ignored. The field reads the live value
 is enabled
-PI_CODE write while the CDR is enabled              Ignored. The register reads the live code
+PI_CODE write while the CDR is enabled or in the    Ignored. The register reads the live code
+first cycle after it is disabled
 Enable or freeze write while the sequencer is       Ignored for the bits the sequencer drives (section 15.2)
 busy
 MLSE switch-on of the sequencer and an APB          One commit of both (section 15.3)
@@ -1418,7 +1419,8 @@ cycle after the write completes, and the phase one cycle later.
 ``o_pi_code`` is ``phi[23:17]`` in every cycle, because the port is driven
 by the phase register itself. At the end of every cycle with CDR_CTRL.EN set,
 and of the first cycle with it clear after such a cycle, the PI_CODE register
-takes the code that was on ``o_pi_code`` in that cycle. In that first cycle
+takes the code that was on ``o_pi_code`` in that cycle, and a PI_CODE write
+that completes in one of those cycles is ignored. In that first cycle
 with CDR_CTRL.EN clear, ``phi`` holds. In every later cycle ``c`` with
 CDR_CTRL.EN clear, ``phi'`` is ``PI_CODE * 2^17`` with PI_CODE as it stands in
 cycle ``c``, so a PI_CODE write that completes in cycle ``w`` reaches
