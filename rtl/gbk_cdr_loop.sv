@@ -330,9 +330,7 @@ module gbk_cdr_loop
   window_sum_t                   steps_total;
   logic                          sum_clamped;
   logic                          steps_clamped;
-  logic        [SETTLE_BITS-1:0] sum_magnitude;
   logic        [SETTLE_BITS-1:0] steps_magnitude;
-  logic        [SETTLE_BITS-1:0] settle_limit;
   logic                          settle;
   logic                          slip;
 
@@ -359,30 +357,40 @@ module gbk_cdr_loop
 
   // The settle limit is MEAN_LIMIT times the window's judged count. The
   // product is taken over the count before this cycle's word, and the word's
-  // own share of the limit is taken off the sum beside the multiplier.
-  logic [SETTLE_BITS:0] sum_beyond;
-  logic                 counted;
+  // own share of the limit is taken off the sum beside the multiplier. The
+  // magnitude test |SUM'| - share <= product is made as two signed bounds on
+  // SUM' side by side, so the sum meets no negation before the compares.
+  localparam int BOUND_BITS = SETTLE_BITS + 2;
 
-  assign sum_magnitude = sum_total < 0 ? -SETTLE_BITS'(sum_total) : SETTLE_BITS'(sum_total);
+  typedef logic signed [BOUND_BITS-1:0] bound_t;
+
+  function automatic logic bounded(bound_t sum, bound_t share, logic [SETTLE_BITS-1:0] product);
+    return sum - share <= bound_t'(product) && -sum - share <= bound_t'(product);
+  endfunction
+
+  logic                     counted;
+  bound_t                   sum_wide;
+  bound_t                   mean_share;
+  logic   [SETTLE_BITS-1:0] settle_limit;
+
   assign steps_magnitude = steps_total < 0 ? -SETTLE_BITS'(steps_total) : SETTLE_BITS'(steps_total);
   assign counted = judged && !(&judged_r);
-  assign sum_beyond      = counted ? (SETTLE_BITS + 1)'(sum_magnitude) - (SETTLE_BITS + 1)'(i_cfg.mean_limit)
-                                   : (SETTLE_BITS + 1)'(sum_magnitude);
+  assign sum_wide = bound_t'(sum_total);
+  assign mean_share = counted ? bound_t'(i_cfg.mean_limit) : '0;
   assign settle_limit = SETTLE_BITS'(i_cfg.mean_limit) * SETTLE_BITS'(judged_r);
-  assign settle = $signed(sum_beyond) <= $signed({1'b0, settle_limit});
+  assign settle = bounded(sum_wide, mean_share, settle_limit);
   assign slip = locked_r && steps_magnitude >= (SETTLE_BITS'(i_cfg.slip) << SLIP_LSB);
 
   // A window that fails with a small mean word sum sits at a false lock
   // point, where the eye is closed, and while the detector is armed it starts
   // a slew. The limit is LIMIT times the judged count, taken as above.
-  logic [  SETTLE_BITS:0] sum_over_limit;
-  logic [SETTLE_BITS-1:0] false_limit;
-  logic                   false_lock;
+  bound_t                   limit_share;
+  logic   [SETTLE_BITS-1:0] false_limit;
+  logic                     false_lock;
 
-  assign sum_over_limit = counted ? (SETTLE_BITS + 1)'(sum_magnitude) - (SETTLE_BITS + 1)'(limit)
-                                  : (SETTLE_BITS + 1)'(sum_magnitude);
+  assign limit_share = counted ? bound_t'(limit) : '0;
   assign false_limit = SETTLE_BITS'(limit) * SETTLE_BITS'(judged_r);
-  assign false_lock = $signed(sum_over_limit) <= $signed({1'b0, false_limit});
+  assign false_lock  = bounded(sum_wide, limit_share, false_limit);
 
   // ---------------------------------------------------------------------------
   // State
