@@ -350,7 +350,7 @@ COMMIT                   Named groups apply to words offered in cycle t+2 and la
                          and SET_ID and the ACT registers read the new set from t+2
 RES[k]                   Applies to words offered in cycle t+1 and later
 TRIM[k]                  New code on the trim output from cycle t+1
-PI_CODE                  New code on ``o_pi_code`` from cycle t+1
+PI_CODE                  With the CDR disabled, new code on ``o_pi_code`` from cycle t+2
 CTRL.SOFT_RESET          Soft reset in force from cycle t+1 while the bit is set
 Shadow registers         No effect on traffic until committed
 =======================  ====================================================
@@ -467,7 +467,8 @@ Commit during soft reset                            Applied as usual (section 6.
 Shadow write after a commit                         Reaches the shadow only, until the next commit
 TRIM or RES write while the owning estimator        Ignored. The field reads the live value
 is enabled
-PI_CODE write while the CDR is enabled              Ignored. The register reads the live code
+PI_CODE write while the CDR is enabled or in the    Ignored. The register reads the live code
+first cycle after it is disabled
 Enable or freeze write while the sequencer is       Ignored for the bits the sequencer drives (section 15.2)
 busy
 MLSE switch-on of the sequencer and an APB          One commit of both (section 15.3)
@@ -666,7 +667,7 @@ Addr     Register      Bits    Access  Reset    Field
 0x390    ADAPT_TRACK   7:4     RW      0        DFE tracking step
 0x390    ADAPT_TRACK   11:8    RW      0        Alpha tracking step
 0x390    ADAPT_TRACK   15:12   RW      0        Level tracking step
-0x394    ADAPT_GEAR    15:0    RW      256      ACQ_UPDATES, updates of a loop in acquisition
+0x394    ADAPT_GEAR    15:0    RW      0        ACQ_UPDATES, updates of a loop in acquisition
 0x394    ADAPT_GEAR    19:16   W1P     0        RESTART, one bit per loop
 0x398    ADAPT_SETTLE  15:0    RW      512      LIMIT, bound on a window sum per 16 symbols
 0x398    ADAPT_SETTLE  19:16   RW      7        WIN_LOG2, settle window 2^n updates, range 1..12
@@ -1402,18 +1403,26 @@ budget to bring it back. A cycle in which ``f + I + F`` lies outside
 KP_SHIFT, KI_SHIFT, KA_SHIFT or GEAR_EN first reaches the terms formed in the
 cycle after the write completes, and the phase one cycle later.
 
-While CDR_CTRL.EN is set, ``o_pi_code`` is ``phi[23:17]``, and at the end of
-every such cycle the PI_CODE register takes the code that was on
-``o_pi_code`` in that cycle. While CDR_CTRL.EN is clear, ``o_pi_code`` equals
-the PI_CODE register in the same cycle, and ``phi'`` is ``PI_CODE * 2^17``.
-In a cycle with the soft reset in force and CDR_CTRL.EN set, ``phi`` holds.
+``o_pi_code`` is ``phi[23:17]`` in every cycle, because the port is driven
+by the phase register itself. At the end of every cycle with CDR_CTRL.EN set,
+and of the first cycle with it clear after such a cycle, the PI_CODE register
+takes the code that was on ``o_pi_code`` in that cycle, and a PI_CODE write
+that completes in one of those cycles is ignored. In that first cycle
+with CDR_CTRL.EN clear, ``phi`` holds. In every later cycle ``c`` with
+CDR_CTRL.EN clear, ``phi'`` is ``PI_CODE * 2^17`` with PI_CODE as it stands in
+cycle ``c``, so a PI_CODE write that completes in cycle ``w`` reaches
+``o_pi_code`` in cycle ``w + 2``. In a cycle with the soft reset in force and
+CDR_CTRL.EN set, ``phi`` holds.
 The terms registered in a cycle with CDR_CTRL.EN clear or either reset in
 force are zero (section 11.2), so the first update after the loop is enabled
 or after a soft reset adds only ``f``, which the acquisition start has
 cleared (section 11.5). Enabling the loop therefore starts from the current
-code, and disabling it leaves the code of the last enabled cycle on
-``o_pi_code``, both without a jump. ``f`` is the mean phase advance per
-cycle, so in lock ``f = -ppm * 1e-6 * S * 2^24`` for a sampling clock whose
+code without a jump, unless a PI_CODE write completes in the last cycle
+before the enable (possible only when the sequencer sets CDR_CTRL.EN), in
+which case the written code appears in the first enabled cycle. Disabling the
+loop leaves the code of its last update on ``o_pi_code``, also without a
+jump, and only the fraction bits of ``phi`` are cleared one cycle later. ``f`` is the
+mean phase advance per cycle, so in lock ``f = -ppm * 1e-6 * S * 2^24`` for a sampling clock whose
 phase drifts later by ``ppm`` (644,245 units at -300 ppm and ``S = 128``).
 Positive values move the sampling instant later.
 
@@ -1572,16 +1581,27 @@ CDR_STATUS.8      Sticky saturation of ``f``, write one to clear
 CDR_STATUS.9      Sticky slip, set by a window that holds a slip
 CDR_STATUS.10     Sticky saturation of SUM
 CDR_STATUS.11     Sticky saturation of STEPS
-PI_CODE           The live code while CDR_CTRL.EN is set (section 7.2)
+PI_CODE           ``o_pi_code`` in every cycle (section 11.4)
 ================  ==============================================================
 
 The loop state follows section 11.5 in every cycle, so in the first cycle
 with CDR_CTRL.EN clear, CDR_PHASE, CDR_FREQ, LOCKED and SETTLED still show the
-values of the last enabled cycle's update. From the next cycle on, CDR_PHASE
-reads the previous cycle's PI_CODE in bits 15:9 and zeros below, CDR_FREQ reads
-zero, and LOCKED and SETTLED are clear. CDR_STATUS.0 and STATUS.3 read LOCKED
-as it is, without regard to CDR_CTRL.EN. The FFE output of a valid word whose
+values of the last enabled cycle's update. From the next cycle on, CDR_FREQ
+reads zero and LOCKED and SETTLED are clear, while CDR_PHASE keeps its value
+for one more cycle and then reads the previous cycle's PI_CODE in bits 15:9
+and zeros below. CDR_STATUS.0 and STATUS.3 read LOCKED
+as it is, without regard to CDR_CTRL.EN. A PI_CODE read whose setup cycle
+directly follows the cycle in which a PI_CODE write completed returns the
+previous code, because the phase register takes the written code one cycle
+after the register file does. The FFE output of a valid word whose
 neighbour is a bubble is used as it is (section 3.2).
+
+LOCKED is the block's one lock qualifier, present in every build, and the
+decision-directed loops (adaptation and the skew estimator) are held by it.
+It is cleared by a hard reset, by every cycle with CDR_CTRL.EN clear or the
+soft reset in force (the acquisition start of section 11.5), and by the end
+of a window that fails or holds a slip. It is set only at the end of a
+window that passes while LOCKED is clear, and nothing else changes it.
 
 An event of CDR_STATUS bits 8 to 11 in cycle ``c`` sets its bit at the end of
 cycle ``c + 1``, and a write of one to clear the bit in cycle ``c + 1`` leaves
@@ -1817,16 +1837,26 @@ loop restarted by software, while raising ACQ_UPDATES above ``K`` returns a
 loop to acquisition and lowering it to ``K`` or below moves it to tracking at
 once. With ACQ_UPDATES at zero a loop tracks from its first update.
 
-The reset values suit bring-up at every word width. Acquisition takes 256
-updates at a step of 4 fraction LSB per unit of sum, and tracking runs at 1
-fraction LSB per unit of sum, so a window of 128 updates moves a coefficient
-by ``A[j] / 256`` codes, and at 16 symbols the reset LIMIT of 512 allows a
-drift of two codes. In tracking with bursts and holds (section 12.5) a
-coefficient whose optimum lies between two codes is held at one of them, and
-its block sums keep a bias that grows in proportion to ``S``. The bound
-grows with it, so the same LIMIT serves every width. A loop that settles on its first window reports SETTLED 384 updates
-after it starts, which is about 10,400 cycles with the MLSE at the reset
-N_LOG2.
+The reset values suit bring-up at every word width. With ACQ_UPDATES at its
+reset value of 0 every loop tracks from its first update, with bursts and
+holds (section 12.5). Tracking runs at 1 fraction LSB per unit of sum, so a
+window of 128 updates moves a coefficient by ``A[j] / 256`` codes, and at 16
+symbols the reset LIMIT of 512 allows a drift of two codes. In tracking with
+bursts and holds a coefficient whose optimum lies between two codes is held
+at one of them, and its block sums keep a bias that grows in proportion to
+``S``. The bound grows with it, so the same LIMIT serves every width. A loop
+that settles on its first window reports SETTLED 128 updates after it
+starts, which is about 3,500 cycles with the MLSE at the reset N_LOG2.
+
+The acquisition gear is off at reset because of the CDR. The DFE tap and
+the FFE tap after the main cursor move the CDR's lock point by 0.025 UI and
+0.010 UI per code on the 20 dB channel, and at 128 symbols one update at the
+acquisition step of ADAPT_STEP (4 fraction LSB per unit of sum) can move each
+by two codes, about every 27 cycles, faster than the loop can follow. A
+plain sign-sign loop keeps toggling them at any step, and only the holds of
+tracking keep that toggling to a fifth of the updates. With ACQ_UPDATES
+above zero at 128 symbols, the rms phase error of the CDR can therefore
+exceed 1/64 UI while a loop acquires (``make cdr-hold-study``).
 
 ADAPT_STATUS.TRACKING[l] reads one in every cycle in which loop ``l`` is in
 tracking, and ADAPT_STATUS.SETTLED[l] reads the loop's SETTLED bit, so a

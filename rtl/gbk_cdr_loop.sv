@@ -27,6 +27,9 @@ module gbk_cdr_loop
   localparam int WORD_SHIFT = word_shift(SYMBOLS);
   localparam int SYMBOLS_LOG2 = $clog2(SYMBOLS);
   localparam step_t STEP_LIMIT = step_t'(step_codes(SYMBOLS)) <<< CODE_LSB;
+  localparam step_t PROPORTIONAL_LIMIT = STEP_LIMIT <<< 1;
+  localparam int PROPORTIONAL_BITS = CODE_LSB + $clog2(2 * step_codes(SYMBOLS) + 1) + 1;
+  localparam int SUM_BITS = (PROPORTIONAL_BITS > CDR_FREQ_BITS ? PROPORTIONAL_BITS : CDR_FREQ_BITS) + 2;
   localparam int MAGNITUDE_BITS = DETECT_BITS - 1;
   localparam int SLEW_CYCLES = SLEW_CODES / step_codes(SYMBOLS);
   localparam int SLEW_BITS = $clog2(SLEW_CYCLES + 1);
@@ -52,6 +55,7 @@ module gbk_cdr_loop
   count_t                      bad_r;
   window_sum_t                 sum_r;
   window_sum_t                 steps_r;
+  logic                        enabled_r;
 
   logic                        armed;
 
@@ -99,18 +103,39 @@ module gbk_cdr_loop
     end
   end
 
+  // The proportional term is held to twice the step clamp. Beyond that the
+  // clamped step and the window's step sum are the same, because the
+  // frequency accumulator never exceeds the clamp, and the narrower term
+  // shortens the sign tests of cycle 10.
+  typedef logic signed [PROPORTIONAL_BITS-1:0] proportional_t;
+
+  step_t         proportional_shifted;
+  proportional_t proportional_nxt;
+
+  assign proportional_shifted = step_t'(scaled) >>> kp;
+
+  always_comb begin
+    if (proportional_shifted > PROPORTIONAL_LIMIT) begin
+      proportional_nxt = proportional_t'(PROPORTIONAL_LIMIT);
+    end else if (proportional_shifted < -PROPORTIONAL_LIMIT) begin
+      proportional_nxt = proportional_t'(-PROPORTIONAL_LIMIT);
+    end else begin
+      proportional_nxt = proportional_t'(proportional_shifted);
+    end
+  end
+
   logic       [MAGNITUDE_BITS-1:0] magnitude_nxt;
   ambiguous_t                      ambiguous_nxt;
 
   assign magnitude_nxt = MAGNITUDE_BITS'(detect < 0 ? -detect : detect);
   assign ambiguous_nxt = used ? i_ambiguous : '0;
 
-  logic                            used_r;
-  detect_t                         detect_r;
-  step_t                           proportional_r;
-  step_t                           integral_r;
-  logic       [MAGNITUDE_BITS-1:0] magnitude_r;
-  ambiguous_t                      ambiguous_r;
+  logic                               used_r;
+  detect_t                            detect_r;
+  proportional_t                      proportional_r;
+  step_t                              integral_r;
+  logic          [MAGNITUDE_BITS-1:0] magnitude_r;
+  ambiguous_t                         ambiguous_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -123,7 +148,7 @@ module gbk_cdr_loop
     end else begin
       used_r         <= used;
       detect_r       <= detect;
-      proportional_r <= step_t'(scaled) >>> kp;
+      proportional_r <= proportional_nxt;
       integral_r     <= step_t'(scaled) >>> ki;
       magnitude_r    <= magnitude_nxt;
       ambiguous_r    <= ambiguous_nxt;
@@ -135,15 +160,17 @@ module gbk_cdr_loop
   // ---------------------------------------------------------------------------
   // The sum and both clamped alternatives are formed side by side and then
   // selected, to keep an add, a clamp and a second add out of one cycle.
-  step_t  above;
-  step_t  below;
+  typedef logic signed [SUM_BITS-1:0] sum_t;
+
+  sum_t   above;
+  sum_t   below;
   phase_t phase_free;
   phase_t phase_up;
   phase_t phase_down;
   phase_t phase_tracked;
 
-  assign above      = proportional_r + step_t'(freq_r) - STEP_LIMIT;
-  assign below      = proportional_r + step_t'(freq_r) + STEP_LIMIT;
+  assign above      = sum_t'(proportional_r) + sum_t'(freq_r) - sum_t'(STEP_LIMIT);
+  assign below      = sum_t'(proportional_r) + sum_t'(freq_r) + sum_t'(STEP_LIMIT);
   assign phase_free = phase_r + phase_t'(proportional_r) + phase_t'(freq_r);
   assign phase_up   = phase_r + phase_t'(STEP_LIMIT);
   assign phase_down = phase_r - phase_t'(STEP_LIMIT);
@@ -196,14 +223,15 @@ module gbk_cdr_loop
   gbk_cdr_fd #(
       .SYMBOLS(SYMBOLS)
   ) u_fd (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_restart   (restart),
-      .i_used      (used_r),
-      .i_detect    (detect_r),
-      .i_ambiguous (ambiguous_r),
-      .i_mean_shift(i_cfg.mean_shift),
-      .o_cross     (cross_product)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_restart       (restart),
+      .i_used          (used_r),
+      .i_detect        (detect_r),
+      .i_ambiguous     (ambiguous_r),
+      .i_ambiguous_next(ambiguous_nxt),
+      .i_mean_shift    (i_cfg.mean_shift),
+      .o_cross         (cross_product)
   );
 
   // Both shifts of the detector term are floors, so they are taken as one
@@ -302,13 +330,11 @@ module gbk_cdr_loop
   window_sum_t                   steps_total;
   logic                          sum_clamped;
   logic                          steps_clamped;
-  logic        [SETTLE_BITS-1:0] sum_magnitude;
   logic        [SETTLE_BITS-1:0] steps_magnitude;
-  logic        [SETTLE_BITS-1:0] settle_limit;
   logic                          settle;
   logic                          slip;
 
-  assign proportional = slewing ? slew_step : proportional_r;
+  assign proportional = slewing ? slew_step : step_t'(proportional_r);
 
   always_comb begin
     if (proportional > STEP_LIMIT) begin
@@ -331,30 +357,40 @@ module gbk_cdr_loop
 
   // The settle limit is MEAN_LIMIT times the window's judged count. The
   // product is taken over the count before this cycle's word, and the word's
-  // own share of the limit is taken off the sum beside the multiplier.
-  logic [SETTLE_BITS:0] sum_beyond;
-  logic                 counted;
+  // own share of the limit is taken off the sum beside the multiplier. The
+  // magnitude test |SUM'| - share <= product is made as two signed bounds on
+  // SUM' side by side, so the sum meets no negation before the compares.
+  localparam int BOUND_BITS = SETTLE_BITS + 2;
 
-  assign sum_magnitude = sum_total < 0 ? -SETTLE_BITS'(sum_total) : SETTLE_BITS'(sum_total);
+  typedef logic signed [BOUND_BITS-1:0] bound_t;
+
+  function automatic logic bounded(bound_t sum, bound_t share, logic [SETTLE_BITS-1:0] product);
+    return sum - share <= bound_t'(product) && -sum - share <= bound_t'(product);
+  endfunction
+
+  logic                     counted;
+  bound_t                   sum_wide;
+  bound_t                   mean_share;
+  logic   [SETTLE_BITS-1:0] settle_limit;
+
   assign steps_magnitude = steps_total < 0 ? -SETTLE_BITS'(steps_total) : SETTLE_BITS'(steps_total);
   assign counted = judged && !(&judged_r);
-  assign sum_beyond      = counted ? (SETTLE_BITS + 1)'(sum_magnitude) - (SETTLE_BITS + 1)'(i_cfg.mean_limit)
-                                   : (SETTLE_BITS + 1)'(sum_magnitude);
+  assign sum_wide = bound_t'(sum_total);
+  assign mean_share = counted ? bound_t'(i_cfg.mean_limit) : '0;
   assign settle_limit = SETTLE_BITS'(i_cfg.mean_limit) * SETTLE_BITS'(judged_r);
-  assign settle = $signed(sum_beyond) <= $signed({1'b0, settle_limit});
+  assign settle = bounded(sum_wide, mean_share, settle_limit);
   assign slip = locked_r && steps_magnitude >= (SETTLE_BITS'(i_cfg.slip) << SLIP_LSB);
 
   // A window that fails with a small mean word sum sits at a false lock
   // point, where the eye is closed, and while the detector is armed it starts
   // a slew. The limit is LIMIT times the judged count, taken as above.
-  logic [  SETTLE_BITS:0] sum_over_limit;
-  logic [SETTLE_BITS-1:0] false_limit;
-  logic                   false_lock;
+  bound_t                   limit_share;
+  logic   [SETTLE_BITS-1:0] false_limit;
+  logic                     false_lock;
 
-  assign sum_over_limit = counted ? (SETTLE_BITS + 1)'(sum_magnitude) - (SETTLE_BITS + 1)'(limit)
-                                  : (SETTLE_BITS + 1)'(sum_magnitude);
+  assign limit_share = counted ? bound_t'(limit) : '0;
   assign false_limit = SETTLE_BITS'(limit) * SETTLE_BITS'(judged_r);
-  assign false_lock = $signed(sum_over_limit) <= $signed({1'b0, false_limit});
+  assign false_lock  = bounded(sum_wide, limit_share, false_limit);
 
   // ---------------------------------------------------------------------------
   // State
@@ -413,8 +449,11 @@ module gbk_cdr_loop
       end
     end
 
+    // The phase holds in the first cycle with the loop off, because the
+    // register file takes the live code at the end of that cycle and PI_CODE
+    // still holds the code of the cycle before.
     if (restart) begin
-      phase_nxt        = i_cfg.en ? phase_r : phase_t'(i_cfg.pi_code) << CODE_LSB;
+      phase_nxt        = i_cfg.en || enabled_r ? phase_r : phase_t'(i_cfg.pi_code) << CODE_LSB;
       freq_nxt         = '0;
       locked_nxt       = 1'b0;
       settled_nxt      = 1'b0;
@@ -445,6 +484,7 @@ module gbk_cdr_loop
       slew_up_r      <= 1'b1;
       next_slew_up_r <= 1'b1;
       events_r       <= '0;
+      enabled_r      <= 1'b0;
     end else begin
       phase_r        <= phase_nxt;
       freq_r         <= freq_nxt;
@@ -454,6 +494,7 @@ module gbk_cdr_loop
       slew_up_r      <= slew_up_nxt;
       next_slew_up_r <= next_slew_up_nxt;
       events_r       <= events_nxt;
+      enabled_r      <= i_cfg.en;
     end
   end
 
