@@ -457,12 +457,18 @@ or resource.
 Requests                                            Outcome
 ==================================================  ===========================================================
 Two commits in cycles t1 < t2                       Words from t1+2 to t2+1 use the first, words from t2+2 the second
-Commit and adaptation update of one group,          The commit wins and the update is dropped. Adaptation
-same cycle                                          continues from the committed values (section 12.3)
-Commit and adaptation update of different groups,   Both apply in that cycle
+Commit and adaptation write of one group,           The commit wins and the write is dropped. Adaptation
+same cycle                                          continues from the committed values, and the loop's
+                                                    burst restarts (sections 12.3 and 12.5)
+Commit and adaptation write of different groups,    Both apply in that cycle
 same cycle
-Commit of a group between an adaptation capture     The update of that group is dropped (section 12.3)
-and its update
+Commit of a group between an adaptation capture     The write of that group is dropped (section 12.3)
+and its write
+Freeze, ADAPT_CTRL.EN clear or soft reset with an   The capture is abandoned (section 12.1), or the write
+adaptation capture in flight or its write pending   of each stopped loop is dropped (section 12.3)
+Loss of CDR lock with an adaptation capture in      The capture is abandoned (section 12.1), or the write
+flight or its write pending                         is dropped and the bursts restart (sections 12.3
+                                                    and 12.5)
 Commit during soft reset                            Applied as usual (section 6.2)
 Shadow write after a commit                         Reaches the shadow only, until the next commit
 TRIM or RES write while the owning estimator        Ignored. The field reads the live value
@@ -1623,16 +1629,18 @@ adds the block sums, scaled by each loop's step, to the coefficients of the
 active set. The loops are the 12 FFE taps, the DFE tap ``b``, alpha and the
 four levels ``L[0..3]``. Each loop has its own freeze bit and its own steps
 for acquisition and for tracking, and every coefficient saturates at its
-limits. An update enters the active set in one
-cycle, group by group, and reaches every unit with the words that follow it
-(section 7.1).
+limits. The engine forms an update in one cycle and writes it into the
+active set in the next, group by group, and the new values reach every unit
+with the words that follow (section 7.1).
 
 The main-cursor tap is frozen by default, because adapting it together with
 the levels leaves the gain undetermined. While the CDR is enabled the tap at
 ``P-1`` is frozen by default, because LMS would otherwise retune it to cancel
 the pre-cursor that the phase detector steers by, and the phase would drift.
 A captured word with too few transitions gives no update, so a long run of
-one level cannot drive the coefficients into saturation.
+one level cannot drive the coefficients into saturation. While the CDR is
+enabled and not locked, adaptation takes no capture and completes none,
+because the decisions of a loop that is reacquiring are not reliable.
 
 12.1 Capture
 ------------
@@ -1640,8 +1648,10 @@ one level cannot drive the coefficients into saturation.
 A word offered in cycle ``t`` is captured in cycle ``u = t+3``, which is the
 cycle in which its corrected samples leave the correction stage, and its
 update cycle is ``U = t + LATENCY + 3 + S/16``. The capture is in flight in
-cycles ``u+1`` to ``U``. The engine's processing time ``D = U - u + 1 =
-LATENCY + S/16 + 1`` is listed below.
+cycles ``u+1`` to ``U``. The engine forms the update in cycle ``U`` and
+writes it at the end of the write cycle ``U+1`` (section 12.3), in which the
+write is pending. The engine's processing time ``D = U - u + 1 = LATENCY +
+S/16 + 1`` is listed below.
 
 =========  ===========  ==========
 SYMBOLS    No MLSE      MLSE
@@ -1654,6 +1664,7 @@ A capture takes place in cycle ``v`` when all of the following hold in that
 cycle:
 
 * ADAPT_CTRL.EN is set and soft reset is not in force.
+* CDR_CTRL.EN is clear, or the CDR's LOCKED bit (section 11.5) is set.
 * No capture is in flight.
 * At least ``2^N_LOG2`` cycles have passed since the last capture
   (``v - u_last >= 2^N_LOG2``, with N_LOG2 read in cycle ``v``), or there has
@@ -1664,13 +1675,14 @@ cycle:
 Captures are therefore ``2^N_LOG2`` cycles apart when that is at least
 ``D`` and valid words are offered. With a smaller N_LOG2 a capture waits
 until the previous one is no longer in flight. A bubble is never captured,
-and the capture goes to the next valid word.
+and the capture goes to the next valid word. A capture can take place in the
+write cycle ``U+1`` of the previous one.
 
 A capture in flight is abandoned, with no update and no change of status,
-if ADAPT_CTRL.EN is clear or soft reset is in force in any cycle from
-``u+1`` to ``U``. The abandoned capture still counts as the last capture
-for the spacing rule, and the next capture may take place in the cycle after
-the abandon.
+if in any cycle from ``u+1`` to ``U`` ADAPT_CTRL.EN is clear, soft reset is
+in force, or CDR_CTRL.EN is set with LOCKED clear. The abandoned capture
+still counts as the last capture for the spacing rule, and the next capture
+may take place in the cycle after the abandon.
 
 12.2 Errors and correlations
 ----------------------------
@@ -1718,7 +1730,7 @@ Each adapted coefficient ``c`` has a hidden fraction ``f`` of 8 bits, and the
 loop integrates on ``V = 256 c + f``. A fraction is 128 after either reset,
 and every fraction of a group is set to 128 when a commit names that group.
 With the step shift ``STEP`` of the coefficient's loop and its sum ``G``,
-the update in cycle ``U`` is
+the update formed in cycle ``U`` is
 
 .. code-block:: text
 
@@ -1726,7 +1738,8 @@ the update in cycle ``U`` is
    V' = min(max(W, -128 * 256), 127 * 256 + 255)
    c' = V' >>> 8,  f' = V' mod 256
 
-where ``c`` is the coefficient's value in the active set in cycle ``U``.
+where ``c`` and ``f`` are the coefficient's value in the active set and its
+fraction in cycle ``U+1``.
 ``STEP`` is the loop's field of ADAPT_TRACK if the loop is in tracking in
 cycle ``U-2`` (section 12.4), and its field of ADAPT_STEP otherwise, read in
 cycle ``U-2``. The limits are -128 and 127 for every adapted coefficient.
@@ -1736,17 +1749,23 @@ hold:
 
 * ``X >= ADAPT_FLOOR``.
 * The coefficient is not frozen (table below).
-* No commit naming its group applies first to a word offered in cycles
-  ``t+1`` to ``U+1``, that is, no such COMMIT write completes in cycles
-  ``t-1`` to ``U-1`` (section 5.2).
+* No commit naming its group writes the active set in any cycle from ``t``
+  to ``U+1``. Such a commit applies first to a word offered in cycles
+  ``t+1`` to ``U+2``, and its COMMIT write completes in cycles ``t-1`` to
+  ``U`` (section 5.2).
+* In the write cycle ``U+1``, ADAPT_CTRL.EN is set, soft reset is not in
+  force, the freeze bit of the coefficient's loop (FRZ_FFE, FRZ_DFE,
+  FRZ_ALPHA or FRZ_LEVELS) is clear, and CDR_CTRL.EN is clear or LOCKED is
+  set.
 
 A coefficient to which the update does not apply keeps its value and its
 fraction. When ``X`` is below the floor, nothing changes at all. ADAPT_FLOOR
 resets to ``S/8`` (16 at 128 symbols, 2 at 16 symbols), which is one
 transition for every eight symbols. A word has at most ``S-1`` transitions,
 so the reset floor can be met at every width. The freeze rules are listed in
-the table below. ADAPT_FLOOR, the freeze bits and CDR_CTRL.EN are read in
-cycle ``U-2``, like the steps.
+the table below. ADAPT_FLOOR, the freeze bits and CDR_CTRL.EN of the table
+are read in cycle ``U-2``, like the steps, and the conditions of the last
+item above in cycle ``U+1``.
 
 =============  ===============================================================
 Coefficient    Frozen when
@@ -1758,11 +1777,12 @@ Alpha          FRZ_ALPHA, or the build has no MLSE
 Levels         FRZ_LEVELS (all four)
 =============  ===============================================================
 
-The new values enter the active set at the end of cycle ``U``, so they apply
-to words offered in cycle ``U+1`` and later, and the ACT registers read them
-from cycle ``U+1``. An update names a group (FFE, DFE, SLICER or MLSE of
-section 7.1) only when a coefficient of that group changes value, and only
-the named groups are written. The other fields of a named group (the cursor,
+The new values and fractions are written at the end of cycle ``U+1``, so the
+values apply to words offered in cycle ``U+2`` and later, and the ACT
+registers read them from cycle ``U+2``. An update names a group (FFE, DFE,
+SLICER or MLSE of section 7.1) only when a coefficient of that group to which
+it applies differs from its value in the active set in cycle ``U+1``, and
+only the named groups are written. The other fields of a named group (the cursor,
 the programmed thresholds) keep their active values. An update that names a
 group advances SET_ID once (section 7.1), and one that names none leaves it.
 
@@ -1823,8 +1843,9 @@ every cycle ``c`` the first of the following rules that applies is taken:
   ``w`` increases by one and every ``A[j]`` takes ``A'[j]``.
 * In every other cycle the state is kept.
 
-ACQ_UPDATES, WIN_LOG2 and LIMIT are read in cycle ``c``. A commit that drops
-a coefficient's update (section 12.3) leaves its sum in the window. A loop
+ACQ_UPDATES, WIN_LOG2 and LIMIT are read in cycle ``c``. An update that a
+commit or a condition of the write cycle drops (section 12.3) leaves its sums
+in the window. A loop
 that starts running therefore always starts in acquisition, and so does a
 loop restarted by software, while raising ACQ_UPDATES above ``K`` returns a
 loop to acquisition and lowering it to ``K`` or below moves it to tracking at
@@ -1847,11 +1868,11 @@ window that closes in cycle ``U`` is read from cycle ``U+1``.
 ADAPT_STATUS.UPDATES counts the captures that reached their update cycle
 with ``X >= ADAPT_FLOOR``, whether or not a value changed, and saturates at
 65535. ADAPT_STATUS.LIMIT and IRQ_STATUS.ADAPT_SAT are set at the end of
-cycle ``U`` when a coefficient to which the update applies reaches a limit.
-Both changes are read from cycle ``U+1``.
+cycle ``U+1`` when a coefficient to which the update applies reaches a limit.
+Both changes are read from cycle ``U+2``.
 
 Hard reset and soft reset return the engine to its reset state: no capture
-in flight, no capture since the reset, fractions at 128, UPDATES at 0 and
+in flight, no write pending, no capture since the reset, fractions at 128, UPDATES at 0 and
 every loop stopped, with its gear state cleared. The active coefficients are
 kept through soft reset (section 6.2), so adaptation resumes from them, in
 acquisition. ADAPT_STATUS.LIMIT and IRQ_STATUS.ADAPT_SAT belong to the
@@ -1884,9 +1905,9 @@ plain, burst and hold. A plain loop adapts as in section 12.3 alone.
 
 A capture counts for the bursts and holds of a loop when it counts for the
 loop by section 12.4 (it reaches ``U`` with ``X >= ADAPT_FLOOR`` and the loop
-running in cycle ``U-2``), and no commit naming the loop's group drops its
-update by the rule of section 12.3. The phase in cycle ``U`` decides whether
-the update applies. At the end of every cycle ``c`` the first of the
+running in cycle ``U-2``), and no commit naming the loop's group writes the
+active set in any cycle from ``t`` to ``U``. The phase in cycle ``U`` decides
+whether the update applies. At the end of every cycle ``c`` the first of the
 following rules that applies is taken:
 
 * The loop not in tracking in cycle ``c`` (section 12.4): the loop becomes
@@ -1894,6 +1915,10 @@ following rules that applies is taken:
 * A commit naming the loop's group writes the active set in cycle ``c``: a
   loop in a burst or hold starts a new burst, with ``j`` and its sums
   cleared. A plain loop stays plain.
+* ``c`` is the write cycle ``U+1`` of a capture that reached ``U`` with
+  ``X >= ADAPT_FLOOR``, and in ``c`` CDR_CTRL.EN is set and LOCKED is
+  clear: a loop in a burst or hold starts a new burst, with ``j`` and its
+  sums cleared. A plain loop stays plain.
 * ``c`` is the update cycle of a capture that counts for the loop, and its
   EN bit is clear: the update applies as in section 12.3, and the loop
   becomes plain with ``j`` and its sums cleared.
@@ -1933,10 +1958,9 @@ fraction.
 
 ``A`` is exact (it lies within ``-128 * 2^BL`` and ``127 * 2^BL``), so ``h``
 is the mean code rounded half up and always lies within the limits. The held
-values enter the active set at the end of cycle ``U`` of the burst's last
-update, so they apply to words offered in cycle ``U+1`` and later, like any
-update, and they name their groups and advance SET_ID by the rules of section
-12.3. ADAPT_STATUS.LIMIT and IRQ_STATUS.ADAPT_SAT are set by ``W`` of every
+values are written at the end of cycle ``U+1`` of the burst's last update,
+so they apply to words offered in cycle ``U+2`` and later, like any update,
+and they name their groups and advance SET_ID by the rules of section 12.3. ADAPT_STATUS.LIMIT and IRQ_STATUS.ADAPT_SAT are set by ``W`` of every
 burst update, the last included, as in section 12.4, and a clamped code is
 added to the sum like any other. A hold update applies to no coefficient of
 the loop, so it never reaches a limit. UPDATES, the gear count ``K`` and the
@@ -1945,7 +1969,8 @@ settle window sums of section 12.4 take every counted update, in any phase.
 The rules above cover the other controls. A freeze of the whole loop,
 ADAPT_CTRL.EN clear and either reset stop the loop (section 12.4), so it
 leaves tracking and becomes plain, and it starts its next tracking with a
-burst. So does a RESTART of the loop or an ACQ_UPDATES raised above ``K``. A
+burst. A write that one of these drops in cycle ``U+1`` therefore never
+leaves a loop in a burst or hold. So does a RESTART of the loop or an ACQ_UPDATES raised above ``K``. A
 capture abandoned by section 12.1 changes nothing.
 
 ADAPT_PHASE shows each loop's phase from the cycle after the one in which it
