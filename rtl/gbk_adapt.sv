@@ -16,6 +16,7 @@ module gbk_adapt
 
     input adapt_cfg_t i_cfg,
     input logic       i_cdr_en,
+    input logic       i_cdr_locked,
 
     // FFE input, corrected samples, cycle 3
     input logic                  i_sample_valid,
@@ -37,7 +38,7 @@ module gbk_adapt
     input logic        i_commit,
     input group_mask_t i_commit_mask,
 
-    // Update of the active set
+    // Write of the active set, driven from the write stage
     output logic        o_update,
     output group_mask_t o_update_mask,
     output coef_set_t   o_update_set,
@@ -72,7 +73,10 @@ module gbk_adapt
   // Control
   // ---------------------------------------------------------------------------
   logic   live;
+  logic   locked;
+  logic   take;
   logic   busy_r;
+  logic   done;
   age_t   age_r;
   since_t since_r;
   logic   spaced;
@@ -81,23 +85,35 @@ module gbk_adapt
   logic   at_update;
 
   assign live      = i_cfg.en && !i_soft_rst;
+  assign locked    = !i_cdr_en || i_cdr_locked;
+  assign take      = live && locked;
   assign spaced    = since_r >= (since_t'(1) << i_cfg.n_log2);
-  assign capture   = live && !busy_r && spaced && i_sample_valid;
-  assign at_update = slot_r && live;
+  assign capture   = take && !busy_r && spaced && i_sample_valid;
+  assign at_update = slot_r && take;
+  assign done      = !take || age_r == age_t'(UPDATE_AGE);
 
-  // Leaving EN or entering soft reset abandons the word in flight
+  // Leaving EN, entering soft reset or losing the CDR lock abandons the word
+  // in flight
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_soft_rst) begin
       busy_r <= 1'b0;
-      age_r  <= '0;
     end else if (capture) begin
       busy_r <= 1'b1;
-      age_r  <= age_t'(1);
-    end else if (busy_r && (!live || age_r == age_t'(UPDATE_AGE))) begin
+    end else if (busy_r && done) begin
       busy_r <= 1'b0;
-      age_r  <= '0;
-    end else if (busy_r) begin
+    end
+  end
+
+  // The age has no reset. It is read only while busy_r is set, and an idle
+  // engine loads it with a constant, so its start value never reaches an
+  // output (formal proof adapt_m25).
+  always_ff @(posedge i_clk) begin
+    if (capture) begin
+      age_r <= age_t'(1);
+    end else if (busy_r && !done) begin
       age_r <= age_r + age_t'(1);
+    end else begin
+      age_r <= '0;
     end
   end
 
@@ -106,7 +122,7 @@ module gbk_adapt
     if (!i_rst_n) begin
       slot_r <= 1'b0;
     end else begin
-      slot_r <= busy_r && live && age_r == age_t'(UPDATE_AGE - 1);
+      slot_r <= busy_r && take && age_r == age_t'(UPDATE_AGE - 1);
     end
   end
 
@@ -231,7 +247,10 @@ module gbk_adapt
 
   assign block_valid = busy_r && age_r >= age_t'(FIRST_BLOCK_AGE)
                     && age_r < age_t'(FIRST_BLOCK_AGE + BLOCKS);
-  assign block = BLOCK_BITS'(age_r - age_t'(FIRST_BLOCK_AGE));
+
+  // The sums register the selected block in every cycle. The index is held at
+  // zero while idle so that no register takes the age of an idle engine.
+  assign block = busy_r ? BLOCK_BITS'(age_r - age_t'(FIRST_BLOCK_AGE)) : '0;
 
   gbk_adapt_sums #(
       .SYMBOLS(SYMBOLS)
@@ -431,29 +450,21 @@ module gbk_adapt
 
   coef_set_t               candidate_set_r;
   frac_t       [COEFS-1:0] candidate_frac_r;
-  group_mask_t             group_changed_r;
   group_mask_t             group_limit_r;
-  group_mask_t             group_changed;
   group_mask_t             group_limit;
 
   always_comb begin
-    group_changed = '0;
-    group_limit   = '0;
+    group_limit = '0;
     for (int c = 0; c < COEFS; c++) begin
-      if (!frozen_r[c] && result[c].value != active_coefs[c]) group_changed[group_of(c)] = 1'b1;
       if (!frozen_r[c] && result[c].limit) group_limit[group_of(c)] = 1'b1;
     end
   end
 
-  // The group flags are gathered here, so that the update cycle itself only
-  // gates them with the enable and the commits of that cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_soft_rst) begin
-      group_changed_r <= '0;
-      group_limit_r   <= '0;
+      group_limit_r <= '0;
     end else if (at_candidate) begin
-      group_changed_r <= group_changed;
-      group_limit_r   <= group_limit;
+      group_limit_r <= group_limit;
     end
   end
 
@@ -473,14 +484,20 @@ module gbk_adapt
   logic        [ADAPT_LOOPS-1:0] held;
   logic        [ADAPT_LOOPS-1:0] still;
   coef_t       [      COEFS-1:0] held_codes;
-  group_mask_t                   held_changed;
   logic        [ADAPT_LOOPS-1:0] in_burst;
   logic        [ADAPT_LOOPS-1:0] in_hold;
   logic                          counted;
+  logic                          counted_r;
+  logic                          lock_lost;
   group_mask_t                   group_live;
+  group_mask_t                   restart_groups;
 
-  assign counted    = at_update && floor_ok_r;
-  assign group_live = counted ? ~stale : '0;
+  assign counted        = at_update && floor_ok_r;
+  assign group_live     = counted ? ~stale : '0;
+
+  // Losing the lock in the write cycle restarts every burst, as a commit does
+  assign lock_lost      = counted_r && !locked;
+  assign restart_groups = commit_now | (lock_lost ? '1 : '0);
 
   always_comb begin
     for (int loop = 0; loop < ADAPT_LOOPS; loop++) begin
@@ -489,25 +506,22 @@ module gbk_adapt
   end
 
   gbk_adapt_burst u_burst (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_tracking    (tracking),
-      .i_commit      (commit_now),
-      .i_settings    (at_settings),
-      .i_enable      (i_cfg.holds_en),
-      .i_burst_log2  (i_cfg.burst_log2),
-      .i_hold_log2   (i_cfg.hold_log2),
-      .i_candidate   (at_candidate),
-      .i_codes       (candidate_coefs),
-      .i_active      (active_coefs),
-      .i_frozen      (frozen_r),
-      .i_counts      (burst_counts),
-      .o_held        (held),
-      .o_still       (still),
-      .o_held_codes  (held_codes),
-      .o_held_changed(held_changed),
-      .o_in_burst    (in_burst),
-      .o_in_hold     (in_hold)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_tracking  (tracking),
+      .i_commit    (restart_groups),
+      .i_settings  (at_settings),
+      .i_enable    (i_cfg.holds_en),
+      .i_burst_log2(i_cfg.burst_log2),
+      .i_hold_log2 (i_cfg.hold_log2),
+      .i_candidate (at_candidate),
+      .i_codes     (candidate_coefs),
+      .i_counts    (burst_counts),
+      .o_held      (held),
+      .o_still     (still),
+      .o_held_codes(held_codes),
+      .o_in_burst  (in_burst),
+      .o_in_hold   (in_hold)
   );
 
   // ---------------------------------------------------------------------------
@@ -519,8 +533,6 @@ module gbk_adapt
   logic        [COEFS-1:0] coef_held;
   group_mask_t             group_held;
   group_mask_t             group_still;
-  group_mask_t             changed_groups;
-  logic                    limit_event;
   coef_t       [COEFS-1:0] update_coefs;
 
   always_comb begin
@@ -542,17 +554,24 @@ module gbk_adapt
     end
   end
 
-  assign changed_groups = group_live & ~group_still
-                        & ((group_held & held_changed) | (~group_held & group_changed_r));
-  assign limit_event = (group_live & ~group_still & group_limit_r) != '0;
-
-  assign o_update = changed_groups != '0;
-  assign o_update_mask = changed_groups;
-  assign o_update_set = with_coefs(candidate_set_r, update_coefs);
-
   // ---------------------------------------------------------------------------
+  // Write stage
+  // ---------------------------------------------------------------------------
+  // The update formed in the update cycle is written one cycle later. The
+  // write of a group is dropped if that group is committed, its loop is
+  // frozen, or the engine is stopped or unlocked in the write cycle.
+  logic        [COEFS-1:0] write_live_r;
+  coef_set_t               write_set_r;
+  frac_t       [COEFS-1:0] write_frac_r;
+  group_mask_t             write_limit_r;
+  coef_t       [COEFS-1:0] write_coefs;
+  group_mask_t             loop_frozen;
+  group_mask_t             write_ok;
+  group_mask_t             write_changed;
+  group_mask_t             write_groups;
+  logic                    limit_event;
+
   // Fractions
-  // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_soft_rst) begin
       frac_r <= {COEFS{FRAC_RESET}};
@@ -560,12 +579,64 @@ module gbk_adapt
       for (int c = 0; c < COEFS; c++) begin
         if (commit_now[group_of(c)]) begin
           frac_r[c] <= FRAC_RESET;
-        end else if (coef_live[c]) begin
-          frac_r[c] <= coef_held[c] ? FRAC_RESET : candidate_frac_r[c];
+        end else if (write_live_r[c] && write_ok[group_of(c)]) begin
+          frac_r[c] <= write_frac_r[c];
         end
       end
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_soft_rst) begin
+      write_live_r  <= '0;
+      write_limit_r <= '0;
+      counted_r     <= 1'b0;
+    end else begin
+      write_live_r  <= coef_live;
+      write_limit_r <= counted ? group_live & ~group_still & group_limit_r : '0;
+      counted_r     <= counted;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (counted) begin
+      write_set_r <= with_coefs(candidate_set_r, update_coefs);
+      for (int c = 0; c < COEFS; c++) begin
+        write_frac_r[c] <= coef_held[c] ? FRAC_RESET : candidate_frac_r[c];
+      end
+    end
+  end
+
+  always_comb begin
+    loop_frozen               = '0;
+    loop_frozen[GROUP_FFE]    = i_cfg.frz_ffe;
+    loop_frozen[GROUP_DFE]    = i_cfg.frz_dfe;
+    loop_frozen[GROUP_MLSE]   = i_cfg.frz_alpha;
+    loop_frozen[GROUP_SLICER] = i_cfg.frz_levels;
+  end
+
+  assign write_ok = take ? ~(commit_now | loop_frozen) : '0;
+  assign write_coefs = coefs_of(
+      write_set_r.ffe_tap, write_set_r.dfe_tap, write_set_r.alpha, write_set_r.level
+  );
+
+  // The active values of a group that is not dropped are those the update was
+  // formed from, so the compare against them waits for the write cycle
+  always_comb begin
+    write_changed = '0;
+    for (int c = 0; c < COEFS; c++) begin
+      if (write_live_r[c] && write_coefs[c] != active_coefs[c]) begin
+        write_changed[group_of(c)] = 1'b1;
+      end
+    end
+  end
+
+  assign write_groups  = write_changed & write_ok;
+  assign limit_event   = (write_limit_r & write_ok) != '0;
+
+  assign o_update      = write_groups != '0;
+  assign o_update_mask = write_groups;
+  assign o_update_set  = write_set_r;
 
   // ---------------------------------------------------------------------------
   // Status
@@ -626,12 +697,12 @@ module gbk_adapt
 
   // The captured word is still in the pipeline when its results arrive
   a_word_at_dfe :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) at_y && live |-> i_dec_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) at_y && take |-> i_dec_valid);
 
   a_word_at_select :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) at_sel && live |-> i_sel_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) at_sel && take |-> i_sel_valid);
 
-  // One word in flight, updates only in the update cycle
+  // One word in flight, writes only in the write cycle
   a_no_capture_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> !capture);
 
@@ -640,7 +711,21 @@ module gbk_adapt
     slot_r == (busy_r && age_r == age_t'(UPDATE_AGE)));
 
   a_update_in_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_update |-> at_update);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_update |-> counted_r);
+
+  // Nothing is written while stopped, frozen or unlocked
+  a_update_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_update |-> take);
+
+  a_update_unlocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cdr_en && !i_cdr_locked |-> !o_update && !capture);
+
+  a_update_frozen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_update_mask & loop_frozen) == '0);
+
+  a_limit_in_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) limit_event |-> counted_r);
 
   a_update_not_stale :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_update_mask & stale) == '0);

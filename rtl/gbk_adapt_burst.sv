@@ -20,20 +20,17 @@ module gbk_adapt_burst
     input shift_t [ADAPT_LOOPS-1:0] i_burst_log2,
     input shift_t [ADAPT_LOOPS-1:0] i_hold_log2,
 
-    // Codes after the update, the cycle before it, and the active values
+    // Codes after the update, the cycle before it
     input logic              i_candidate,
     input coef_t [COEFS-1:0] i_codes,
-    input coef_t [COEFS-1:0] i_active,
-    input logic  [COEFS-1:0] i_frozen,
 
     // Update cycle of a capture that counts for each loop's bursts
     input logic [ADAPT_LOOPS-1:0] i_counts,
 
     // What the update does to each loop, valid in the update cycle
-    output logic        [ADAPT_LOOPS-1:0] o_held,
-    output logic        [ADAPT_LOOPS-1:0] o_still,
-    output coef_t       [      COEFS-1:0] o_held_codes,
-    output group_mask_t                   o_held_changed,
+    output logic  [ADAPT_LOOPS-1:0] o_held,
+    output logic  [ADAPT_LOOPS-1:0] o_still,
+    output coef_t [      COEFS-1:0] o_held_codes,
 
     output logic [ADAPT_LOOPS-1:0] o_in_burst,
     output logic [ADAPT_LOOPS-1:0] o_in_hold
@@ -69,6 +66,7 @@ module gbk_adapt_burst
   // ---------------------------------------------------------------------------
   phase_e       [ADAPT_LOOPS-1:0] phase_r;
   burst_count_t [ADAPT_LOOPS-1:0] count_r;
+  burst_count_t [ADAPT_LOOPS-1:0] count_base;
   burst_count_t [ADAPT_LOOPS-1:0] count_next;
   shift_t       [ADAPT_LOOPS-1:0] burst_length_r;
   shift_t       [ADAPT_LOOPS-1:0] hold_length_r;
@@ -77,7 +75,6 @@ module gbk_adapt_burst
   logic         [ADAPT_LOOPS-1:0] burst_ends;
   logic         [ADAPT_LOOPS-1:0] hold_ends;
   logic         [ADAPT_LOOPS-1:0] restart;
-  logic         [ADAPT_LOOPS-1:0] cleared_r;
 
   // An update of a plain loop is the first of a burst. A burst keeps the
   // length read for its first update, and a hold the one read for the last
@@ -87,11 +84,14 @@ module gbk_adapt_burst
       first[loop] = phase_r[loop] == PHASE_PLAIN
                  || (phase_r[loop] == PHASE_BURST && count_r[loop] == '0);
       burst_length[loop] = first[loop] ? burst_read_r[loop] : burst_length_r[loop];
-      count_next[loop] = (phase_r[loop] == PHASE_PLAIN ? '0 : count_r[loop]) + burst_count_t'(1);
+      count_base[loop] = phase_r[loop] == PHASE_PLAIN ? '0 : count_r[loop];
+      count_next[loop] = count_base[loop] + burst_count_t'(1);
+      // The count ends a burst or hold when count + 1 = 2^length, compared
+      // as count = 2^length - 1 to keep the increment off this path
       burst_ends[loop] = phase_r[loop] != PHASE_HOLD
-                      && count_next[loop] == burst_count_t'(1) << burst_length[loop];
+                      && count_base[loop] == (burst_count_t'(1) << burst_length[loop]) - 1'b1;
       hold_ends[loop] = phase_r[loop] == PHASE_HOLD
-                     && count_next[loop] == burst_count_t'(1) << hold_length_r[loop];
+                     && count_base[loop] == (burst_count_t'(1) << hold_length_r[loop]) - 1'b1;
       restart[loop] = !i_tracking[loop] || i_commit[group_of_loop(loop)];
     end
   end
@@ -143,16 +143,6 @@ module gbk_adapt_burst
     end
   end
 
-  // Sums cleared at the end of the cycle before, which the sums formed in
-  // that cycle do not know of
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cleared_r <= '1;
-    end else begin
-      cleared_r <= restart;
-    end
-  end
-
   always_comb begin
     for (int loop = 0; loop < ADAPT_LOOPS; loop++) begin
       o_in_burst[loop] = phase_r[loop] == PHASE_BURST;
@@ -163,28 +153,22 @@ module gbk_adapt_burst
   // ---------------------------------------------------------------------------
   // Sums of the codes
   // ---------------------------------------------------------------------------
-  // The sum with this update's code is formed in the cycle before the update,
-  // beside the candidate values, and the update cycle adds only the rounding
-  // and the shift.
+  // The candidate codes are only registered in the cycle before the update,
+  // which ends in the integrator's clamp. The update cycle adds them to the
+  // sums, and the held value adds the rounding in the same three-input sum.
   burst_sum_t [COEFS-1:0] burst_sum_r;
-  burst_sum_t [COEFS-1:0] total_r;
   burst_sum_t [COEFS-1:0] total;
   coef_t      [COEFS-1:0] codes_r;
-  coef_t      [COEFS-1:0] active_r;
 
   always_ff @(posedge i_clk) begin
     if (i_candidate) begin
-      for (int c = 0; c < COEFS; c++) begin
-        total_r[c]  <= burst_sum_r[c] + burst_sum_t'(i_codes[c]);
-        codes_r[c]  <= i_codes[c];
-        active_r[c] <= i_active[c];
-      end
+      codes_r <= i_codes;
     end
   end
 
   always_comb begin
     for (int c = 0; c < COEFS; c++) begin
-      total[c] = cleared_r[loop_of(c)] ? burst_sum_t'(codes_r[c]) : total_r[c];
+      total[c] = burst_sum_r[c] + burst_sum_t'(codes_r[c]);
     end
   end
 
@@ -213,15 +197,21 @@ module gbk_adapt_burst
   // Held values
   // ---------------------------------------------------------------------------
   // The mean code, rounded half up, of exactly 2^BL codes lies within the
-  // code range
+  // code range. (A + 2^(BL-1)) >>> BL is formed as ((A >>> (BL-1)) + 1) >>> 1,
+  // which is equal, so that the shift runs beside the sum and the rounding
+  // adds to a value of a few bits.
+  typedef logic signed [COEF_BITS+1:0] half_t;
+
   always_comb begin
-    o_held_changed = '0;
     for (int c = 0; c < COEFS; c++) begin
-      burst_sum_t rounded;
-      rounded = total[c] + (burst_sum_t'(1) << burst_length[loop_of(c)] >>> 1);
-      o_held_codes[c] = coef_t'(rounded >>> burst_length[loop_of(c)]);
-      if (!i_frozen[c] && o_held_codes[c] != active_r[c]) begin
-        o_held_changed[group_of_loop(loop_of(c))] = 1'b1;
+      shift_t length;
+      half_t  half;
+      length = burst_length[loop_of(c)];
+      half   = half_t'(total[c] >>> (length == '0 ? '0 : length - 1'b1));
+      if (length == '0) begin
+        o_held_codes[c] = coef_t'(half);
+      end else begin
+        o_held_codes[c] = coef_t'((half + half_t'(1)) >>> 1);
       end
     end
   end

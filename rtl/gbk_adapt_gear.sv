@@ -62,16 +62,13 @@ module gbk_adapt_gear
   // A capture's sums and freeze bits are held from two cycles before its
   // update, and a window sum only moves in an update cycle, so A + G is
   // formed a cycle early, on the value that the window sum will hold in the
-  // update cycle. That leaves the update cycle with the compare alone.
+  // update cycle. That leaves the update cycle with the compare alone, which
+  // tests -B <= A' <= B so that no magnitude has to be formed.
   typedef logic [WINDOW_SUM_BITS-1:0] magnitude_t;
-
-  function automatic magnitude_t magnitude_of(window_sum_t sum);
-    return sum < 0 ? magnitude_t'(-sum) : magnitude_t'(sum);
-  endfunction
+  typedef logic signed [WINDOW_SUM_BITS:0] bound_t;
 
   window_sum_t [      COEFS-1:0] window_sum_r;
   window_sum_t [      COEFS-1:0] next_sum_r;
-  magnitude_t  [      COEFS-1:0] next_magnitude_r;
   logic        [      COEFS-1:0] coef_ok;
   logic        [ADAPT_LOOPS-1:0] keep_clear;
 
@@ -81,23 +78,22 @@ module gbk_adapt_gear
       window_sum_t alone;
       added = i_frozen[c] ? window_sum_r[c] : window_add(window_sum_r[c], i_sums[c]);
       alone = i_frozen[c] ? '0 : window_sum_t'(i_sums[c]);
-      if (keep_clear[loop_of(c)]) begin
-        next_sum_r[c]       <= alone;
-        next_magnitude_r[c] <= magnitude_of(alone);
-      end else begin
-        next_sum_r[c]       <= added;
-        next_magnitude_r[c] <= magnitude_of(added);
-      end
+      next_sum_r[c] <= keep_clear[loop_of(c)] ? alone : added;
     end
   end
 
   // Settle bound, scaled by the word width
   magnitude_t bound;
-  assign bound = magnitude_t'(i_limit) * magnitude_t'(BOUND_SCALE);
+  bound_t     bound_high;
+  bound_t     bound_low;
+
+  assign bound      = magnitude_t'(i_limit) * magnitude_t'(BOUND_SCALE);
+  assign bound_high = bound_t'({1'b0, bound});
+  assign bound_low  = -bound_high;
 
   always_comb begin
     for (int c = 0; c < COEFS; c++) begin
-      coef_ok[c] = next_magnitude_r[c] <= bound;
+      coef_ok[c] = bound_t'(next_sum_r[c]) <= bound_high && bound_t'(next_sum_r[c]) >= bound_low;
     end
   end
 

@@ -454,6 +454,7 @@ module gbk_top
       .i_soft_rst    (soft_rst),
       .i_cfg         (adapt_cfg),
       .i_cdr_en      (cdr_cfg.en),
+      .i_cdr_locked  (cdr_status.locked),
       .i_sample_valid(corr_valid),
       .i_sample      (corr_sample),
       .i_dec_valid   (dfe_valid),
