@@ -442,7 +442,7 @@ spans 2 and 4 make up about half of its registers.
 =============
 
 Adaptation works on one captured word at a time and returns at most one
-update of the active set per capture. ``gbk_adapt`` holds the capture
+write of the active set per capture. ``gbk_adapt`` holds the capture
 registers, the schedule, the commit tracking and the integrators,
 ``gbk_adapt_sums`` forms the error signs and block sums,
 ``gbk_adapt_gear`` keeps the gear and the settle window of each loop, and
@@ -474,7 +474,10 @@ Age                  Work
 9 + M + B            Settings, floor check and the sums scaled by their steps
                      (cycle ``U-2``)
 10 + M + B           Candidate values of all 18 coefficients (cycle ``U-1``)
-11 + M + B           Update cycle ``U``: gating and the write into the active set
+11 + M + B           Update cycle ``U``: commit gating, burst or hold choice, held
+                     codes, all registered in the write stage
+12 + M + B           Write cycle ``U+1``: compare with the active set, drop gating
+                     and the write into the active set
 ===================  ================================================================
 
 Only signs are kept of the samples, so the capture holds 2 bits per sample,
@@ -490,13 +493,19 @@ a tree of 16 signed values in {-1, 0, 1} per sum and an 8-bit accumulate.
 The scaled sum is saturated to 18 bits in cycle ``U-2``, which changes no
 result, because any step beyond twice the integrator's range saturates the
 integrator from every value it can hold. The integrator's 19-bit add and
-clamp then run alone in cycle ``U-1`` into registers, so the update cycle
-adds only the group gating in front of the coefficient bank's merge.
+clamp then run alone in cycle ``U-1`` into registers. Cycle ``U`` chooses per
+group between the candidate, the held code and no write, and registers the
+choice in the write stage, so no path from the burst counters reaches the
+coefficient bank. Cycle ``U+1`` compares the registered values with the
+active set to find the groups that change, gates them and hands them to the
+bank's merge and the set identifier's increment.
 
-Computing the candidates a cycle early is exact. A group whose active values
-differ between ``U-1`` and ``U`` has had a commit in one of those cycles, and
-every commit between the captured word and its update drops that group's
-update, while no other update can be in flight.
+Computing the candidates two cycles ahead of the write is exact. A group
+whose active values differ between ``U-1`` and ``U+1`` has had a commit in
+one of those cycles, and every commit from the captured word to the write
+drops that group's write, while no other write can be in flight. A new
+capture can start in cycle ``U+1`` beside the pending write, because its own
+candidates are formed many cycles later.
 
 7.3 Commits, resets and identifiers
 -----------------------------------
@@ -504,12 +513,27 @@ update, while no other update can be in flight.
 The engine keeps the commit masks of the last three cycles, so that at the
 capture it knows the commits that reached the active set after the captured
 word was offered, and it ORs every later commit into a stale mask until the
-update. Each commit also sets the fractions of its groups to one half. Either
-reset, and a cleared ADAPT_CTRL.EN, abandons the word in flight. Soft reset
-also clears the fractions and the update count, and the active set keeps the
-adapted values.
+update cycle. A commit in the write cycle itself wins in the bank and is also
+masked in the write stage. Each commit sets the fractions of its groups to one
+half and restarts the bursts of their loops. The fractions of a write change
+in the write cycle with the values, so a dropped write leaves both.
 
-An update writes only the groups in which a coefficient changes, so SET_ID
+Either reset, a cleared ADAPT_CTRL.EN and the loss of CDR lock while the CDR
+is enabled abandon the word in flight. In the write cycle the same conditions,
+and the freeze bit of a loop for that loop's group, drop the pending write.
+The lock qualifier is ``cdr_status.locked`` of the CDR, which the CDR clears on
+every slip, disable and reset. A write dropped for lost lock also restarts
+every burst, since its burst sums were taken on decisions that can no longer
+be trusted. Soft reset also clears the fractions and the update count, and the
+active set keeps the adapted values.
+
+The age counter of the capture has no reset. Every read of it is qualified by
+``busy_r``, which both resets clear, and an idle engine loads it with a
+constant. The block index into the sums is held at zero while idle for the
+same reason. The formal proof ``adapt_m25`` shows the unit equal to a copy in
+which every read of the age is masked by ``busy_r``.
+
+A write names only the groups in which a coefficient changes, so SET_ID
 moves only when the active set does. The 5-bit identifier cannot repeat
 within the 17 cycles of the longest delay line even at one write per cycle,
 and the swap proof drives adaptation updates in every cycle beside the
@@ -530,19 +554,22 @@ restarts a loop simply by freezing it for a cycle or more.
 In tracking, each of the 18 coefficients has a 20-bit window sum, which
 holds 4,096 sums of 128 exactly and saturates beyond. The block sums and
 freeze bits of a capture are held from cycle ``U-2``, and a window sum moves
-only in an update cycle, so ``A' = A + G`` and its magnitude are registered
-in cycle ``U-1`` from the value that ``A`` will hold in cycle ``U``. The update
-cycle then only compares the magnitudes with the settle bound and ANDs them
-over the loop. The bound is LIMIT times the build constant ``max(1, S/16)``,
-which is a wired shift at 16 and 128 symbols, and its largest value (524,280)
-still fits the 20-bit magnitude. The window counts are 12 bits wide, because WIN_LOG2 is held to 12 by
-the register file.
+only in an update cycle, so ``A' = A + G`` is registered in cycle ``U-1`` from
+the value that ``A`` will hold in cycle ``U``. The update cycle then compares
+``A'`` with the settle bound and its negative and ANDs the results over the
+loop, which needs no magnitude. The bound is LIMIT times the build constant
+``max(1, S/16)``, which is a wired shift at 16 and 128 symbols, and its
+largest value (524,280) still fits the 20-bit window sum. The window counts
+are 12 bits wide, because WIN_LOG2 is held to 12 by the register file.
 
 ``gbk_adapt_burst`` keeps the burst and hold phase of each loop, its count
-of updates and a 23-bit sum of codes for each coefficient. The sum of a
-burst's last update is formed in cycle ``U-1``, beside the candidate values,
-and cycle ``U`` adds only the rounding and the shift by BL, so the held codes
-and their group flags come from registers through one adder and a shifter.
+of updates and a 23-bit sum of codes for each coefficient. Cycle ``U-1``
+only registers the candidate codes. Cycle ``U`` adds them to the sums and
+forms the held code as ``((A >>> (BL-1)) + 1) >>> 1``, which equals the
+rounded mean, so the shift runs beside the add and the rounding is a 10-bit
+increment. The end of a burst is found by comparing the count with
+``2^BL - 1`` rather than the incremented count with ``2^BL``.
+
 Because each group of the active set belongs to exactly one loop, the loop's
 phase in cycle ``U`` chooses per group between the integrator's candidate,
 the held code and no write. The phase, the count and the settings read in
