@@ -554,10 +554,12 @@ restarts a loop simply by freezing it for a cycle or more.
 In tracking, each of the 18 coefficients has a 20-bit window sum, which
 holds 4,096 sums of 128 exactly and saturates beyond. The block sums and
 freeze bits of a capture are held from cycle ``U-2``, and a window sum moves
-only in an update cycle, so ``A' = A + G`` is registered in cycle ``U-1`` from
-the value that ``A`` will hold in cycle ``U``. The update cycle then compares
-``A'`` with the settle bound and its negative and ANDs the results over the
-loop, which needs no magnitude. The bound is LIMIT times the build constant
+only in an update cycle, so ``A + G`` is registered in cycle ``U-1``. A window
+cleared in cycle ``U-1`` is accounted for in cycle ``U`` by a registered flag
+per loop, which selects ``G`` alone, so the RESTART decode of an APB write
+reaches no adder. The update cycle then compares ``A'`` with the settle bound
+and its negative and ANDs the results over the loop, which needs no
+magnitude. The bound is LIMIT times the build constant
 ``max(1, S/16)``, which is a wired shift at 16 and 128 symbols, and its
 largest value (524,280) still fits the 20-bit window sum. The window counts
 are 12 bits wide, because WIN_LOG2 is held to 12 by the register file.

@@ -61,24 +61,42 @@ module gbk_adapt_gear
   // ---------------------------------------------------------------------------
   // A capture's sums and freeze bits are held from two cycles before its
   // update, and a window sum only moves in an update cycle, so A + G is
-  // formed a cycle early, on the value that the window sum will hold in the
-  // update cycle. That leaves the update cycle with the compare alone, which
-  // tests -B <= A' <= B so that no magnitude has to be formed.
+  // formed a cycle early, on the value that the window sum holds then. A
+  // window cleared in that cycle is taken care of in the update cycle, by
+  // the registered clear, so that the clear of a RESTART write reaches no
+  // adder. The update cycle then tests -B <= A' <= B, which needs no
+  // magnitude.
   typedef logic [WINDOW_SUM_BITS-1:0] magnitude_t;
   typedef logic signed [WINDOW_SUM_BITS:0] bound_t;
 
   window_sum_t [      COEFS-1:0] window_sum_r;
-  window_sum_t [      COEFS-1:0] next_sum_r;
+  window_sum_t [      COEFS-1:0] added_r;
+  window_sum_t [      COEFS-1:0] next_sum;
+  logic        [ADAPT_LOOPS-1:0] cleared_r;
   logic        [      COEFS-1:0] coef_ok;
   logic        [ADAPT_LOOPS-1:0] keep_clear;
 
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < COEFS; c++) begin
-      window_sum_t added;
-      window_sum_t alone;
-      added = i_frozen[c] ? window_sum_r[c] : window_add(window_sum_r[c], i_sums[c]);
-      alone = i_frozen[c] ? '0 : window_sum_t'(i_sums[c]);
-      next_sum_r[c] <= keep_clear[loop_of(c)] ? alone : added;
+      added_r[c] <= i_frozen[c] ? window_sum_r[c] : window_add(window_sum_r[c], i_sums[c]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cleared_r <= '1;
+    end else begin
+      cleared_r <= keep_clear;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < COEFS; c++) begin
+      if (cleared_r[loop_of(c)]) begin
+        next_sum[c] = i_frozen[c] ? '0 : window_sum_t'(i_sums[c]);
+      end else begin
+        next_sum[c] = added_r[c];
+      end
     end
   end
 
@@ -93,7 +111,7 @@ module gbk_adapt_gear
 
   always_comb begin
     for (int c = 0; c < COEFS; c++) begin
-      coef_ok[c] = bound_t'(next_sum_r[c]) <= bound_high && bound_t'(next_sum_r[c]) >= bound_low;
+      coef_ok[c] = bound_t'(next_sum[c]) <= bound_high && bound_t'(next_sum[c]) >= bound_low;
     end
   end
 
@@ -128,7 +146,7 @@ module gbk_adapt_gear
       if (keep_clear[loop_of(c)] || close[loop_of(c)]) begin
         window_sum_r[c] <= '0;
       end else if (accumulate[loop_of(c)]) begin
-        window_sum_r[c] <= next_sum_r[c];
+        window_sum_r[c] <= next_sum[c];
       end
     end
   end
