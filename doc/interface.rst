@@ -78,6 +78,12 @@ o_irq              out    1       Interrupt, active high
 
 Trim fields are packed with interleave ``k`` in bits ``[6k+5:6k]``.
 
+Every output port is driven straight by a flip-flop of the block, with no
+logic between the flip-flop and the port, except ``o_pready``. It is
+``i_rst_n`` itself, because it must be low in every cycle of a hard reset,
+including the first (section 6.1). ``o_pi_code`` is the top seven bits of
+the CDR's phase register (section 11).
+
 2.2 ADC word
 ------------
 
@@ -214,6 +220,15 @@ Offset    Input shifted by +0.25 v LSB                          +-8 LSB
 Gain      Gain multiplied by (1 + 0.005 v)                      +-16 %
 Delay     Sampling instant moved later by 0.15 v ps             +-4.8 ps
 ========  ====================================================  ==============
+
+Each trim output is a register that holds the code in force. A code that a
+calibration loop writes at the end of cycle ``c`` is on its output from cycle
+``c+2``, and a TRIM write whose access phase completes in cycle ``t`` is on
+its output from cycle ``t+1`` (section 5.2). Apart from a hard reset, which
+clears every code, a trim output changes at no other time. In particular, no
+trim output changes in the cycle in which a loop is enabled or disabled or a
+soft reset starts or ends, and a TRIM write changes only the fields that its
+strobes select, of its own interleave.
 
 A trim code that is on its output in cycle ``u`` reaches the samples of the
 words offered from cycle ``u + TRIM_LATENCY`` on. A PI code that is on
@@ -563,8 +578,8 @@ ACT_MODE.
 
 The calibration registers and per-interleave arrays are listed below. The
 estimators own a trim or residue field while their enable is set (section
-7.2). TRIM and RES read the live values that drive the trim outputs and the
-correction.
+7.2). TRIM reads the codes on the trim outputs, and RES reads the residues
+that the correction applies.
 
 =======  ==============  ======  ======  =======  =====================================================
 Addr     Register        Bits    Access  Reset    Field
@@ -806,7 +821,7 @@ word.
 Let ``c`` be the cycle in which the window's last word reaches the
 estimators. The window closes in cycle ``e = c+2``, the update pass of
 section 9.5 runs in cycles ``e+3`` to ``e+I+4``, and the next window begins
-with a restart in cycle ``e+I+5``. A restart also happens whenever the
+with a restart in cycle ``e+I+6``. A restart also happens whenever the
 calibration becomes active again, and a cycle in which it is not active
 abandons the open window and any update pass that has not finished. The
 timing of windows depends on the valid words and the resets only, never on
@@ -956,24 +971,35 @@ One trim step is 16 offset residue steps, exactly, and 20.48 gain residue
 steps, which the factor 41/8192 approximates to within 0.1 %.
 
 A loop is live in a cycle when its enable (CAL_CTRL.OFS_EN or GAIN_EN) is set
-in that cycle and in the two before. While its enable is set, the loop drives
-its trim codes and residues and the register file stores them (section 7.2).
-In every cycle in which the loop is not live, its outputs equal the stored
-values, and at the end of that cycle its output registers and accumulators
-are loaded from them:
+in that cycle and in the two before. The stored values of a loop are the
+codes on its trim outputs and the residues in its RES fields. In every cycle
+in which the loop is not live, its accumulators are loaded from them at the
+end of the cycle:
 
 .. code-block:: text
 
    ACC_O = clamp(trim * 4096 + res * 256, -2^17, 2^17 - 1)
    ACC_G = clamp(trim * 4096 + res * 200, -2^17, 2^17 - 1)
 
-The outputs therefore keep the stored values until the interleave's first
-update. An update written at the end of cycle ``e+5+k`` puts the new trim
-code on ``o_trim_offset`` or ``o_trim_gain`` from cycle ``e+6+k``. The new
-residue is applied at the end of cycle ``e+9+k``, if the loop is live in that
-cycle, so it reaches the words offered from cycle ``e+10+k`` on, the same
-words that the new trim code reaches. A residue always moves with this delay,
-whether or not its trim code changed.
+While its enable is set, the loop owns its trim codes and residues (section
+7.2), and they keep the stored values until the interleave's first update.
+An update written at the end of cycle ``e+5+k`` puts the new trim code on
+``o_trim_offset`` or ``o_trim_gain`` from cycle ``e+7+k`` (section 3.3). The
+new residue is applied at the end of cycle ``e+10+k``, if the loop is live in
+that cycle, so it reaches the words offered from cycle ``e+11+k`` on, the
+same words that the new trim code reaches. A residue always moves with this
+delay, whether or not its trim code changed.
+
+The cycles of one update of interleave ``k`` are listed below.
+
+=============  ============================================================
+Cycle          Event
+=============  ============================================================
+``e+5+k``      Accumulator written at the end of the cycle
+``e+7+k``      New trim code on the trim output, and read by TRIM from here
+``e+10+k``     New residue applied at the end of the cycle
+``e+11+k``     First word offered with both the new code and the new residue
+=============  ============================================================
 
 9.7 Status
 ----------
@@ -1037,11 +1063,17 @@ status bit, so the trims and residues start from zero. Soft reset makes the
 calibration inactive, which abandons the open window and the unfinished part
 of a pass, and clears the stages, the settled bits, the judged windows and
 DISCARDED. It keeps the accumulators, the trim codes, the residues and any
-residue change that is waiting for its cycle. Clearing a loop's enable
-clears its stage and settled bit. The register file keeps the values that
-the loop's outputs take at the end of its last enabled cycle, including a
-trim update or residue change made in that cycle, and the loop starts again
-from those when it is enabled again.
+residue change that is waiting for its cycle, and no trim output changes
+when it starts or ends. Clearing a loop's enable clears its stage and
+settled bit. The register file keeps the trim codes and residues that the
+loop holds at the end of its last enabled cycle, including a trim update or
+residue change made in that cycle, and the loop starts again from those
+when it is enabled again. Note that a residue change still waiting for its
+cycle when the enable clears is dropped, so the residue keeps its old value
+beside the new trim code. A trim update made in the last enabled cycle
+reaches the trim output two cycles later, as in section 3.3, and the trim
+outputs then hold. Setting an enable leaves every trim output and residue
+unchanged.
 
 10. Skew estimator
 ==================
@@ -1215,7 +1247,7 @@ estimate is clamped and scaled by the loop gain ``2^-s``:
    code[k]  = ACC[k] >>> 8
 
 All accumulators take their new values together at the end of cycle
-``e+7``, so ``o_trim_delay`` carries the new codes from cycle ``e+8``, before
+``e+7``, so ``o_trim_delay`` carries the new codes from cycle ``e+9``, before
 the next window begins to count words. This write is the window's update,
 and it is dropped when SKEW_EN is clear or either reset is in force in any cycle from ``e`` to
 ``e+7``. When ``ACC[k] - step[k]`` lies outside -8192..8191, the clamped
