@@ -135,25 +135,29 @@ module gbk_cal_acc
   // ---------------------------------------------------------------------------
   // Residue delay
   // ---------------------------------------------------------------------------
-  // A residue moves TRIM_LATENCY cycles after its trim code, so that both
-  // reach the same words. Soft reset keeps the changes in flight. The line
-  // holds the accumulator's fraction, and the residue is formed on the way
-  // out to keep the scaling off the update path.
-  logic      [TRIM_LATENCY-1:0]                 pending_valid_r;
-  logic      [TRIM_LATENCY-1:0][INDEX_BITS-1:0] pending_index_r;
-  fraction_t [TRIM_LATENCY-1:0]                 pending_fraction_r;
+  // A residue moves TRIM_LATENCY cycles after its trim code reaches the port,
+  // so that both reach the same words. The register file adds a cycle
+  // between this module's trim code and the port, so the line is one stage
+  // longer than TRIM_LATENCY. Soft reset keeps the changes in flight. The
+  // line holds the accumulator's fraction, and the residue is formed on the
+  // way out to keep the scaling off the update path.
+  localparam int RES_DELAY = TRIM_LATENCY + 1;
+
+  logic      [RES_DELAY-1:0]                 pending_valid_r;
+  logic      [RES_DELAY-1:0][INDEX_BITS-1:0] pending_index_r;
+  fraction_t [RES_DELAY-1:0]                 pending_fraction_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_valid_r <= '0;
     end else begin
-      pending_valid_r <= {pending_valid_r[TRIM_LATENCY-2:0], update};
+      pending_valid_r <= {pending_valid_r[RES_DELAY-2:0], update};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    pending_index_r <= {pending_index_r[TRIM_LATENCY-2:0], i_index};
-    pending_fraction_r <= {pending_fraction_r[TRIM_LATENCY-2:0], acc_new[ACC_FRAC-1:0]};
+    pending_index_r <= {pending_index_r[RES_DELAY-2:0], i_index};
+    pending_fraction_r <= {pending_fraction_r[RES_DELAY-2:0], acc_new[ACC_FRAC-1:0]};
   end
 
   // ---------------------------------------------------------------------------
@@ -231,8 +235,8 @@ module gbk_cal_acc
     end else begin
       acc_r  <= acc_view;
       trim_r <= trim_view;
-      if (pending_valid_r[TRIM_LATENCY-1]) begin
-        res_r[pending_index_r[TRIM_LATENCY-1]] <= residue(pending_fraction_r[TRIM_LATENCY-1]);
+      if (pending_valid_r[RES_DELAY-1]) begin
+        res_r[pending_index_r[RES_DELAY-1]] <= residue(pending_fraction_r[RES_DELAY-1]);
       end
     end
   end

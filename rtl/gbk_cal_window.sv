@@ -46,10 +46,12 @@ module gbk_cal_window
 
   // Cycles after the window's last word: the pass reads interleave k in
   // cycle 5+k, writes it in cycle 7+k, and the next window restarts in
-  // cycle INTERLEAVES+7.
+  // cycle INTERLEAVES+8. The restart waits a cycle after the last write
+  // because the trim ports are registered, so the last interleave's code
+  // reaches its port in that cycle.
   localparam int READ_FIRST = 5;
   localparam int READ_LAST = READ_FIRST + INTERLEAVES - 1;
-  localparam int RESTART_AT = INTERLEAVES + 7;
+  localparam int RESTART_AT = INTERLEAVES + 8;
   localparam int AFTER_BITS = $clog2(RESTART_AT + 1);
   localparam int WAIT_BITS = $clog2(WAIT_CYCLES);
   localparam int POP_BITS = $clog2(SYMBOLS);

@@ -508,7 +508,11 @@ module gbk_regs
   // ---------------------------------------------------------------------------
   // Trims and residues
   // ---------------------------------------------------------------------------
-  // Each field sits in one byte lane, so its lane strobe decides the write
+  // The trim registers drive the trim ports and hold the codes in force. They
+  // follow a loop one cycle behind its own outputs, so a loop's trim update
+  // reaches the port a cycle later than its residue would, and the loops
+  // delay their residue changes by one more cycle to match. Each field sits
+  // in one byte lane, so its lane strobe decides the write.
   trim_t       [INTERLEAVES-1:0] trim_offset_r;
   trim_t       [INTERLEAVES-1:0] trim_gain_r;
   trim_t       [INTERLEAVES-1:0] trim_delay_r;
@@ -581,22 +585,17 @@ module gbk_regs
     end
   end
 
-  // While a loop is enabled its live values drive the outputs and the reads
-  trim_t       [INTERLEAVES-1:0] trim_offset_live;
-  trim_t       [INTERLEAVES-1:0] trim_gain_live;
-  trim_t       [INTERLEAVES-1:0] trim_delay_live;
+  // While a loop is enabled its live residues drive the correction and the
+  // reads. Residues stay inside the block, so they need no output register.
   res_offset_t [INTERLEAVES-1:0] res_offset_live;
   res_gain_t   [INTERLEAVES-1:0] res_gain_live;
 
-  assign trim_offset_live   = takes_offset ? i_cal_trim_offset : trim_offset_r;
-  assign trim_gain_live     = takes_gain ? i_cal_trim_gain : trim_gain_r;
-  assign trim_delay_live    = takes_delay ? i_cal_trim_delay : trim_delay_r;
   assign res_offset_live    = takes_offset ? i_cal_res_offset : res_offset_r;
   assign res_gain_live      = takes_gain ? i_cal_res_gain : res_gain_r;
 
-  assign o_trim_offset      = trim_offset_live;
-  assign o_trim_gain        = trim_gain_live;
-  assign o_trim_delay       = trim_delay_live;
+  assign o_trim_offset      = trim_offset_r;
+  assign o_trim_gain        = trim_gain_r;
+  assign o_trim_delay       = trim_delay_r;
   assign o_res_offset       = res_offset_live;
   assign o_res_gain         = res_gain_live;
   assign o_held_trim_offset = trim_offset_r;
@@ -778,9 +777,9 @@ module gbk_regs
     contents[REG_SEQ_STATUS][SEQ_TIMEOUT_LSB+:SEQ_PHASES] = seq_status.timed_out;
 
     // Per-interleave arrays
-    contents[REG_TRIM][TRIM_OFFSET_LSB+:TRIM_BITS] = trim_offset_live[read_ilv];
-    contents[REG_TRIM][TRIM_GAIN_LSB+:TRIM_BITS] = trim_gain_live[read_ilv];
-    contents[REG_TRIM][TRIM_DELAY_LSB+:TRIM_BITS] = trim_delay_live[read_ilv];
+    contents[REG_TRIM][TRIM_OFFSET_LSB+:TRIM_BITS] = trim_offset_r[read_ilv];
+    contents[REG_TRIM][TRIM_GAIN_LSB+:TRIM_BITS] = trim_gain_r[read_ilv];
+    contents[REG_TRIM][TRIM_DELAY_LSB+:TRIM_BITS] = trim_delay_r[read_ilv];
     contents[REG_RES][RES_OFFSET_LSB+:RES_OFFSET_BITS] = res_offset_live[read_ilv];
     contents[REG_RES][RES_GAIN_LSB+:RES_GAIN_BITS] = res_gain_live[read_ilv];
     for (int k = 0; k < INTERLEAVES; k++) begin
@@ -872,6 +871,35 @@ module gbk_regs
 
   a_no_mlse_enable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) HAS_MLSE || !shadow_r.mlse_en);
+
+  // A trim port moves only to follow its loop or a hand write
+  logic trim_write;
+
+  assign trim_write = write_id == REG_TRIM;
+
+  a_offset_trims_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !takes_offset && !trim_write |=> $stable(
+      o_trim_offset
+  ));
+
+  a_gain_trims_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !takes_gain && !trim_write |=> $stable(
+      o_trim_gain
+  ));
+
+  a_delay_trims_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !takes_delay && !trim_write |=> $stable(
+      o_trim_delay
+  ));
+
+  // At an enable the loop starts from the codes in force
+  a_offset_enable_equal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   owns_offset && !owned_offset_r |-> i_cal_trim_offset == trim_offset_r);
+
+  a_gain_enable_equal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   owns_gain && !owned_gain_r |-> i_cal_trim_gain == trim_gain_r);
 
   // No unknown value leaves the block after reset
   logic apb_known;
