@@ -145,28 +145,6 @@ module gbk_regs_apb
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Decode register
-  // ---------------------------------------------------------------------------
-  // The write side takes the decode registered in the setup phase. It is
-  // also loaded in every selected cycle of hard reset, because a transfer
-  // held by PREADY through the reset completes in the first cycle after it
-  // and must see its own address.
-  logic     setup;
-  reg_sel_t decoded;
-  reg_sel_t sel_r;
-
-  assign setup   = i_psel && !i_penable;
-  assign decoded = decode(i_paddr[APB_ADDR_BITS-1:WORD_LSB]);
-
-  always_ff @(posedge i_clk) begin
-    if (setup || (i_psel && !i_rst_n)) begin
-      sel_r <= decoded;
-    end else if (!i_rst_n) begin
-      sel_r <= '{REG_NONE, '0};
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Read decode
   // ---------------------------------------------------------------------------
   // Reads compare the address with every register and array in parallel,
@@ -188,34 +166,34 @@ module gbk_regs_apb
 
   function automatic read_hits_t read_decode(word_addr_t addr);
     read_hits_t hits;
-    hits                      = '0;
+    hits                       = '0;
 
     // Plain registers
-    hits.cfg[CFG_CTRL]        = at(addr, ADDR_CTRL);
-    hits.cfg[CFG_IRQ_ENABLE]  = at(addr, ADDR_IRQ_ENABLE);
-    hits.cfg[CFG_PI_CODE]     = at(addr, ADDR_PI_CODE);
-    hits.cfg[CFG_CAL_CTRL]    = at(addr, ADDR_CAL_CTRL);
-    hits.cfg[CFG_CAL_WINDOW]  = at(addr, ADDR_CAL_WINDOW);
-    hits.cfg[CFG_CAL_GAIN]    = at(addr, ADDR_CAL_GAIN);
-    hits.cfg[CFG_CAL_FLOOR]   = at(addr, ADDR_CAL_FLOOR);
-    hits.cfg[CFG_SKEW_GEAR]   = at(addr, ADDR_CAL_SKEW_GEAR);
-    hits.cfg[CFG_CAL_BOUND]   = at(addr, ADDR_CAL_BOUND);
-    hits.cfg[CFG_CDR_CTRL]    = at(addr, ADDR_CDR_CTRL);
-    hits.cfg[CFG_CDR_LOCK]    = at(addr, ADDR_CDR_LOCK);
-    hits.cfg[CFG_CDR_FD]      = at(addr, ADDR_CDR_FD);
-    hits.cfg[CFG_CDR_SETTLE]  = at(addr, ADDR_CDR_SETTLE);
-    hits.cfg[CFG_ADAPT_CTRL]  = at(addr, ADDR_ADAPT_CTRL);
-    hits.cfg[CFG_ADAPT_STEP]  = at(addr, ADDR_ADAPT_STEP);
-    hits.cfg[CFG_ADAPT_FLOOR] = at(addr, ADDR_ADAPT_FLOOR);
-    hits.cfg[CFG_ADAPT_TRACK] = at(addr, ADDR_ADAPT_TRACK);
-    hits.cfg[CFG_ADAPT_GEAR]  = at(addr, ADDR_ADAPT_GEAR);
+    hits.cfg[CFG_CTRL]         = at(addr, ADDR_CTRL);
+    hits.cfg[CFG_IRQ_ENABLE]   = at(addr, ADDR_IRQ_ENABLE);
+    hits.cfg[CFG_PI_CODE]      = at(addr, ADDR_PI_CODE);
+    hits.cfg[CFG_CAL_CTRL]     = at(addr, ADDR_CAL_CTRL);
+    hits.cfg[CFG_CAL_WINDOW]   = at(addr, ADDR_CAL_WINDOW);
+    hits.cfg[CFG_CAL_GAIN]     = at(addr, ADDR_CAL_GAIN);
+    hits.cfg[CFG_CAL_FLOOR]    = at(addr, ADDR_CAL_FLOOR);
+    hits.cfg[CFG_SKEW_GEAR]    = at(addr, ADDR_CAL_SKEW_GEAR);
+    hits.cfg[CFG_CAL_BOUND]    = at(addr, ADDR_CAL_BOUND);
+    hits.cfg[CFG_CDR_CTRL]     = at(addr, ADDR_CDR_CTRL);
+    hits.cfg[CFG_CDR_LOCK]     = at(addr, ADDR_CDR_LOCK);
+    hits.cfg[CFG_CDR_FD]       = at(addr, ADDR_CDR_FD);
+    hits.cfg[CFG_CDR_SETTLE]   = at(addr, ADDR_CDR_SETTLE);
+    hits.cfg[CFG_ADAPT_CTRL]   = at(addr, ADDR_ADAPT_CTRL);
+    hits.cfg[CFG_ADAPT_STEP]   = at(addr, ADDR_ADAPT_STEP);
+    hits.cfg[CFG_ADAPT_FLOOR]  = at(addr, ADDR_ADAPT_FLOOR);
+    hits.cfg[CFG_ADAPT_TRACK]  = at(addr, ADDR_ADAPT_TRACK);
+    hits.cfg[CFG_ADAPT_GEAR]   = at(addr, ADDR_ADAPT_GEAR);
     hits.cfg[CFG_ADAPT_SETTLE] = at(addr, ADDR_ADAPT_SETTLE);
-    hits.cfg[CFG_ADAPT_HOLDS] = at(addr, ADDR_ADAPT_HOLDS);
-    hits.cfg[CFG_ADAPT_BURST] = at(addr, ADDR_ADAPT_BURST);
-    hits.cfg[CFG_ADAPT_HOLD]  = at(addr, ADDR_ADAPT_HOLD);
-    hits.cfg[CFG_MON_CTRL]    = at(addr, ADDR_MON_CTRL);
-    hits.cfg[CFG_MON_LOL]     = at(addr, ADDR_MON_LOL);
-    hits.cfg[CFG_SEQ_CTRL]    = at(addr, ADDR_SEQ_CTRL);
+    hits.cfg[CFG_ADAPT_HOLDS]  = at(addr, ADDR_ADAPT_HOLDS);
+    hits.cfg[CFG_ADAPT_BURST]  = at(addr, ADDR_ADAPT_BURST);
+    hits.cfg[CFG_ADAPT_HOLD]   = at(addr, ADDR_ADAPT_HOLD);
+    hits.cfg[CFG_MON_CTRL]     = at(addr, ADDR_MON_CTRL);
+    hits.cfg[CFG_MON_LOL]      = at(addr, ADDR_MON_LOL);
+    hits.cfg[CFG_SEQ_CTRL]     = at(addr, ADDR_SEQ_CTRL);
     for (int phase = 0; phase < SEQ_PHASES; phase++) begin
       hits.cfg[CFG_SEQ_TIMEOUT+phase] =
           at(addr, ADDR_SEQ_TIMEOUT + APB_ADDR_BITS'(phase << WORD_LSB));
@@ -274,6 +252,57 @@ module gbk_regs_apb
   assign mapped       = |read_hits.id;
   assign o_read_hits  = read_hits;
   assign o_read_index = i_paddr[WORD_LSB+:REG_INDEX_BITS];
+
+  // ---------------------------------------------------------------------------
+  // Decode register
+  // ---------------------------------------------------------------------------
+  // The write side takes the select registered in the setup phase. It is
+  // encoded from the parallel hits, because the priority chain of decode()
+  // left too little of the cycle after the APB input delay. decode() stays
+  // as the reference of the assertions. The register is also loaded in every
+  // selected cycle of hard reset, because a transfer held by PREADY through
+  // the reset completes in the first cycle after it and must see its own
+  // address.
+  typedef logic [REG_INDEX_BITS-1:0] index_t;
+
+  function automatic index_t entry_of(index_t low, int count);
+    return low & index_t'((1 << $clog2(count)) - 1);
+  endfunction
+
+  function automatic reg_sel_t encode(read_hits_t hits, index_t low);
+    logic [  $bits(reg_e)-1:0] id;
+    logic [REG_INDEX_BITS-1:0] index;
+    id    = '0;
+    index = '0;
+    for (int reg_id = 1; reg_id < REG_IDS; reg_id++) begin
+      id |= {$bits(reg_e) {hits.id[reg_id]}} & $bits(reg_e)'(reg_id);
+    end
+    for (int cfg = 0; cfg < CFG_REGS; cfg++) begin
+      index |= {REG_INDEX_BITS{hits.cfg[cfg]}} & REG_INDEX_BITS'(cfg);
+    end
+    index |= {REG_INDEX_BITS{hits.id[REG_FFE_TAP]}} & entry_of(low, FFE_TAPS);
+    index |= {REG_INDEX_BITS{hits.id[REG_ACT_FFE_TAP]}} & entry_of(low, FFE_TAPS);
+    index |= {REG_INDEX_BITS{hits.id[REG_MON_HIST]}} & entry_of(low, HIST_ENTRIES);
+    index |= {REG_INDEX_BITS{hits.id[REG_TRIM]}} & entry_of(low, INTERLEAVES);
+    index |= {REG_INDEX_BITS{hits.id[REG_RES]}} & entry_of(low, INTERLEAVES);
+    index |= {REG_INDEX_BITS{hits.id[REG_CLIP]}} & entry_of(low, CLIP_WORDS_BUILT);
+    return '{reg_e'(id), index};
+  endfunction
+
+  logic     setup;
+  reg_sel_t decoded;
+  reg_sel_t sel_r;
+
+  assign setup   = i_psel && !i_penable;
+  assign decoded = encode(read_hits, i_paddr[WORD_LSB+:REG_INDEX_BITS]);
+
+  always_ff @(posedge i_clk) begin
+    if (setup || (i_psel && !i_rst_n)) begin
+      sel_r <= decoded;
+    end else if (!i_rst_n) begin
+      sel_r <= '{REG_NONE, '0};
+    end
+  end
 
   // Array fits the index and starts on a boundary of its size
   function automatic bit aligned(logic [APB_ADDR_BITS-1:0] start, int count);
@@ -410,7 +439,7 @@ module gbk_regs_apb
     for (int index = 0; index < CFG_REGS; index++) begin
       expected.cfg[index] = sel.id == REG_CFG && sel.index == REG_INDEX_BITS'(index);
     end
-    return read_decode(addr) == expected;
+    return read_decode(addr) == expected && encode(read_decode(addr), index_t'(addr)) == sel;
   endfunction
 
   initial begin : p_decodes_agree
