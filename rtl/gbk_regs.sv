@@ -101,6 +101,8 @@ module gbk_regs
   // APB front end
   // ---------------------------------------------------------------------------
   reg_sel_t                        sel;
+  reg_sel_t                        setup_sel;
+  logic                            setup_load;
   logic                            write;
   word_t                           wdata;
   word_t                           wmask;
@@ -125,6 +127,8 @@ module gbk_regs
       .o_pready     (o_pready),
       .o_pslverr    (o_pslverr),
       .o_sel        (sel),
+      .o_setup_sel  (setup_sel),
+      .o_setup_load (setup_load),
       .o_write      (write),
       .o_wdata      (wdata),
       .o_wmask      (wmask),
@@ -147,6 +151,56 @@ module gbk_regs
   assign tap_index = sel.index[TAP_INDEX_BITS-1:0];
 
   assign clear     = wdata & wmask;
+
+  // ---------------------------------------------------------------------------
+  // Single-cycle actions
+  // ---------------------------------------------------------------------------
+  // RESTART, SNAPSHOT, CLEAR and START are decoded in the setup phase, when
+  // PWRITE, PWDATA and PSTRB already hold their access-phase values, and the
+  // access phase only qualifies them. That keeps the address decode off the
+  // paths from the APB port into the units that take the actions. Like the
+  // select, they are loaded in every selected cycle of hard reset, for a
+  // transfer held through it.
+  function automatic logic setup_hits(reg_sel_t select, logic [REG_INDEX_BITS-1:0] index);
+    return select.id == REG_CFG && select.index == index;
+  endfunction
+
+  logic [ADAPT_LOOPS-1:0] restart_r;
+  logic                   snapshot_r;
+  logic                   mon_clear_r;
+  logic                   start_r;
+  logic [ADAPT_LOOPS-1:0] restart_setup;
+  logic                   snapshot_setup;
+  logic                   mon_clear_setup;
+  logic                   start_setup;
+
+  localparam logic [REG_INDEX_BITS-1:0] GEAR_INDEX = REG_INDEX_BITS'(CFG_ADAPT_GEAR);
+  localparam logic [REG_INDEX_BITS-1:0] MON_INDEX = REG_INDEX_BITS'(CFG_MON_CTRL);
+  localparam logic [REG_INDEX_BITS-1:0] SEQ_INDEX = REG_INDEX_BITS'(CFG_SEQ_CTRL);
+
+  logic gear_setup;
+  logic mon_setup;
+
+  assign gear_setup      = setup_hits(setup_sel, GEAR_INDEX);
+  assign mon_setup       = setup_hits(setup_sel, MON_INDEX) && HAS_MONITOR;
+  assign restart_setup   = gear_setup ? clear[RESTART_LSB+:ADAPT_LOOPS] : '0;
+  assign snapshot_setup  = mon_setup && clear[2];
+  assign mon_clear_setup = mon_setup && clear[3];
+  assign start_setup     = setup_hits(setup_sel, SEQ_INDEX) && clear[0];
+
+  always_ff @(posedge i_clk) begin
+    if (setup_load) begin
+      restart_r   <= restart_setup;
+      snapshot_r  <= snapshot_setup;
+      mon_clear_r <= mon_clear_setup;
+      start_r     <= start_setup;
+    end else if (!i_rst_n) begin
+      restart_r   <= '0;
+      snapshot_r  <= 1'b0;
+      mon_clear_r <= 1'b0;
+      start_r     <= 1'b0;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Plain read-write registers
@@ -332,22 +386,19 @@ module gbk_regs
     end
 
     // RESTART is a single-cycle action of an ADAPT_GEAR write
-    o_adapt_cfg.restart = write_id == REG_CFG && sel.index == REG_INDEX_BITS'(CFG_ADAPT_GEAR)
-                       ? clear[RESTART_LSB+:ADAPT_LOOPS] : '0;
+    o_adapt_cfg.restart = write ? restart_r : '0;
 
     // SNAPSHOT and CLEAR are single-cycle actions of a MON_CTRL write
     o_mon_cfg.en = mon_ctrl[0];
     o_mon_cfg.prbs_en = mon_ctrl[1];
-    o_mon_cfg.snapshot  = write_id == REG_CFG && sel.index == REG_INDEX_BITS'(CFG_MON_CTRL)
-                       && clear[2] && HAS_MONITOR;
-    o_mon_cfg.clear     = write_id == REG_CFG && sel.index == REG_INDEX_BITS'(CFG_MON_CTRL)
-                       && clear[3] && HAS_MONITOR;
+    o_mon_cfg.snapshot = write && snapshot_r;
+    o_mon_cfg.clear = write && mon_clear_r;
     o_mon_cfg.mse_log2 = mon_ctrl[11:8];
     o_mon_cfg.hist_shift = mon_ctrl[15:12];
     o_mon_cfg.lol_limit = cfg_r[CFG_MON_LOL];
 
     // START is a single-cycle action of a SEQ_CTRL write
-    o_seq_cfg.start = write_id == REG_CFG && sel.index == REG_INDEX_BITS'(CFG_SEQ_CTRL) && clear[0];
+    o_seq_cfg.start = write && start_r;
     o_seq_cfg.stop_on_timeout = seq_ctrl[1];
     o_seq_cfg.skip = seq_ctrl[SEQ_DONE_LSB+:SEQ_PHASES];
     o_seq_cfg.timeout = '0;
@@ -868,6 +919,35 @@ module gbk_regs
     && cfg_r[CFG_CAL_WINDOW][SUB_LOG2_LSB+:LOG2_BITS]
        <= cfg_r[CFG_CAL_WINDOW][WIN_LOG2_LSB+:LOG2_BITS]
   );
+
+  // The actions decoded in the setup phase are those of the access phase
+  function automatic logic access_hits(logic [REG_INDEX_BITS-1:0] index);
+    return write_id == REG_CFG && sel.index == index;
+  endfunction
+
+  logic gear_access;
+  logic mon_access;
+  logic seq_access;
+
+  assign gear_access = access_hits(GEAR_INDEX);
+  assign mon_access  = access_hits(MON_INDEX) && HAS_MONITOR;
+  assign seq_access  = access_hits(SEQ_INDEX);
+
+  a_restart_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_adapt_cfg.restart == (gear_access ? clear[RESTART_LSB+:ADAPT_LOOPS] : '0));
+
+  a_snapshot_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_mon_cfg.snapshot == (mon_access && clear[2]));
+
+  a_clear_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_mon_cfg.clear == (mon_access && clear[3]));
+
+  a_start_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_seq_cfg.start == (seq_access && clear[0]));
 
   a_no_mlse_enable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) HAS_MLSE || !shadow_r.mlse_en);

@@ -27,6 +27,8 @@ module gbk_regs_apb
 
     // Register file side
     output reg_sel_t                        o_sel,
+    output reg_sel_t                        o_setup_sel,
+    output logic                            o_setup_load,
     output logic                            o_write,
     output word_t                           o_wdata,
     output word_t                           o_wmask,
@@ -365,13 +367,15 @@ module gbk_regs_apb
     end
   end
 
-  assign o_sel     = sel_r;
-  assign o_write   = access && i_pwrite;
-  assign o_wdata   = i_pwdata;
+  assign o_sel        = sel_r;
+  assign o_setup_sel  = decoded;
+  assign o_setup_load = setup || (i_psel && !i_rst_n);
+  assign o_write      = access && i_pwrite;
+  assign o_wdata      = i_pwdata;
 
-  assign o_pready  = i_rst_n;
-  assign o_pslverr = error_r;
-  assign o_prdata  = prdata_r;
+  assign o_pready     = i_rst_n;
+  assign o_pslverr    = error_r;
+  assign o_prdata     = prdata_r;
 
   // i_pprot and the byte offset in i_paddr play no part in the decode
   logic unused;
