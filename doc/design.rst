@@ -197,22 +197,37 @@ than about ten loads. Synthesis would merge such copies, so they are kept.
 5.3 Trims, residues and ownership
 ---------------------------------
 
-A loop's outputs come from its own registers in every cycle after an enabled
-or live cycle and from the register file's stored values otherwise, and
-those registers and the accumulators load the stored values in every cycle
-in which the loop is not live. The select is a register, so the enables
-never reach the outputs in the same cycle. In the cycles in which the two
-sources differ from the ownership rule of the register file, they hold the
-same values. A loop is live only after two enabled cycles, so the register
+The trim ports are driven by the trim registers of ``gbk_regs``, which hold
+the codes in force and are also the stored values that the loops start
+from. While a loop owns its field, and in the cycle after its enable clears,
+the register takes the loop's code in every cycle. Otherwise it holds, and a
+TRIM write changes only the fields that its strobes select.
+
+A loop's own outputs come from its registers in every cycle after an enabled
+or live cycle and from the stored values otherwise, and those registers and
+the accumulators load the stored values in every cycle in which the loop is
+not live. The select is a register, so the enables never reach the outputs
+in the same cycle. At an enable the trim register therefore takes back the
+value it already holds, and at a disable it takes the loop's last code,
+which the loop shows for one more cycle. Soft reset changes neither the
+enables nor the registers. No trim port moves in any of these cycles, and
+``gbk_regs`` asserts that a port holds whenever no loop owns it and no TRIM
+write arrives. A loop is live only after two enabled cycles, so the register
 that reads the accumulator ahead of the write can take the loaded
 accumulator while the loop is not live. In those two cycles the register
 file already owns the stored values, which therefore cannot change under
 the load.
 
-A residue change waits in a four-entry delay line of interleave number and
-value, which suffices because the pass writes at most one interleave per
-cycle. Only hard reset clears it, so a soft reset in the middle of a pass
-never leaves a trim code without its residue.
+The trim register puts one cycle between a loop's update and its port. A
+residue change therefore waits in a delay line of ``TRIM_LATENCY + 1``
+entries (five) of interleave number and value, which suffices because the
+pass writes at most one interleave per cycle. Only hard reset clears it, so
+a soft reset in the middle of a pass never leaves a trim code without its
+residue. For the same reason the window after a pass restarts one cycle
+later than the pass alone would need, so that the last interleave's new
+code is on its port at the restart. Residues stay inside the block and
+reach the correction through the register file's ownership select, which is
+timed as an internal path.
 
 5.4 Choice of the schedule
 --------------------------
@@ -1003,3 +1018,32 @@ which the constraints give 40 % of the period as an output. The first path
 needs the adaptation update registered once more before it reaches the
 coefficient bank, which moves the update cycle of the specification by one
 and was not done in this release.
+
+13. Output ports
+================
+
+Every output port of ``gbk_top`` is driven straight by a flip-flop, so that
+the neighbouring blocks get the whole of their share of the period, with one
+exception. ``o_pready`` is ``i_rst_n`` itself, because the datasheet requires
+it low in the first cycle of a hard reset, which a register could only show
+a cycle later. It has no logic between the two ports. The flip-flop behind
+each port is listed below.
+
+=================  ==============================  ==============  ==========================================
+Port               Flip-flop                       Module          Note
+=================  ==============================  ==============  ==========================================
+o_trim_offset      ``trim_offset_r``               gbk_regs        Codes in force, section 5.3
+o_trim_gain        ``trim_gain_r``                 gbk_regs        Codes in force, section 5.3
+o_trim_delay       ``trim_delay_r``                gbk_regs        Codes in force, section 5.3
+o_pi_code          ``phase_r``, top seven bits     gbk_cdr_loop    Section 9
+o_sym_valid        ``valid_r``                     gbk_symout
+o_sym_data         ``data_r``                      gbk_symout      Cleared when the word is not valid
+o_prdata           ``prdata_r``                    gbk_regs_apb    Registered at the end of the setup cycle
+o_pslverr          ``error_r``                     gbk_regs_apb    Registered at the end of the setup cycle
+o_pready           none, ``i_rst_n``               gbk_regs_apb    Low in every cycle of a hard reset
+o_irq              ``irq_r``                       gbk_regs        OR of the enabled causes, registered
+=================  ==============================  ==============  ==========================================
+
+In the current RTL ``gbk_cdr`` still selects the PI_CODE register of
+``gbk_regs`` onto ``o_pi_code`` while CDR_CTRL.EN is clear, so that port is
+a two-way select of two flip-flops rather than the phase register alone.
