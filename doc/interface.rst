@@ -415,9 +415,9 @@ Trim codes and fine residues                Kept
 
 Words offered while soft reset is in force are discarded. APB stays
 available, and a commit made during soft reset is applied as usual, so it
-reaches the first words offered after the soft reset ends. The trim outputs
-hold their codes through a soft reset and do not change when it starts or
-ends (section 3.3).
+reaches the first words offered after the soft reset ends. A soft reset
+changes no trim code. A trim update that a loop wrote before the soft reset
+still reaches its output two cycles after the write (section 3.3).
 
 6.3 Words and resets
 --------------------
