@@ -1287,10 +1287,15 @@ ends only after two accepted windows in a row are below the bound, or on
 its timeout, which counts cycles whether or not windows are accepted.
 
 While SKEW_EN is set the estimator drives the delay codes and the register
-file stores them (section 7.2). In every cycle in which SKEW_EN is clear,
-the estimator's delay codes equal the stored TRIM values, and at the end of
-that cycle every ``ACC[k]`` is loaded with 256 times its stored code, so the
-estimator starts from the stored codes when it is enabled.
+file stores them (section 7.2). The estimator's delay codes equal the stored
+TRIM values in the first cycle in which SKEW_EN is set and in every cycle in
+which it is clear, except the first cycle after it clears, which still shows
+the accumulators so that an update of the last enabled cycle is stored. At
+the end of every cycle in which SKEW_EN is clear, and of the first cycle in
+which it is set, every ``ACC[k]`` is loaded with 256 times its stored code.
+The estimator therefore starts from the stored codes, including a TRIM write
+that completed in the cycle before SKEW_EN was set, and no delay code on
+``o_trim_delay`` changes when SKEW_EN is set or cleared.
 
 Hard reset clears the accumulators, the sums, the update count and every
 status bit. Soft reset clears the sums, the solution in flight, the update

@@ -51,8 +51,26 @@ module gbk_cal_skew
   // Enables
   // ---------------------------------------------------------------------------
   logic run;
+  logic enabled_r;
+  logic follow;
 
   assign run = i_cfg.skew_en && !i_soft_rst;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enabled_r <= 1'b0;
+    end else begin
+      enabled_r <= i_cfg.skew_en;
+    end
+  end
+
+  // The accumulators load the stored codes while SKEW_EN is clear and in its
+  // first set cycle, and that first cycle drives the stored codes, so a TRIM
+  // write completed just before the enable is kept. The cycle after SKEW_EN
+  // clears still drives the accumulators, so an update of the last enabled
+  // cycle is handed over. The stored codes come from the register file's
+  // trim registers, so driving them back here makes no loop.
+  assign follow = !i_cfg.skew_en || !enabled_r;
 
   // Window settings reach this unit through i_win_log2
   logic unused_cfg;
@@ -228,7 +246,7 @@ module gbk_cal_skew
 
   always_comb begin
     for (int k = 0; k < INTERLEAVES; k++) begin
-      code[k] = trim_t'(acc_r[k] >>> SKEW_ACC_FRAC);
+      code[k] = enabled_r ? trim_t'(acc_r[k] >>> SKEW_ACC_FRAC) : i_trim_delay[k];
       moved[k] = skew_step_t'(acc_r[k]) - step[k];
       clamped_low[k] = moved[k] < skew_step_t'(SKEW_ACC_MIN);
       clamped_high[k] = moved[k] > skew_step_t'(SKEW_ACC_MAX);
@@ -246,8 +264,7 @@ module gbk_cal_skew
   // ---------------------------------------------------------------------------
   // Delay codes and status
   // ---------------------------------------------------------------------------
-  // While disabled the accumulators follow the stored codes, so enabling
-  // starts from them. Soft reset keeps them.
+  // Soft reset keeps the accumulators
   logic below_prev_r;
   logic settled_r;
   logic saturated_r;
@@ -257,7 +274,7 @@ module gbk_cal_skew
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       acc_r <= '0;
-    end else if (!i_cfg.skew_en) begin
+    end else if (follow) begin
       for (int k = 0; k < INTERLEAVES; k++) begin
         acc_r[k] <= {i_trim_delay[k], {SKEW_ACC_FRAC{1'b0}}};
       end
