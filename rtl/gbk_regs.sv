@@ -219,6 +219,22 @@ module gbk_regs
   assign owns_delay   = cfg_r[CFG_CAL_CTRL][CAL_SKEW_EN_BIT];
   assign owns_pi_code = cfg_r[CFG_CDR_CTRL][CDR_EN_BIT];
 
+  // PI_CODE takes the live code for one more cycle after the CDR is disabled,
+  // because the CDR holds its phase in that cycle and loads PI_CODE only from
+  // the next, so the last phase update is handed over.
+  logic owned_pi_code_r;
+  logic takes_pi_code;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owned_pi_code_r <= 1'b0;
+    end else begin
+      owned_pi_code_r <= owns_pi_code;
+    end
+  end
+
+  assign takes_pi_code = owns_pi_code || owned_pi_code_r;
+
   // Freeze bits of ADAPT_CTRL, in the order of the adaptation loops
   localparam int FREEZE_BITS[ADAPT_LOOPS] = '{8, 11, 12, 13};
 
@@ -227,7 +243,7 @@ module gbk_regs
     for (int index = 0; index < CFG_REGS; index++) begin
       cfg_locked[index] = '0;
     end
-    cfg_locked[CFG_PI_CODE]                   = {APB_DATA_BITS{owns_pi_code}};
+    cfg_locked[CFG_PI_CODE]                   = {APB_DATA_BITS{takes_pi_code}};
     cfg_locked[CFG_CAL_CTRL][CAL_OFS_EN_BIT]  = i_seq_drive.busy;
     cfg_locked[CFG_CAL_CTRL][CAL_GAIN_EN_BIT] = i_seq_drive.busy;
     cfg_locked[CFG_CAL_CTRL][CAL_SKEW_EN_BIT] = i_seq_drive.busy;
@@ -273,7 +289,7 @@ module gbk_regs
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
           value_r <= SPEC.reset;
-        end else if (index == CFG_PI_CODE && owns_pi_code) begin
+        end else if (index == CFG_PI_CODE && takes_pi_code) begin
           value_r <= word_t'(i_pi_code_live);
         end else if (i_seq_drive.busy) begin
           value_r <= (written & ~cfg_locked[index]) | (cfg_driven[index] & cfg_locked[index]);
