@@ -229,6 +229,15 @@ code is on its port at the restart. Residues stay inside the block and
 reach the correction through the register file's ownership select, which is
 timed as an internal path.
 
+The skew estimator has no live delay of its own, so it drives the stored
+codes in its first enabled cycle and loads its accumulators from them at the
+end of that cycle, as it does in every disabled cycle. A TRIM write that
+completed just before the enable is therefore kept. The stored codes come
+from the trim registers, so this path back into the estimator makes no
+combinational loop. The PI_CODE register follows the same pattern for the
+CDR: it takes the live code for one cycle after CDR_CTRL.EN clears, while
+the CDR holds its phase, so the last phase update is handed over.
+
 5.4 Choice of the schedule
 --------------------------
 
