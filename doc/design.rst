@@ -1051,7 +1051,3 @@ o_pslverr          ``error_r``                     gbk_regs_apb    Registered at
 o_pready           none, ``i_rst_n``               gbk_regs_apb    Low in every cycle of a hard reset
 o_irq              ``irq_r``                       gbk_regs        OR of the enabled causes, registered
 =================  ==============================  ==============  ==========================================
-
-In the current RTL ``gbk_cdr`` still selects the PI_CODE register of
-``gbk_regs`` onto ``o_pi_code`` while CDR_CTRL.EN is clear, so that port is
-a two-way select of two flip-flops rather than the phase register alone.
