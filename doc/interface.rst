@@ -79,10 +79,9 @@ o_irq              out    1       Interrupt, active high
 Trim fields are packed with interleave ``k`` in bits ``[6k+5:6k]``.
 
 Every output port is driven straight by a flip-flop of the block, with no
-logic between the flip-flop and the port, except ``o_pready``. It is
-``i_rst_n`` itself, because it must be low in every cycle of a hard reset,
-including the first (section 6.1). ``o_pi_code`` is the top seven bits of
-the CDR's phase register (section 11).
+logic between the flip-flop and the port. ``o_pi_code`` is the top seven
+bits of the CDR's phase register (section 11), and ``o_pready`` is a
+register that a hard reset clears (section 6.1).
 
 2.2 ADC word
 ------------
@@ -110,8 +109,9 @@ time order as the input word. Each symbol is the Gray-decoded PAM4 symbol
 2.4 APB4
 --------
 
-The APB4 port is a zero-wait-state slave. Outside hard reset ``o_pready`` is
-high in every access phase. ``i_paddr[1:0]`` and ``i_pprot`` are ignored. For
+The APB4 port is a zero-wait-state slave. ``o_pready`` is high in every
+access phase, except from the second cycle of a hard reset to the first
+cycle after it (section 6.1). ``i_paddr[1:0]`` and ``i_pprot`` are ignored. For
 writes, a byte lane whose strobe is low is left unchanged, including
 write-one-to-clear and command fields. Strobes are ignored for reads.
 
@@ -146,9 +146,14 @@ Write whose access phase completes in cycle ``t``,  The read returns the written
 then a read of the same register with ``s = t+1``   strobes with the old contents
 Event that changes a status bit at the end of       The read misses it, and the next read returns it
 cycle ``s``
-Hard reset in any cycle from ``s`` to the access    The access phase is held while ``i_rst_n`` is low and
-phase, or a setup phase in a reset cycle            completes in the first cycle after the reset (section 6.1).
-                                                    A read returns the reset value of its register
+Hard reset whose first cycle is the access phase    The transfer completes in cycle ``s+1``, because
+``s+1``                                             ``o_pready`` is still high. A read returns the contents
+                                                    of cycle ``s``. A write has no lasting effect, because
+                                                    the reset returns every register to its reset value
+                                                    at the end of that cycle
+Hard reset in force in cycle ``s``, so that the     The access phase is held while ``o_pready`` is low and
+setup phase is in a reset cycle                     completes in the second cycle after the reset (section
+                                                    6.1). A read returns the reset value of its register
                                                     (section 8), however long the reset. A write is applied
                                                     to the reset contents
 Soft reset coming into force in cycle ``s``         The read returns the contents of cycle ``s``, before the
@@ -382,12 +387,17 @@ high in cycle ``w+1`` when some bit is set and enabled in cycle ``w``.
 6.1 Hard reset
 --------------
 
-``i_rst_n`` is a synchronous active-low reset of the whole block. While it is
-low, ``o_pready`` is low, so no APB transfer completes, and words on the ADC
-port are discarded. The APB master need not be reset with the block. A
-transfer whose access phase is held by ``o_pready`` through a hard reset
-completes normally, with its own address and data, in the first cycle after
-the reset ends. Every register, shadow and active coefficient set, trim
+``i_rst_n`` is a synchronous active-low reset of the whole block, and it
+takes effect at the end of each cycle in which it is low. ``o_pready`` is a
+register that the reset clears, so it is low from the second cycle with
+``i_rst_n`` low to the first cycle with ``i_rst_n`` high, and high again from
+the second cycle after the reset ends. An access phase in the first cycle of
+a reset therefore completes, with the outcome given in section 2.4, and no
+other transfer completes while the reset is in force. Words on the ADC port
+are discarded while ``i_rst_n`` is low. The APB master need not be reset
+with the block. A transfer whose access phase is held by ``o_pready``
+through a hard reset completes normally, with its own address and data, in
+the second cycle after the reset ends. Every register, shadow and active coefficient set, trim
 code, residue, counter and loop returns to its reset value. The first cycle
 with ``i_rst_n`` high accepts an APB setup phase and a valid ADC word.
 
