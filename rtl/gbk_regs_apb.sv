@@ -329,26 +329,49 @@ module gbk_regs_apb
   end
 
   // ---------------------------------------------------------------------------
+  // Ready
+  // ---------------------------------------------------------------------------
+  // PREADY is a register, so it is low from the second cycle of a hard reset
+  // to the first cycle after it. An access phase in the first reset cycle
+  // still completes, and the reset then clears whatever it wrote. An access
+  // phase held through the reset completes in the second cycle after it.
+  logic ready_r;
+  logic waiting;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r <= 1'b0;
+    end else begin
+      ready_r <= 1'b1;
+    end
+  end
+
+  assign waiting = i_psel && i_penable && !ready_r;
+
+  // ---------------------------------------------------------------------------
   // Read response
   // ---------------------------------------------------------------------------
   // The read mux runs on the setup-phase decode and its result is registered
   // at the end of the setup cycle, so PRDATA and PSLVERR leave flip-flops in
   // the access phase. In a selected reset cycle the response is the reset
-  // contents of the register, which a transfer held through the reset returns
-  // in the first cycle after it, whatever the length of the reset. Both read
-  // data inputs are zero for an unmapped address, so mapped gates only the
-  // error and stays off the data path.
+  // contents of the register, and it is held while the access phase waits,
+  // so a transfer held through the reset returns it whatever the length of
+  // the reset. Both read data inputs are zero for an unmapped address, so
+  // mapped gates only the error and stays off the data path.
   word_t prdata_r;
   logic  error_r;
+  logic  reset_request;
+
+  assign reset_request = i_psel && !(i_penable && ready_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      prdata_r <= (i_psel && !i_pwrite) ? i_reset_rdata : '0;
-      error_r  <= i_psel && !mapped;
+      prdata_r <= (reset_request && !i_pwrite) ? i_reset_rdata : '0;
+      error_r  <= reset_request && !mapped;
     end else if (setup) begin
       prdata_r <= !i_pwrite ? i_rdata : '0;
       error_r  <= !mapped;
-    end else begin
+    end else if (!waiting) begin
       prdata_r <= '0;
       error_r  <= 1'b0;
     end
@@ -359,7 +382,7 @@ module gbk_regs_apb
   // ---------------------------------------------------------------------------
   logic access;
 
-  assign access = i_rst_n && i_psel && i_penable;
+  assign access = i_rst_n && i_psel && i_penable && ready_r;
 
   always_comb begin
     for (int lane = 0; lane < APB_DATA_BITS / 8; lane++) begin
@@ -373,7 +396,7 @@ module gbk_regs_apb
   assign o_write      = access && i_pwrite;
   assign o_wdata      = i_pwdata;
 
-  assign o_pready     = i_rst_n;
+  assign o_pready     = ready_r;
   assign o_pslverr    = error_r;
   assign o_prdata     = prdata_r;
 
@@ -406,7 +429,7 @@ module gbk_regs_apb
   cover property (@(posedge i_clk) disable iff (!i_rst_n) setup ##1 !i_psel);
 
   a_one_access_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) access_phase |=> !i_penable);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access_phase && o_pready |=> !i_penable);
 
   // Request held from setup through access
   a_address_stable :
@@ -468,7 +491,7 @@ module gbk_regs_apb
   word_t held_rdata;
 
   always_ff @(posedge i_clk) begin
-    responded    <= i_psel && !(i_penable && i_rst_n);
+    responded    <= i_psel && !(i_penable && o_pready);
     read_setup   <= setup && i_rst_n && !i_pwrite && mapped;
     read_held    <= held && !i_pwrite && mapped;
     was_unmapped <= !mapped;
@@ -476,8 +499,12 @@ module gbk_regs_apb
     held_rdata   <= i_reset_rdata;
   end
 
-  a_not_ready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_pready);
+  // PREADY follows the reset of the cycle before
+  a_not_ready_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_pready);
+
+  a_ready_outside_reset :
+  assert property (@(posedge i_clk) i_rst_n |=> o_pready);
 
   a_write_no_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write_phase |-> o_prdata == '0);
