@@ -1031,11 +1031,14 @@ and was not done in this release.
 ================
 
 Every output port of ``gbk_top`` is driven straight by a flip-flop, so that
-the neighbouring blocks get the whole of their share of the period, with one
-exception. ``o_pready`` is ``i_rst_n`` itself, because the datasheet requires
-it low in the first cycle of a hard reset, which a register could only show
-a cycle later. It has no logic between the two ports. The flip-flop behind
-each port is listed below.
+the neighbouring blocks get the whole of their share of the period. Because
+``o_pready`` is a register, it cannot fall in the first cycle of a hard
+reset. An access phase in that cycle completes, and its write is not applied
+(the access qualifier includes ``i_rst_n``), which matches the reset that
+clears every register at the end of the cycle. The ready register is clear
+in the first cycle after the reset, so a transfer held through the reset
+completes in the second, and the read response registers hold while it
+waits. The flip-flop behind each port is listed below.
 
 =================  ==============================  ==============  ==========================================
 Port               Flip-flop                       Module          Note
@@ -1048,6 +1051,6 @@ o_sym_valid        ``valid_r``                     gbk_symout
 o_sym_data         ``data_r``                      gbk_symout      Cleared when the word is not valid
 o_prdata           ``prdata_r``                    gbk_regs_apb    Registered at the end of the setup cycle
 o_pslverr          ``error_r``                     gbk_regs_apb    Registered at the end of the setup cycle
-o_pready           none, ``i_rst_n``               gbk_regs_apb    Low in every cycle of a hard reset
+o_pready           ``ready_r``                     gbk_regs_apb    Cleared by hard reset, set in the next cycle
 o_irq              ``irq_r``                       gbk_regs        OR of the enabled causes, registered
 =================  ==============================  ==============  ==========================================
