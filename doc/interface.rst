@@ -78,6 +78,11 @@ o_irq              out    1       Interrupt, active high
 
 Trim fields are packed with interleave ``k`` in bits ``[6k+5:6k]``.
 
+Every output port is driven straight by a flip-flop of the block, with no
+logic between the flip-flop and the port. ``o_pi_code`` is the top seven
+bits of the CDR's phase register (section 11), and ``o_pready`` is a
+register that a hard reset clears (section 6.1).
+
 2.2 ADC word
 ------------
 
@@ -104,8 +109,9 @@ time order as the input word. Each symbol is the Gray-decoded PAM4 symbol
 2.4 APB4
 --------
 
-The APB4 port is a zero-wait-state slave. Outside hard reset ``o_pready`` is
-high in every access phase. ``i_paddr[1:0]`` and ``i_pprot`` are ignored. For
+The APB4 port is a zero-wait-state slave. ``o_pready`` is high in every
+access phase, except from the second cycle of a hard reset to the first
+cycle after it (section 6.1). ``i_paddr[1:0]`` and ``i_pprot`` are ignored. For
 writes, a byte lane whose strobe is low is left unchanged, including
 write-one-to-clear and command fields. Strobes are ignored for reads.
 
@@ -140,9 +146,14 @@ Write whose access phase completes in cycle ``t``,  The read returns the written
 then a read of the same register with ``s = t+1``   strobes with the old contents
 Event that changes a status bit at the end of       The read misses it, and the next read returns it
 cycle ``s``
-Hard reset in any cycle from ``s`` to the access    The access phase is held while ``i_rst_n`` is low and
-phase, or a setup phase in a reset cycle            completes in the first cycle after the reset (section 6.1).
-                                                    A read returns the reset value of its register
+Hard reset whose first cycle is the access phase    The transfer completes in cycle ``s+1``, because
+``s+1``                                             ``o_pready`` is still high. A read returns the contents
+                                                    of cycle ``s``. A write has no lasting effect, because
+                                                    the reset returns every register to its reset value
+                                                    at the end of that cycle
+Hard reset in force in cycle ``s``, so that the     The access phase is held while ``o_pready`` is low and
+setup phase is in a reset cycle                     completes in the second cycle after the reset (section
+                                                    6.1). A read returns the reset value of its register
                                                     (section 8), however long the reset. A write is applied
                                                     to the reset contents
 Soft reset coming into force in cycle ``s``         The read returns the contents of cycle ``s``, before the
@@ -214,6 +225,15 @@ Offset    Input shifted by +0.25 v LSB                          +-8 LSB
 Gain      Gain multiplied by (1 + 0.005 v)                      +-16 %
 Delay     Sampling instant moved later by 0.15 v ps             +-4.8 ps
 ========  ====================================================  ==============
+
+Each trim output is a register that holds the code in force. A code that a
+calibration loop writes at the end of cycle ``c`` is on its output from cycle
+``c+2``, and a TRIM write whose access phase completes in cycle ``t`` is on
+its output from cycle ``t+1`` (section 5.2). Apart from a hard reset, which
+clears every code, a trim output changes at no other time. In particular, no
+trim output changes in the cycle in which a loop is enabled or disabled or a
+soft reset starts or ends, and a TRIM write changes only the fields that its
+strobes select, of its own interleave.
 
 A trim code that is on its output in cycle ``u`` reaches the samples of the
 words offered from cycle ``u + TRIM_LATENCY`` on. A PI code that is on
@@ -367,12 +387,17 @@ high in cycle ``w+1`` when some bit is set and enabled in cycle ``w``.
 6.1 Hard reset
 --------------
 
-``i_rst_n`` is a synchronous active-low reset of the whole block. While it is
-low, ``o_pready`` is low, so no APB transfer completes, and words on the ADC
-port are discarded. The APB master need not be reset with the block. A
-transfer whose access phase is held by ``o_pready`` through a hard reset
-completes normally, with its own address and data, in the first cycle after
-the reset ends. Every register, shadow and active coefficient set, trim
+``i_rst_n`` is a synchronous active-low reset of the whole block, and it
+takes effect at the end of each cycle in which it is low. ``o_pready`` is a
+register that the reset clears, so it is low from the second cycle with
+``i_rst_n`` low to the first cycle with ``i_rst_n`` high, and high again from
+the second cycle after the reset ends. An access phase in the first cycle of
+a reset therefore completes, with the outcome given in section 2.4, and no
+other transfer completes while the reset is in force. Words on the ADC port
+are discarded while ``i_rst_n`` is low. The APB master need not be reset
+with the block. A transfer whose access phase is held by ``o_pready``
+through a hard reset completes normally, with its own address and data, in
+the second cycle after the reset ends. Every register, shadow and active coefficient set, trim
 code, residue, counter and loop returns to its reset value. The first cycle
 with ``i_rst_n`` high accepts an APB setup phase and a valid ADC word.
 
@@ -400,7 +425,9 @@ Trim codes and fine residues                Kept
 
 Words offered while soft reset is in force are discarded. APB stays
 available, and a commit made during soft reset is applied as usual, so it
-reaches the first words offered after the soft reset ends.
+reaches the first words offered after the soft reset ends. A soft reset
+changes no trim code. A trim update that a loop wrote before the soft reset
+still reaches its output two cycles after the write (section 3.3).
 
 6.3 Words and resets
 --------------------
@@ -570,8 +597,8 @@ ACT_MODE.
 
 The calibration registers and per-interleave arrays are listed below. The
 estimators own a trim or residue field while their enable is set (section
-7.2). TRIM and RES read the live values that drive the trim outputs and the
-correction.
+7.2). TRIM reads the codes on the trim outputs, and RES reads the residues
+that the correction applies.
 
 =======  ==============  ======  ======  =======  =====================================================
 Addr     Register        Bits    Access  Reset    Field
@@ -813,7 +840,7 @@ word.
 Let ``c`` be the cycle in which the window's last word reaches the
 estimators. The window closes in cycle ``e = c+2``, the update pass of
 section 9.5 runs in cycles ``e+3`` to ``e+I+4``, and the next window begins
-with a restart in cycle ``e+I+5``. A restart also happens whenever the
+with a restart in cycle ``e+I+6``. A restart also happens whenever the
 calibration becomes active again, and a cycle in which it is not active
 abandons the open window and any update pass that has not finished. The
 timing of windows depends on the valid words and the resets only, never on
@@ -963,24 +990,35 @@ One trim step is 16 offset residue steps, exactly, and 20.48 gain residue
 steps, which the factor 41/8192 approximates to within 0.1 %.
 
 A loop is live in a cycle when its enable (CAL_CTRL.OFS_EN or GAIN_EN) is set
-in that cycle and in the two before. While its enable is set, the loop drives
-its trim codes and residues and the register file stores them (section 7.2).
-In every cycle in which the loop is not live, its outputs equal the stored
-values, and at the end of that cycle its output registers and accumulators
-are loaded from them:
+in that cycle and in the two before. The stored values of a loop are the
+codes on its trim outputs and the residues in its RES fields. In every cycle
+in which the loop is not live, its accumulators are loaded from them at the
+end of the cycle:
 
 .. code-block:: text
 
    ACC_O = clamp(trim * 4096 + res * 256, -2^17, 2^17 - 1)
    ACC_G = clamp(trim * 4096 + res * 200, -2^17, 2^17 - 1)
 
-The outputs therefore keep the stored values until the interleave's first
-update. An update written at the end of cycle ``e+5+k`` puts the new trim
-code on ``o_trim_offset`` or ``o_trim_gain`` from cycle ``e+6+k``. The new
-residue is applied at the end of cycle ``e+9+k``, if the loop is live in that
-cycle, so it reaches the words offered from cycle ``e+10+k`` on, the same
-words that the new trim code reaches. A residue always moves with this delay,
-whether or not its trim code changed.
+While its enable is set, the loop owns its trim codes and residues (section
+7.2), and they keep the stored values until the interleave's first update.
+An update written at the end of cycle ``e+5+k`` puts the new trim code on
+``o_trim_offset`` or ``o_trim_gain`` from cycle ``e+7+k`` (section 3.3). The
+new residue is applied at the end of cycle ``e+10+k``, if the loop is live in
+that cycle, so it reaches the words offered from cycle ``e+11+k`` on, the
+same words that the new trim code reaches. A residue always moves with this
+delay, whether or not its trim code changed.
+
+The cycles of one update of interleave ``k`` are listed below.
+
+=============  ============================================================
+Cycle          Event
+=============  ============================================================
+``e+5+k``      Accumulator written at the end of the cycle
+``e+7+k``      New trim code on the trim output, and read by TRIM from here
+``e+10+k``     New residue applied at the end of the cycle
+``e+11+k``     First word offered with both the new code and the new residue
+=============  ============================================================
 
 9.7 Status
 ----------
@@ -1044,11 +1082,17 @@ status bit, so the trims and residues start from zero. Soft reset makes the
 calibration inactive, which abandons the open window and the unfinished part
 of a pass, and clears the stages, the settled bits, the judged windows and
 DISCARDED. It keeps the accumulators, the trim codes, the residues and any
-residue change that is waiting for its cycle. Clearing a loop's enable
-clears its stage and settled bit. The register file keeps the values that
-the loop's outputs take at the end of its last enabled cycle, including a
-trim update or residue change made in that cycle, and the loop starts again
-from those when it is enabled again.
+residue change that is waiting for its cycle, and no trim output changes
+when it starts or ends. Clearing a loop's enable clears its stage and
+settled bit. The register file keeps the trim codes and residues that the
+loop holds at the end of its last enabled cycle, including a trim update or
+residue change made in that cycle, and the loop starts again from those
+when it is enabled again. Note that a residue change still waiting for its
+cycle when the enable clears is dropped, so the residue keeps its old value
+beside the new trim code. A trim update made in the last enabled cycle
+reaches the trim output two cycles later, as in section 3.3, and the trim
+outputs then hold. Setting an enable leaves every trim output and residue
+unchanged.
 
 10. Skew estimator
 ==================
@@ -1260,10 +1304,15 @@ ends only after two accepted windows in a row are below the bound, or on
 its timeout, which counts cycles whether or not windows are accepted.
 
 While SKEW_EN is set the estimator drives the delay codes and the register
-file stores them (section 7.2). In every cycle in which SKEW_EN is clear,
-the estimator's delay codes equal the stored TRIM values, and at the end of
-that cycle every ``ACC[k]`` is loaded with 256 times its stored code, so the
-estimator starts from the stored codes when it is enabled.
+file stores them (section 7.2). The estimator's delay codes equal the stored
+TRIM values in the first cycle in which SKEW_EN is set and in every cycle in
+which it is clear, except the first cycle after it clears, which still shows
+the accumulators so that an update of the last enabled cycle is stored. At
+the end of every cycle in which SKEW_EN is clear, and of the first cycle in
+which it is set, every ``ACC[k]`` is loaded with 256 times its stored code.
+The estimator therefore starts from the stored codes, including a TRIM write
+that completed in the cycle before SKEW_EN was set, and no delay code on
+``o_trim_delay`` changes when SKEW_EN is set or cleared.
 
 Hard reset clears the accumulators, the sums, the update count and every
 status bit. Soft reset clears the sums, the solution in flight, the update

@@ -101,6 +101,8 @@ module gbk_regs
   // APB front end
   // ---------------------------------------------------------------------------
   reg_sel_t                        sel;
+  reg_sel_t                        setup_sel;
+  logic                            setup_load;
   logic                            write;
   word_t                           wdata;
   word_t                           wmask;
@@ -125,6 +127,8 @@ module gbk_regs
       .o_pready     (o_pready),
       .o_pslverr    (o_pslverr),
       .o_sel        (sel),
+      .o_setup_sel  (setup_sel),
+      .o_setup_load (setup_load),
       .o_write      (write),
       .o_wdata      (wdata),
       .o_wmask      (wmask),
@@ -149,6 +153,56 @@ module gbk_regs
   assign clear     = wdata & wmask;
 
   // ---------------------------------------------------------------------------
+  // Single-cycle actions
+  // ---------------------------------------------------------------------------
+  // RESTART, SNAPSHOT, CLEAR and START are decoded in the setup phase, when
+  // PWRITE, PWDATA and PSTRB already hold their access-phase values, and the
+  // access phase only qualifies them. That keeps the address decode off the
+  // paths from the APB port into the units that take the actions. Like the
+  // select, they are loaded in every selected cycle of hard reset, for a
+  // transfer held through it.
+  function automatic logic setup_hits(reg_sel_t select, logic [REG_INDEX_BITS-1:0] index);
+    return select.id == REG_CFG && select.index == index;
+  endfunction
+
+  logic [ADAPT_LOOPS-1:0] restart_r;
+  logic                   snapshot_r;
+  logic                   mon_clear_r;
+  logic                   start_r;
+  logic [ADAPT_LOOPS-1:0] restart_setup;
+  logic                   snapshot_setup;
+  logic                   mon_clear_setup;
+  logic                   start_setup;
+
+  localparam logic [REG_INDEX_BITS-1:0] GEAR_INDEX = REG_INDEX_BITS'(CFG_ADAPT_GEAR);
+  localparam logic [REG_INDEX_BITS-1:0] MON_INDEX = REG_INDEX_BITS'(CFG_MON_CTRL);
+  localparam logic [REG_INDEX_BITS-1:0] SEQ_INDEX = REG_INDEX_BITS'(CFG_SEQ_CTRL);
+
+  logic gear_setup;
+  logic mon_setup;
+
+  assign gear_setup      = setup_hits(setup_sel, GEAR_INDEX);
+  assign mon_setup       = setup_hits(setup_sel, MON_INDEX) && HAS_MONITOR;
+  assign restart_setup   = gear_setup ? clear[RESTART_LSB+:ADAPT_LOOPS] : '0;
+  assign snapshot_setup  = mon_setup && clear[2];
+  assign mon_clear_setup = mon_setup && clear[3];
+  assign start_setup     = setup_hits(setup_sel, SEQ_INDEX) && clear[0];
+
+  always_ff @(posedge i_clk) begin
+    if (setup_load) begin
+      restart_r   <= restart_setup;
+      snapshot_r  <= snapshot_setup;
+      mon_clear_r <= mon_clear_setup;
+      start_r     <= start_setup;
+    end else if (!i_rst_n) begin
+      restart_r   <= '0;
+      snapshot_r  <= 1'b0;
+      mon_clear_r <= 1'b0;
+      start_r     <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Plain read-write registers
   // ---------------------------------------------------------------------------
   word_t cfg_r        [CFG_REGS];
@@ -165,6 +219,22 @@ module gbk_regs
   assign owns_delay   = cfg_r[CFG_CAL_CTRL][CAL_SKEW_EN_BIT];
   assign owns_pi_code = cfg_r[CFG_CDR_CTRL][CDR_EN_BIT];
 
+  // PI_CODE takes the live code for one more cycle after the CDR is disabled,
+  // because the CDR holds its phase in that cycle and loads PI_CODE only from
+  // the next, so the last phase update is handed over.
+  logic owned_pi_code_r;
+  logic takes_pi_code;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owned_pi_code_r <= 1'b0;
+    end else begin
+      owned_pi_code_r <= owns_pi_code;
+    end
+  end
+
+  assign takes_pi_code = owns_pi_code || owned_pi_code_r;
+
   // Freeze bits of ADAPT_CTRL, in the order of the adaptation loops
   localparam int FREEZE_BITS[ADAPT_LOOPS] = '{8, 11, 12, 13};
 
@@ -173,7 +243,7 @@ module gbk_regs
     for (int index = 0; index < CFG_REGS; index++) begin
       cfg_locked[index] = '0;
     end
-    cfg_locked[CFG_PI_CODE]                   = {APB_DATA_BITS{owns_pi_code}};
+    cfg_locked[CFG_PI_CODE]                   = {APB_DATA_BITS{takes_pi_code}};
     cfg_locked[CFG_CAL_CTRL][CAL_OFS_EN_BIT]  = i_seq_drive.busy;
     cfg_locked[CFG_CAL_CTRL][CAL_GAIN_EN_BIT] = i_seq_drive.busy;
     cfg_locked[CFG_CAL_CTRL][CAL_SKEW_EN_BIT] = i_seq_drive.busy;
@@ -219,7 +289,7 @@ module gbk_regs
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
           value_r <= SPEC.reset;
-        end else if (index == CFG_PI_CODE && owns_pi_code) begin
+        end else if (index == CFG_PI_CODE && takes_pi_code) begin
           value_r <= word_t'(i_pi_code_live);
         end else if (i_seq_drive.busy) begin
           value_r <= (written & ~cfg_locked[index]) | (cfg_driven[index] & cfg_locked[index]);
@@ -331,22 +401,19 @@ module gbk_regs
     end
 
     // RESTART is a single-cycle action of an ADAPT_GEAR write
-    o_adapt_cfg.restart = write_id == REG_CFG && sel.index == REG_INDEX_BITS'(CFG_ADAPT_GEAR)
-                       ? clear[RESTART_LSB+:ADAPT_LOOPS] : '0;
+    o_adapt_cfg.restart = write ? restart_r : '0;
 
     // SNAPSHOT and CLEAR are single-cycle actions of a MON_CTRL write
     o_mon_cfg.en = mon_ctrl[0];
     o_mon_cfg.prbs_en = mon_ctrl[1];
-    o_mon_cfg.snapshot  = write_id == REG_CFG && sel.index == REG_INDEX_BITS'(CFG_MON_CTRL)
-                       && clear[2] && HAS_MONITOR;
-    o_mon_cfg.clear     = write_id == REG_CFG && sel.index == REG_INDEX_BITS'(CFG_MON_CTRL)
-                       && clear[3] && HAS_MONITOR;
+    o_mon_cfg.snapshot = write && snapshot_r;
+    o_mon_cfg.clear = write && mon_clear_r;
     o_mon_cfg.mse_log2 = mon_ctrl[11:8];
     o_mon_cfg.hist_shift = mon_ctrl[15:12];
     o_mon_cfg.lol_limit = cfg_r[CFG_MON_LOL];
 
     // START is a single-cycle action of a SEQ_CTRL write
-    o_seq_cfg.start = write_id == REG_CFG && sel.index == REG_INDEX_BITS'(CFG_SEQ_CTRL) && clear[0];
+    o_seq_cfg.start = write && start_r;
     o_seq_cfg.stop_on_timeout = seq_ctrl[1];
     o_seq_cfg.skip = seq_ctrl[SEQ_DONE_LSB+:SEQ_PHASES];
     o_seq_cfg.timeout = '0;
@@ -507,7 +574,11 @@ module gbk_regs
   // ---------------------------------------------------------------------------
   // Trims and residues
   // ---------------------------------------------------------------------------
-  // Each field sits in one byte lane, so its lane strobe decides the write
+  // The trim registers drive the trim ports and hold the codes in force. They
+  // follow a loop one cycle behind its own outputs, so a loop's trim update
+  // reaches the port a cycle later than its residue would, and the loops
+  // delay their residue changes by one more cycle to match. Each field sits
+  // in one byte lane, so its lane strobe decides the write.
   trim_t       [INTERLEAVES-1:0] trim_offset_r;
   trim_t       [INTERLEAVES-1:0] trim_gain_r;
   trim_t       [INTERLEAVES-1:0] trim_delay_r;
@@ -580,22 +651,17 @@ module gbk_regs
     end
   end
 
-  // While a loop is enabled its live values drive the outputs and the reads
-  trim_t       [INTERLEAVES-1:0] trim_offset_live;
-  trim_t       [INTERLEAVES-1:0] trim_gain_live;
-  trim_t       [INTERLEAVES-1:0] trim_delay_live;
+  // While a loop is enabled its live residues drive the correction and the
+  // reads. Residues stay inside the block, so they need no output register.
   res_offset_t [INTERLEAVES-1:0] res_offset_live;
   res_gain_t   [INTERLEAVES-1:0] res_gain_live;
 
-  assign trim_offset_live   = takes_offset ? i_cal_trim_offset : trim_offset_r;
-  assign trim_gain_live     = takes_gain ? i_cal_trim_gain : trim_gain_r;
-  assign trim_delay_live    = takes_delay ? i_cal_trim_delay : trim_delay_r;
   assign res_offset_live    = takes_offset ? i_cal_res_offset : res_offset_r;
   assign res_gain_live      = takes_gain ? i_cal_res_gain : res_gain_r;
 
-  assign o_trim_offset      = trim_offset_live;
-  assign o_trim_gain        = trim_gain_live;
-  assign o_trim_delay       = trim_delay_live;
+  assign o_trim_offset      = trim_offset_r;
+  assign o_trim_gain        = trim_gain_r;
+  assign o_trim_delay       = trim_delay_r;
   assign o_res_offset       = res_offset_live;
   assign o_res_gain         = res_gain_live;
   assign o_held_trim_offset = trim_offset_r;
@@ -777,9 +843,9 @@ module gbk_regs
     contents[REG_SEQ_STATUS][SEQ_TIMEOUT_LSB+:SEQ_PHASES] = seq_status.timed_out;
 
     // Per-interleave arrays
-    contents[REG_TRIM][TRIM_OFFSET_LSB+:TRIM_BITS] = trim_offset_live[read_ilv];
-    contents[REG_TRIM][TRIM_GAIN_LSB+:TRIM_BITS] = trim_gain_live[read_ilv];
-    contents[REG_TRIM][TRIM_DELAY_LSB+:TRIM_BITS] = trim_delay_live[read_ilv];
+    contents[REG_TRIM][TRIM_OFFSET_LSB+:TRIM_BITS] = trim_offset_r[read_ilv];
+    contents[REG_TRIM][TRIM_GAIN_LSB+:TRIM_BITS] = trim_gain_r[read_ilv];
+    contents[REG_TRIM][TRIM_DELAY_LSB+:TRIM_BITS] = trim_delay_r[read_ilv];
     contents[REG_RES][RES_OFFSET_LSB+:RES_OFFSET_BITS] = res_offset_live[read_ilv];
     contents[REG_RES][RES_GAIN_LSB+:RES_GAIN_BITS] = res_gain_live[read_ilv];
     for (int k = 0; k < INTERLEAVES; k++) begin
@@ -869,8 +935,66 @@ module gbk_regs
        <= cfg_r[CFG_CAL_WINDOW][WIN_LOG2_LSB+:LOG2_BITS]
   );
 
+  // The actions decoded in the setup phase are those of the access phase
+  function automatic logic access_hits(logic [REG_INDEX_BITS-1:0] index);
+    return write_id == REG_CFG && sel.index == index;
+  endfunction
+
+  logic gear_access;
+  logic mon_access;
+  logic seq_access;
+
+  assign gear_access = access_hits(GEAR_INDEX);
+  assign mon_access  = access_hits(MON_INDEX) && HAS_MONITOR;
+  assign seq_access  = access_hits(SEQ_INDEX);
+
+  a_restart_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_adapt_cfg.restart == (gear_access ? clear[RESTART_LSB+:ADAPT_LOOPS] : '0));
+
+  a_snapshot_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_mon_cfg.snapshot == (mon_access && clear[2]));
+
+  a_clear_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_mon_cfg.clear == (mon_access && clear[3]));
+
+  a_start_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_seq_cfg.start == (seq_access && clear[0]));
+
   a_no_mlse_enable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) HAS_MLSE || !shadow_r.mlse_en);
+
+  // A trim port moves only to follow its loop or a hand write
+  logic trim_write;
+
+  assign trim_write = write_id == REG_TRIM;
+
+  a_offset_trims_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !takes_offset && !trim_write |=> $stable(
+      o_trim_offset
+  ));
+
+  a_gain_trims_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !takes_gain && !trim_write |=> $stable(
+      o_trim_gain
+  ));
+
+  a_delay_trims_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !takes_delay && !trim_write |=> $stable(
+      o_trim_delay
+  ));
+
+  // At an enable the loop starts from the codes in force
+  a_offset_enable_equal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   owns_offset && !owned_offset_r |-> i_cal_trim_offset == trim_offset_r);
+
+  a_gain_enable_equal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   owns_gain && !owned_gain_r |-> i_cal_trim_gain == trim_gain_r);
 
   // No unknown value leaves the block after reset
   logic apb_known;
