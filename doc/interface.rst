@@ -110,8 +110,8 @@ time order as the input word. Each symbol is the Gray-decoded PAM4 symbol
 --------
 
 The APB4 port is a zero-wait-state slave. ``o_pready`` is high in every
-access phase, except from the second cycle of a hard reset to the first
-cycle after it (section 6.1). ``i_paddr[1:0]`` and ``i_pprot`` are ignored. For
+access phase, except in every cycle of a hard reset and in the first cycle
+after it (section 6.1). ``i_paddr[1:0]`` and ``i_pprot`` are ignored. For
 writes, a byte lane whose strobe is low is left unchanged, including
 write-one-to-clear and command fields. Strobes are ignored for reads.
 
@@ -146,13 +146,8 @@ Write whose access phase completes in cycle ``t``,  The read returns the written
 then a read of the same register with ``s = t+1``   strobes with the old contents
 Event that changes a status bit at the end of       The read misses it, and the next read returns it
 cycle ``s``
-Hard reset whose first cycle is the access phase    The transfer completes in cycle ``s+1``, because
-``s+1``                                             ``o_pready`` is still high. A read returns the contents
-                                                    of cycle ``s``. A write has no lasting effect, because
-                                                    the reset returns every register to its reset value
-                                                    at the end of that cycle
-Hard reset in force in cycle ``s``, so that the     The access phase is held while ``o_pready`` is low and
-setup phase is in a reset cycle                     completes in the second cycle after the reset (section
+Hard reset in force in the access phase ``s+1``, or  The access phase is held while ``o_pready`` is low and
+in the setup cycle ``s``                            completes in the second cycle after the reset (section
                                                     6.1). A read returns the reset value of its register
                                                     (section 8), however long the reset. A write is applied
                                                     to the reset contents
@@ -388,12 +383,12 @@ high in cycle ``w+1`` when some bit is set and enabled in cycle ``w``.
 --------------
 
 ``i_rst_n`` is a synchronous active-low reset of the whole block, and it
-takes effect at the end of each cycle in which it is low. ``o_pready`` is a
-register that the reset clears, so it is low from the second cycle with
-``i_rst_n`` low to the first cycle with ``i_rst_n`` high, and high again from
-the second cycle after the reset ends. An access phase in the first cycle of
-a reset therefore completes, with the outcome given in section 2.4, and no
-other transfer completes while the reset is in force. Words on the ADC port
+takes effect at the end of each cycle in which it is low. The one exception
+is ``o_pready``, a register that the reset clears at once, so it is low in
+every cycle with ``i_rst_n`` low and in the first cycle with ``i_rst_n``
+high, and high again from the second cycle after the reset ends. No transfer
+completes while the reset is in force, whatever the cycle in which it starts
+(section 2.4). Words on the ADC port
 are discarded while ``i_rst_n`` is low. The APB master need not be reset
 with the block. A transfer whose access phase is held by ``o_pready``
 through a hard reset completes normally, with its own address and data, in

@@ -331,14 +331,16 @@ module gbk_regs_apb
   // ---------------------------------------------------------------------------
   // Ready
   // ---------------------------------------------------------------------------
-  // PREADY is a register, so it is low from the second cycle of a hard reset
-  // to the first cycle after it. An access phase in the first reset cycle
-  // still completes, and the reset then clears whatever it wrote. An access
-  // phase held through the reset completes in the second cycle after it.
+  // PREADY is the one flop of the block that the reset clears at once, not at
+  // the clock edge. A port must come from a flip-flop and must not complete a
+  // transfer in any cycle of a reset, and a synchronous clear would leave it
+  // high in the first reset cycle. It is set again at the first edge with the
+  // reset released, so it is low from the first reset cycle to the first
+  // cycle after the reset.
   logic ready_r;
   logic waiting;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_clk or negedge i_rst_n) begin
     if (!i_rst_n) begin
       ready_r <= 1'b0;
     end else begin
@@ -500,6 +502,9 @@ module gbk_regs_apb
   end
 
   // PREADY follows the reset of the cycle before
+  a_not_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_pready);
+
   a_not_ready_after_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_pready);
 
