@@ -132,7 +132,7 @@ static void reset_regs(void) {
   reset_set(&r->shadow);
   reset_set(&r->active);
   reset_set(&r->commit_set);
-  r->cal_ctrl      = 0x18;
+  r->cal_ctrl      = 0x10;
   r->cal_window    = 0x8C;
   r->cal_gain      = 0x233;
   r->cal_floor     = 0x50006000;
@@ -241,8 +241,8 @@ static int reg_read(unsigned a, uint32_t *v) {
   if (a >= 0x0C0 && a < 0x108) return read_set(&r->active, a - 0x0C0, v);
 
   if ((k = interleave_of(a, 0x1000)) >= 0) {
-    *v = (uint32_t)(r->trim[0][k] & 63) | (uint32_t)(r->trim[1][k] & 63) << 8 |
-         (uint32_t)(r->trim[2][k] & 63) << 16;
+    *v = (uint32_t)(r->trim_out[0][k] & 63) | (uint32_t)(r->trim_out[1][k] & 63) << 8 |
+         (uint32_t)(r->trim_out[2][k] & 63) << 16;
     return 1;
   }
   if ((k = interleave_of(a, 0x1100)) >= 0) {
@@ -368,12 +368,14 @@ static int reg_write(unsigned a, uint32_t wd, int strb, uint32_t *clip_clear,
     return 0;
   }
 
+  // A hand write reaches the trim register at the end of this cycle
   if ((k = interleave_of(a, 0x1000)) >= 0) {
-    int owner[3] = {(int)(r->cal_ctrl & 1), (int)((r->cal_ctrl >> 1) & 1),
-                    (int)((r->cal_ctrl >> 2) & 1)};
-    for (int kind = 0; kind < 3; kind++)
-      if ((mask >> (8 * kind)) & 1 && !owner[kind])
-        r->trim[kind][k] = sext(wd >> (8 * kind), 6);
+    r->trim_write = k + 1;
+    r->trim_write_kinds = 0;
+    for (int kind = 0; kind < 3; kind++) {
+      if ((mask >> (8 * kind)) & 1) r->trim_write_kinds |= 1 << kind;
+      r->trim_write_value[kind] = sext(wd >> (8 * kind), 6);
+    }
     return 0;
   }
   if ((k = interleave_of(a, 0x1100)) >= 0) {
@@ -402,7 +404,7 @@ static int reg_write(unsigned a, uint32_t wd, int strb, uint32_t *clip_clear,
     case 0x00C: return (int)(wd & mask & 0x1F);
     case 0x018: *irq_clear = wd & mask & IRQ_MASK; break;
     case 0x01C: r->irq_enable = merge(r->irq_enable, wd, mask & IRQ_MASK); break;
-    case 0x200: r->cal_ctrl = merge(r->cal_ctrl, wd, mask & 0x1F); break;
+    case 0x200: r->cal_ctrl = merge(r->cal_ctrl, wd, mask & 0x17); break;
     case 0x204:
       if (mask & 0xFF) {
         int win = clamp((int)(wd & 15), 8, 15);
@@ -518,6 +520,25 @@ static uint64_t clip_mask(void) {
   return mask;
 }
 
+// Trim registers at the end of the cycle. A loop whose enable is set in this
+// cycle or the one before hands its code of this cycle to the register, and
+// otherwise a hand write lands on the fields it strobes.
+static void update_trim_outputs(uint32_t owner, int code[3][MAX_INTERLEAVES]) {
+  regs_t *r = &gbk_m.r;
+  uint32_t owned = (owner | r->trim_owner_prev) & 7;
+  int k = r->trim_write - 1;
+
+  for (int kind = 0; kind < 3; kind++) {
+    if ((owned >> kind) & 1) {
+      memcpy(r->trim_out[kind], code[kind], sizeof(r->trim_out[kind]));
+    } else if (k >= 0 && (r->trim_write_kinds >> kind) & 1) {
+      r->trim_out[kind][k] = r->trim_write_value[kind];
+    }
+  }
+  r->trim_owner_prev = owner & 7;
+  r->trim_write = 0;
+}
+
 static void deliver(word_t *w) {
   word_t *prev = w->cycle > 0 ? word_at(w->cycle - 1) : NULL;
   word_t *next = word_at(w->cycle + 1);
@@ -556,6 +577,10 @@ void gbk_ref_clock(int rst_n, int adc_valid) {
   int commit = 0;
   int adapted;
   int irq_next = (r->irq_status & r->irq_enable) != 0;
+  uint32_t trim_owner = r->cal_ctrl;
+  int loop_code[3][MAX_INTERLEAVES];
+
+  memcpy(loop_code, r->trim, sizeof(loop_code));
 
   // Word offered this cycle
   capture_word(adc_valid && !in_reset);
@@ -590,6 +615,7 @@ void gbk_ref_clock(int rst_n, int adc_valid) {
     commit = reg_write(gbk_m.apb_addr, gbk_m.apb_wdata, gbk_m.apb_strb, clip_clear, &irq_clear);
   gbk_m.apb_valid = 0;
   commit |= gbk_seq_drive();
+  update_trim_outputs(trim_owner, loop_code);
 
   // Sticky bits, a new event wins over a clear
   r->clip = (r->clip & ~((uint64_t)clip_clear[0] | (uint64_t)clip_clear[1] << 32)) | clip_set;
@@ -639,7 +665,7 @@ int gbk_ref_pi_code(void) { return gbk_cdr_pi_code(); }
 
 int gbk_ref_trim(int kind, int interleave) {
   if (kind < 0 || kind > 2 || interleave < 0 || interleave >= gbk_m.interleaves) return 0;
-  return gbk_m.r.trim[kind][interleave] & 63;
+  return gbk_m.r.trim_out[kind][interleave] & 63;
 }
 
 int gbk_ref_irq(void) { return gbk_m.r.irq; }

@@ -20,7 +20,8 @@
 #define COUNT_WAIT     7
 #define CLOSE_DELAY    2
 #define PASS_DELAY     4
-#define RESIDUE_DELAY  4
+#define RESIDUE_DELAY  5
+#define RESTART_DELAY  1
 #define ACC_MIN        (-(1 << 17))
 #define ACC_MAX        ((1 << 17) - 1)
 #define GEAR_EN_BIT    4
@@ -30,10 +31,8 @@
 #define EVENT_RING     8
 #define CLIP_RING      8
 #define SKEW_EN_BIT    2
-#define SKEW_DD_BIT    3
 #define SKEW_SAT       0x400u
 #define SKEW_SETTLED   0x004u
-#define AGREE_MAX      131071u
 #define ESTIMATE_MAX   8191
 #define SKEW_ACC_MIN   (-8192)
 #define SKEW_ACC_MAX   8191
@@ -41,6 +40,7 @@
 #define DECISION_STAGE 10
 #define DD_ADD_DELAY   3
 #define DD_RING        4
+#define LOCK_SPAN      4
 #define DRIFT_FACTOR   13
 #define ADDR_CDR_FREQ  0x30Cu
 #define ADDR_CDR_STAT  0x310u
@@ -106,10 +106,7 @@ typedef struct {
 static cal_t cal;
 
 typedef struct {
-  uint32_t agree[MAX_INTERLEAVES];
-  uint32_t terms[MAX_INTERLEAVES];
   int      terms_ready;
-  uint32_t new_terms[MAX_INTERLEAVES];
   int      new_ready;
   int      missed;
   int      offset_ok;
@@ -122,7 +119,7 @@ typedef struct {
   int      last_below;
   int      updates;
 
-  // Decision-directed sums, fed seven cycles after the blind ones
+  // Decision-directed sums, fed seven cycles after the word is counted
   int64_t  dd_sum[MAX_INTERLEAVES];
   int64_t  dd_terms[DD_RING][MAX_INTERLEAVES];
   int      dd_ready[DD_RING];
@@ -130,6 +127,7 @@ typedef struct {
   uint64_t counted_word[RING];
   int      carry;
   int      dd_run;
+  unsigned lock_history;
 } skew_t;
 
 static skew_t skew;
@@ -229,15 +227,6 @@ static void count_word(const word_t *w, uint64_t clip_mask) {
     cal.sum[k] += first + second;
     cal.abs_sum[k] += (first < 0 ? -first : first) + (second < 0 ? -second : second);
     if ((clip_mask >> k) & 1) cal.clips[k]++;
-  }
-
-  // Sign agreement of neighbours, pair I-1 inside the word only
-  for (int j = 0; j < interleaves; j++) {
-    int first = (w->z[j] < 0) == (w->z[j + 1] < 0);
-    int second = j < interleaves - 1 ? (w->z[j + interleaves] < 0) ==
-                                           (w->z[j + interleaves + 1] < 0)
-                                     : first;
-    skew.new_terms[j] = (uint32_t)(first + second);
   }
   skew.new_ready = 1;
 
@@ -362,8 +351,7 @@ static int log2_exact(int v) {
 static void solve(uint64_t cycle, const int64_t *estimates) {
   const regs_t *r = &gbk_m.r;
   int gear = (int)((r->cal_ctrl >> GEAR_EN_BIT) & 1);
-  int decision = (int)((r->cal_ctrl >> SKEW_DD_BIT) & 1);
-  int fast = gear && decision && skew.updates < (int)((r->cal_skew_gear >> 8) & 0xFF);
+  int fast = gear && skew.updates < (int)((r->cal_skew_gear >> 8) & 0xFF);
   int shift = fast ? (int)(r->cal_skew_gear & 15) : (int)((r->cal_gain >> 8) & 15);
   int64_t bound = (int64_t)((r->cal_bound >> 16) & 0xFF);
 
@@ -392,20 +380,6 @@ static void apply_steps(uint64_t cycle) {
   skew.last_below = skew.below;
   if (skew.updates < UPDATE_COUNT_MAX) skew.updates++;
   if (clamped) cal.sat_ring[(cycle + 1) % EVENT_RING] |= SKEW_SAT;
-}
-
-// Delay against interleave 0 from the running sum of spacing errors
-static void estimate_blind(int64_t *estimates) {
-  int interleaves = gbk_m.interleaves;
-  int scale = cal.log2 + log2_exact(interleaves) - 11;
-  int64_t total = 0;
-  int64_t running = 0;
-
-  for (int j = 0; j < interleaves; j++) total += skew.agree[j];
-  for (int k = 0; k < interleaves; k++) {
-    estimates[k] = floor_shift(-running, scale);
-    running += (int64_t)interleaves * skew.agree[k] - total;
-  }
 }
 
 // Own timing of each interleave, less k/S of the CDR's phase step per word
@@ -475,10 +449,16 @@ static void skew_clock(uint64_t cycle, int soft, int offset_settled) {
   const regs_t *r = &gbk_m.r;
   int interleaves = gbk_m.interleaves;
   int enabled = (int)((r->cal_ctrl >> SKEW_EN_BIT) & 1);
-  int decision = (int)((r->cal_ctrl >> SKEW_DD_BIT) & 1);
   int closing = cal.full && cycle == cal.close;
-  int qualifying = decision && (gbk_ref_reg_value(ADDR_CDR_STAT) & 1);
+  int locked = (int)(gbk_ref_reg_value(ADDR_CDR_STAT) & 1);
+  unsigned span = (1u << LOCK_SPAN) - 1;
+  int span_locked;
   int64_t estimates[MAX_INTERLEAVES];
+
+  // Lock from three cycles before a window's start, because its sums begin
+  // with the decisions formed then
+  skew.lock_history = ((skew.lock_history << 1) | (unsigned)locked) & span;
+  span_locked = skew.lock_history == span;
 
   // Decisions of the word at cycle 10 of the pipeline
   if (soft) skew.carry = 0;
@@ -489,7 +469,6 @@ static void skew_clock(uint64_t cycle, int soft, int offset_settled) {
     // off, and a word added in the close cycle belongs to the next window
     if (soft || closing) skew.missed = 0;
     if (!soft && skew.terms_ready) skew.missed = 1;
-    memset(skew.agree, 0, sizeof(skew.agree));
     memset(skew.dd_sum, 0, sizeof(skew.dd_sum));
     skew.dd_ready[cycle % DD_RING] = 0;
     skew.pending = 0;
@@ -497,29 +476,28 @@ static void skew_clock(uint64_t cycle, int soft, int offset_settled) {
     skew.last_below = 0;
     skew.updates = 0;
     skew.offset_ok = 0;
-    skew.dd_run = 1;
+    skew.dd_run = span_locked;
 
-    // Accumulators follow the stored codes while the estimator is off
+    // Accumulators follow the codes on the trim outputs while the estimator
+    // is off
     if (!enabled)
-      for (int k = 0; k < interleaves; k++) skew.acc[k] = 256 * (int64_t)r->trim[2][k];
+      for (int k = 0; k < interleaves; k++) {
+        gbk_m.r.trim[2][k] = r->trim_out[2][k];
+        skew.acc[k] = 256 * (int64_t)r->trim_out[2][k];
+      }
   } else {
-    if (closing && cal.keep && skew.offset_ok && !skew.missed && !cal.any_heavy &&
-        (!decision || (skew.dd_run && qualifying))) {
-      if (decision) estimate_decision(estimates);
-      else estimate_blind(estimates);
+    int accepted = closing && cal.keep && skew.offset_ok && !skew.missed && !cal.any_heavy &&
+                   skew.dd_run && locked;
+    if (accepted) {
+      estimate_decision(estimates);
       solve(cycle, estimates);
+    } else if (closing) {
+      // A discarded window breaks the run of accepted ones that settle needs
+      skew.last_below = 0;
     }
     add_decision_terms(cycle, closing);
-    skew.dd_run = closing || (skew.dd_run && qualifying);
-    if (closing) {
-      memset(skew.agree, 0, sizeof(skew.agree));
-      skew.missed = 0;
-    }
-    if (skew.terms_ready)
-      for (int j = 0; j < interleaves; j++) {
-        skew.agree[j] += skew.terms[j];
-        if (skew.agree[j] > AGREE_MAX) skew.agree[j] = AGREE_MAX;
-      }
+    skew.dd_run = closing ? span_locked : skew.dd_run && locked;
+    if (closing) skew.missed = 0;
     if (offset_settled || !(r->cal_ctrl & 1)) skew.offset_ok = 1;
 
     if (skew.pending && cycle == skew.update) {
@@ -528,7 +506,6 @@ static void skew_clock(uint64_t cycle, int soft, int offset_settled) {
     }
   }
 
-  memcpy(skew.terms, skew.new_terms, sizeof(skew.terms));
   skew.terms_ready = skew.new_ready;
   skew.new_ready = 0;
 }
@@ -539,7 +516,6 @@ static void skew_clock(uint64_t cycle, int soft, int offset_settled) {
 void gbk_cal_reset(void) {
   memset(&cal, 0, sizeof(cal));
   memset(&skew, 0, sizeof(skew));
-  skew.dd_run = 1;
 }
 
 void gbk_cal_clock(int soft) {
@@ -612,8 +588,10 @@ void gbk_cal_clock(int soft) {
       if (cal.full && cal.keep && cycle == cal.close + PASS_DELAY + (uint64_t)interleaves)
         finish_pass();
 
-      // The next window begins with a restart in cycle e+I+5
-      if (cal.full && cycle == cal.close + PASS_DELAY + (uint64_t)interleaves) cal.open = 0;
+      // The next window begins with a restart in cycle e+I+6, once the last
+      // interleave's trim is on its output
+      if (cal.full && cycle == cal.close + PASS_DELAY + (uint64_t)interleaves + RESTART_DELAY)
+        cal.open = 0;
     } else if (cal.full) {
       start_window(cycle);
     }
@@ -631,13 +609,16 @@ void gbk_cal_clock(int soft) {
       if (live) *stored_residue(loop, k) = cal.pending_value[loop][k];
     }
 
-    // A loop that is not live reloads its accumulators from the stored values
+    // A loop that is not live reloads its accumulators from the codes on its
+    // trim outputs and its stored residues
     if (!live) {
       int scale = loop == LOOP_OFFSET ? 256 : 200;
       for (int k = 0; k < interleaves; k++) {
         int clamped;
+        gbk_m.r.trim[loop][k] = r->trim_out[loop][k];
         cal.acc[loop][k] = clamp_acc(
-            (int64_t)r->trim[loop][k] * 4096 + (int64_t)*stored_residue(loop, k) * scale, &clamped);
+            (int64_t)r->trim_out[loop][k] * 4096 + (int64_t)*stored_residue(loop, k) * scale,
+            &clamped);
       }
     }
 

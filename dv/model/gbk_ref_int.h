@@ -67,6 +67,11 @@ typedef struct {
   uint32_t cal_skew_gear;
   uint32_t cal_bound;
   int      trim[3][MAX_INTERLEAVES];
+  int      trim_out[3][MAX_INTERLEAVES];
+  uint32_t trim_owner_prev;
+  int      trim_write;
+  int      trim_write_kinds;
+  int      trim_write_value[3];
   int      res_offset[MAX_INTERLEAVES];
   int      res_gain[MAX_INTERLEAVES];
   uint64_t clip;
