@@ -9,7 +9,7 @@ SKEW_FLOOR_SHIFT ?= 3
 
 .PHONY: skew-floor
 
-# Closed-loop residuals of the blind and decision-directed forms on the 20 dB
+# Closed-loop residuals of the decision-directed form on the 20 dB
 # channel, in floating point
 skew-floor:
 	@mkdir -p $(SKEW_FLOOR_DIR)

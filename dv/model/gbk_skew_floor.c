@@ -1,5 +1,5 @@
 // =============================================================================
-// gbk_skew_floor.c : noise floor of the blind and decision-directed skew estimators
+// gbk_skew_floor.c : noise floor of the decision-directed skew estimator
 // =============================================================================
 
 #include <math.h>
@@ -54,10 +54,7 @@ static void parse(int argc, char **argv, options_t *opt) {
 // -----------------------------------------------------------------------------
 // Closed loop
 // -----------------------------------------------------------------------------
-#define FORM_BLIND     0
-#define FORM_DIRECTED  1
 #define LOG2_S         7
-#define LOG2_I         6
 #define FREQ_FRAC      17
 #define DRIFT_GAIN     13
 #define CODE_MIN       (-32)
@@ -101,10 +98,10 @@ static int window_log2(int windows) { return windows < 12 ? 9 + windows / 4 : 12
 // must remove. The update arithmetic follows the datasheet's skew section,
 // on floating-point sums.
 static void run_loop(const options_t *opt, const gbk_float_eq_t *eq, int offset, unsigned seed,
-                     double ppm, int form, int drift_fix, int shift, long cycles,
+                     double ppm, int drift_fix, int shift, long cycles,
                      const double *skew, result_t *res) {
   static double x[3][SYMBOLS];
-  double pair[INTERLEAVES], own[INTERLEAVES];
+  double own[INTERLEAVES];
   double word_step = 128.0 * ppm * 1e-6 * SYMBOLS;
   double freq = -word_step * (1 << FREQ_FRAC);
   int code[INTERLEAVES];
@@ -112,7 +109,6 @@ static void run_loop(const options_t *opt, const gbk_float_eq_t *eq, int offset,
   int last_decision = 0, windows = 0, words = 0, gap = 0, k;
   long cycle;
 
-  memset(pair, 0, sizeof pair);
   memset(own, 0, sizeof own);
   memset(x, 0, sizeof x);
   memset(code, 0, sizeof code);
@@ -154,12 +150,6 @@ static void run_loop(const options_t *opt, const gbk_float_eq_t *eq, int offset,
       continue;
     }
 
-    // Sign agreements of neighbours inside the word
-    for (i = 0; i + 1 < SYMBOLS; i++) {
-      double agree = (x[1][i] >= 0.0) == (x[1][i + 1] >= 0.0);
-      pair[i % INTERLEAVES] += i == INTERLEAVES - 1 ? 2.0 * agree : agree;
-    }
-
     // Equalized error against the neighbours' decisions
     for (i = 0; i + 1 < SYMBOLS; i++) {
       double error = y[i] - eq->level[decision[i + 1]] - eq->dfe * amplitude_of(decision[i]);
@@ -169,27 +159,17 @@ static void run_loop(const options_t *opt, const gbk_float_eq_t *eq, int offset,
 
     if (++words < (1 << log2_len)) continue;
 
-    // Direct solution and code update
-    {
-      double total = 0.0, running = 0.0;
-      for (k = 0; k < INTERLEAVES; k++) total += pair[k];
-      for (k = 0; k < INTERLEAVES; k++) {
-        double v, drift = 0.0;
-        long est, step;
-        if (form == FORM_BLIND) {
-          v = -running / ldexp(1.0, log2_len + LOG2_I - 7);
-        } else {
-          if (drift_fix) drift = DRIFT_GAIN * k * freq / ldexp(1.0, LOG2_S + FREQ_FRAC + 4);
-          v = (own[k] - own[0]) / ldexp(1.0, log2_len + 1) + drift;
-        }
-        running += INTERLEAVES * pair[k] - total;
-        est = clamp((long)floor(v * EST_ONE), -EST_LIMIT, EST_LIMIT);
-        step = (est * (ACC_ONE / EST_ONE)) >> shift;
-        acc[k] = clamp(acc[k] - step, (long)CODE_MIN * ACC_ONE, (long)CODE_MAX * ACC_ONE + ACC_ONE - 1);
-        code[k] = (int)(acc[k] >> ACC_FRAC);
-      }
+    // Estimate and code update
+    for (k = 0; k < INTERLEAVES; k++) {
+      double v, drift = 0.0;
+      long est, step;
+      if (drift_fix) drift = DRIFT_GAIN * k * freq / ldexp(1.0, LOG2_S + FREQ_FRAC + 4);
+      v = (own[k] - own[0]) / ldexp(1.0, log2_len + 1) + drift;
+      est = clamp((long)floor(v * EST_ONE), -EST_LIMIT, EST_LIMIT);
+      step = (est * (ACC_ONE / EST_ONE)) >> shift;
+      acc[k] = clamp(acc[k] - step, (long)CODE_MIN * ACC_ONE, (long)CODE_MAX * ACC_ONE + ACC_ONE - 1);
+      code[k] = (int)(acc[k] >> ACC_FRAC);
     }
-    memset(pair, 0, sizeof pair);
     memset(own, 0, sizeof own);
     words = 0;
     gap = GAP_WORDS;
@@ -213,16 +193,13 @@ static void random_skews(unsigned seed, double range, double *skew) {
 int main(int argc, char **argv) {
   static const struct {
     const char *name;
-    int         form;
     int         drift_fix;
     double      ppm;
   } cases[] = {
-      {"blind", FORM_BLIND, 0, 0.0},
-      {"blind", FORM_BLIND, 0, 300.0},
-      {"decision-directed", FORM_DIRECTED, 1, 0.0},
-      {"decision-directed", FORM_DIRECTED, 1, 300.0},
-      {"decision-directed", FORM_DIRECTED, 1, -300.0},
-      {"directed, no drift removal", FORM_DIRECTED, 0, 300.0},
+      {"decision-directed", 1, 0.0},
+      {"decision-directed", 1, 300.0},
+      {"decision-directed", 1, -300.0},
+      {"no drift removal", 0, 300.0},
   };
   options_t opt;
   gbk_meas_search_t search = {GBK_MEAS_ANY, -1, 0.0};
@@ -254,8 +231,7 @@ int main(int argc, char **argv) {
     for (seed = 1; seed <= opt.seeds; seed++) {
       result_t res;
       random_skews((unsigned)seed, SKEW_START, skew);
-      run_loop(&opt, &eq, offset, (unsigned)seed, cases[c].ppm, cases[c].form,
-               cases[c].drift_fix, opt.shift, opt.cycles, skew, &res);
+      run_loop(&opt, &eq, offset, (unsigned)seed, cases[c].ppm, cases[c].drift_fix, opt.shift, opt.cycles, skew, &res);
       at_target += res.at_target;
       steady += res.steady;
       steady_count += res.steady_count;
