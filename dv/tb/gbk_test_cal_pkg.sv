@@ -15,8 +15,11 @@ package gbk_test_cal_pkg;
   localparam int CAL_OFS = 0;
   localparam int CAL_GAIN = 1;
   localparam int CAL_SKEW = 2;
-  localparam int CAL_SKEW_DD = 3;
+  localparam int CAL_RESERVED_BIT = 3;
   localparam int CAL_GEAR_BIT = 4;
+  localparam bit [31:0] CAL_CTRL_RESET = 32'h10;
+  localparam int CDR_LOCKED_BIT = 0;
+  localparam bit [31:0] CDR_ENABLE = 32'h0000_A40F;
   localparam int CAL_SAT_OFS_BIT = 8;
   localparam real OFFSET_STEP_LSB = 0.25;
   localparam real GAIN_STEP = 0.005;
@@ -324,6 +327,27 @@ package gbk_test_cal_pkg;
       enable_loops(0);
       run_cycles(guard());
     endtask
+
+    // -------------------------------------------------------------------------
+    // CDR lock for the skew loop
+    // -------------------------------------------------------------------------
+    task lock_cdr(real ppm, int limit, int poll, output bit locked);
+      bit [31:0] status;
+      longint    start = env.cycle;
+      locked = 1'b0;
+      write(ADDR_CDR_CTRL, CDR_ENABLE);
+      while (env.cycle - start < limit) begin
+        read(ADDR_CDR_STATUS, status);
+        if (status[CDR_LOCKED_BIT]) begin
+          locked = 1'b1;
+          $display("cal: CDR locked at %.0f ppm after %0d cycles", ppm, env.cycle - start);
+          return;
+        end
+        run_cycles(poll);
+      end
+      env.log.error($sformatf("CDR_STATUS.LOCKED not set within %0d cycles at %.0f ppm", limit, ppm
+                    ));
+    endtask
   endclass
 
   // ===========================================================================
@@ -384,6 +408,8 @@ package gbk_test_cal_pkg;
       report("at start", start_residual);
 
       enable_loops(loops);
+      expect_read(ADDR_CAL_CTRL, ctrl_word(loops) & ~(32'(1) << CAL_RESERVED_BIT),
+                  "CAL_CTRL with its reserved bit written");
       run_cycles(cal_cycles);
       stop_loops();
       take_snapshot("end");
@@ -415,21 +441,15 @@ package gbk_test_cal_pkg;
         check_direction("gain", k, gain_frac[k] - average,
                         GAIN_STEP * trim[1][k] + RES_GAIN_STEP * res[1][k], 0.02);
       end
-      // Without a locked CDR no window qualifies for the decision-directed
-      // form, so every skew update is dropped
-      if (loops & 1 << CAL_SKEW && loops & 1 << CAL_SKEW_DD) begin
+      // The CDR is never enabled here, so no skew window is accepted
+      if (loops & 1 << CAL_SKEW) begin
         env.log.checks++;
         for (int k = 0; k < cfg.interleaves; k++)
         if (trim[2][k] != 0)
           env.log.error(
               $sformatf(
-              "SKEW_DD without CDR lock: delay code of interleave %0d moved to %0d", k, trim[2][k]
+              "skew loop without CDR lock: delay code of interleave %0d moved to %0d", k, trim[2][k]
               ));
-      end else if (loops & 1 << CAL_SKEW) begin
-        check_below("skew residual against its start", r.skew_ps, start_residual.skew_ps);
-        for (int k = 1; k < cfg.interleaves; k++)
-        check_direction("skew", k, skew_ps[k] - skew_ps[0],
-                        DELAY_STEP_PS * (trim[2][k] - trim[2][0]), 1.5);
       end
     endtask
   endclass
@@ -731,7 +751,7 @@ package gbk_test_cal_pkg;
         env.apb.wait_all();
         env.apb.hold_in_reset = 1'b0;
 
-        expect_read(ADDR_CAL_CTRL, 32'h18, "CAL_CTRL after hard reset");
+        expect_read(ADDR_CAL_CTRL, CAL_CTRL_RESET, "CAL_CTRL after hard reset");
         expect_read(ADDR_CAL_WINDOW, 32'h8C, "CAL_WINDOW after hard reset");
         expect_read(ADDR_CAL_STATUS, 32'h0, "CAL_STATUS after hard reset");
         for (int k = 0; k < cfg.interleaves; k++) begin
@@ -855,16 +875,14 @@ package gbk_test_cal_pkg;
   // Decision-directed skew with the CDR locked at a frequency offset
   // ===========================================================================
   // The sub-ADCs have no skew. The CDR locks at +PPM, adaptation runs with
-  // the FFE taps free and all loops run with SKEW_DD set. The delay codes on
-  // the trim port must not build a ramp across the interleaves, which they
-  // would if the CDR's drift within a word were read as skew.
+  // the FFE taps free and all three loops run. The delay codes on the trim
+  // port must not build a ramp across the interleaves, which they would if
+  // the CDR's drift within a word were read as skew.
   class gbk_cal_skew_dd_ppm_test extends gbk_cal_test;
     localparam int LOCK_LIMIT = 20000;
     localparam int STATUS_POLL = 64;
     localparam int OFFSET_GAIN_CYCLES = 32768;
     localparam int SKEW_SETTLED_BIT = 2;
-    localparam int CDR_LOCKED_BIT = 0;
-    localparam bit [31:0] CDR_ENABLE = 32'h0000_A40F;
     localparam bit [31:0] ADAPT_ENABLE = 32'h0000_0641;
     localparam bit [31:0] ADAPT_STEPS = 32'h0000_2222;
 
@@ -873,7 +891,7 @@ package gbk_test_cal_pkg;
     function new(gbk_env env);
       super.new(env);
       pattern  = "no_skew";
-      loops    = 15;
+      loops    = 7;
       win_log2 = 10;
       sub_log2 = 6;
     endfunction
@@ -925,30 +943,12 @@ package gbk_test_cal_pkg;
     task lock_and_adapt(output bit locked);
       enable_loops(1 << CAL_OFS | 1 << CAL_GAIN);
       run_cycles(OFFSET_GAIN_CYCLES);
-      lock_cdr(locked);
+      lock_cdr(ppm, LOCK_LIMIT, STATUS_POLL, locked);
       if (!locked) return;
       write(ADDR_ADAPT_STEP, ADAPT_STEPS);
       write(ADDR_ADAPT_FLOOR, 32'((cfg.symbols - 1) / 2));
       write(ADDR_ADAPT_CTRL, ADAPT_ENABLE);
       run_words(2000);
-    endtask
-
-    task lock_cdr(output bit locked);
-      bit [31:0] status;
-      longint    start = env.cycle;
-      locked = 1'b0;
-      write(ADDR_CDR_CTRL, CDR_ENABLE);
-      while (env.cycle - start < LOCK_LIMIT) begin
-        read(ADDR_CDR_STATUS, status);
-        if (status[CDR_LOCKED_BIT]) begin
-          locked = 1'b1;
-          $display("cal: CDR locked at %.0f ppm after %0d cycles", ppm, env.cycle - start);
-          return;
-        end
-        run_cycles(STATUS_POLL);
-      end
-      env.log.error($sformatf(
-                    "CDR_STATUS.LOCKED not set within %0d cycles at %.0f ppm", LOCK_LIMIT, ppm));
     endtask
 
     task body();
@@ -995,20 +995,19 @@ package gbk_test_cal_pkg;
                r.skew_ps, worst, TARGET_SKEW_PS);
 
       env.log.checks++;
-      if (moves == 0 && !settled_seen)
-        env.log.error("no window was solved in the decision-directed form");
+      if (moves == 0 && !settled_seen) env.log.error("no skew window was solved");
       check_below("skew residual at the end, ps rms", r.skew_ps, TARGET_SKEW_PS);
       check_below("worst skew after an update, ps rms", worst, TARGET_SKEW_PS);
     endtask
   endclass
 
   // ===========================================================================
-  // Residuals in the decision-directed form
+  // Residuals with the skew loop started after lock
   // ===========================================================================
   // Starts from the errors of the pattern at +PPM. Offset and gain run first
   // until the CDR locks, and adaptation starts with the FFE taps free. The
-  // switch sets SKEW_EN and SKEW_DD, and CAL_CYCLES are counted from the end
-  // of that write. The residual targets are checked at the end.
+  // switch sets SKEW_EN, and CAL_CYCLES are counted from the end of that
+  // write. The residual targets are checked at the end.
   class gbk_cal_dd_residual_test extends gbk_cal_skew_dd_ppm_test;
     localparam int PROGRESS_CYCLES = 16384;
     localparam int LOCK_POLL_CYCLES = 4096;
@@ -1062,7 +1061,7 @@ package gbk_test_cal_pkg;
       take_snapshot("switch");
       report("at the switch", residual());
 
-      // Switch to the decision-directed form
+      // Skew loop on
       if (skew_shift >= 0) write_skew_shift();
       enable_loops(loops);
       switch_cycle = env.cycle;
@@ -1098,8 +1097,7 @@ package gbk_test_cal_pkg;
       $display("cal: CDR_STATUS.LOCKED read clear at %0d of the polls", lock_lost);
 
       env.log.checks++;
-      if (moves == 0)
-        env.log.error("no delay code moved after the switch to the decision-directed form");
+      if (moves == 0) env.log.error("no delay code moved after the skew loop was enabled");
       check_below("offset residual, LSB rms", r.offset_lsb, TARGET_OFFSET_LSB);
       check_below("gain residual, % rms", r.gain_pct, TARGET_GAIN_PCT);
       check_below("skew residual, ps rms", r.skew_ps, TARGET_SKEW_PS);

@@ -891,7 +891,7 @@ package gbk_test_mon_pkg;
 
     // Reset values, and ADAPT_CTRL as the FFE phase alone drives it: EN set,
     // FFE and level loops free, DFE and alpha frozen
-    localparam bit [31:0] CAL_CTRL_RESET = 32'h18;
+    localparam bit [31:0] CAL_CTRL_RESET = 32'h10;
     localparam bit [31:0] CDR_CTRL_RESET = 32'hA40E;
     localparam bit [31:0] ADAPT_CTRL_RESET = 32'h640;
     localparam bit [31:0] ADAPT_CTRL_FFE = 32'h1E41;

@@ -593,7 +593,7 @@ package gbk_test_pkg;
         ADDR_ACT_LEVELS: value = 32'h6020_E0A0;
         ADDR_ACT_THRESH: value = 32'h0040_00C0;
         ADDR_DFE_TAP, ADDR_ACT_DFE_TAP: value = 32'h09;
-        ADDR_CAL_CTRL: value = 32'h18;
+        ADDR_CAL_CTRL: value = 32'h10;
         ADDR_CAL_WINDOW: value = 32'h8C;
         ADDR_CAL_GAIN: value = 32'h233;
         ADDR_CAL_FLOOR: value = 32'h5000_6000;
@@ -1460,7 +1460,7 @@ package gbk_test_pkg;
               ));
       end
       if (strb[0]) enables = next;
-      check_read(ADDR_CAL_CTRL, {27'd0, 2'b11, enables[2:0]}, "CAL_CTRL");
+      check_read(ADDR_CAL_CTRL, {27'd0, 2'b10, enables[2:0]}, "CAL_CTRL");
       check_read(ADDR_CDR_CTRL, CDR_CTRL_HELD | 32'(enables[CDR_BIT]), "CDR_CTRL");
     endtask
 
@@ -1535,7 +1535,7 @@ package gbk_test_pkg;
       move_to(4'hF, 1'b0);
       move_to(4'h0, 1'b0);
       write_all_fields();
-      check_read(ADDR_CAL_CTRL, 32'h18, "CAL_CTRL at the end");
+      check_read(ADDR_CAL_CTRL, 32'h10, "CAL_CTRL at the end");
       check_read(ADDR_CDR_CTRL, CDR_CTRL_HELD, "CDR_CTRL at the end");
 
       $display("ownership: %0d field writes landed, %0d ignored", landed, ignored);
