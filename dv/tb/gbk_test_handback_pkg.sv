@@ -65,7 +65,7 @@ package gbk_test_handback_pkg;
       this.env         = env;
       this.interleaves = env.cfg.interleaves;
       this.win_log2    = win_log2;
-      cal_ctrl         = 8'h18;
+      cal_ctrl         = 8'h10;
       restart          = -1;
       next_restart     = -1;
       last_close       = -1000;
@@ -108,8 +108,8 @@ package gbk_test_handback_pkg;
       forced_from = -1;
     endfunction
 
-    // Offset and gain codes move only in cycle e+6+k of a pass, delay codes
-    // in e+8, and any field in the cycle after a TRIM write
+    // Offset and gain codes move only in cycle e+7+k of a pass, delay codes
+    // in e+9, and any field in the cycle after a TRIM write
     function void check_moves(const ref cycle_sample_t s);
       longint c = s.cycle;
       for (int k = 0; k < interleaves; k++)
@@ -118,7 +118,7 @@ package gbk_test_handback_pkg;
         bit expected;
         port[c%PORT_HISTORY][kind][k] = now;
         if (c == 0 || now == port[(c-1)%PORT_HISTORY][kind][k]) continue;
-        expected = kind == 2 ? c == last_close + 8 : c == last_close + 6 + k;
+        expected = kind == 2 ? c == last_close + 9 : c == last_close + 7 + k;
         if (expected) aligned_moves++;
         if (expected || c == trim_written[k] + 1) continue;
         stray_moves++;
@@ -172,7 +172,7 @@ package gbk_test_handback_pkg;
                 $sformatf(
                 "window tracker: close in cycle %0d, predicted %0d", c + 2, predicted_close));
           last_close   = c + 2;
-          next_restart = last_close + interleaves + 5;
+          next_restart = last_close + interleaves + 6;
           counting     = 1'b0;
           windows++;
           release_force();
@@ -194,7 +194,7 @@ package gbk_test_handback_pkg;
 
       // Writes take effect from the next cycle
       if (s.rst_n !== 1'b1) begin
-        cal_ctrl = 8'h18;
+        cal_ctrl = 8'h10;
       end else if (s.psel === 1'b1 && s.penable === 1'b1 && s.pready === 1'b1 && s.pwrite) begin
         if (s.paddr[15:2] == ADDR_CAL_CTRL[15:2] && s.pstrb[0]) cal_ctrl = s.pwdata[7:0];
         if (s.paddr >= ADDR_TRIM && s.paddr < ADDR_TRIM + 16'(4 * interleaves))
@@ -210,12 +210,15 @@ package gbk_test_handback_pkg;
   // Every case clears one enable, or every enable of +LOOPS at once, with the
   // access phase of the CAL_CTRL write one cycle before, in, or one cycle
   // after the cycle in which an update of interleave k is made: e+5+k for
-  // trims, e+9+k for residues, e+7 for delay codes. Reads of TRIM[k] and
+  // trims, e+10+k for residues, e+7 for delay codes. A trim update reaches
+  // its output two cycles after it is made. Reads of TRIM[k] and
   // RES[k] follow, and half of the cases write TRIM[k] or RES[k] as the next
   // transfer. The loops are then enabled again and must start from the held
   // values.
   class gbk_handback_test extends gbk_cal_test;
     localparam int WINDOW_TRIES = 64;
+    localparam int LOCK_LIMIT = 20000;
+    localparam int LOCK_POLL = 64;
 
     gbk_window_tracker tracker;
     longint            last_used_close;
@@ -362,7 +365,7 @@ package gbk_test_handback_pkg;
       settle_agent();
       wait_close(kind, mask, close);
       if (close < 0) return;
-      update   = close + (kind == UPDATE_TRIM ? 5 + k : kind == UPDATE_RES ? 9 + k : 7);
+      update   = close + (kind == UPDATE_TRIM ? 5 + k : kind == UPDATE_RES ? 10 + k : 7);
       clear_at = update + offset;
       wait_cycle(clear_at - 5);
       if (env.cycle != clear_at - 5 || !agent_idle()) begin
@@ -430,10 +433,10 @@ package gbk_test_handback_pkg;
         end else begin
           if ((kind == UPDATE_DELAY) != (loop == CAL_SKEW)) continue;
           index = loop;
-          moved = tracker.port_at(update + 1, loop, k) != tracker.port_at(update, loop, k);
+          moved = tracker.port_at(update + 2, loop, k) != tracker.port_at(update + 1, loop, k);
           if (kind == UPDATE_DELAY)
             for (int j = 0; j < cfg.interleaves; j++)
-            if (tracker.port_at(update + 1, loop, j) != tracker.port_at(update, loop, j))
+            if (tracker.port_at(update + 2, loop, j) != tracker.port_at(update + 1, loop, j))
               moved = 1'b1;
         end
         tried[index][offset+1]++;
@@ -487,6 +490,7 @@ package gbk_test_handback_pkg;
     // Test
     // -------------------------------------------------------------------------
     task body();
+      bit locked;
       int enables = loops & ENABLE_ALL;
       int masks[3] = '{1 << CAL_OFS, 1 << CAL_GAIN, enables};
       int skew_masks[2] = '{1 << CAL_SKEW, enables};
@@ -513,8 +517,10 @@ package gbk_test_handback_pkg;
       enabled_at = '{env.cycle, env.cycle, env.cycle};
       run_cycles(8 << win_log2);
 
-      // Delay codes first, with offset loop gains low enough for OFS_SETTLED
-      if (enables[CAL_SKEW])
+      // Delay codes first, with offset loop gains low enough for OFS_SETTLED.
+      // The skew loop accepts a window only while the CDR is locked.
+      if (enables[CAL_SKEW]) lock_cdr(0.0, LOCK_LIMIT, LOCK_POLL, locked);
+      if (enables[CAL_SKEW] && locked)
         for (int round = 0; round < 2; round++)
           for (int offset = -1; offset <= 1; offset++)
             foreach (skew_masks[m])
