@@ -10,6 +10,8 @@ package gbk_test_bringup_pkg;
   import gbk_test_cal_pkg::*;
   import gbk_test_mon_pkg::*;
 
+  typedef gbk_test_cdr_pkg::gbk_cdr_adapt_phase_test phase_meter_t;
+
   // ---------------------------------------------------------------------------
   // Settings and limits
   // ---------------------------------------------------------------------------
@@ -18,6 +20,12 @@ package gbk_test_bringup_pkg;
   localparam int SYNC_READS = 200;
   localparam int CAL_TARGET_CYCLES = 65536;
   localparam real UI_PS = 1e12 / 53.125e9;
+
+  // Phase error windows from the testbench's own lock detection to the end
+  // of the run, with the optimum found again from the taps in force
+  localparam int PHASE_WINDOW = 20000;
+  localparam int TAP_PERIOD = 250;
+  localparam int TB_LOCK_LIMIT = 20000;
 
   // A CLEAR write completing in cycle t keeps the checked words of cycles t-2
   // on, and a SNAPSHOT write completing in cycle t holds those up to t-3
@@ -36,7 +44,6 @@ package gbk_test_bringup_pkg;
   localparam int SEQ_SKEW = 2;
   localparam int SEQ_CDR = 3;
   localparam int SEQ_MLSE = 6;
-  localparam int CAL_SKEW_DD_BIT = 3;
   localparam int MODE_MLSE_BIT = 1;
   localparam bit [31:0] ADAPT_FREEZES = 32'h0000_3900;
   localparam int SEQ_TIMEOUT_RESET[SEQ_PHASES] = '{
@@ -75,22 +82,29 @@ package gbk_test_bringup_pkg;
   // register keeps its reset value, software writes SEQ_CTRL.START and from
   // then on only reads until the sequence ends.
   class gbk_bringup_test extends gbk_mon_base;
-    real                ppm;
-    real                phase_ui;
-    int                 count_words;
-    gbk_cal_test        errors;
+    real                 ppm;
+    real                 phase_ui;
+    int                  count_words;
+    gbk_cal_test         errors;
 
     // Sequence as seen by the status polls
-    longint             start_cycle;
-    longint             end_cycle;
-    longint             first_seen      [SEQ_PHASES];
-    longint             last_before     [SEQ_PHASES];
-    bit          [31:0] final_status;
-    longint             lock_cycle;
-    int                 phase_seen;
+    longint              start_cycle;
+    longint              end_cycle;
+    longint              first_seen      [SEQ_PHASES];
+    longint              last_before     [SEQ_PHASES];
+    bit           [31:0] final_status;
+    longint              lock_cycle;
+    int                  phase_seen;
 
     // Cycles whose word was a bubble
-    bit                 bubble[longint];
+    bit                  bubble[longint];
+
+    // Phase error against the optimum of the taps in force
+    phase_meter_t        meter;
+    bit                  meter_stop;
+    bit                  meter_done;
+    int                  phase_windows;
+    real                 phase_worst;
 
     function new(gbk_env env);
       super.new(env);
@@ -398,6 +412,114 @@ package gbk_test_bringup_pkg;
     endfunction
 
     // -------------------------------------------------------------------------
+    // Phase error windows
+    // -------------------------------------------------------------------------
+    // The phase common to every sub-ADC: the channel's common phase and the
+    // mean of the sub-ADC delays with their delay codes applied
+    function real common_phase_ui();
+      real sum;
+      for (int k = 0; k < cfg.interleaves; k++)
+      sum += errors.skew_ps[k] + DELAY_STEP_PS * errors.port_trim(2, k);
+      return phase_ui + sum / real'(cfg.interleaves) / UI_PS;
+    endfunction
+
+    task follow_link();
+      meter.follow_taps();
+      meter.skew = common_phase_ui();
+    endtask
+
+    function string phase_span(int from, int to, bit done);
+      if (done) return "after the sequence";
+      if (from == to) return $sformatf("phase %0d", from);
+      return $sformatf("phases %0d to %0d", from, to);
+    endfunction
+
+    // Starts with the skew phase, which enables the CDR. Every window runs
+    // its full length, so the end of the run waits for the last one.
+    task measure_phase();
+      bit [31:0] cursor;
+      longint    enable_tick;
+
+      meter            = new(env);
+      meter.chan_start = -1;
+      meter.ppm        = ppm;
+      if (!meter.load_case(cfg.case_file)) begin
+        meter_done = 1'b1;
+        return;
+      end
+      fork
+        meter.track();
+      join_none
+      meter.chan_start = meter.tick + 1;
+
+      while (phase_seen < SEQ_SKEW && !meter_stop) @(posedge env.lane.clk);
+      if (meter_stop) begin
+        env.log.error("phase error: the skew phase, which enables the CDR, was never seen");
+        meter_done = 1'b1;
+        return;
+      end
+      read(ADDR_ACT_FFE_CURSOR, cursor);
+      meter.cursor = int'(cursor[3:0]);
+      follow_link();
+      meter.find_optimum();
+      meter.inside_since = -1;
+      meter.lock_tick    = -1;
+      meter.acquiring    = 1'b1;
+      enable_tick        = meter.tick;
+      while (meter.lock_tick < 0 && meter.tick - enable_tick < TB_LOCK_LIMIT && !meter_stop) begin
+        meter.wait_ticks(TAP_PERIOD);
+        follow_link();
+      end
+      meter.acquiring = 1'b0;
+      env.log.checks++;
+      if (meter.lock_tick < 0) begin
+        env.log.error($sformatf(
+                      "phase error: the sampling phase never held within %.4f UI of the optimum for %0d cycles",
+                      gbk_test_cdr_pkg::LOCK_WINDOW,
+                      gbk_test_cdr_pkg::LOCK_HOLD
+                      ));
+        meter_done = 1'b1;
+        return;
+      end
+      $display("bringup: sampling phase locked %0d cycles after the skew phase was seen",
+               meter.lock_tick - enable_tick);
+
+      while (!meter_stop) begin
+        longint window_end = meter.tick + PHASE_WINDOW;
+        longint slips_before = meter.slips;
+        int     first_phase = phase_seen;
+        bit     done_before = !final_status[SEQ_BUSY_BIT] && final_status[SEQ_DONE_BIT];
+        string  name;
+        real    rms;
+        meter.start_measure();
+        while (meter.tick + TAP_PERIOD <= window_end) begin
+          meter.wait_ticks(TAP_PERIOD);
+          follow_link();
+        end
+        if (meter.tick < window_end) meter.wait_ticks(int'(window_end - meter.tick));
+        name = $sformatf("phase window %0d (%s)", phase_windows,
+                         phase_span(first_phase, phase_seen, done_before));
+        rms = meter.stop_measure(name, gbk_test_cdr_pkg::RMS_LIMIT);
+        if (rms > phase_worst) phase_worst = rms;
+        phase_windows++;
+        env.log.checks++;
+        if (meter.slips != slips_before)
+          env.log.error($sformatf("%s: %0d slips", name, meter.slips - slips_before));
+      end
+      meter_done = 1'b1;
+    endtask
+
+    task finish_phase();
+      meter_stop = 1'b1;
+      while (!meter_done) @(posedge env.lane.clk);
+      $display("bringup: %0d phase windows of %0d cycles, worst %.5f UI rms (1/%.1f UI)",
+               phase_windows, PHASE_WINDOW, phase_worst,
+               phase_worst > 0.0 ? 1.0 / phase_worst : 0.0);
+      env.log.checks++;
+      if (phase_windows == 0) env.log.error("phase error: no window was measured");
+    endtask
+
+    // -------------------------------------------------------------------------
     // Test
     // -------------------------------------------------------------------------
     task begin_run();
@@ -412,6 +534,9 @@ package gbk_test_bringup_pkg;
       residual_t final_residual;
 
       begin_run();
+      fork
+        measure_phase();
+      join_none
       run_sequence();
       report_phases();
       check_sequence();
@@ -421,6 +546,7 @@ package gbk_test_bringup_pkg;
       errors.report("after bring-up", final_residual);
 
       check_traffic();
+      finish_phase();
       $display("bringup: scoreboard %0d symbol mismatches against the model over %0d words",
                env.sb.symbol_errors, env.sb.words_compared);
     endtask
