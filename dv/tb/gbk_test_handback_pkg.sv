@@ -241,6 +241,25 @@ package gbk_test_handback_pkg;
       gear = 0;
     endfunction
 
+    // Interleaves of the offset and gain cases: all of them, or with
+    // +INTERLEAVES=n the two ends of the word and n-2 others drawn at random
+    function void pick_interleaves(ref int picked[$]);
+      int count;
+      picked.delete();
+      if (!$value$plusargs("INTERLEAVES=%d", count) || count >= cfg.interleaves) begin
+        for (int k = 0; k < cfg.interleaves; k++) picked.push_back(k);
+        return;
+      end
+      picked.push_back(0);
+      picked.push_back(cfg.interleaves - 1);
+      while (picked.size() < count) begin
+        int k = $urandom_range(cfg.interleaves - 2, 1);
+        bit seen = 1'b0;
+        foreach (picked[i]) if (picked[i] == k) seen = 1'b1;
+        if (!seen) picked.push_back(k);
+      end
+    endfunction
+
     // -------------------------------------------------------------------------
     // Cycle placement
     // -------------------------------------------------------------------------
@@ -491,6 +510,7 @@ package gbk_test_handback_pkg;
     // -------------------------------------------------------------------------
     task body();
       bit locked;
+      int picked[$];
       int enables = loops & ENABLE_ALL;
       int masks[3] = '{1 << CAL_OFS, 1 << CAL_GAIN, enables};
       int skew_masks[2] = '{1 << CAL_SKEW, enables};
@@ -527,13 +547,14 @@ package gbk_test_handback_pkg;
               run_case(UPDATE_DELAY, skew_masks[m], offset, 1 + $urandom_range(cfg.interleaves - 2),
                        (cases / 2) % 2 == 1);
 
-      // Offset and gain updates, every interleave, both update kinds
+      // Offset and gain updates, both update kinds
       write(ADDR_CAL_GAIN, 32'h311);
-      for (int k = 0; k < cfg.interleaves; k++)
+      pick_interleaves(picked);
+      foreach (picked[i])
         for (int offset = -1; offset <= 1; offset++)
           foreach (masks[m])
             for (int kind = 0; kind < 2; kind++)
-              run_case(update_e'(kind), masks[m], offset, k, (cases / 2) % 2 == 1);
+              run_case(update_e'(kind), masks[m], offset, picked[i], (cases / 2) % 2 == 1);
 
       stop_loops();
       take_snapshot("end");
