@@ -558,20 +558,120 @@ package gbk_test_bringup_pkg;
   // Bring-up from reset as above. The residuals are taken 65,536 cycles
   // after the first cycle in which CAL_CTRL.OFS_EN is set, whatever phase the
   // sequencer is in by then, and checked against the calibration targets.
+  // +CORNER=long_run holds the ADC at one level for RUN_CYCLES from the
+  // first read of STATUS that shows the CDR locked in the skew phase, so
+  // that every window in the run is discarded. +CORNER=late_lock moves the
+  // far end to LATE_PPM, beyond the CDR's slew limit, for RUN_CYCLES from
+  // the first read that shows the skew phase, so that the CDR cannot lock
+  // before the end of the run. Either way the skew phase may end only after
+  // two windows of at least 2^8 words have closed after the run and after
+  // the lock, and no delay code may move within one window of the lock.
   class gbk_cal_reset_residual_test extends gbk_bringup_test;
     localparam int PROGRESS_CYCLES = 8192;
     localparam int POLL_CYCLES = 64;
+    localparam int MIN_WINDOW = 256;
+    localparam int LOCK_READ_LAG = POLL_CYCLES + 32;
+    localparam real LATE_PPM = 1500.0;
 
     longint cal_cycles;
+    string  corner;
+    int     run_cycles;
+    longint run_start;
+    longint run_end;
+    longint skew_start;
+    longint first_delay_move;
+    int     delay_codes      [MAX_INTERLEAVES];
 
     function new(gbk_env env);
       super.new(env);
+      run_start        = -1;
+      run_end          = -1;
+      skew_start       = -1;
+      first_delay_move = -1;
     endfunction
 
     virtual function void configure();
       super.configure();
       if (!$value$plusargs("CAL_CYCLES=%d", cal_cycles)) cal_cycles = CAL_TARGET_CYCLES;
+      if (!$value$plusargs("CORNER=%s", corner)) corner = "none";
+      if (!$value$plusargs("RUN_CYCLES=%d", run_cycles)) run_cycles = 3000;
     endfunction
+
+    // First cycle in which a delay code on the port differs from the cycle
+    // before
+    task watch_delay_codes();
+      for (int k = 0; k < cfg.interleaves; k++) delay_codes[k] = errors.port_trim(2, k);
+      forever begin
+        @(posedge env.lane.clk);
+        #1;
+        for (int k = 0; k < cfg.interleaves; k++) begin
+          if (errors.port_trim(2, k) != delay_codes[k] && first_delay_move < 0)
+            first_delay_move = env.last.cycle;
+          delay_codes[k] = errors.port_trim(2, k);
+        end
+      end
+    endtask
+
+    task drive_corner();
+      case (corner)
+        "long_run": begin
+          while (lock_cycle < 0) @(posedge env.lane.clk);
+          run_start         = env.cycle;
+          env.adc.hold_data = level_word($urandom_range(1));
+          env.adc.hold      = 1'b1;
+          $display("cal: long_run: one level from cycle %0d for %0d cycles", run_start, run_cycles);
+          env.wait_cycles(run_cycles);
+          env.adc.hold = 1'b0;
+          run_end      = env.cycle;
+        end
+        "late_lock": begin
+          while (phase_seen < SEQ_SKEW) @(posedge env.lane.clk);
+          run_start = env.cycle;
+          gbk_chan_config(amplitude, noise, jitter, ppm < 0.0 ? -LATE_PPM : LATE_PPM, CHAN_PRBS31Q,
+                          0);
+          $display("cal: late_lock: far end at %.0f ppm from cycle %0d for %0d cycles",
+                   ppm < 0.0 ? -LATE_PPM : LATE_PPM, run_start, run_cycles);
+          env.wait_cycles(run_cycles);
+          gbk_chan_config(amplitude, noise, jitter, ppm, CHAN_PRBS31Q, 0);
+          run_end = env.cycle;
+        end
+        default: ;
+      endcase
+    endtask
+
+    task check_corner();
+      longint skew_end = first_seen[SEQ_CDR];
+      longint lock_earliest = lock_cycle - LOCK_READ_LAG;
+      longint after = run_end > lock_earliest ? run_end : lock_earliest;
+      $display(
+          "cal: %s: skew phase from cycle %0d to %0d, lock read at %0d, run %0d to %0d, first delay code move %0d",
+          corner, first_seen[SEQ_SKEW], skew_end, lock_cycle, run_start, run_end, first_delay_move);
+      env.log.checks += 3;
+      if (run_start < 0 || run_end < 0 || lock_cycle < 0) begin
+        env.log.error($sformatf("%s: the run or the lock was not seen before the snapshot", corner
+                      ));
+        return;
+      end
+      if (corner == "late_lock" && lock_cycle < run_end)
+        env.log.error($sformatf(
+                      "late_lock: CDR lock read at cycle %0d, inside the run that ends at %0d",
+                      lock_cycle,
+                      run_end
+                      ));
+      if (skew_end >= 0 && skew_end < after + 2 * MIN_WINDOW)
+        env.log.error($sformatf(
+                      "%s: skew phase ended at cycle %0d, under two windows after cycle %0d",
+                      corner,
+                      skew_end,
+                      after
+                      ));
+      if (first_delay_move >= 0 && first_delay_move < lock_earliest + MIN_WINDOW)
+        env.log.error($sformatf(
+                      "%s: a delay code moved at cycle %0d, under one window after the lock",
+                      corner,
+                      first_delay_move
+                      ));
+    endtask
 
     // Skew against interleave 0 from the delay codes on the trim port, ps rms
     function real port_skew();
@@ -597,6 +697,10 @@ package gbk_test_bringup_pkg;
       residual_t        r;
 
       begin_run();
+      fork
+        watch_delay_codes();
+        drive_corner();
+      join_none
       write_start();
       enable_cycle  = start_cycle + OFFSET_ENABLE_LAG;
       measure_cycle = enable_cycle + cal_cycles;
@@ -635,6 +739,7 @@ package gbk_test_bringup_pkg;
       post_read(ADDR_CAL_STATUS);
       env.apb.wait_all();
 
+      if (corner != "none") check_corner();
       errors.check_below("offset residual, LSB rms", r.offset_lsb, TARGET_OFFSET_LSB);
       errors.check_below("gain residual, % rms", r.gain_pct, TARGET_GAIN_PCT);
       errors.check_below("skew residual, ps rms", r.skew_ps, TARGET_SKEW_PS);

@@ -872,6 +872,178 @@ package gbk_test_cal_pkg;
   endclass
 
   // ===========================================================================
+  // Trim outputs held through enables, hand writes and soft reset
+  // ===========================================================================
+  // Each event is placed in a stretch with no window end, so no loop update
+  // is due. From a few cycles before the event to HOLD_CYCLES after it no
+  // trim output may change, except that a hand write puts the fields it
+  // strobes, of its own interleave, on the outputs from the cycle after its
+  // access phase. The loops run between events so that their codes move.
+  class gbk_cal_trim_hold_test extends gbk_cal_test;
+    localparam int HOLD_CYCLES = 48;
+    localparam int LEAD_CYCLES = 4;
+    localparam int LOCK_LIMIT = 20000;
+    localparam int LOCK_POLL = 64;
+
+    // Codes the outputs must hold while watching, and the hand write
+    bit     watching;
+    int     held           [3] [MAX_INTERLEAVES];
+    int     write_k;
+    int     write_kinds;
+    int     write_value    [3];
+    longint write_from;
+    bit     event_failed;
+    string  event_name;
+    longint watched_cycles;
+    int     events;
+    int     written_fields;
+
+    function new(gbk_env env);
+      super.new(env);
+      loops    = 7;
+      gear     = 0;
+      win_log2 = 10;
+      sub_log2 = 6;
+      write_k  = -1;
+    endfunction
+
+    task watch();
+      longint last_cycle = -1;
+      forever begin
+        @(posedge env.lane.clk);
+        #1;
+        if (!watching || env.last.cycle == last_cycle) continue;
+        last_cycle = env.last.cycle;
+        watched_cycles++;
+        for (int k = 0; k < cfg.interleaves; k++)
+        for (int kind = 0; kind < 3; kind++) begin
+          int expected = held[kind][k];
+          if (k == write_k && write_kinds[kind] && env.last.cycle >= write_from)
+            expected = write_value[kind];
+          if (port_trim(kind, k) != expected && !event_failed) begin
+            event_failed = 1'b1;
+            env.log.error($sformatf(
+                          "%s: cycle %0d, trim %0d of interleave %0d is %0d, held %0d",
+                          event_name,
+                          env.last.cycle,
+                          kind,
+                          k,
+                          port_trim(
+                              kind, k
+                          ),
+                          expected
+                          ));
+          end
+        end
+      end
+    endtask
+
+    // Start watching with the codes now on the outputs. No window runs in a
+    // soft reset, so the stretch is not looked for then.
+    task open_event(string name, bit in_reset = 1'b0);
+      if (!in_reset) wait_quiet(HOLD_CYCLES + 64);
+      @(posedge env.lane.clk);
+      #1;
+      for (int k = 0; k < cfg.interleaves; k++)
+        for (int kind = 0; kind < 3; kind++) held[kind][k] = port_trim(kind, k);
+      write_k      = -1;
+      event_failed = 1'b0;
+      event_name   = name;
+      watching     = 1'b1;
+      run_cycles(LEAD_CYCLES);
+    endtask
+
+    task close_event();
+      run_cycles(HOLD_CYCLES);
+      watching = 1'b0;
+      events++;
+      env.log.checks++;
+    endtask
+
+    task control(string name, bit [15:0] addr, bit [31:0] data, bit in_reset = 1'b0);
+      open_event(name, in_reset);
+      write(addr, data);
+      close_event();
+    endtask
+
+    // A hand write of TRIM[k] with every field moved; the fields of loops
+    // that are on must hold
+    task hand_write(int enables, bit in_reset = 1'b0);
+      int        k = $urandom_range(cfg.interleaves - 1);
+      bit [ 3:0] strb = 4'($urandom_range(7, 1));
+      bit [31:0] data;
+      open_event($sformatf("TRIM[%0d] written with strobes %b, enables %b", k, strb, enables[2:0]),
+                 in_reset);
+      for (int kind = 0; kind < 3; kind++) begin
+        int value = held[kind][k] + ($urandom_range(1) ? 1 : -1) * (1 + $urandom_range(6));
+        if (value > 31 || value < -32) value = held[kind][k] - (value - held[kind][k]);
+        data[8*kind+:8]   = 8'(value);
+        write_value[kind] = value;
+      end
+      write_kinds = strb[2:0] & ~enables[2:0];
+      write_k     = k;
+      write_from  = longint'(1) << 62;
+      begin
+        gbk_apb_item item = env.apb.post(1'b1, ADDR_TRIM + 16'(4 * k), data, strb, 0);
+        env.apb.wait_done(item);
+        write_from = item.done_cycle + 1;
+      end
+      for (int kind = 0; kind < 3; kind++) if (write_kinds[kind]) written_fields++;
+      close_event();
+    endtask
+
+    task body();
+      int        subsets                [4] = '{1 << CAL_OFS, 1 << CAL_GAIN, 1 << CAL_SKEW, 7};
+      int        window = 1 << win_log2;
+      bit        locked;
+      bit [31:0] status;
+
+      start_channel();
+      write_loop_settings();
+      take_snapshot("start");
+      start_residual = residual();
+      report("at start", start_residual);
+      fork
+        watch();
+      join_none
+
+      // Offset and gain first, then the CDR, so that skew windows are accepted
+      enable_loops(loops);
+      run_cycles(4 * window);
+      lock_cdr(0.0, LOCK_LIMIT, LOCK_POLL, locked);
+      run_cycles(4 * window);
+
+      foreach (subsets[i]) begin
+        int off = loops & ~subsets[i];
+        string what = $sformatf("enables %b", subsets[i][2:0]);
+        control({what, " cleared"}, ADDR_CAL_CTRL, ctrl_word(off));
+        hand_write(off);
+        control("soft reset start", ADDR_CTRL, 32'h1);
+        hand_write(off, 1'b1);
+        control("soft reset end", ADDR_CTRL, 32'h0, 1'b1);
+        hand_write(off);
+        control({what, " set"}, ADDR_CAL_CTRL, ctrl_word(loops));
+        run_cycles(2 * window);
+      end
+
+      wait_quiet(guard());
+      take_snapshot("end");
+      require_progress("end");
+      read(ADDR_CDR_STATUS, status);
+      $display("cal: %0d events, %0d hand-written fields, %0d cycles watched, CDR_STATUS %h",
+               events, written_fields, watched_cycles, status);
+      env.log.checks++;
+      if (events != 7 * 4 || written_fields == 0 || watched_cycles < events * HOLD_CYCLES)
+        env.log.error($sformatf(
+                      "%0d events, %0d written fields and %0d watched cycles are too few",
+                      events,
+                      written_fields,
+                      watched_cycles
+                      ));
+    endtask
+  endclass
+
+  // ===========================================================================
   // Decision-directed skew with the CDR locked at a frequency offset
   // ===========================================================================
   // The sub-ADCs have no skew. The CDR locks at +PPM, adaptation runs with
@@ -1105,6 +1277,143 @@ package gbk_test_cal_pkg;
   endclass
 
   // ===========================================================================
+  // Lock lost in the middle of a skew window
+  // ===========================================================================
+  // The skew loop runs with the CDR locked at +PPM. In the middle of a window
+  // the lock is taken away, once by a PI code jump with the CDR off for a few
+  // cycles and once by a soft reset. No delay code may move until the window
+  // that lost the lock has closed, and with the soft reset until the first
+  // window after it has closed too, because the lock must have held from
+  // before its start. After the CDR locks again the loop must move codes.
+  class gbk_cal_lock_loss_test extends gbk_cal_skew_dd_ppm_test;
+    localparam int MOVE_LIMIT = 40000;
+    localparam int RELOCK_LIMIT = 20000;
+    localparam int WATCH_LIMIT = 200000;
+    localparam int PI_JUMP = 40;
+    localparam int RESTART_AGE = 16;
+
+    int events;
+
+    function new(gbk_env env);
+      super.new(env);
+      pattern = "random";
+    endfunction
+
+    task wait_move(string what);
+      longint start = env.cycle;
+      void'(delay_codes_moved());
+      while (env.cycle - start < MOVE_LIMIT) begin
+        @(posedge env.lane.clk);
+        #1;
+        if (delay_codes_moved()) begin
+          $display("cal: %s: delay codes moved %0d cycles on, skew %.4f ps rms on the port", what,
+                   env.cycle - start, port_skew());
+          return;
+        end
+      end
+      env.log.error($sformatf("%s: no delay code moved within %0d cycles", what, MOVE_LIMIT));
+    endtask
+
+    // The window position comes from the model and only places the end of
+    // the watch. A close shows as the window leaving its counting state.
+    task watch_still(string what, int closes);
+      int     seen;
+      bit     was_open = gbk_ref_cal_window_age() >= 0;
+      longint start = env.cycle;
+      void'(delay_codes_moved());
+      env.log.checks++;
+      while (seen < closes || gbk_ref_cal_window_age() < RESTART_AGE) begin
+        bit is_open;
+        @(posedge env.lane.clk);
+        #1;
+        if (delay_codes_moved())
+          env.log.error($sformatf(
+                        "%s: delay codes moved %0d cycles after the lock was lost, %0d of %0d closes seen",
+                        what,
+                        env.cycle - start,
+                        seen,
+                        closes
+                        ));
+        is_open = gbk_ref_cal_window_age() >= 0;
+        if (was_open && !is_open) seen++;
+        was_open = is_open;
+        if (env.cycle - start > WATCH_LIMIT) begin
+          env.log.error($sformatf(
+                        "%s: %0d of %0d closes seen in %0d cycles", what, seen, closes, WATCH_LIMIT
+                        ));
+          return;
+        end
+      end
+      $display("cal: %s: no delay code moved in the %0d cycles to the restart after %0d closes",
+               what, env.cycle - start, closes);
+      events++;
+    endtask
+
+    task expect_unlocked(string what);
+      bit [31:0] status;
+      read(ADDR_CDR_STATUS, status);
+      env.log.checks++;
+      if (status[CDR_LOCKED_BIT])
+        env.log.error($sformatf("%s: CDR_STATUS %h, LOCKED still set", what, status));
+    endtask
+
+    task wait_relock(string what);
+      bit [31:0] status;
+      longint    start = env.cycle;
+      while (env.cycle - start < RELOCK_LIMIT) begin
+        read(ADDR_CDR_STATUS, status);
+        if (status[CDR_LOCKED_BIT]) begin
+          $display("cal: %s: CDR locked again after %0d cycles", what, env.cycle - start);
+          return;
+        end
+        run_cycles(STATUS_POLL);
+      end
+      env.log.error($sformatf(
+                    "%s: CDR_STATUS.LOCKED not set again within %0d cycles", what, RELOCK_LIMIT));
+    endtask
+
+    task body();
+      bit        loaded;
+      bit        locked;
+      bit [31:0] code;
+
+      open_channel(loaded);
+      if (!loaded) return;
+      lock_and_adapt(locked);
+      if (!locked) return;
+      enable_loops(loops);
+      wait_move("skew loop on");
+
+      // PI code jump with the CDR off
+      wait_window_fraction(50);
+      read(ADDR_PI_CODE, code);
+      write(ADDR_CDR_CTRL, CDR_ENABLE & ~32'h1);
+      write(ADDR_PI_CODE, (code + PI_JUMP) & 32'h7F);
+      write(ADDR_CDR_CTRL, CDR_ENABLE);
+      expect_unlocked("PI code jump");
+      watch_still("PI code jump", 1);
+      wait_relock("PI code jump");
+      wait_move("after the PI code jump");
+
+      // Soft reset, which clears the lock and keeps the phase register
+      wait_window_fraction(50);
+      write(ADDR_CTRL, 32'h1);
+      expect_unlocked("soft reset");
+      run_cycles($urandom_range(64, 16));
+      write(ADDR_CTRL, 32'h0);
+      watch_still("soft reset", 2);
+      wait_relock("soft reset");
+      wait_move("after the soft reset");
+
+      stop_loops();
+      take_snapshot("end");
+      report($sformatf("at the end, %.0f ppm", ppm), residual());
+      env.log.checks++;
+      if (events != 2) env.log.error($sformatf("%0d of 2 lock losses watched to the end", events));
+    endtask
+  endclass
+
+  // ===========================================================================
   // Test by name
   // ===========================================================================
   function automatic gbk_test create_test(string name, gbk_env env);
@@ -1116,6 +1425,8 @@ package gbk_test_cal_pkg;
     gbk_cal_ownership_test   ownership;
     gbk_cal_skew_dd_ppm_test skew_dd_ppm;
     gbk_cal_dd_residual_test dd_residual;
+    gbk_cal_trim_hold_test   trim_hold;
+    gbk_cal_lock_loss_test   lock_loss;
     case (name)
       "cal_converge": begin
         converge = new(env);
@@ -1148,6 +1459,14 @@ package gbk_test_cal_pkg;
       "cal_dd_residual": begin
         dd_residual = new(env);
         return dd_residual;
+      end
+      "cal_trim_hold": begin
+        trim_hold = new(env);
+        return trim_hold;
+      end
+      "cal_lock_loss": begin
+        lock_loss = new(env);
+        return lock_loss;
       end
       default: return null;
     endcase
