@@ -939,9 +939,9 @@ package gbk_test_cal_pkg;
     endtask
 
     // Start watching with the codes now on the outputs. No window runs in a
-    // soft reset, so the stretch is not looked for then.
-    task open_event(string name, bit in_reset = 1'b0);
-      if (!in_reset) wait_quiet(HOLD_CYCLES + 64);
+    // soft reset or with every loop off, so no stretch is looked for then.
+    task open_event(string name, bit windows = 1'b1);
+      if (windows) wait_quiet(HOLD_CYCLES + 64);
       @(posedge env.lane.clk);
       #1;
       for (int k = 0; k < cfg.interleaves; k++)
@@ -960,20 +960,20 @@ package gbk_test_cal_pkg;
       env.log.checks++;
     endtask
 
-    task control(string name, bit [15:0] addr, bit [31:0] data, bit in_reset = 1'b0);
-      open_event(name, in_reset);
+    task control(string name, bit [15:0] addr, bit [31:0] data, bit windows = 1'b1);
+      open_event(name, windows);
       write(addr, data);
       close_event();
     endtask
 
     // A hand write of TRIM[k] with every field moved; the fields of loops
     // that are on must hold
-    task hand_write(int enables, bit in_reset = 1'b0);
+    task hand_write(int enables, bit windows = 1'b1);
       int        k = $urandom_range(cfg.interleaves - 1);
       bit [ 3:0] strb = 4'($urandom_range(7, 1));
       bit [31:0] data;
       open_event($sformatf("TRIM[%0d] written with strobes %b, enables %b", k, strb, enables[2:0]),
-                 in_reset);
+                 windows);
       for (int kind = 0; kind < 3; kind++) begin
         int value = held[kind][k] + ($urandom_range(1) ? 1 : -1) * (1 + $urandom_range(6));
         if (value > 31 || value < -32) value = held[kind][k] - (value - held[kind][k]);
@@ -1016,13 +1016,14 @@ package gbk_test_cal_pkg;
       foreach (subsets[i]) begin
         int off = loops & ~subsets[i];
         string what = $sformatf("enables %b", subsets[i][2:0]);
+        bit windows = off != 0;
         control({what, " cleared"}, ADDR_CAL_CTRL, ctrl_word(off));
-        hand_write(off);
-        control("soft reset start", ADDR_CTRL, 32'h1);
-        hand_write(off, 1'b1);
-        control("soft reset end", ADDR_CTRL, 32'h0, 1'b1);
-        hand_write(off);
-        control({what, " set"}, ADDR_CAL_CTRL, ctrl_word(loops));
+        hand_write(off, windows);
+        control("soft reset start", ADDR_CTRL, 32'h1, windows);
+        hand_write(off, 1'b0);
+        control("soft reset end", ADDR_CTRL, 32'h0, 1'b0);
+        hand_write(off, windows);
+        control({what, " set"}, ADDR_CAL_CTRL, ctrl_word(loops), windows);
         run_cycles(2 * window);
       end
 

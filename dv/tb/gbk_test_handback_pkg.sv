@@ -408,7 +408,9 @@ package gbk_test_handback_pkg;
         end
         software_writes++;
       end
-      trim_after   = env.apb.post(1'b0, ADDR_TRIM + 16'(4 * k), 0, 4'h0, 0);
+      // One idle cycle, so that a trim update made in the cycle of the clear
+      // is on its output by the setup phase
+      trim_after   = env.apb.post(1'b0, ADDR_TRIM + 16'(4 * k), 0, 4'h0, 1);
       res_after    = env.apb.post(1'b0, ADDR_RES + 16'(4 * k), 0, 4'h0, 0);
       status_after = env.apb.post(1'b0, ADDR_CAL_STATUS, 0, 4'h0, 0);
       env.apb.wait_all();
@@ -452,6 +454,8 @@ package gbk_test_handback_pkg;
         end else begin
           if ((kind == UPDATE_DELAY) != (loop == CAL_SKEW)) continue;
           index = loop;
+          // The earliest hand write lands in the cycle the update would
+          if (software) continue;
           moved = tracker.port_at(update + 2, loop, k) != tracker.port_at(update + 1, loop, k);
           if (kind == UPDATE_DELAY)
             for (int j = 0; j < cfg.interleaves; j++)
