@@ -16,5 +16,6 @@ bringup:
 	@rc=0; $(PYTHON) dv/run_tests.py --sim "$(SIM)" --list $(BRINGUP_LIST) \
 	  --timeout $(BRINGUP_TIMEOUT) --jobs $(BRINGUP_JOBS) --logdir $(BRINGUP_DIR) || rc=1; \
 	grep -H -e '^bringup: phase' -e '^bringup: START to DONE' -e '^residual after' \
-	  -e '^bringup: PRBS checker' -e '^bringup: words clear' -e '^TEST' $(BRINGUP_DIR)/*.log \
+	  -e '^bringup: PRBS checker' -e '^bringup: words clear' -e '^cdr: phase window' \
+	  -e '^bringup: [0-9]* phase windows' -e '^TEST' $(BRINGUP_DIR)/*.log \
 	  | sed 's|^$(BRINGUP_DIR)/||' | tee $(BRINGUP_DIR)/figures.txt; exit $$rc

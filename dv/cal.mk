@@ -15,5 +15,6 @@ cal-residual:
 	@mkdir -p $(CAL_DIR)
 	@rc=0; $(PYTHON) dv/run_tests.py --sim "$(SIM)" --list $(CAL_LIST) \
 	  --timeout $(CAL_TIMEOUT) --jobs $(CAL_JOBS) --logdir $(CAL_DIR) || rc=1; \
-	grep -H '^residual after' $(CAL_DIR)/*.log | sed 's|^$(CAL_DIR)/||' \
+	grep -H -e '^residual after' -e '^cal: long_run:' -e '^cal: late_lock:' $(CAL_DIR)/*.log \
+	  | sed 's|^$(CAL_DIR)/||' \
 	  | tee $(CAL_DIR)/residual.txt; exit $$rc
