@@ -757,6 +757,11 @@ package gbk_test_bringup_pkg;
   // offset and gain trims, and the others still meet their targets.
   class gbk_seq_corner_test extends gbk_bringup_test;
     localparam int FRACTIONS = 5;
+    localparam int SETTLE_WINDOWS = 6;
+    localparam int SETTLE_POLL = 64;
+    localparam int CAL_SKEW_SETTLED_BIT = 2;
+
+    int settle_checks;
 
     string corner;
     int    clipped;
@@ -817,6 +822,33 @@ package gbk_test_bringup_pkg;
     // -------------------------------------------------------------------------
     // Runs of one level after the sequence
     // -------------------------------------------------------------------------
+    // The window that holds a run is discarded, so the skew estimator forgets
+    // its last update and the next accepted update must clear SKEW_SETTLED.
+    // Two accepted windows later it may be set again.
+    task settle_after_run(int run, int window);
+      bit     [31:0] status;
+      bit            cleared;
+      longint        start = env.cycle;
+      while (env.cycle - start < SETTLE_WINDOWS * window) begin
+        read(ADDR_CAL_STATUS, status);
+        if (!status[CAL_SKEW_SETTLED_BIT]) cleared = 1'b1;
+        if (cleared && status[CAL_SKEW_SETTLED_BIT]) break;
+        env.wait_cycles(SETTLE_POLL);
+      end
+      $display(
+          "bringup: run %0d: SKEW_SETTLED %s after the run, %0d cycles watched", run,
+          cleared ? (status[CAL_SKEW_SETTLED_BIT] ? "read clear, then set again" : "read clear, not set again") : "never read clear",
+          env.cycle - start);
+      settle_checks++;
+      env.log.checks++;
+      if (!cleared)
+        env.log.error($sformatf(
+                      "run %0d: SKEW_SETTLED never read clear in %0d windows after the run",
+                      run,
+                      SETTLE_WINDOWS
+                      ));
+    endtask
+
     task long_runs();
       int        fractions[FRACTIONS] = '{70, 15, 45, 85, 95};
       bit [31:0] value;
@@ -829,7 +861,7 @@ package gbk_test_bringup_pkg;
         int age, left, length, sub_length;
         int held[3][MAX_INTERLEAVES];
         int res_before[2][MAX_INTERLEAVES];
-        bit [31:0] window;
+        bit settled_before;
 
         errors.wait_window_fraction(fractions[i]);
         age = gbk_ref_cal_window_age();
@@ -839,6 +871,8 @@ package gbk_test_bringup_pkg;
         $display("bringup: run %0d of one level, %0d cycles from %0d %% of a window of %0d", i,
                  length, fractions[i], age + left);
 
+        read(ADDR_CAL_STATUS, value);
+        settled_before    = value[CAL_SKEW_SETTLED_BIT];
         env.adc.hold_data = level_word($urandom_range(1));
         env.adc.hold      = 1'b1;
         env.wait_cycles(errors.guard() + sub_length);
@@ -854,10 +888,13 @@ package gbk_test_bringup_pkg;
         env.adc.hold = 1'b0;
         compare_residues($sformatf("run %0d", i), res_before);
         runs++;
-        env.wait_cycles(2 * (age + left));
+        if (settled_before) settle_after_run(i, age + left);
+        else env.wait_cycles(2 * (age + left));
       end
-      env.log.checks++;
+      env.log.checks += 2;
       if (runs != FRACTIONS) env.log.error($sformatf("%0d of %0d runs made", runs, FRACTIONS));
+      if (settle_checks == 0)
+        env.log.error("SKEW_SETTLED was never read set at the start of a run");
     endtask
 
     // -------------------------------------------------------------------------
