@@ -1300,6 +1300,21 @@ package gbk_test_cal_pkg;
       pattern = "random";
     endfunction
 
+    // Skew against interleave 0 from the errors and the delay codes on the
+    // trim port, ps rms
+    function real skew_residual();
+      real sum;
+      for (int k = 1; k < cfg.interleaves; k++) begin
+        real error = skew_ps[k] + DELAY_STEP_PS * port_trim(
+            2, k
+        ) - skew_ps[0] - DELAY_STEP_PS * port_trim(
+            2, 0
+        );
+        sum += error * error;
+      end
+      return $sqrt(sum / cfg.interleaves);
+    endfunction
+
     task wait_move(string what);
       longint start = env.cycle;
       void'(delay_codes_moved());
@@ -1307,8 +1322,8 @@ package gbk_test_cal_pkg;
         @(posedge env.lane.clk);
         #1;
         if (delay_codes_moved()) begin
-          $display("cal: %s: delay codes moved %0d cycles on, skew %.4f ps rms on the port", what,
-                   env.cycle - start, port_skew());
+          $display("cal: %s: delay codes moved %0d cycles on, skew residual %.4f ps rms", what,
+                   env.cycle - start, skew_residual());
           return;
         end
       end
