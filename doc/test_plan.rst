@@ -336,7 +336,7 @@ Plusarg            Default      Meaning
 =================  ===========  ===================================================
 +PATTERN=<p>       random       random, skew_extreme, gain_extreme, saturate,
                                 no_skew or none
-+LOOPS=<mask>      7            CAL_CTRL bits 3:0, OFS_EN in bit 0, SKEW_DD in 3
++LOOPS=<mask>      7            CAL_CTRL bits 3:0, OFS_EN in bit 0, bit 3 reserved
 +CAL_CYCLES=<n>    32768        Cycles with the loops enabled
 +WIN_LOG2, +SUB..  reset        CAL_WINDOW fields
 +CAL_GAIN=<hex>    reset        CAL_GAIN word
@@ -345,25 +345,27 @@ Plusarg            Default      Meaning
 +TARGETS           off          Check the residual targets instead of convergence
 +PPM=<ppm>         300          Frequency offset of the channel in the tests that
                                 lock the CDR
-+SKEW_SHIFT=<n>    reset        CAL_GAIN.SKEW_SHIFT written just before the switch
-                                to the decision-directed form
++SKEW_SHIFT=<n>    reset        CAL_GAIN.SKEW_SHIFT written just before the skew
+                                loop is enabled
++INTERLEAVES=<n>   all          Interleaves of the hand-back cases, the two ends of
+                                the word and n-2 drawn from the seed
 =================  ===========  ===================================================
 
 The calibration tests of ``make test`` are listed below. Without +TARGETS a
 convergence test requires each enabled loop to halve its offset and gain
-residual, to lower the skew residual, and to move every trim with a start
-error above 1 LSB, 2 % or 1.5 ps against that error.
+residual and to move every trim with a start error above 1 LSB or 2 %
+against that error. These tests never enable the CDR, so with SKEW_EN set
+no skew window is accepted and no delay code may move. They also read
+CAL_CTRL after the enable write and expect bit 3 to read zero.
 
 ================================  ======================  ============================================  ======
 Test                              Build                   Content                                       Review
 ================================  ======================  ============================================  ======
 gbk_tb_cal_converge_og_s16        S=16                    Offset and gain loops from random offset and  4
                                                           gain errors without skew, 32,768 cycles
-gbk_tb_cal_converge_s16           S=16                    All three loops from random errors            4, 8
-gbk_tb_cal_skew_extreme_s16       S=16                    All three loops, skew_extreme pattern         4
-gbk_tb_cal_gain_extreme_s16       S=16                    All three loops, gain_extreme pattern         4
-gbk_tb_cal_converge_s128          S=128                   All three loops, 12,288 cycles, windows of    4, 8
-                                                          2^10
+gbk_tb_cal_gain_extreme_s16       S=16                    Offset and gain loops, gain_extreme pattern   4
+gbk_tb_cal_converge_s128          S=128                   Offset and gain loops, 12,288 cycles,         4
+                                                          windows of 2^10
 gbk_tb_cal_saturate_s16           S=16                    Offset and gain loops, one offset of +-9.5
                                                           LSB, beyond the trim's reach. The trim ends
                                                           at the end of its range, OFS_SAT and
@@ -372,18 +374,17 @@ gbk_tb_cal_saturate_s16           S=16                    Offset and gain loops,
 gbk_tb_cal_gear_off_s16           S=16                    Offset and gain loops with GEAR_EN clear,
                                                           shifts 0 and 2, windows of 2^9 and
                                                           sub-windows of 2^4
-gbk_tb_cal_skew_dd_unlocked_s16   S=16                    All three loops with SKEW_DD set and the CDR  8
-                                                          off. No window qualifies for the
-                                                          decision-directed form, so no delay code
-                                                          moves
+gbk_tb_cal_skew_dd_unlocked_s16   S=16                    All three loops with CAL_CTRL bit 3 written   24
+                                                          and the CDR off. Bit 3 reads zero, no
+                                                          window is accepted and no delay code moves
 gbk_tb_cal_skew_dd_ppm_p300_s16   S=16                    Sub-ADCs without skew. Offset and gain loops  6, 15
                                                           first, then the CDR locked at +300 ppm,
                                                           adaptation with the FFE taps free and all
-                                                          three loops with SKEW_DD set for 2.2
-                                                          million cycles. The rms skew of the delay
-                                                          codes against interleave 0 stays below
-                                                          0.2 ps after every update and at the end,
-                                                          and at least one window must be solved
+                                                          three loops for 2.2 million cycles. The
+                                                          rms skew of the delay codes against
+                                                          interleave 0 stays below 0.2 ps after
+                                                          every update and at the end, and at least
+                                                          one window must be solved
 gbk_tb_cal_skew_dd_ppm_m300_s16   S=16                    As above at -300 ppm                          6, 15
 gbk_tb_cal_long_run_s16           S=16                    Six runs of one level, each starting at 15    14
                                                           to 95 % of a window (70 % among them) and
@@ -426,77 +427,55 @@ bring-up tests in section 3.14, which also gives their figures.
 The other runs of ``make cal-residual`` are earlier measurements. Each
 enables its loops by CAL_CTRL writes and counts its 65,536 cycles from that
 write, so none of them measures the target as the datasheet states it. The
-figures below were taken on the datasheet as it stood before SKEW_DD was set
-at reset and before the skew gear, the settle test by converged estimates
-and the later calibration pass were introduced. Of these runs only the nine
-decision-directed runs without +SKEW_SHIFT were taken again on the final
-RTL. All nine then meet the three targets, counted from their switch, with
-offset 0.059 to 0.071 LSB, gain 0.23 to 0.33 % and skew 0.048 to 0.070 ps
-rms. The blind runs are listed below.
-
-================================  ==================================================
-Run                               Start errors and loops
-================================  ==================================================
-gbk_tb_cal_residual_random_s128   Random, all three loops
-gbk_tb_cal_residual_skew_s128     skew_extreme, all three loops
-gbk_tb_cal_residual_gain_s128     gain_extreme, all three loops
-gbk_tb_cal_residual_og_s128       Random offset and gain, no skew, offset and gain
-                                  loops
-gbk_tb_cal_residual_gain_og_s128  gain_extreme without skew, offset and gain loops
-================================  ==================================================
-
-The residuals measured by ``make cal-residual`` are listed below, each after
-65,536 cycles with the start figure in parentheses. Every run was bit-exact
-against the model, with no trim, symbol or read mismatch.
+two runs of the offset and gain loops alone are listed below with their
+residuals after 65,536 cycles and the start figure in parentheses. They were
+taken before the skew gear, the settle test by converged estimates and the
+later calibration pass were introduced, and were bit-exact against the
+model. The runs of the former blind skew form were removed with that form.
 
 ================================  ==============  ==============  ==============
-Run                               Offset, LSB     Gain, %         Skew, ps
+Run                               Offset, LSB     Gain, %         Start errors
 ================================  ==============  ==============  ==============
-gbk_tb_cal_residual_random_s128   0.050 (3.45)    0.688 (3.17)    1.304 (1.29)
-gbk_tb_cal_residual_skew_s128     0.051 (3.26)    0.544 (3.25)    1.275 (2.23)
-gbk_tb_cal_residual_gain_s128     0.049 (3.48)    0.667 (1.41)    1.090 (1.31)
-gbk_tb_cal_residual_og_s128       0.053 (2.97)    0.205 (3.33)    no skew error
-gbk_tb_cal_residual_gain_og_s128  0.049 (3.12)    0.207 (1.41)    no skew error
-Target                            0.25            0.5             0.2
+gbk_tb_cal_residual_og_s128       0.053 (2.97)    0.205 (3.33)    Random, no skew
+gbk_tb_cal_residual_gain_og_s128  0.049 (3.12)    0.207 (1.41)    gain_extreme, no
+                                                                  skew
+Target                            0.25            0.5
 ================================  ==============  ==============  ==============
 
 The offset and gain loops meet their targets at 64 interleaves, the
-gain_extreme pattern included, when the sub-ADCs have no skew. The skew
-figures are those of the blind form, which does not converge at 64
-interleaves on the 20 dB channel, and the remaining skew shows in each
-interleave's mean absolute value, so the gain loop follows it and misses
-its target in the runs with skew. The decision-directed form needs the CDR
-locked and adaptation running, and the two tests at +-300 ppm run it on
-sub-ADCs without skew. A window is counted as solved there when its update
-moves a delay code on the trim port, so the count is a lower bound. Their
-figures after 2.2 million cycles are listed below.
+gain_extreme pattern included, when the sub-ADCs have no skew. The two
+tests at +-300 ppm run the skew loop with the CDR locked and adaptation
+running, on sub-ADCs without skew. A window is counted as solved there when
+its update moves a delay code on the trim port, so the count is a lower
+bound. Their figures after 2.2 million cycles are listed below.
 
 ================================  ===============  ==============  ==============
 Test                              Solved windows   Worst skew, ps  End skew, ps
 ================================  ===============  ==============  ==============
-gbk_tb_cal_skew_dd_ppm_p300_s16   1071             0.130           0.000
-gbk_tb_cal_skew_dd_ppm_m300_s16   1025             0.130           0.000
+gbk_tb_cal_skew_dd_ppm_p300_s16   1355             0.140           0.000
+gbk_tb_cal_skew_dd_ppm_m300_s16   1261             0.140           0.000
 Target                                             0.2             0.2
 ================================  ===============  ==============  ==============
 
-In the same runs the gain residual ends at 0.56 % and 0.66 % rms, above
-its target, although the gain loop is not checked there.
+Both pass, bit-exact against the model. The gain residual, which is not
+checked there, ends at 0.51 % rms at +300 ppm, above its target, and at
+0.49 % at -300 ppm.
 
-The decision-directed residual runs of ``make cal-residual`` start from the
-random, skew_extreme and gain_extreme patterns, each at 0, +300 and -300
-ppm. The offset and gain loops run alone for 32,768 cycles, because the CDR
-does not lock on the raw sub-ADC errors. The CDR is then enabled with the
-frequency search and CDR_STATUS is polled until LOCKED reads set. Adaptation
-then starts with the reset freeze bits, which leave every FFE tap free
-except the main cursor and tap P-1 (ADAPT_CTRL 0x641, ADAPT_STEP 0x2222,
-ADAPT_FLOOR 63), and runs for 2,000 words. The switch is the CAL_CTRL write
-that sets SKEW_EN and SKEW_DD while OFS_EN and GAIN_EN stay set. The 65,536
-cycles are counted from the cycle in which that write completes, so the
-offset and gain loops have run for about 36,000 to 39,000 cycles more by the
-end. CAL_WINDOW and CAL_GAIN keep their reset values, so every window after
-the switch holds 4,096 words and SKEW_SHIFT is 3. A run passes only when the
-offset, gain and skew residuals are all below their targets, and it also
-fails when no delay code moves after the switch. The runs are listed below.
+The skew residual runs of ``make cal-residual`` start from the random,
+skew_extreme and gain_extreme patterns, each at 0, +300 and -300 ppm. The
+offset and gain loops run alone for 32,768 cycles, because the CDR does not
+lock on the raw sub-ADC errors. The CDR is then enabled with the frequency
+search and CDR_STATUS is polled until LOCKED reads set. Adaptation then
+starts with the reset freeze bits, which leave every FFE tap free except the
+main cursor and tap P-1 (ADAPT_CTRL 0x641, ADAPT_STEP 0x2222, ADAPT_FLOOR
+63), and runs for 2,000 words. The switch is the CAL_CTRL write that sets
+SKEW_EN while OFS_EN and GAIN_EN stay set. The 65,536 cycles are counted
+from the cycle in which that write completes, so the offset and gain loops
+have run for about 36,000 to 39,000 cycles more by the end. CAL_WINDOW keeps
+its reset value, so every window after the switch holds 4,096 words. A run
+passes only when the offset, gain and skew residuals are all below their
+targets, and it also fails when no delay code moves after the switch. The
+runs are listed below.
 
 =========================================  ============  =====
 Run                                        Pattern       ppm
@@ -512,53 +491,18 @@ gbk_tb_cal_residual_dd_gain_p300_s128      gain_extreme  +300
 gbk_tb_cal_residual_dd_gain_m300_s128      gain_extreme  -300
 =========================================  ============  =====
 
-Their residuals 65,536 cycles after the switch are listed below, with the
-figure at the start of the run in parentheses. Updates counts the solved
-windows whose update moved a delay code. Every run was bit-exact against the
-model, with no trim, symbol or read mismatch.
-
-=========================================  ============  ============  ============  =======
-Run                                        Offset, LSB   Gain, %       Skew, ps      Updates
-=========================================  ============  ============  ============  =======
-gbk_tb_cal_residual_dd_random_ppm0_s128    0.065 (3.22)  0.478 (3.13)  0.226 (1.09)  14
-gbk_tb_cal_residual_dd_random_p300_s128    0.060 (3.48)  0.438 (3.49)  0.391 (1.75)  14
-gbk_tb_cal_residual_dd_random_m300_s128    0.059 (3.65)  0.502 (3.60)  0.369 (1.19)  11
-gbk_tb_cal_residual_dd_skew_ppm0_s128      0.068 (3.72)  0.487 (3.58)  0.501 (2.36)  14
-gbk_tb_cal_residual_dd_skew_p300_s128      0.061 (3.32)  0.434 (3.62)  0.525 (2.49)  14
-gbk_tb_cal_residual_dd_skew_m300_s128      0.058 (3.61)  0.451 (3.37)  0.492 (2.14)  14
-gbk_tb_cal_residual_dd_gain_ppm0_s128      0.069 (3.58)  0.573 (1.41)  0.354 (1.52)  14
-gbk_tb_cal_residual_dd_gain_p300_s128      0.064 (3.47)  0.512 (1.41)  0.295 (1.07)  12
-gbk_tb_cal_residual_dd_gain_m300_s128      0.057 (3.31)  0.506 (1.41)  0.321 (1.24)  12
-Target                                     0.25          0.5           0.2
-=========================================  ============  ============  ============  =======
-
-No run meets the skew target, and the gain target is missed in four of them.
-The decision-directed form removes about a tenth of the skew error in each
-solved window. The 65,536 cycles hold about 15 windows of 4,096 words, and
-the first is dropped because SKEW_EN is set in its middle, so the skew ends
-at 0.21 to 0.31 times its start and not at the floor of about 0.07 ps that
-the Grosbeak-RXDSP Microarchitecture, section 8.1, gives for a study that
-starts with the short windows of the gear schedule. The gain residual
-follows the remaining skew, as in the blind runs. In the random run at -300
-ppm CDR_STATUS.LOCKED read clear at two of the polls made every 4,096
-cycles, so the windows up to the first solved one, 20,873 cycles after the
-switch, did not qualify for the decision-directed form.
-
-The figures above were bit-exact on the RTL before the new APB read timing
-and the restructured CDR detector, and eight of the runs give the same
-figures with both. The gain_extreme run at -300 ppm then locks 68 cycles
-later and ends at 0.056 LSB, 0.462 % and 0.230 ps, and its o_pi_code differs
-from the model by one code from cycle 107,387, during the closing reads, so
-it also fails on that mismatch.
-
-A second set of the nine runs writes SKEW_SHIFT 2 into CAL_GAIN just before
-the switch, as software would, and leaves the offset and gain shifts at 3.
-The value 2 was chosen from exploratory runs on seeds 313, 315 and 317 of
-the first set (random at -300 ppm, skew_extreme at +300 ppm and gain_extreme
-at 0 ppm), which met all three targets at SKEW_SHIFT 1 and, for seed 315, at
-SKEW_SHIFT 2. The runs of this set use seeds 321 to 329, which played no
-part in that choice. Their residuals 65,536 cycles after the switch are
-listed below, with the figure at the start of the run in parentheses.
+The nine runs above were last taken with SKEW_SHIFT at 3 on the previous
+release, when no run met the skew target (0.226 to 0.525 ps rms). The
+reset SKEW_SHIFT is now 2. A second set of the nine runs writes SKEW_SHIFT 2
+into CAL_GAIN just before the switch, as software would, and leaves the
+offset and gain shifts at 3. The value 2 was chosen from exploratory runs on
+seeds 313, 315 and 317 of the first set (random at -300 ppm, skew_extreme at
++300 ppm and gain_extreme at 0 ppm), which met all three targets at
+SKEW_SHIFT 1 and, for seed 315, at SKEW_SHIFT 2. The runs of this set use
+seeds 321 to 329, which played no part in that choice. Their residuals
+65,536 cycles after the switch are listed below, with the figure at the
+start of the run in parentheses. Updates counts the solved windows whose
+update moved a delay code.
 
 =============================================  ============  ============  ============  =======
 Run                                            Offset, LSB   Gain, %       Skew, ps      Updates
@@ -568,42 +512,51 @@ gbk_tb_cal_residual_ddshift2_random_p300_s128  0.060 (3.47)  0.332 (3.44)  0.093
 gbk_tb_cal_residual_ddshift2_random_m300_s128  0.062 (3.22)  0.276 (3.29)  0.056 (1.03)  14
 gbk_tb_cal_residual_ddshift2_skew_ppm0_s128    0.069 (3.68)  0.400 (3.18)  0.092 (2.43)  14
 gbk_tb_cal_residual_ddshift2_skew_p300_s128    0.061 (3.61)  0.328 (3.39)  0.076 (2.56)  14
-gbk_tb_cal_residual_ddshift2_skew_m300_s128    0.059 (3.60)  0.465 (3.59)  0.283 (2.20)  9
+gbk_tb_cal_residual_ddshift2_skew_m300_s128    0.064 (3.60)  0.270 (3.59)  0.063 (2.20)  14
 gbk_tb_cal_residual_ddshift2_gain_ppm0_s128    0.063 (3.21)  0.385 (1.41)  0.068 (2.07)  14
 gbk_tb_cal_residual_ddshift2_gain_p300_s128    0.069 (3.41)  0.343 (1.41)  0.070 (1.11)  14
 gbk_tb_cal_residual_ddshift2_gain_m300_s128    0.052 (3.64)  0.295 (1.41)  0.062 (1.19)  14
 Target                                         0.25          0.5           0.2
 =============================================  ============  ============  ============  =======
 
-Eight runs meet all three targets. The skew_extreme run at -300 ppm misses
-the skew target, because CDR_STATUS.LOCKED read clear at five of its polls
-and the first window that qualified for the decision-directed form closed
-29,481 cycles after the switch, which left nine updates. Every run of this
-set was bit-exact against the model, on the RTL with the new APB read timing
-and the restructured CDR detector.
+All nine runs meet the three targets. The skew_extreme run at -300 ppm was
+taken again on this release with the skew loop's window rules and the
+registered trim outputs, and the figures above are from that run. Its
+first update came 5,349 cycles after the switch, and CDR_STATUS.LOCKED read
+set at all 16 polls, made every 4,096 cycles. On the previous release the
+same run missed the skew target at 0.283 ps, with LOCKED read clear at five
+polls. The other eight figures are from the previous release, and every run
+of the set was bit-exact against the model.
 
 Enables cleared at an update
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The hand-back tests clear calibration enables in the cycles around an
 update, where the register file must keep a value that the loop wrote in its
-last enabled cycle (Grosbeak-RXDSP Interface Datasheet, sections 9.6, 9.8 and
-10.6). They start from random errors with windows of 256 words, sub-windows
-of 16 words and GEAR_EN clear, so that every window has the same length. The
-test follows the window rules of section 9.1 from the words it offers and the
-CAL_CTRL writes on the bus, and offers every word valid near the end of a
-window, so that it knows the close cycle ``e`` about forty cycles ahead. The
-trim ports may move only in cycles ``e+4+k`` and ``e+7`` and in the cycle
-after a TRIM write, which checks the tracked windows against the design.
+last enabled cycle (Grosbeak-RXDSP Interface Datasheet, sections 3.3, 9.6,
+9.8 and 10.6). They start from random errors with windows of 256 words,
+sub-windows of 16 words and GEAR_EN clear, so that every window has the same
+length. The test follows the window rules of section 9.1 from the words it
+offers and the CAL_CTRL writes on the bus, and offers every word valid near
+the end of a window, so that it knows the close cycle ``e`` about forty
+cycles ahead. The trim ports may move only in cycles ``e+7+k`` and ``e+9``
+and in the cycle after a TRIM write, which checks the tracked windows
+against the design.
 
 Each case places the access phase of a CAL_CTRL write that clears one enable,
 or every enable of the run, in the update cycle of interleave ``k``, one cycle
-before it or one cycle after it. The update cycle is ``e+3+k`` for a trim
-code, ``e+7+k`` for a residue and ``e+6`` for the delay codes. TRIM[k] and
-RES[k] are read just before and just after the write. Half of the cases write
-TRIM[k] or RES[k] in the next transfer, whose setup phase is in the cycle
-after the clear, which is the earliest that APB allows. The enables are then
-set again and TRIM[k] and RES[k] are read once more.
+before it or one cycle after it. The update cycle is ``e+5+k`` for a trim
+code, ``e+10+k`` for a residue and ``e+7`` for the delay codes, and a trim
+update reaches its port two cycles after it. TRIM[k] and RES[k] are read
+just before the write, and again after it with one idle cycle, so that an
+update made in the cycle of the clear is on the port by the read's setup
+phase. Half of the cases write TRIM[k] or RES[k] in the next transfer,
+whose setup phase is in the cycle after the clear, which is the earliest
+that APB allows. That write lands in the cycle in which the update would
+reach the port, so those cases are not counted as moves. The enables are
+then set again and TRIM[k] and RES[k] are read once more. The delay cases
+run with the CDR locked at 0 ppm, because the skew loop accepts a window
+only under lock.
 
 Besides the scoreboard, which compares every trim port and every read with
 the model, the test checks that TRIM reads equal the trim ports in their setup
@@ -626,20 +579,73 @@ gbk_tb_cal_handback_s16           S=16    All three loops. First twelve cases on
                                           CAL_GAIN 0x311
 gbk_tb_cal_handback_og_s16        S=16    Offset and gain loops only, with the same 144
                                           cases, both enables forming the set cleared at once
+gbk_tb_cal_handback_s128          S=128   As gbk_tb_cal_handback_s16 on four interleaves,
+                                          0, 63 and two drawn from the seed (+INTERLEAVES=4)
 ================================  ======  ==================================================
 
-Each test takes about 45,000 cycles and 10 s. The offset and gain test passes
-bit-exact, and its clears in the update cycle found the offset and gain trims
-moving in 12 and 14 of 16 cases and the residues in 7 and 8 of 8. The test
-with all three loops fails and is listed as a known issue: with SKEW_EN
-cleared by a write completing in cycle ``e+6`` the design keeps the delay
-codes from before that cycle's update, while the datasheet and the model
-apply it. A clear in ``e+5`` drops the update in both, and a clear in ``e+7``
-keeps it in both. On the RTL before the offset and gain hand-back was
-corrected, both tests fail from the first clear that falls in the update
-cycle of an offset trim, after which ``o_trim_offset`` keeps the code from
-before the update, and no clear in an update cycle finds a trim or residue
-moving (0 of 16 and 0 of 8).
+The results are listed below. Each figure gives the cases whose clear in
+the update cycle found the field moving, against the cases counted.
+
+================================  ======  ======  ======  =======  =======  ==========  ======
+Test                              Offset  Gain    Delay   Offset   Gain     Cycles      Result
+                                  trim    trim    code    residue  residue
+================================  ======  ======  ======  =======  =======  ==========  ======
+gbk_tb_cal_handback_s16           6/8     5/8     2/2     7/8      8/8      58,461      Pass
+gbk_tb_cal_handback_og_s16        7/8     8/8     none    7/8      7/8      44,306      Pass
+gbk_tb_cal_handback_s128          4/4     3/4     2/2     4/4      4/4      54,356      Pass
+================================  ======  ======  ======  =======  =======  ==========  ======
+
+No field moved in any case whose clear came one cycle before its update,
+and no trim port moved outside an update cycle or the cycle after a TRIM
+write.
+
+Trim outputs held through hand-overs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The trim hold tests check review row 25 with a rule of their own, besides
+the scoreboard. The offset, gain and skew loops run with windows of 1,024
+words and GEAR_EN clear, and the CDR is locked at 0 ppm so that the skew loop
+moves its codes. Each event is placed by the model's window position in a
+stretch with no window end, so no update is due, and from four cycles before
+the event to 48 cycles after it every trim port must hold. A hand write of
+TRIM[k] may change only the fields that its strobes select and that no
+enabled loop owns, of interleave ``k`` alone, from the cycle after its access
+phase and to the written value. For each of OFS_EN, GAIN_EN, SKEW_EN and all
+three, the events are the clear of the enable, a hand write, the start of a
+soft reset, a hand write in the soft reset, its end, a hand write and the
+enable set again, 28 events in all, and the loops then run for two windows.
+The test fails unless all 28 events were watched and at least one field
+was written.
+
+================================  ======  =================================  ========  ======
+Test                              Build   Fields written by hand             Cycles    Result
+================================  ======  =================================  ========  ======
+gbk_tb_cal_trim_hold_s16          S=16    11                                 20,162    Pass
+gbk_tb_cal_trim_hold_s128         S=128   12                                 23,700    Pass
+================================  ======  =================================  ========  ======
+
+Lock lost in a skew window
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The lock loss tests check review row 24. The offset and gain loops run for
+32,768 cycles from random errors, the CDR locks at +PPM, adaptation runs for
+2,000 words and the skew loop is then enabled, and the test waits for its
+first update that moves a delay code. At half of a window, placed by the
+model's window position, the lock is taken away, first by a PI code jump of
+40 codes made with CDR_CTRL.EN clear for a few cycles, then by a soft reset
+of 16 to 64 cycles. CDR_STATUS.LOCKED must read clear right after each. From
+the event no delay code may move until the window that lost the lock has
+closed and the next has begun, and after the soft reset until the first
+window after it has closed as well, because the lock must hold from three
+cycles before a window's start. After the CDR locks again the loop must move
+codes within 40,000 cycles.
+
+================================  ======  ======  ===========================================  ======
+Test                              Build   ppm     Cycles without a move, jump and soft reset   Result
+================================  ======  ======  ===========================================  ======
+gbk_tb_cal_skew_lock_loss_s16     S=16    +300    554 and 602                                  Pass
+gbk_tb_cal_skew_lock_loss_s128    S=128   -300    601 and 688                                  Pass
+================================  ======  ======  ===========================================  ======
 
 3.9 MLSE detector
 -----------------
@@ -1456,8 +1462,24 @@ PRBS checker    MON_STATUS.0 reads 1 within 200 reads after MON_CTRL.EN and
                 the testbench's own count against the transmitted bits over the
                 same output words (interface datasheet, section 14.4). In the
                 build without the monitor only the testbench's count is taken
+Phase error     The rms phase error against the optimum of the taps in force is
+                below 1/64 UI in every window of 20,000 cycles, from the
+                testbench's own lock detection to the end of the run, with no
+                slip. The last window runs to its end before the test ends, and
+                at least one window must be measured
 Watchdog        +MAX_CYCLES
 ==============  ==================================================================
+
+The phase error is measured with the helpers of the clock recovery tests
+(section 3.10), on the channel's own sampling phase and not on the PI code.
+The common phase of the sampling instants is the channel's common delay plus
+the mean over the interleaves of the sub-ADC delay errors and their delay
+codes, followed every 250 cycles. The optimum is the zero of the
+Mueller-Muller balance of the FFE taps, cursor and DFE tap in force, read
+over APB every 250 cycles, so it follows adaptation. The testbench's lock
+detection starts when the first SEQ_STATUS read shows the skew phase, which
+enables the CDR, and needs 256 cycles within 4/64 UI of the optimum. Each
+window names the sequencer phases it spans.
 
 A word next to a bubble is equalized with zeros in place of the missing
 neighbour (interface datasheet, section 3.2), so its edge symbols can fail on
@@ -1470,6 +1492,17 @@ is set, which is two cycles after the access phase of the START write
 (interface datasheet, sections 15.1 and 15.2), whatever phase the sequencer
 has reached by then. CAL_CTRL is read after START and must show OFS_EN set.
 Each run fails above 0.25 LSB, 0.5 % or 0.2 ps rms.
+
+Two corners of these runs cover review row 23. With +CORNER=long_run the
+ADC is held at one level for +RUN_CYCLES (3,000) from the first STATUS read
+that shows the CDR locked in the skew phase. With +CORNER=late_lock the far
+end moves to 1,500 ppm, beyond the CDR's slew limit of 488 ppm, for the same
+span from the first read that shows the skew phase, so the CDR cannot lock
+before it ends. Besides the residual targets, the skew phase must not end
+before two windows of at least 256 words have passed after the run and after
+the earliest cycle at which the CDR can have locked (the lock read less 96
+cycles), and no delay code may move within one such window of that cycle.
+The late lock must be read after the end of the run.
 
 The corner tests use the settings that the sequencer leaves. The runs of
 one level start at 70, 15, 45, 85 and 95 % of a calibration window, placed
@@ -1491,33 +1524,38 @@ at 128 symbols and the other offsets are in ``dv/tests/bringup.txt``
 ``dv/tests/cal_residual.txt`` (``make cal-residual``), both outside ``make
 ci``. None of their seeds was used to choose a setting.
 
-===================================  ====================  ========  ====  ==================
-Test                                 Build                 Offset    Seed  List
-===================================  ====================  ========  ====  ==================
-gbk_tb_bringup_s16_0ppm              S=16                  0 ppm     521   make test
-gbk_tb_bringup_s16_p300              S=16                  +300      522   make test
-gbk_tb_bringup_s16_m150              S=16                  -150      523   make test
-gbk_tb_bringup_nomlse_s16_m210       S=16, HAS_MLSE=0      -210      524   make test
-gbk_tb_bringup_nomon_s16_p150        S=16, HAS_MONITOR=0   +150      525   make test
-gbk_tb_cal_reset_residual_s16_p300   S=16                  +300      526   make test
-gbk_tb_seq_long_run_s16              S=16                  +100      531   make test
-gbk_tb_seq_soft_reset_s16            S=16                  -100      532   make test
-gbk_tb_seq_clip_s16                  S=16                  0 ppm     533   make test
-gbk_tb_bringup_s16_p150              S=16                  +150      551   make bringup
-gbk_tb_bringup_s16_p210              S=16                  +210      552   make bringup
-gbk_tb_bringup_s16_m210              S=16                  -210      553   make bringup
-gbk_tb_bringup_s16_m300              S=16                  -300      554   make bringup
-gbk_tb_bringup_s128_0ppm             S=128                 0 ppm     541   make bringup
-gbk_tb_bringup_s128_p150             S=128                 +150      542   make bringup
-gbk_tb_bringup_s128_m150             S=128                 -150      543   make bringup
-gbk_tb_bringup_s128_p210             S=128                 +210      544   make bringup
-gbk_tb_bringup_s128_m210             S=128                 -210      545   make bringup
-gbk_tb_bringup_s128_p300             S=128                 +300      546   make bringup
-gbk_tb_bringup_s128_m300             S=128                 -300      547   make bringup
-gbk_tb_cal_reset_*_s128              S=128                 0, +-300  341   make cal-residual
-                                                                     to
-                                                                     352
-===================================  ====================  ========  ====  ==================
+====================================  ====================  ========  ====  ==================
+Test                                  Build                 Offset    Seed  List
+====================================  ====================  ========  ====  ==================
+gbk_tb_bringup_s16_0ppm               S=16                  0 ppm     521   make test
+gbk_tb_bringup_s16_p300               S=16                  +300      522   make test
+gbk_tb_bringup_s16_m150               S=16                  -150      523   make test
+gbk_tb_bringup_nomlse_s16_m210        S=16, HAS_MLSE=0      -210      524   make test
+gbk_tb_bringup_nomon_s16_p150         S=16, HAS_MONITOR=0   +150      525   make test
+gbk_tb_cal_reset_residual_s16_p300    S=16                  +300      526   make test
+gbk_tb_cal_reset_long_run_s16         S=16                  -300      527   make test
+gbk_tb_cal_reset_late_lock_s16        S=16                  +300      528   make test
+gbk_tb_seq_long_run_s16               S=16                  +100      531   make test
+gbk_tb_seq_soft_reset_s16             S=16                  -100      532   make test
+gbk_tb_seq_clip_s16                   S=16                  0 ppm     533   make test
+gbk_tb_bringup_s16_p150               S=16                  +150      551   make bringup
+gbk_tb_bringup_s16_p210               S=16                  +210      552   make bringup
+gbk_tb_bringup_s16_m210               S=16                  -210      553   make bringup
+gbk_tb_bringup_s16_m300               S=16                  -300      554   make bringup
+gbk_tb_bringup_s128_0ppm              S=128                 0 ppm     541   make bringup
+gbk_tb_bringup_s128_p150              S=128                 +150      542   make bringup
+gbk_tb_bringup_s128_m150              S=128                 -150      543   make bringup
+gbk_tb_bringup_s128_p210              S=128                 +210      544   make bringup
+gbk_tb_bringup_s128_m210              S=128                 -210      545   make bringup
+gbk_tb_bringup_s128_p300              S=128                 +300      546   make bringup
+gbk_tb_bringup_s128_m300              S=128                 -300      547   make bringup
+gbk_tb_cal_reset_*_s128               S=128                 0, +-300  341   make cal-residual
+                                                                      to
+                                                                      352
+gbk_tb_cal_reset_long_run_m300_s128   S=128                 -300      353   make cal-residual
+gbk_tb_cal_reset_late_lock_p300_s128  S=128                 +300      354   make cal-residual
+gbk_tb_cal_reset_late_lock_m300_s128  S=128                 -300      355   make cal-residual
+====================================  ====================  ========  ====  ==================
 
 The plusargs of these tests are listed below.
 
@@ -1528,7 +1566,10 @@ Plusarg             Default      Meaning
 +PATTERN=<p>        random       Start errors, as in section 3.8
 +COUNT_WORDS=<n>    2000         Output words counted after the sequence
 +CAL_CYCLES=<n>     65536        Cycles from the offset enable to the residuals
-+CORNER=<c>         long_run     long_run, soft_reset or clip
++CORNER=<c>         long_run     long_run, soft_reset or clip in the corner tests;
+                                 none, long_run or late_lock in the calibration
+                                 residual runs, where none is the default
++RUN_CYCLES=<n>     3000         Length of the calibration residual runs' corner
 ==================  ===========  ==================================================
 
 The figures below were measured on the RTL of the calibration, the
@@ -1571,6 +1612,25 @@ reaches 0.051 to 0.075 ps rms, and offset ends at 0.050 to 0.058 LSB rms.
 The run of ``make test`` at 16 symbols and +300 ppm
 (gbk_tb_cal_reset_residual_s16_p300) ends at 0.044 LSB, 0.262 % and 0.029
 ps rms.
+
+The corner runs of review row 23 are listed below with their residuals
+65,536 cycles after the offset enable. Lock gives the first STATUS read that
+showed the CDR locked, and Run the span of the corner, both in cycles from
+reset. Move is the first cycle in which a delay code moved, and Skew end the
+first read that showed the sequencer past the skew phase, both counted from
+the later of the run's end and the lock read. Every run was bit-exact against
+the model and passed.
+
+====================================  =====  =====  =====  ======  ===============  =====  ========
+Run                                   LSB    %      ps     Lock    Run              Move   Skew end
+====================================  =====  =====  =====  ======  ===============  =====  ========
+gbk_tb_cal_reset_long_run_s16         0.045  0.199  0.026  5,764   5,765-8,765      1,683  8,121
+gbk_tb_cal_reset_late_lock_s16        0.052  0.264  0.050  14,257  10,545-13,545    2,692  15,544
+gbk_tb_cal_reset_long_run_m300_s128   0.059  0.295  0.062  12,542  12,543-15,543    4,932  22,325
+gbk_tb_cal_reset_late_lock_p300_s128  0.049  0.343  0.057  12,196  8,344-11,344     3,832  27,671
+gbk_tb_cal_reset_late_lock_m300_s128  0.046  0.257  0.058  13,694  9,492-12,492     2,311  21,842
+Target                                0.25   0.5    0.2
+====================================  =====  =====  =====  ======  ===============  =====  ========
 
 The phases of the bring-up runs are listed below in cycles, each to within
 12 cycles, with TO for a phase that timed out. Total runs from START to
