@@ -1633,76 +1633,81 @@ Target                                0.25   0.5    0.2
 ====================================  =====  =====  =====  ======  ===============  =====  ========
 
 The phases of the bring-up runs are listed below in cycles, each to within
-12 cycles, with TO for a phase that timed out. Total runs from START to
-DONE, and Lock is the upper bound on the cycles from the CDR enable to the
-first read of STATUS.3 set.
+12 cycles. Total runs from START to DONE, and Lock is the upper bound on the
+cycles from the CDR enable to the first read of STATUS.3 set. Without the
+MLSE the last phase ends at once.
 
-=================  =========  =========  =========  =====  =========  =========  =========  =======  =====
-Run                Offset     Gain       Skew       CDR    FFE        DFE        MLSE       Total    Lock
-=================  =========  =========  =========  =====  =========  =========  =========  =======  =====
-s16_0ppm           1,641      6,543      21,339     0      7,695      7,704      7,704      52,626   144
-s16_p300           1,659      4,365      14,997     0      7,695      7,704      7,695      44,115   516
-s16_m150           1,650      4,356      14,955     0      7,686      7,686      7,704      44,037   780
-nomlse_s16_m210    1,650      5,490      13,872     9      6,183      6,165      skip       33,369   912
-nomon_s16_p150     1,659      4,347      10,767     0      7,713      7,704      7,704      39,894   264
-s16_p150           1,668      4,383      10,728     9      7,704      7,695      7,713      39,900   144
-s16_p210           1,659      3,294      9,696      0      7,695      7,713      7,731      37,788   516
-s16_m210           1,668      4,338      10,698     0      7,704      7,695      7,704      39,807   528
-s16_m300           1,659      5,427      18,204     0      7,713      7,686      7,704      48,393   1680
-s128_0ppm          1,821      11,403     25,911     0      65,538 TO  10,368     10,395     125,436  144
-s128_p150          1,812      9,216      19,461     0      65,538 TO  10,377     10,386     116,790  912
-s128_m150          1,821      13,122 TO  28,509     0      65,538 TO  10,395     10,386     129,771  1680
-s128_p210          2,433      11,898     25,941     0      65,538 TO  10,386     10,386     126,582  1416
-s128_m210          1,839      9,180      23,883     0      65,538 TO  10,359     10,386     121,185  528
-s128_p300          2,460      11,916     25,848     0      65,538 TO  13,842     10,377     129,981  1548
-s128_m300          1,839      9,153      23,763     9      65,529 TO  10,377     10,386     121,056  1164
-=================  =========  =========  =========  =====  =========  =========  =========  =======  =====
+=================  ======  =====  ======  ===  ======  ======  ======  ======  =====
+Run                Offset  Gain   Skew    CDR  FFE     DFE     MLSE    Total   Lock
+=================  ======  =====  ======  ===  ======  ======  ======  ======  =====
+s16_0ppm           1,650   1,638  9,147   0    7,694   7,707   7,701   35,537  141
+s16_p300           1,668   4,356  10,767  0    7,704   7,699   7,707   39,901  658
+s16_m150           1,650   4,356  14,946  0    7,691   7,701   7,702   44,046  527
+nomlse_s16_m210    1,650   5,499  13,914  0    6,170   6,170   0       33,403  781
+nomon_s16_p150     1,659   3,276  11,823  0    7,710   7,687   7,706   39,861  402
+s16_p150           1,677   3,294  9,689   0    7,696   7,710   7,708   37,774  399
+s16_p210           1,659   3,294  9,666   0    7,721   7,702   7,700   37,742  528
+s16_m210           1,668   1,638  7,057   0    7,704   7,704   7,708   33,479  270
+s16_m300           1,659   1,647  11,335  0    7,709   7,701   7,700   37,751  2,320
+s128_0ppm          1,821   7,020  21,731  0    10,398  10,393  10,399  61,762  266
+s128_p150          1,812   7,038  17,348  0    10,378  10,393  10,397  57,366  1,796
+s128_m150          1,821   5,841  18,472  0    10,381  10,392  10,387  57,294  656
+s128_p210          2,442   7,488  21,746  0    10,402  10,384  10,380  62,842  1,415
+s128_m210          1,839   7,002  21,658  0    10,393  10,393  10,381  61,666  646
+s128_p300          2,460   6,390  18,526  0    10,396  10,386  10,381  58,539  520
+s128_m300          1,839   6,966  17,389  0    10,401  10,384  10,376  57,355  1,298
+=================  ======  =====  ======  ===  ======  ======  ======  ======  =====
 
 The state after the same runs is listed below: the offset (LSB), gain (%)
 and skew (ps) residuals when BUSY cleared, the symbol errors of the PRBS
 checker and of the testbench over the counted words, the symbol errors in
-the counted words clear of bubbles, and the result.
+the counted words clear of bubbles, the phase error windows measured and
+the worst of them with the phases it spans, and the result.
 
-=================  =====  =====  =====  ===============  ==================  ======
-Run                LSB    %      ps     Symbol errors    Clear words         Result
-=================  =====  =====  =====  ===============  ==================  ======
-s16_0ppm           0.034  0.49   0.056  10 / 10          0 in 60,608         Pass
-s16_p300           0.042  0.40   0.061  6 / 6            0 in 61,248         Pass
-s16_m150           0.068  0.31   0.060  10 / 10          0 in 61,952         Pass
-nomlse_s16_m210    0.087  0.45   0.097  27 / 27          0 in 61,312         Pass
-nomon_s16_p150     0.078  0.18   0.051  none / 10        0 in 60,912         Pass
-s16_p150           0.105  0.35   0.050  5 / 5            0 in 61,536         Pass
-s16_p210           0.064  0.41   0.054  6 / 6            0 in 61,392         Pass
-s16_m210           0.055  0.34   0.049  5 / 5            0 in 61,456         Pass
-s16_m300           0.056  0.20   0.060  6 / 6            0 in 61,536         Pass
-s128_0ppm          0.051  0.29   0.061  20 / 20          0 in 1,971,712      Fail
-s128_p150          0.039  0.24   0.069  27 / 27          0 in 1,968,128      Fail
-s128_m150          0.046  0.28   0.056  23 / 23          0 in 1,966,848      Fail
-s128_p210          0.061  0.28   0.076  26 / 26          0 in 1,970,560      Fail
-s128_m210          0.048  0.26   0.063  20 / 20          0 in 1,969,024      Fail
-s128_p300          0.049  0.23   0.068  18 / 18          0 in 1,962,880      Fail
-s128_m300          0.043  0.26   0.064  12 / 12          0 in 1,969,408      Fail
-=================  =====  =====  =====  ===============  ==================  ======
+=================  =====  =====  =====  ========  ==============  =======  =========  =======  ======
+Run                LSB    %      ps     Symbol    Clear words     Windows  Worst,     Worst    Result
+                                        errors                             UI rms     phases
+=================  =====  =====  =====  ========  ==============  =======  =========  =======  ======
+s16_0ppm           0.057  0.29   0.056  6 / 6     0 in 61,696     2        1/157.6    5 to 6   Pass
+s16_p300           0.048  0.29   0.065  2 / 2     0 in 61,856     2        1/139.3    5 to 6   Pass
+s16_m150           0.054  0.26   0.043  2 / 2     0 in 61,952     3        1/122.0    4 to 6   Pass
+nomlse_s16_m210    0.095  0.35   0.071  23 / 23   0 in 62,224     2        1/183.0    2 to 5   Pass
+nomon_s16_p150     0.054  0.22   0.051  none / 8  0 in 61,264     2        1/150.3    2 to 5   Pass
+s16_p150           0.076  0.47   0.055  7 / 7     0 in 61,568     2        1/168.6    2 to 5   Pass
+s16_p210           0.056  0.37   0.060  6 / 6     0 in 61,184     2        1/162.5    2 to 5   Pass
+s16_m210           0.039  0.30   0.048  6 / 6     0 in 61,472     2        1/166.9    2 to 5   Pass
+s16_m300           0.050  0.24   0.048  9 / 9     0 in 61,120     2        1/166.4    5 to 6   Pass
+s128_0ppm          0.053  0.32   0.056  18 / 18   0 in 1,966,848  4        1/86.9     2 to 5   Pass
+s128_p150          0.048  0.29   0.066  31 / 31   0 in 1,967,744  4        1/92.9     4 to 6   Pass
+s128_m150          0.061  0.27   0.058  33 / 33   0 in 1,965,440  4        1/87.4     4 to 6   Pass
+s128_p210          0.058  0.28   0.051  26 / 26   0 in 1,967,488  4        1/78.2     2 to 5   Pass
+s128_m210          0.055  0.30   0.057  29 / 29   0 in 1,969,408  4        1/74.3     2 to 5   Pass
+s128_p300          0.054  0.29   0.055  18 / 18   0 in 1,982,208  4        1/64.8     4 to 6   Pass
+s128_m300          0.056  0.31   0.066  25 / 25   0 in 1,968,384  4        1/68.4     4 to 6   Pass
+=================  =====  =====  =====  ========  ==============  =======  =========  =======  ======
 
-Every run at 16 symbols passes, in all three builds. At 128 symbols every
-run fails on the sequence check alone: the FFE phase times out after 65,536
-cycles in all seven runs, and at -150 ppm the gain phase times out as well.
-These runs are listed as known issues. The other phases complete, the CDR
-locks within 1,680 cycles of its enable against the budget of 4,000, and
-after the sequence every run carries its counted words with no symbol error
-in the words clear of bubbles. Every counted symbol error fell in a word
-next to a bubble, and the PRBS checker's three counters equal the
-testbench's in every build with the monitor.
+Every run passes, in all three builds and at both widths. Every phase
+completes within its timeout, the CDR locks within 2,320 cycles of its
+enable against the budget of 4,000, and every counted symbol error fell in a
+word next to a bubble. The PRBS checker's three counters equal the
+testbench's in every build with the monitor. Every phase error window is
+below 1/64 UI rms. The worst windows at 128 symbols are those that span the
+FFE, DFE and MLSE phases or the skew to DFE phases, where the adaptation
+loops run at their acquisition steps, and the margin is smallest at +300
+ppm (1/64.8 UI). The windows after the sequence stay between 1/77 and
+1/143 UI at 128 symbols.
 
 The corner tests of ``make test`` pass. In gbk_tb_seq_long_run_s16 the five
-runs of one level last 5,471 to 7,772 cycles, and no trim port, delay code
-or residue moves in them. In gbk_tb_seq_soft_reset_s16 the soft reset falls
-in the FFE phase, the trims and residues are kept, and the new START
-completes every phase with STATUS.3 read set at most 396 cycles after the
-CDR enable. In gbk_tb_seq_clip_s16 the other interleaves end at 0.055 LSB
-and 0.281 % rms 65,536 cycles after the offset enable. The skew and CDR
-phases time out there, as the datasheet requires, because no window with a
-heavily clipped interleave is solved (section 10.4).
+runs of one level last 2,717 to 8,819 cycles, and no trim port, delay code
+or residue moves in them. SKEW_SETTLED read set at the start of each run,
+read clear after it and was set again 11,226 to 14,948 cycles after its
+end. In gbk_tb_seq_soft_reset_s16 the soft reset falls in the FFE phase,
+the trims and residues are kept, and the new START completes every phase
+with STATUS.3 read set at most 396 cycles after the CDR enable. In
+gbk_tb_seq_clip_s16 the other interleaves end at 0.062 LSB and 0.213 % rms
+65,536 cycles after the offset enable. The skew and CDR phases time out
+there, as the datasheet requires, because no window with a heavily clipped
+interleave is accepted (section 10.3).
 
 4. Coverage
 ===========
@@ -1865,9 +1870,6 @@ below.
 ==================================  ==============================================================
 Case                                Reason
 ==================================  ==============================================================
-Bring-up with decision-directed     The skew phase comes before the CDR phase, so no window of
-skew (CAL_CTRL.SKEW_DD)             the skew phase can qualify for that form. It needs software
-                                    steps after DONE, which the tests of section 3.14 leave out.
 Bring-up from a soft reset, and a   Not written yet
 second START after DONE
 Bring-up with the precoder          Not written yet
