@@ -1572,13 +1572,12 @@ Plusarg             Default      Meaning
 +RUN_CYCLES=<n>     3000         Length of the calibration residual runs' corner
 ==================  ===========  ==================================================
 
-The figures below were measured on the RTL of the calibration, the
-sequencer, the CDR with its frequency detector and the adaptation with its
-gears, each with its reference model, through the runners of ``make test``,
-``make cal-residual`` and ``make bringup``. Every run was bit-exact against
-the model, with no symbol, trim code, PI code, interrupt or read mismatch,
-so each failure below belongs to the loops as the interface datasheet
-specifies them.
+The figures below were measured through the runners of ``make test``,
+``make cal-residual`` and ``make bringup``, on the calibration RTL with the
+skew window rules and the registered trim outputs, and on the CDR and
+adaptation RTL before their own changes of this release. Every run was
+bit-exact against the model, with no symbol, trim code, PI code, interrupt
+or read mismatch.
 
 The residuals of the calibration runs of ``make cal-residual``, 65,536
 cycles after the offset enable, are listed below with the figure at START
@@ -1586,31 +1585,31 @@ in parentheses. The last column gives the phases that had completed and
 those that had timed out by then. Every run was bit-exact against the
 model, with no symbol, trim code, PI code or read mismatch.
 
-=====================================  ============  ============  ============  ======================
+=====================================  ============  ============  ============  ==========================
 Run                                    Offset, LSB   Gain, %       Skew, ps      Phases at the snapshot
-=====================================  ============  ============  ============  ======================
-gbk_tb_cal_reset_random_ppm0_s128      0.058 (3.33)  0.275 (3.33)  0.056 (1.16)  done 0, 2, 3; 1 timed out
-gbk_tb_cal_reset_random_p300_s128      0.055 (3.72)  0.285 (3.45)  0.055 (2.00)  done 0, 1, 2, 3
-gbk_tb_cal_reset_random_m300_s128      0.053 (3.66)  0.306 (3.38)  0.051 (1.28)  done 0, 2, 3; 1 timed out
-gbk_tb_cal_reset_random2_ppm0_s128     0.058 (3.23)  0.527 (3.51)  0.060 (1.26)  done 0, 2, 3; 1 timed out
-gbk_tb_cal_reset_random2_p300_s128     0.057 (3.48)  0.247 (3.48)  0.064 (1.73)  done 0, 1, 2, 3
-gbk_tb_cal_reset_random2_m300_s128     0.051 (3.13)  0.298 (3.71)  0.064 (1.28)  done 0, 1, 2, 3
-gbk_tb_cal_reset_skew_ppm0_s128        0.056 (3.52)  0.325 (3.76)  0.068 (2.29)  done 0, 2, 3; 1 timed out
-gbk_tb_cal_reset_skew_p300_s128        0.055 (3.54)  0.319 (3.38)  0.060 (2.13)  done 0, 1, 2, 3
-gbk_tb_cal_reset_skew_m300_s128        0.052 (3.42)  0.286 (3.60)  0.068 (2.40)  done 0, 1, 2, 3
-gbk_tb_cal_reset_gain_ppm0_s128        0.054 (3.74)  0.318 (1.41)  0.075 (1.49)  done 0, 2, 3; 1 timed out
-gbk_tb_cal_reset_gain_p300_s128        0.050 (3.51)  0.301 (1.41)  0.065 (1.54)  done 0, 1, 2, 3
-gbk_tb_cal_reset_gain_m300_s128        0.054 (3.34)  0.250 (1.41)  0.056 (1.71)  done 0, 1, 2, 3
-Target                                 0.25          0.5           0.2         
-=====================================  ============  ============  ============  ======================
+=====================================  ============  ============  ============  ==========================
+gbk_tb_cal_reset_random_ppm0_s128      0.057 (3.33)  0.255 (3.33)  0.050 (1.16)  done 0 to 6
+gbk_tb_cal_reset_random_p300_s128      0.058 (3.72)  0.307 (3.45)  0.075 (2.00)  done 0, 2 to 5; 1 timed out
+gbk_tb_cal_reset_random_m300_s128      0.058 (3.66)  0.298 (3.38)  0.064 (1.28)  done 0 to 6
+gbk_tb_cal_reset_random2_ppm0_s128     0.055 (3.23)  0.319 (3.51)  0.059 (1.26)  done 0 to 6
+gbk_tb_cal_reset_random2_p300_s128     0.051 (3.48)  0.306 (3.48)  0.064 (1.73)  done 0, 2 to 5; 1 timed out
+gbk_tb_cal_reset_random2_m300_s128     0.056 (3.13)  0.276 (3.71)  0.066 (1.28)  done 0 to 6
+gbk_tb_cal_reset_skew_ppm0_s128        0.051 (3.52)  0.292 (3.76)  0.050 (2.29)  done 0 to 5
+gbk_tb_cal_reset_skew_p300_s128        0.057 (3.54)  0.322 (3.38)  0.053 (2.13)  done 0 to 5
+gbk_tb_cal_reset_skew_m300_s128        0.057 (3.42)  0.271 (3.60)  0.068 (2.40)  done 0 to 6
+gbk_tb_cal_reset_gain_ppm0_s128        0.053 (3.74)  0.233 (1.41)  0.056 (1.49)  done 0 to 6
+gbk_tb_cal_reset_gain_p300_s128        0.049 (3.51)  0.239 (1.41)  0.074 (1.54)  done 0 to 6
+gbk_tb_cal_reset_gain_m300_s128        0.060 (3.34)  0.283 (1.41)  0.057 (1.71)  done 0, 2 to 6; 1 timed out
+Target                                 0.25          0.5           0.2
+=====================================  ============  ============  ============  ==========================
 
-Eleven of the twelve runs meet all three targets. The random run at 0 ppm
-on seed 350 misses the gain target at 0.527 % rms and is listed as a known
-issue. At 0 ppm the gain phase times out in every run (SEQ_TIMEOUT[1] of
-13,124 cycles), and it does so once at -300 ppm. The decision-directed skew
-reaches 0.051 to 0.075 ps rms, and offset ends at 0.050 to 0.058 LSB rms.
-The run of ``make test`` at 16 symbols and +300 ppm
-(gbk_tb_cal_reset_residual_s16_p300) ends at 0.044 LSB, 0.262 % and 0.029
+All twelve runs meet all three targets, on the RTL with the skew window
+rules and the registered trim outputs. The gain phase times out in three
+runs (SEQ_TIMEOUT[1] of 13,124 cycles), at +300 ppm twice and at -300 ppm
+once, and the targets are still met. The skew reaches 0.050 to 0.075 ps
+rms, the gain 0.233 to 0.322 % and the offset 0.049 to 0.060 LSB. The run
+of ``make test`` at 16 symbols and +300 ppm
+(gbk_tb_cal_reset_residual_s16_p300) ends at 0.038 LSB, 0.221 % and 0.044
 ps rms.
 
 The corner runs of review row 23 are listed below with their residuals
