@@ -491,42 +491,56 @@ gbk_tb_cal_residual_dd_gain_p300_s128      gain_extreme  +300
 gbk_tb_cal_residual_dd_gain_m300_s128      gain_extreme  -300
 =========================================  ============  =====
 
-The nine runs above were last taken with SKEW_SHIFT at 3 on the previous
-release, when no run met the skew target (0.226 to 0.525 ps rms). The
-reset SKEW_SHIFT is now 2. A second set of the nine runs writes SKEW_SHIFT 2
-into CAL_GAIN just before the switch, as software would, and leaves the
-offset and gain shifts at 3. The value 2 was chosen from exploratory runs on
-seeds 313, 315 and 317 of the first set (random at -300 ppm, skew_extreme at
-+300 ppm and gain_extreme at 0 ppm), which met all three targets at
-SKEW_SHIFT 1 and, for seed 315, at SKEW_SHIFT 2. The runs of this set use
-seeds 321 to 329, which played no part in that choice. Their residuals
-65,536 cycles after the switch are listed below, with the figure at the
-start of the run in parentheses. Updates counts the solved windows whose
-update moved a delay code.
+Their residuals 65,536 cycles after the switch are listed below, with the
+figure at the start of the run in parentheses. Updates counts the solved
+windows whose update moved a delay code.
+
+=========================================  ============  ============  ============  =======
+Run                                        Offset, LSB   Gain, %       Skew, ps      Updates
+=========================================  ============  ============  ============  =======
+gbk_tb_cal_residual_dd_random_ppm0_s128    0.069 (3.22)  0.327 (3.13)  0.063 (1.09)  14
+gbk_tb_cal_residual_dd_random_p300_s128    0.062 (3.48)  0.262 (3.48)  0.061 (1.75)  14
+gbk_tb_cal_residual_dd_random_m300_s128    0.064 (3.65)  0.260 (3.60)  0.058 (1.19)  14
+gbk_tb_cal_residual_dd_skew_ppm0_s128      0.067 (3.72)  0.341 (3.58)  0.055 (2.36)  14
+gbk_tb_cal_residual_dd_skew_p300_s128      0.062 (3.32)  0.280 (3.62)  0.061 (2.49)  14
+gbk_tb_cal_residual_dd_skew_m300_s128      0.064 (3.61)  0.247 (3.37)  0.061 (2.14)  14
+gbk_tb_cal_residual_dd_gain_ppm0_s128      0.068 (3.58)  0.351 (1.41)  0.063 (1.52)  14
+gbk_tb_cal_residual_dd_gain_p300_s128      0.062 (3.47)  0.258 (1.41)  0.067 (1.07)  14
+gbk_tb_cal_residual_dd_gain_m300_s128      0.067 (3.31)  0.324 (1.41)  0.062 (1.24)  14
+Target                                     0.25          0.5           0.2
+=========================================  ============  ============  ============  =======
+
+A second set of the nine runs writes SKEW_SHIFT 2 into CAL_GAIN just before
+the switch, as software would, and leaves the offset and gain shifts at 3.
+The value 2 was chosen from exploratory runs on seeds 313, 315 and 317 of
+the first set at the former reset SKEW_SHIFT of 3 (random at -300 ppm,
+skew_extreme at +300 ppm and gain_extreme at 0 ppm). The reset value is now
+2, so the two sets differ only in their seeds, 311 to 319 and 321 to 329,
+and the second played no part in that choice. Its residuals are listed
+below in the same way.
 
 =============================================  ============  ============  ============  =======
 Run                                            Offset, LSB   Gain, %       Skew, ps      Updates
 =============================================  ============  ============  ============  =======
-gbk_tb_cal_residual_ddshift2_random_ppm0_s128  0.062 (3.54)  0.402 (3.34)  0.076 (1.92)  14
-gbk_tb_cal_residual_ddshift2_random_p300_s128  0.060 (3.47)  0.332 (3.44)  0.093 (1.77)  13
-gbk_tb_cal_residual_ddshift2_random_m300_s128  0.062 (3.22)  0.276 (3.29)  0.056 (1.03)  14
-gbk_tb_cal_residual_ddshift2_skew_ppm0_s128    0.069 (3.68)  0.400 (3.18)  0.092 (2.43)  14
-gbk_tb_cal_residual_ddshift2_skew_p300_s128    0.061 (3.61)  0.328 (3.39)  0.076 (2.56)  14
+gbk_tb_cal_residual_ddshift2_random_ppm0_s128  0.065 (3.54)  0.309 (3.34)  0.054 (1.92)  14
+gbk_tb_cal_residual_ddshift2_random_p300_s128  0.066 (3.47)  0.284 (3.44)  0.073 (1.77)  14
+gbk_tb_cal_residual_ddshift2_random_m300_s128  0.064 (3.22)  0.270 (3.29)  0.053 (1.03)  14
+gbk_tb_cal_residual_ddshift2_skew_ppm0_s128    0.062 (3.68)  0.355 (3.18)  0.050 (2.43)  14
+gbk_tb_cal_residual_ddshift2_skew_p300_s128    0.066 (3.61)  0.229 (3.39)  0.053 (2.56)  14
 gbk_tb_cal_residual_ddshift2_skew_m300_s128    0.064 (3.60)  0.270 (3.59)  0.063 (2.20)  14
-gbk_tb_cal_residual_ddshift2_gain_ppm0_s128    0.063 (3.21)  0.385 (1.41)  0.068 (2.07)  14
-gbk_tb_cal_residual_ddshift2_gain_p300_s128    0.069 (3.41)  0.343 (1.41)  0.070 (1.11)  14
-gbk_tb_cal_residual_ddshift2_gain_m300_s128    0.052 (3.64)  0.295 (1.41)  0.062 (1.19)  14
+gbk_tb_cal_residual_ddshift2_gain_ppm0_s128    0.064 (3.21)  0.342 (1.41)  0.048 (2.07)  14
+gbk_tb_cal_residual_ddshift2_gain_p300_s128    0.062 (3.41)  0.263 (1.41)  0.076 (1.11)  15
+gbk_tb_cal_residual_ddshift2_gain_m300_s128    0.068 (3.64)  0.301 (1.41)  0.057 (1.19)  14
 Target                                         0.25          0.5           0.2
 =============================================  ============  ============  ============  =======
 
-All nine runs meet the three targets. The skew_extreme run at -300 ppm was
-taken again on this release with the skew loop's window rules and the
-registered trim outputs, and the figures above are from that run. Its
-first update came 5,349 cycles after the switch, and CDR_STATUS.LOCKED read
-set at all 16 polls, made every 4,096 cycles. On the previous release the
-same run missed the skew target at 0.283 ps, with LOCKED read clear at five
-polls. The other eight figures are from the previous release, and every run
-of the set was bit-exact against the model.
+All eighteen runs meet the three targets, with offset 0.062 to 0.069 LSB,
+gain 0.229 to 0.355 % and skew 0.048 to 0.076 ps rms, and CDR_STATUS.LOCKED
+read set at every one of the 16 polls of each run, made every 4,096 cycles.
+The first update came 4,315 to 5,813 cycles after the switch. On the
+previous release the skew_extreme run of the second set at -300 ppm missed
+the skew target at 0.283 ps, with LOCKED read clear at five polls. Every run
+was bit-exact against the model, on the calibration RTL of this release.
 
 Enables cleared at an update
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
