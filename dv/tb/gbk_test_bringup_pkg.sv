@@ -10,6 +10,8 @@ package gbk_test_bringup_pkg;
   import gbk_test_cal_pkg::*;
   import gbk_test_mon_pkg::*;
 
+  typedef gbk_test_cdr_pkg::gbk_cdr_adapt_phase_test phase_meter_t;
+
   // ---------------------------------------------------------------------------
   // Settings and limits
   // ---------------------------------------------------------------------------
@@ -18,6 +20,12 @@ package gbk_test_bringup_pkg;
   localparam int SYNC_READS = 200;
   localparam int CAL_TARGET_CYCLES = 65536;
   localparam real UI_PS = 1e12 / 53.125e9;
+
+  // Phase error windows from the testbench's own lock detection to the end
+  // of the run, with the optimum found again from the taps in force
+  localparam int PHASE_WINDOW = 20000;
+  localparam int TAP_PERIOD = 250;
+  localparam int TB_LOCK_LIMIT = 20000;
 
   // A CLEAR write completing in cycle t keeps the checked words of cycles t-2
   // on, and a SNAPSHOT write completing in cycle t holds those up to t-3
@@ -36,7 +44,6 @@ package gbk_test_bringup_pkg;
   localparam int SEQ_SKEW = 2;
   localparam int SEQ_CDR = 3;
   localparam int SEQ_MLSE = 6;
-  localparam int CAL_SKEW_DD_BIT = 3;
   localparam int MODE_MLSE_BIT = 1;
   localparam bit [31:0] ADAPT_FREEZES = 32'h0000_3900;
   localparam int SEQ_TIMEOUT_RESET[SEQ_PHASES] = '{
@@ -75,22 +82,29 @@ package gbk_test_bringup_pkg;
   // register keeps its reset value, software writes SEQ_CTRL.START and from
   // then on only reads until the sequence ends.
   class gbk_bringup_test extends gbk_mon_base;
-    real                ppm;
-    real                phase_ui;
-    int                 count_words;
-    gbk_cal_test        errors;
+    real                 ppm;
+    real                 phase_ui;
+    int                  count_words;
+    gbk_cal_test         errors;
 
     // Sequence as seen by the status polls
-    longint             start_cycle;
-    longint             end_cycle;
-    longint             first_seen      [SEQ_PHASES];
-    longint             last_before     [SEQ_PHASES];
-    bit          [31:0] final_status;
-    longint             lock_cycle;
-    int                 phase_seen;
+    longint              start_cycle;
+    longint              end_cycle;
+    longint              first_seen      [SEQ_PHASES];
+    longint              last_before     [SEQ_PHASES];
+    bit           [31:0] final_status;
+    longint              lock_cycle;
+    int                  phase_seen;
 
     // Cycles whose word was a bubble
-    bit                 bubble[longint];
+    bit                  bubble[longint];
+
+    // Phase error against the optimum of the taps in force
+    phase_meter_t        meter;
+    bit                  meter_stop;
+    bit                  meter_done;
+    int                  phase_windows;
+    real                 phase_worst;
 
     function new(gbk_env env);
       super.new(env);
@@ -398,6 +412,114 @@ package gbk_test_bringup_pkg;
     endfunction
 
     // -------------------------------------------------------------------------
+    // Phase error windows
+    // -------------------------------------------------------------------------
+    // The phase common to every sub-ADC: the channel's common phase and the
+    // mean of the sub-ADC delays with their delay codes applied
+    function real common_phase_ui();
+      real sum;
+      for (int k = 0; k < cfg.interleaves; k++)
+      sum += errors.skew_ps[k] + DELAY_STEP_PS * errors.port_trim(2, k);
+      return phase_ui + sum / real'(cfg.interleaves) / UI_PS;
+    endfunction
+
+    task follow_link();
+      meter.follow_taps();
+      meter.skew = common_phase_ui();
+    endtask
+
+    function string phase_span(int from, int to, bit done);
+      if (done) return "after the sequence";
+      if (from == to) return $sformatf("phase %0d", from);
+      return $sformatf("phases %0d to %0d", from, to);
+    endfunction
+
+    // Starts with the skew phase, which enables the CDR. Every window runs
+    // its full length, so the end of the run waits for the last one.
+    task measure_phase();
+      bit [31:0] cursor;
+      longint    enable_tick;
+
+      meter            = new(env);
+      meter.chan_start = -1;
+      meter.ppm        = ppm;
+      if (!meter.load_case(cfg.case_file)) begin
+        meter_done = 1'b1;
+        return;
+      end
+      fork
+        meter.track();
+      join_none
+      meter.chan_start = meter.tick + 1;
+
+      while (phase_seen < SEQ_SKEW && !meter_stop) @(posedge env.lane.clk);
+      if (meter_stop) begin
+        env.log.error("phase error: the skew phase, which enables the CDR, was never seen");
+        meter_done = 1'b1;
+        return;
+      end
+      read(ADDR_ACT_FFE_CURSOR, cursor);
+      meter.cursor = int'(cursor[3:0]);
+      follow_link();
+      meter.find_optimum();
+      meter.inside_since = -1;
+      meter.lock_tick    = -1;
+      meter.acquiring    = 1'b1;
+      enable_tick        = meter.tick;
+      while (meter.lock_tick < 0 && meter.tick - enable_tick < TB_LOCK_LIMIT && !meter_stop) begin
+        meter.wait_ticks(TAP_PERIOD);
+        follow_link();
+      end
+      meter.acquiring = 1'b0;
+      env.log.checks++;
+      if (meter.lock_tick < 0) begin
+        env.log.error($sformatf(
+                      "phase error: the sampling phase never held within %.4f UI of the optimum for %0d cycles",
+                      gbk_test_cdr_pkg::LOCK_WINDOW,
+                      gbk_test_cdr_pkg::LOCK_HOLD
+                      ));
+        meter_done = 1'b1;
+        return;
+      end
+      $display("bringup: sampling phase locked %0d cycles after the skew phase was seen",
+               meter.lock_tick - enable_tick);
+
+      while (!meter_stop) begin
+        longint window_end = meter.tick + PHASE_WINDOW;
+        longint slips_before = meter.slips;
+        int     first_phase = phase_seen;
+        bit     done_before = !final_status[SEQ_BUSY_BIT] && final_status[SEQ_DONE_BIT];
+        string  name;
+        real    rms;
+        meter.start_measure();
+        while (meter.tick + TAP_PERIOD <= window_end) begin
+          meter.wait_ticks(TAP_PERIOD);
+          follow_link();
+        end
+        if (meter.tick < window_end) meter.wait_ticks(int'(window_end - meter.tick));
+        name = $sformatf("phase window %0d (%s)", phase_windows,
+                         phase_span(first_phase, phase_seen, done_before));
+        rms = meter.stop_measure(name, gbk_test_cdr_pkg::RMS_LIMIT);
+        if (rms > phase_worst) phase_worst = rms;
+        phase_windows++;
+        env.log.checks++;
+        if (meter.slips != slips_before)
+          env.log.error($sformatf("%s: %0d slips", name, meter.slips - slips_before));
+      end
+      meter_done = 1'b1;
+    endtask
+
+    task finish_phase();
+      meter_stop = 1'b1;
+      while (!meter_done) @(posedge env.lane.clk);
+      $display("bringup: %0d phase windows of %0d cycles, worst %.5f UI rms (1/%.1f UI)",
+               phase_windows, PHASE_WINDOW, phase_worst,
+               phase_worst > 0.0 ? 1.0 / phase_worst : 0.0);
+      env.log.checks++;
+      if (phase_windows == 0) env.log.error("phase error: no window was measured");
+    endtask
+
+    // -------------------------------------------------------------------------
     // Test
     // -------------------------------------------------------------------------
     task begin_run();
@@ -412,6 +534,9 @@ package gbk_test_bringup_pkg;
       residual_t final_residual;
 
       begin_run();
+      fork
+        measure_phase();
+      join_none
       run_sequence();
       report_phases();
       check_sequence();
@@ -421,6 +546,7 @@ package gbk_test_bringup_pkg;
       errors.report("after bring-up", final_residual);
 
       check_traffic();
+      finish_phase();
       $display("bringup: scoreboard %0d symbol mismatches against the model over %0d words",
                env.sb.symbol_errors, env.sb.words_compared);
     endtask
@@ -432,20 +558,120 @@ package gbk_test_bringup_pkg;
   // Bring-up from reset as above. The residuals are taken 65,536 cycles
   // after the first cycle in which CAL_CTRL.OFS_EN is set, whatever phase the
   // sequencer is in by then, and checked against the calibration targets.
+  // +CORNER=long_run holds the ADC at one level for RUN_CYCLES from the
+  // first read of STATUS that shows the CDR locked in the skew phase, so
+  // that every window in the run is discarded. +CORNER=late_lock moves the
+  // far end to LATE_PPM, beyond the CDR's slew limit, for RUN_CYCLES from
+  // the first read that shows the skew phase, so that the CDR cannot lock
+  // before the end of the run. Either way the skew phase may end only after
+  // two windows of at least 2^8 words have closed after the run and after
+  // the lock, and no delay code may move within one window of the lock.
   class gbk_cal_reset_residual_test extends gbk_bringup_test;
     localparam int PROGRESS_CYCLES = 8192;
     localparam int POLL_CYCLES = 64;
+    localparam int MIN_WINDOW = 256;
+    localparam int LOCK_READ_LAG = POLL_CYCLES + 32;
+    localparam real LATE_PPM = 1500.0;
 
     longint cal_cycles;
+    string  corner;
+    int     run_cycles;
+    longint run_start;
+    longint run_end;
+    longint skew_start;
+    longint first_delay_move;
+    int     delay_codes      [MAX_INTERLEAVES];
 
     function new(gbk_env env);
       super.new(env);
+      run_start        = -1;
+      run_end          = -1;
+      skew_start       = -1;
+      first_delay_move = -1;
     endfunction
 
     virtual function void configure();
       super.configure();
       if (!$value$plusargs("CAL_CYCLES=%d", cal_cycles)) cal_cycles = CAL_TARGET_CYCLES;
+      if (!$value$plusargs("CORNER=%s", corner)) corner = "none";
+      if (!$value$plusargs("RUN_CYCLES=%d", run_cycles)) run_cycles = 3000;
     endfunction
+
+    // First cycle in which a delay code on the port differs from the cycle
+    // before
+    task watch_delay_codes();
+      for (int k = 0; k < cfg.interleaves; k++) delay_codes[k] = errors.port_trim(2, k);
+      forever begin
+        @(posedge env.lane.clk);
+        #1;
+        for (int k = 0; k < cfg.interleaves; k++) begin
+          if (errors.port_trim(2, k) != delay_codes[k] && first_delay_move < 0)
+            first_delay_move = env.last.cycle;
+          delay_codes[k] = errors.port_trim(2, k);
+        end
+      end
+    endtask
+
+    task drive_corner();
+      case (corner)
+        "long_run": begin
+          while (lock_cycle < 0) @(posedge env.lane.clk);
+          run_start         = env.cycle;
+          env.adc.hold_data = level_word($urandom_range(1));
+          env.adc.hold      = 1'b1;
+          $display("cal: long_run: one level from cycle %0d for %0d cycles", run_start, run_cycles);
+          env.wait_cycles(run_cycles);
+          env.adc.hold = 1'b0;
+          run_end      = env.cycle;
+        end
+        "late_lock": begin
+          while (phase_seen < SEQ_SKEW) @(posedge env.lane.clk);
+          run_start = env.cycle;
+          gbk_chan_config(amplitude, noise, jitter, ppm < 0.0 ? -LATE_PPM : LATE_PPM, CHAN_PRBS31Q,
+                          0);
+          $display("cal: late_lock: far end at %.0f ppm from cycle %0d for %0d cycles",
+                   ppm < 0.0 ? -LATE_PPM : LATE_PPM, run_start, run_cycles);
+          env.wait_cycles(run_cycles);
+          gbk_chan_config(amplitude, noise, jitter, ppm, CHAN_PRBS31Q, 0);
+          run_end = env.cycle;
+        end
+        default: ;
+      endcase
+    endtask
+
+    task check_corner();
+      longint skew_end = first_seen[SEQ_CDR];
+      longint lock_earliest = lock_cycle - LOCK_READ_LAG;
+      longint after = run_end > lock_earliest ? run_end : lock_earliest;
+      $display(
+          "cal: %s: skew phase from cycle %0d to %0d, lock read at %0d, run %0d to %0d, first delay code move %0d",
+          corner, first_seen[SEQ_SKEW], skew_end, lock_cycle, run_start, run_end, first_delay_move);
+      env.log.checks += 3;
+      if (run_start < 0 || run_end < 0 || lock_cycle < 0) begin
+        env.log.error($sformatf("%s: the run or the lock was not seen before the snapshot", corner
+                      ));
+        return;
+      end
+      if (corner == "late_lock" && lock_cycle < run_end)
+        env.log.error($sformatf(
+                      "late_lock: CDR lock read at cycle %0d, inside the run that ends at %0d",
+                      lock_cycle,
+                      run_end
+                      ));
+      if (skew_end >= 0 && skew_end < after + 2 * MIN_WINDOW)
+        env.log.error($sformatf(
+                      "%s: skew phase ended at cycle %0d, under two windows after cycle %0d",
+                      corner,
+                      skew_end,
+                      after
+                      ));
+      if (first_delay_move >= 0 && first_delay_move < lock_earliest + MIN_WINDOW)
+        env.log.error($sformatf(
+                      "%s: a delay code moved at cycle %0d, under one window after the lock",
+                      corner,
+                      first_delay_move
+                      ));
+    endtask
 
     // Skew against interleave 0 from the delay codes on the trim port, ps rms
     function real port_skew();
@@ -471,6 +697,10 @@ package gbk_test_bringup_pkg;
       residual_t        r;
 
       begin_run();
+      fork
+        watch_delay_codes();
+        drive_corner();
+      join_none
       write_start();
       enable_cycle  = start_cycle + OFFSET_ENABLE_LAG;
       measure_cycle = enable_cycle + cal_cycles;
@@ -509,6 +739,7 @@ package gbk_test_bringup_pkg;
       post_read(ADDR_CAL_STATUS);
       env.apb.wait_all();
 
+      if (corner != "none") check_corner();
       errors.check_below("offset residual, LSB rms", r.offset_lsb, TARGET_OFFSET_LSB);
       errors.check_below("gain residual, % rms", r.gain_pct, TARGET_GAIN_PCT);
       errors.check_below("skew residual, ps rms", r.skew_ps, TARGET_SKEW_PS);
@@ -526,6 +757,11 @@ package gbk_test_bringup_pkg;
   // offset and gain trims, and the others still meet their targets.
   class gbk_seq_corner_test extends gbk_bringup_test;
     localparam int FRACTIONS = 5;
+    localparam int SETTLE_WINDOWS = 6;
+    localparam int SETTLE_POLL = 64;
+    localparam int CAL_SKEW_SETTLED_BIT = 2;
+
+    int settle_checks;
 
     string corner;
     int    clipped;
@@ -586,6 +822,33 @@ package gbk_test_bringup_pkg;
     // -------------------------------------------------------------------------
     // Runs of one level after the sequence
     // -------------------------------------------------------------------------
+    // The window that holds a run is discarded, so the skew estimator forgets
+    // its last update and the next accepted update must clear SKEW_SETTLED.
+    // Two accepted windows later it may be set again.
+    task settle_after_run(int run, int window);
+      bit     [31:0] status;
+      bit            cleared;
+      longint        start = env.cycle;
+      while (env.cycle - start < SETTLE_WINDOWS * window) begin
+        read(ADDR_CAL_STATUS, status);
+        if (!status[CAL_SKEW_SETTLED_BIT]) cleared = 1'b1;
+        if (cleared && status[CAL_SKEW_SETTLED_BIT]) break;
+        env.wait_cycles(SETTLE_POLL);
+      end
+      $display(
+          "bringup: run %0d: SKEW_SETTLED %s after the run, %0d cycles watched", run,
+          cleared ? (status[CAL_SKEW_SETTLED_BIT] ? "read clear, then set again" : "read clear, not set again") : "never read clear",
+          env.cycle - start);
+      settle_checks++;
+      env.log.checks++;
+      if (!cleared)
+        env.log.error($sformatf(
+                      "run %0d: SKEW_SETTLED never read clear in %0d windows after the run",
+                      run,
+                      SETTLE_WINDOWS
+                      ));
+    endtask
+
     task long_runs();
       int        fractions[FRACTIONS] = '{70, 15, 45, 85, 95};
       bit [31:0] value;
@@ -598,7 +861,7 @@ package gbk_test_bringup_pkg;
         int age, left, length, sub_length;
         int held[3][MAX_INTERLEAVES];
         int res_before[2][MAX_INTERLEAVES];
-        bit [31:0] window;
+        bit settled_before;
 
         errors.wait_window_fraction(fractions[i]);
         age = gbk_ref_cal_window_age();
@@ -608,6 +871,8 @@ package gbk_test_bringup_pkg;
         $display("bringup: run %0d of one level, %0d cycles from %0d %% of a window of %0d", i,
                  length, fractions[i], age + left);
 
+        read(ADDR_CAL_STATUS, value);
+        settled_before    = value[CAL_SKEW_SETTLED_BIT];
         env.adc.hold_data = level_word($urandom_range(1));
         env.adc.hold      = 1'b1;
         env.wait_cycles(errors.guard() + sub_length);
@@ -623,10 +888,13 @@ package gbk_test_bringup_pkg;
         env.adc.hold = 1'b0;
         compare_residues($sformatf("run %0d", i), res_before);
         runs++;
-        env.wait_cycles(2 * (age + left));
+        if (settled_before) settle_after_run(i, age + left);
+        else env.wait_cycles(2 * (age + left));
       end
-      env.log.checks++;
+      env.log.checks += 2;
       if (runs != FRACTIONS) env.log.error($sformatf("%0d of %0d runs made", runs, FRACTIONS));
+      if (settle_checks == 0)
+        env.log.error("SKEW_SETTLED was never read set at the start of a run");
     endtask
 
     // -------------------------------------------------------------------------

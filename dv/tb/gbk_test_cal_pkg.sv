@@ -15,8 +15,11 @@ package gbk_test_cal_pkg;
   localparam int CAL_OFS = 0;
   localparam int CAL_GAIN = 1;
   localparam int CAL_SKEW = 2;
-  localparam int CAL_SKEW_DD = 3;
+  localparam int CAL_RESERVED_BIT = 3;
   localparam int CAL_GEAR_BIT = 4;
+  localparam bit [31:0] CAL_CTRL_RESET = 32'h10;
+  localparam int CDR_LOCKED_BIT = 0;
+  localparam bit [31:0] CDR_ENABLE = 32'h0000_A40F;
   localparam int CAL_SAT_OFS_BIT = 8;
   localparam real OFFSET_STEP_LSB = 0.25;
   localparam real GAIN_STEP = 0.005;
@@ -324,6 +327,27 @@ package gbk_test_cal_pkg;
       enable_loops(0);
       run_cycles(guard());
     endtask
+
+    // -------------------------------------------------------------------------
+    // CDR lock for the skew loop
+    // -------------------------------------------------------------------------
+    task lock_cdr(real ppm, int limit, int poll, output bit locked);
+      bit [31:0] status;
+      longint    start = env.cycle;
+      locked = 1'b0;
+      write(ADDR_CDR_CTRL, CDR_ENABLE);
+      while (env.cycle - start < limit) begin
+        read(ADDR_CDR_STATUS, status);
+        if (status[CDR_LOCKED_BIT]) begin
+          locked = 1'b1;
+          $display("cal: CDR locked at %.0f ppm after %0d cycles", ppm, env.cycle - start);
+          return;
+        end
+        run_cycles(poll);
+      end
+      env.log.error($sformatf("CDR_STATUS.LOCKED not set within %0d cycles at %.0f ppm", limit, ppm
+                    ));
+    endtask
   endclass
 
   // ===========================================================================
@@ -384,6 +408,8 @@ package gbk_test_cal_pkg;
       report("at start", start_residual);
 
       enable_loops(loops);
+      expect_read(ADDR_CAL_CTRL, ctrl_word(loops) & ~(32'(1) << CAL_RESERVED_BIT),
+                  "CAL_CTRL with its reserved bit written");
       run_cycles(cal_cycles);
       stop_loops();
       take_snapshot("end");
@@ -415,21 +441,15 @@ package gbk_test_cal_pkg;
         check_direction("gain", k, gain_frac[k] - average,
                         GAIN_STEP * trim[1][k] + RES_GAIN_STEP * res[1][k], 0.02);
       end
-      // Without a locked CDR no window qualifies for the decision-directed
-      // form, so every skew update is dropped
-      if (loops & 1 << CAL_SKEW && loops & 1 << CAL_SKEW_DD) begin
+      // The CDR is never enabled here, so no skew window is accepted
+      if (loops & 1 << CAL_SKEW) begin
         env.log.checks++;
         for (int k = 0; k < cfg.interleaves; k++)
         if (trim[2][k] != 0)
           env.log.error(
               $sformatf(
-              "SKEW_DD without CDR lock: delay code of interleave %0d moved to %0d", k, trim[2][k]
+              "skew loop without CDR lock: delay code of interleave %0d moved to %0d", k, trim[2][k]
               ));
-      end else if (loops & 1 << CAL_SKEW) begin
-        check_below("skew residual against its start", r.skew_ps, start_residual.skew_ps);
-        for (int k = 1; k < cfg.interleaves; k++)
-        check_direction("skew", k, skew_ps[k] - skew_ps[0],
-                        DELAY_STEP_PS * (trim[2][k] - trim[2][0]), 1.5);
       end
     endtask
   endclass
@@ -731,7 +751,7 @@ package gbk_test_cal_pkg;
         env.apb.wait_all();
         env.apb.hold_in_reset = 1'b0;
 
-        expect_read(ADDR_CAL_CTRL, 32'h18, "CAL_CTRL after hard reset");
+        expect_read(ADDR_CAL_CTRL, CAL_CTRL_RESET, "CAL_CTRL after hard reset");
         expect_read(ADDR_CAL_WINDOW, 32'h8C, "CAL_WINDOW after hard reset");
         expect_read(ADDR_CAL_STATUS, 32'h0, "CAL_STATUS after hard reset");
         for (int k = 0; k < cfg.interleaves; k++) begin
@@ -852,19 +872,190 @@ package gbk_test_cal_pkg;
   endclass
 
   // ===========================================================================
+  // Trim outputs held through enables, hand writes and soft reset
+  // ===========================================================================
+  // Each event is placed in a stretch with no window end, so no loop update
+  // is due. From a few cycles before the event to HOLD_CYCLES after it no
+  // trim output may change, except that a hand write puts the fields it
+  // strobes, of its own interleave, on the outputs from the cycle after its
+  // access phase. The loops run between events so that their codes move.
+  class gbk_cal_trim_hold_test extends gbk_cal_test;
+    localparam int HOLD_CYCLES = 48;
+    localparam int LEAD_CYCLES = 4;
+    localparam int LOCK_LIMIT = 20000;
+    localparam int LOCK_POLL = 64;
+
+    // Codes the outputs must hold while watching, and the hand write
+    bit     watching;
+    int     held           [3] [MAX_INTERLEAVES];
+    int     write_k;
+    int     write_kinds;
+    int     write_value    [3];
+    longint write_from;
+    bit     event_failed;
+    string  event_name;
+    longint watched_cycles;
+    int     events;
+    int     written_fields;
+
+    function new(gbk_env env);
+      super.new(env);
+      loops    = 7;
+      gear     = 0;
+      win_log2 = 10;
+      sub_log2 = 6;
+      write_k  = -1;
+    endfunction
+
+    task watch();
+      longint last_cycle = -1;
+      forever begin
+        @(posedge env.lane.clk);
+        #1;
+        if (!watching || env.last.cycle == last_cycle) continue;
+        last_cycle = env.last.cycle;
+        watched_cycles++;
+        for (int k = 0; k < cfg.interleaves; k++)
+        for (int kind = 0; kind < 3; kind++) begin
+          int expected = held[kind][k];
+          if (k == write_k && write_kinds[kind] && env.last.cycle >= write_from)
+            expected = write_value[kind];
+          if (port_trim(kind, k) != expected && !event_failed) begin
+            event_failed = 1'b1;
+            env.log.error($sformatf(
+                          "%s: cycle %0d, trim %0d of interleave %0d is %0d, held %0d",
+                          event_name,
+                          env.last.cycle,
+                          kind,
+                          k,
+                          port_trim(
+                              kind, k
+                          ),
+                          expected
+                          ));
+          end
+        end
+      end
+    endtask
+
+    // Start watching with the codes now on the outputs. No window runs in a
+    // soft reset or with every loop off, so no stretch is looked for then.
+    task open_event(string name, bit windows = 1'b1);
+      if (windows) wait_quiet(HOLD_CYCLES + 64);
+      @(posedge env.lane.clk);
+      #1;
+      for (int k = 0; k < cfg.interleaves; k++)
+        for (int kind = 0; kind < 3; kind++) held[kind][k] = port_trim(kind, k);
+      write_k      = -1;
+      event_failed = 1'b0;
+      event_name   = name;
+      watching     = 1'b1;
+      run_cycles(LEAD_CYCLES);
+    endtask
+
+    task close_event();
+      run_cycles(HOLD_CYCLES);
+      watching = 1'b0;
+      events++;
+      env.log.checks++;
+    endtask
+
+    task control(string name, bit [15:0] addr, bit [31:0] data, bit windows = 1'b1);
+      open_event(name, windows);
+      write(addr, data);
+      close_event();
+    endtask
+
+    // A hand write of TRIM[k] with every field moved; the fields of loops
+    // that are on must hold
+    task hand_write(int enables, bit windows = 1'b1);
+      int        k = $urandom_range(cfg.interleaves - 1);
+      bit [ 3:0] strb = 4'($urandom_range(7, 1));
+      bit [31:0] data;
+      open_event($sformatf("TRIM[%0d] written with strobes %b, enables %b", k, strb, enables[2:0]),
+                 windows);
+      for (int kind = 0; kind < 3; kind++) begin
+        int value = held[kind][k] + ($urandom_range(1) ? 1 : -1) * (1 + $urandom_range(6));
+        if (value > 31 || value < -32) value = held[kind][k] - (value - held[kind][k]);
+        data[8*kind+:8]   = 8'(value);
+        write_value[kind] = value;
+      end
+      write_kinds = strb[2:0] & ~enables[2:0];
+      write_k     = k;
+      write_from  = longint'(1) << 62;
+      begin
+        gbk_apb_item item = env.apb.post(1'b1, ADDR_TRIM + 16'(4 * k), data, strb, 0);
+        env.apb.wait_done(item);
+        write_from = item.done_cycle + 1;
+      end
+      for (int kind = 0; kind < 3; kind++) if (write_kinds[kind]) written_fields++;
+      close_event();
+    endtask
+
+    task body();
+      int        subsets                [4] = '{1 << CAL_OFS, 1 << CAL_GAIN, 1 << CAL_SKEW, 7};
+      int        window = 1 << win_log2;
+      bit        locked;
+      bit [31:0] status;
+
+      start_channel();
+      write_loop_settings();
+      take_snapshot("start");
+      start_residual = residual();
+      report("at start", start_residual);
+      fork
+        watch();
+      join_none
+
+      // Offset and gain first, then the CDR, so that skew windows are accepted
+      enable_loops(loops);
+      run_cycles(4 * window);
+      lock_cdr(0.0, LOCK_LIMIT, LOCK_POLL, locked);
+      run_cycles(4 * window);
+
+      foreach (subsets[i]) begin
+        int off = loops & ~subsets[i];
+        string what = $sformatf("enables %b", subsets[i][2:0]);
+        bit windows = off != 0;
+        control({what, " cleared"}, ADDR_CAL_CTRL, ctrl_word(off));
+        hand_write(off, windows);
+        control("soft reset start", ADDR_CTRL, 32'h1, windows);
+        hand_write(off, 1'b0);
+        control("soft reset end", ADDR_CTRL, 32'h0, 1'b0);
+        hand_write(off, windows);
+        control({what, " set"}, ADDR_CAL_CTRL, ctrl_word(loops), windows);
+        run_cycles(2 * window);
+      end
+
+      wait_quiet(guard());
+      take_snapshot("end");
+      require_progress("end");
+      read(ADDR_CDR_STATUS, status);
+      $display("cal: %0d events, %0d hand-written fields, %0d cycles watched, CDR_STATUS %h",
+               events, written_fields, watched_cycles, status);
+      env.log.checks++;
+      if (events != 7 * 4 || written_fields == 0 || watched_cycles < events * HOLD_CYCLES)
+        env.log.error($sformatf(
+                      "%0d events, %0d written fields and %0d watched cycles are too few",
+                      events,
+                      written_fields,
+                      watched_cycles
+                      ));
+    endtask
+  endclass
+
+  // ===========================================================================
   // Decision-directed skew with the CDR locked at a frequency offset
   // ===========================================================================
   // The sub-ADCs have no skew. The CDR locks at +PPM, adaptation runs with
-  // the FFE taps free and all loops run with SKEW_DD set. The delay codes on
-  // the trim port must not build a ramp across the interleaves, which they
-  // would if the CDR's drift within a word were read as skew.
+  // the FFE taps free and all three loops run. The delay codes on the trim
+  // port must not build a ramp across the interleaves, which they would if
+  // the CDR's drift within a word were read as skew.
   class gbk_cal_skew_dd_ppm_test extends gbk_cal_test;
     localparam int LOCK_LIMIT = 20000;
     localparam int STATUS_POLL = 64;
     localparam int OFFSET_GAIN_CYCLES = 32768;
     localparam int SKEW_SETTLED_BIT = 2;
-    localparam int CDR_LOCKED_BIT = 0;
-    localparam bit [31:0] CDR_ENABLE = 32'h0000_A40F;
     localparam bit [31:0] ADAPT_ENABLE = 32'h0000_0641;
     localparam bit [31:0] ADAPT_STEPS = 32'h0000_2222;
 
@@ -873,7 +1064,7 @@ package gbk_test_cal_pkg;
     function new(gbk_env env);
       super.new(env);
       pattern  = "no_skew";
-      loops    = 15;
+      loops    = 7;
       win_log2 = 10;
       sub_log2 = 6;
     endfunction
@@ -925,30 +1116,12 @@ package gbk_test_cal_pkg;
     task lock_and_adapt(output bit locked);
       enable_loops(1 << CAL_OFS | 1 << CAL_GAIN);
       run_cycles(OFFSET_GAIN_CYCLES);
-      lock_cdr(locked);
+      lock_cdr(ppm, LOCK_LIMIT, STATUS_POLL, locked);
       if (!locked) return;
       write(ADDR_ADAPT_STEP, ADAPT_STEPS);
       write(ADDR_ADAPT_FLOOR, 32'((cfg.symbols - 1) / 2));
       write(ADDR_ADAPT_CTRL, ADAPT_ENABLE);
       run_words(2000);
-    endtask
-
-    task lock_cdr(output bit locked);
-      bit [31:0] status;
-      longint    start = env.cycle;
-      locked = 1'b0;
-      write(ADDR_CDR_CTRL, CDR_ENABLE);
-      while (env.cycle - start < LOCK_LIMIT) begin
-        read(ADDR_CDR_STATUS, status);
-        if (status[CDR_LOCKED_BIT]) begin
-          locked = 1'b1;
-          $display("cal: CDR locked at %.0f ppm after %0d cycles", ppm, env.cycle - start);
-          return;
-        end
-        run_cycles(STATUS_POLL);
-      end
-      env.log.error($sformatf(
-                    "CDR_STATUS.LOCKED not set within %0d cycles at %.0f ppm", LOCK_LIMIT, ppm));
     endtask
 
     task body();
@@ -995,20 +1168,19 @@ package gbk_test_cal_pkg;
                r.skew_ps, worst, TARGET_SKEW_PS);
 
       env.log.checks++;
-      if (moves == 0 && !settled_seen)
-        env.log.error("no window was solved in the decision-directed form");
+      if (moves == 0 && !settled_seen) env.log.error("no skew window was solved");
       check_below("skew residual at the end, ps rms", r.skew_ps, TARGET_SKEW_PS);
       check_below("worst skew after an update, ps rms", worst, TARGET_SKEW_PS);
     endtask
   endclass
 
   // ===========================================================================
-  // Residuals in the decision-directed form
+  // Residuals with the skew loop started after lock
   // ===========================================================================
   // Starts from the errors of the pattern at +PPM. Offset and gain run first
   // until the CDR locks, and adaptation starts with the FFE taps free. The
-  // switch sets SKEW_EN and SKEW_DD, and CAL_CYCLES are counted from the end
-  // of that write. The residual targets are checked at the end.
+  // switch sets SKEW_EN, and CAL_CYCLES are counted from the end of that
+  // write. The residual targets are checked at the end.
   class gbk_cal_dd_residual_test extends gbk_cal_skew_dd_ppm_test;
     localparam int PROGRESS_CYCLES = 16384;
     localparam int LOCK_POLL_CYCLES = 4096;
@@ -1062,7 +1234,7 @@ package gbk_test_cal_pkg;
       take_snapshot("switch");
       report("at the switch", residual());
 
-      // Switch to the decision-directed form
+      // Skew loop on
       if (skew_shift >= 0) write_skew_shift();
       enable_loops(loops);
       switch_cycle = env.cycle;
@@ -1098,11 +1270,162 @@ package gbk_test_cal_pkg;
       $display("cal: CDR_STATUS.LOCKED read clear at %0d of the polls", lock_lost);
 
       env.log.checks++;
-      if (moves == 0)
-        env.log.error("no delay code moved after the switch to the decision-directed form");
+      if (moves == 0) env.log.error("no delay code moved after the skew loop was enabled");
       check_below("offset residual, LSB rms", r.offset_lsb, TARGET_OFFSET_LSB);
       check_below("gain residual, % rms", r.gain_pct, TARGET_GAIN_PCT);
       check_below("skew residual, ps rms", r.skew_ps, TARGET_SKEW_PS);
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Lock lost in the middle of a skew window
+  // ===========================================================================
+  // The skew loop runs with the CDR locked at +PPM. In the middle of a window
+  // the lock is taken away, once by a PI code jump with the CDR off for a few
+  // cycles and once by a soft reset. No delay code may move until the window
+  // that lost the lock has closed, and with the soft reset until the first
+  // window after it has closed too, because the lock must have held from
+  // before its start. After the CDR locks again the loop must move codes.
+  class gbk_cal_lock_loss_test extends gbk_cal_skew_dd_ppm_test;
+    localparam int MOVE_LIMIT = 40000;
+    localparam int RELOCK_LIMIT = 20000;
+    localparam int WATCH_LIMIT = 200000;
+    localparam int PI_JUMP = 40;
+    localparam int RESTART_AGE = 16;
+
+    int events;
+
+    function new(gbk_env env);
+      super.new(env);
+      pattern = "random";
+    endfunction
+
+    // Skew against interleave 0 from the errors and the delay codes on the
+    // trim port, ps rms
+    function real skew_residual();
+      real sum;
+      for (int k = 1; k < cfg.interleaves; k++) begin
+        real error = skew_ps[k] + DELAY_STEP_PS * port_trim(
+            2, k
+        ) - skew_ps[0] - DELAY_STEP_PS * port_trim(
+            2, 0
+        );
+        sum += error * error;
+      end
+      return $sqrt(sum / cfg.interleaves);
+    endfunction
+
+    task wait_move(string what);
+      longint start = env.cycle;
+      void'(delay_codes_moved());
+      while (env.cycle - start < MOVE_LIMIT) begin
+        @(posedge env.lane.clk);
+        #1;
+        if (delay_codes_moved()) begin
+          $display("cal: %s: delay codes moved %0d cycles on, skew residual %.4f ps rms", what,
+                   env.cycle - start, skew_residual());
+          return;
+        end
+      end
+      env.log.error($sformatf("%s: no delay code moved within %0d cycles", what, MOVE_LIMIT));
+    endtask
+
+    // The window position comes from the model and only places the end of
+    // the watch. A close shows as the window leaving its counting state.
+    task watch_still(string what, int closes);
+      int     seen;
+      bit     was_open = gbk_ref_cal_window_age() >= 0;
+      longint start = env.cycle;
+      void'(delay_codes_moved());
+      env.log.checks++;
+      while (seen < closes || gbk_ref_cal_window_age() < RESTART_AGE) begin
+        bit is_open;
+        @(posedge env.lane.clk);
+        #1;
+        if (delay_codes_moved())
+          env.log.error($sformatf(
+                        "%s: delay codes moved %0d cycles after the lock was lost, %0d of %0d closes seen",
+                        what,
+                        env.cycle - start,
+                        seen,
+                        closes
+                        ));
+        is_open = gbk_ref_cal_window_age() >= 0;
+        if (was_open && !is_open) seen++;
+        was_open = is_open;
+        if (env.cycle - start > WATCH_LIMIT) begin
+          env.log.error($sformatf(
+                        "%s: %0d of %0d closes seen in %0d cycles", what, seen, closes, WATCH_LIMIT
+                        ));
+          return;
+        end
+      end
+      $display("cal: %s: no delay code moved in the %0d cycles to the restart after %0d closes",
+               what, env.cycle - start, closes);
+      events++;
+    endtask
+
+    task expect_unlocked(string what);
+      bit [31:0] status;
+      read(ADDR_CDR_STATUS, status);
+      env.log.checks++;
+      if (status[CDR_LOCKED_BIT])
+        env.log.error($sformatf("%s: CDR_STATUS %h, LOCKED still set", what, status));
+    endtask
+
+    task wait_relock(string what);
+      bit [31:0] status;
+      longint    start = env.cycle;
+      while (env.cycle - start < RELOCK_LIMIT) begin
+        read(ADDR_CDR_STATUS, status);
+        if (status[CDR_LOCKED_BIT]) begin
+          $display("cal: %s: CDR locked again after %0d cycles", what, env.cycle - start);
+          return;
+        end
+        run_cycles(STATUS_POLL);
+      end
+      env.log.error($sformatf(
+                    "%s: CDR_STATUS.LOCKED not set again within %0d cycles", what, RELOCK_LIMIT));
+    endtask
+
+    task body();
+      bit        loaded;
+      bit        locked;
+      bit [31:0] code;
+
+      open_channel(loaded);
+      if (!loaded) return;
+      lock_and_adapt(locked);
+      if (!locked) return;
+      enable_loops(loops);
+      wait_move("skew loop on");
+
+      // PI code jump with the CDR off
+      wait_window_fraction(50);
+      read(ADDR_PI_CODE, code);
+      write(ADDR_CDR_CTRL, CDR_ENABLE & ~32'h1);
+      write(ADDR_PI_CODE, (code + PI_JUMP) & 32'h7F);
+      write(ADDR_CDR_CTRL, CDR_ENABLE);
+      expect_unlocked("PI code jump");
+      watch_still("PI code jump", 1);
+      wait_relock("PI code jump");
+      wait_move("after the PI code jump");
+
+      // Soft reset, which clears the lock and keeps the phase register
+      wait_window_fraction(50);
+      write(ADDR_CTRL, 32'h1);
+      expect_unlocked("soft reset");
+      run_cycles($urandom_range(64, 16));
+      write(ADDR_CTRL, 32'h0);
+      watch_still("soft reset", 2);
+      wait_relock("soft reset");
+      wait_move("after the soft reset");
+
+      stop_loops();
+      take_snapshot("end");
+      report($sformatf("at the end, %.0f ppm", ppm), residual());
+      env.log.checks++;
+      if (events != 2) env.log.error($sformatf("%0d of 2 lock losses watched to the end", events));
     endtask
   endclass
 
@@ -1118,6 +1441,8 @@ package gbk_test_cal_pkg;
     gbk_cal_ownership_test   ownership;
     gbk_cal_skew_dd_ppm_test skew_dd_ppm;
     gbk_cal_dd_residual_test dd_residual;
+    gbk_cal_trim_hold_test   trim_hold;
+    gbk_cal_lock_loss_test   lock_loss;
     case (name)
       "cal_converge": begin
         converge = new(env);
@@ -1150,6 +1475,14 @@ package gbk_test_cal_pkg;
       "cal_dd_residual": begin
         dd_residual = new(env);
         return dd_residual;
+      end
+      "cal_trim_hold": begin
+        trim_hold = new(env);
+        return trim_hold;
+      end
+      "cal_lock_loss": begin
+        lock_loss = new(env);
+        return lock_loss;
       end
       default: return null;
     endcase

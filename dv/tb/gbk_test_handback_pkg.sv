@@ -65,7 +65,7 @@ package gbk_test_handback_pkg;
       this.env         = env;
       this.interleaves = env.cfg.interleaves;
       this.win_log2    = win_log2;
-      cal_ctrl         = 8'h18;
+      cal_ctrl         = 8'h10;
       restart          = -1;
       next_restart     = -1;
       last_close       = -1000;
@@ -108,8 +108,8 @@ package gbk_test_handback_pkg;
       forced_from = -1;
     endfunction
 
-    // Offset and gain codes move only in cycle e+6+k of a pass, delay codes
-    // in e+8, and any field in the cycle after a TRIM write
+    // Offset and gain codes move only in cycle e+7+k of a pass, delay codes
+    // in e+9, and any field in the cycle after a TRIM write
     function void check_moves(const ref cycle_sample_t s);
       longint c = s.cycle;
       for (int k = 0; k < interleaves; k++)
@@ -118,7 +118,7 @@ package gbk_test_handback_pkg;
         bit expected;
         port[c%PORT_HISTORY][kind][k] = now;
         if (c == 0 || now == port[(c-1)%PORT_HISTORY][kind][k]) continue;
-        expected = kind == 2 ? c == last_close + 8 : c == last_close + 6 + k;
+        expected = kind == 2 ? c == last_close + 9 : c == last_close + 7 + k;
         if (expected) aligned_moves++;
         if (expected || c == trim_written[k] + 1) continue;
         stray_moves++;
@@ -172,7 +172,7 @@ package gbk_test_handback_pkg;
                 $sformatf(
                 "window tracker: close in cycle %0d, predicted %0d", c + 2, predicted_close));
           last_close   = c + 2;
-          next_restart = last_close + interleaves + 5;
+          next_restart = last_close + interleaves + 6;
           counting     = 1'b0;
           windows++;
           release_force();
@@ -194,7 +194,7 @@ package gbk_test_handback_pkg;
 
       // Writes take effect from the next cycle
       if (s.rst_n !== 1'b1) begin
-        cal_ctrl = 8'h18;
+        cal_ctrl = 8'h10;
       end else if (s.psel === 1'b1 && s.penable === 1'b1 && s.pready === 1'b1 && s.pwrite) begin
         if (s.paddr[15:2] == ADDR_CAL_CTRL[15:2] && s.pstrb[0]) cal_ctrl = s.pwdata[7:0];
         if (s.paddr >= ADDR_TRIM && s.paddr < ADDR_TRIM + 16'(4 * interleaves))
@@ -210,12 +210,15 @@ package gbk_test_handback_pkg;
   // Every case clears one enable, or every enable of +LOOPS at once, with the
   // access phase of the CAL_CTRL write one cycle before, in, or one cycle
   // after the cycle in which an update of interleave k is made: e+5+k for
-  // trims, e+9+k for residues, e+7 for delay codes. Reads of TRIM[k] and
+  // trims, e+10+k for residues, e+7 for delay codes. A trim update reaches
+  // its output two cycles after it is made. Reads of TRIM[k] and
   // RES[k] follow, and half of the cases write TRIM[k] or RES[k] as the next
   // transfer. The loops are then enabled again and must start from the held
   // values.
   class gbk_handback_test extends gbk_cal_test;
     localparam int WINDOW_TRIES = 64;
+    localparam int LOCK_LIMIT = 20000;
+    localparam int LOCK_POLL = 64;
 
     gbk_window_tracker tracker;
     longint            last_used_close;
@@ -236,6 +239,25 @@ package gbk_test_handback_pkg;
       if (win_log2 < 0) win_log2 = 8;
       if (sub_log2 < 0) sub_log2 = 4;
       gear = 0;
+    endfunction
+
+    // Interleaves of the offset and gain cases: all of them, or with
+    // +INTERLEAVES=n the two ends of the word and n-2 others drawn at random
+    function void pick_interleaves(ref int picked[$]);
+      int count;
+      picked.delete();
+      if (!$value$plusargs("INTERLEAVES=%d", count) || count >= cfg.interleaves) begin
+        for (int k = 0; k < cfg.interleaves; k++) picked.push_back(k);
+        return;
+      end
+      picked.push_back(0);
+      picked.push_back(cfg.interleaves - 1);
+      while (picked.size() < count) begin
+        int k = $urandom_range(cfg.interleaves - 2, 1);
+        bit seen = 1'b0;
+        foreach (picked[i]) if (picked[i] == k) seen = 1'b1;
+        if (!seen) picked.push_back(k);
+      end
     endfunction
 
     // -------------------------------------------------------------------------
@@ -362,7 +384,7 @@ package gbk_test_handback_pkg;
       settle_agent();
       wait_close(kind, mask, close);
       if (close < 0) return;
-      update   = close + (kind == UPDATE_TRIM ? 5 + k : kind == UPDATE_RES ? 9 + k : 7);
+      update   = close + (kind == UPDATE_TRIM ? 5 + k : kind == UPDATE_RES ? 10 + k : 7);
       clear_at = update + offset;
       wait_cycle(clear_at - 5);
       if (env.cycle != clear_at - 5 || !agent_idle()) begin
@@ -386,7 +408,9 @@ package gbk_test_handback_pkg;
         end
         software_writes++;
       end
-      trim_after   = env.apb.post(1'b0, ADDR_TRIM + 16'(4 * k), 0, 4'h0, 0);
+      // One idle cycle, so that a trim update made in the cycle of the clear
+      // is on its output by the setup phase
+      trim_after   = env.apb.post(1'b0, ADDR_TRIM + 16'(4 * k), 0, 4'h0, 1);
       res_after    = env.apb.post(1'b0, ADDR_RES + 16'(4 * k), 0, 4'h0, 0);
       status_after = env.apb.post(1'b0, ADDR_CAL_STATUS, 0, 4'h0, 0);
       env.apb.wait_all();
@@ -430,10 +454,12 @@ package gbk_test_handback_pkg;
         end else begin
           if ((kind == UPDATE_DELAY) != (loop == CAL_SKEW)) continue;
           index = loop;
-          moved = tracker.port_at(update + 1, loop, k) != tracker.port_at(update, loop, k);
+          // The earliest hand write lands in the cycle the update would
+          if (software) continue;
+          moved = tracker.port_at(update + 2, loop, k) != tracker.port_at(update + 1, loop, k);
           if (kind == UPDATE_DELAY)
             for (int j = 0; j < cfg.interleaves; j++)
-            if (tracker.port_at(update + 1, loop, j) != tracker.port_at(update, loop, j))
+            if (tracker.port_at(update + 2, loop, j) != tracker.port_at(update + 1, loop, j))
               moved = 1'b1;
         end
         tried[index][offset+1]++;
@@ -487,6 +513,8 @@ package gbk_test_handback_pkg;
     // Test
     // -------------------------------------------------------------------------
     task body();
+      bit locked;
+      int picked[$];
       int enables = loops & ENABLE_ALL;
       int masks[3] = '{1 << CAL_OFS, 1 << CAL_GAIN, enables};
       int skew_masks[2] = '{1 << CAL_SKEW, enables};
@@ -513,21 +541,24 @@ package gbk_test_handback_pkg;
       enabled_at = '{env.cycle, env.cycle, env.cycle};
       run_cycles(8 << win_log2);
 
-      // Delay codes first, with offset loop gains low enough for OFS_SETTLED
-      if (enables[CAL_SKEW])
+      // Delay codes first, with offset loop gains low enough for OFS_SETTLED.
+      // The skew loop accepts a window only while the CDR is locked.
+      if (enables[CAL_SKEW]) lock_cdr(0.0, LOCK_LIMIT, LOCK_POLL, locked);
+      if (enables[CAL_SKEW] && locked)
         for (int round = 0; round < 2; round++)
           for (int offset = -1; offset <= 1; offset++)
             foreach (skew_masks[m])
               run_case(UPDATE_DELAY, skew_masks[m], offset, 1 + $urandom_range(cfg.interleaves - 2),
                        (cases / 2) % 2 == 1);
 
-      // Offset and gain updates, every interleave, both update kinds
+      // Offset and gain updates, both update kinds
       write(ADDR_CAL_GAIN, 32'h311);
-      for (int k = 0; k < cfg.interleaves; k++)
+      pick_interleaves(picked);
+      foreach (picked[i])
         for (int offset = -1; offset <= 1; offset++)
           foreach (masks[m])
             for (int kind = 0; kind < 2; kind++)
-              run_case(update_e'(kind), masks[m], offset, k, (cases / 2) % 2 == 1);
+              run_case(update_e'(kind), masks[m], offset, picked[i], (cases / 2) % 2 == 1);
 
       stop_loops();
       take_snapshot("end");
