@@ -26,6 +26,8 @@ ROOT = Path(__file__).resolve().parent.parent
 ERROR_LINE = re.compile(r"^\s*(%Error|%Fatal|ERROR:|Error:|FATAL:|Fatal:)")
 BUILD_ERROR = 125
 PASS_LINE = re.compile(r"^TEST PASSED\b.*\bchecks=(\d+)")
+# Processor seconds of each run, by log path
+PROCESSOR = {}
 
 
 def read_table(path, min_fields):
@@ -60,15 +62,18 @@ def read_known(path):
     return {f[0]: " ".join(f[1:]) for _, f in read_table(path, 1)}
 
 
-def remap_filelist(flist, rtl_dir, out_dir, _seen=None):
-    """Copy of a .f list (and the lists it names) with rtl/ paths moved to rtl_dir."""
+def remap_filelist(flist, rtl_dir, out_dir, defines=()):
+    """Copy of a .f list (and the lists it names) with rtl/ paths moved to rtl_dir.
+
+    defines go at the head of the top list as +define+NAME.
+    """
     src, rtl = (ROOT / flist).resolve(), (ROOT / "rtl").resolve()
     out = Path(out_dir) / ("f_" + "_".join(src.relative_to(ROOT).parts))
-    words, base = [], src.parent
+    words, base = [f"+define+{name}" for name in defines], src.parent
 
     def path(p, rel_to):
         full = (rel_to / p).resolve()
-        if full == rtl or rtl in full.parents:
+        if rtl_dir and (full == rtl or rtl in full.parents):
             full = Path(rtl_dir).resolve() / full.relative_to(rtl)
         return str(full)
 
@@ -97,14 +102,14 @@ def remap_filelist(flist, rtl_dir, out_dir, _seen=None):
     return out
 
 
-def run_test(t, sim, timeout, logdir, rtl_dir=None):
+def run_test(t, sim, timeout, logdir, rtl_dir=None, defines=()):
     """Runs one test; returns (kind, reason), kind in pass/fail/build/timeout."""
     logdir = Path(logdir)
     logdir.mkdir(parents=True, exist_ok=True)
     log = logdir / f"{t['name']}.log"
     flist = t["filelist"]
-    if rtl_dir:
-        flist = str(remap_filelist(flist, rtl_dir, logdir / "filelists"))
+    if rtl_dir or defines:
+        flist = str(remap_filelist(flist, rtl_dir, logdir / "filelists", defines))
     cmd = shlex.split(sim) + ["-f", flist, "--top", t["top"], "--seed", t["seed"]]
     for p in t["params"]:
         cmd += ["-G", p]
@@ -118,13 +123,23 @@ def run_test(t, sim, timeout, logdir, rtl_dir=None):
         fh.flush()
         proc = subprocess.Popen(cmd, cwd=ROOT, stdout=fh, stderr=subprocess.STDOUT,
                                 stdin=subprocess.DEVNULL, start_new_session=True, env=env)
-        try:
-            rc = proc.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(proc.pid, signal.SIGKILL)
-            proc.wait()
-            return "timeout", f"wall-clock timeout after {timeout} s"
+        # Reaped with wait4 so that the run's processor time, its children's
+        # included, can be logged: wall-clock times mean little on a shared
+        # machine.
+        while True:
+            pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+            if pid:
+                rc = proc.returncode = os.waitstatus_to_exitcode(status)
+                break
+            if time.monotonic() - start > timeout:
+                os.killpg(proc.pid, signal.SIGKILL)
+                proc.wait()
+                return "timeout", f"wall-clock timeout after {timeout} s"
+            time.sleep(0.2)
     secs = time.monotonic() - start
+    cpu = PROCESSOR[str(log)] = usage.ru_utime + usage.ru_stime
+    with open(log, "a") as fh:
+        fh.write(f"# wall-clock {secs:.1f} s, processor {cpu:.1f} s, exit code {rc}\n")
     lines = log.read_text(errors="replace").splitlines()[1:]
     if rc == BUILD_ERROR:
         return "build", "build error: the simulator could not build the sources"
@@ -138,7 +153,7 @@ def run_test(t, sim, timeout, logdir, rtl_dir=None):
         return "fail", "no 'TEST PASSED ... checks=<n>' line"
     if max(passes) <= 0:
         return "fail", "TEST PASSED with checks=0"
-    return "pass", f"checks={max(passes)}, {secs:.1f} s"
+    return "pass", f"checks={max(passes)}, {secs:.1f} s, {cpu:.1f} s processor"
 
 
 def main():
@@ -161,6 +176,7 @@ def main():
     chosen = [t for t in tests.values() if re.search(args.tests, t["name"])]
     results = {}
     logs = os.path.relpath(args.logdir, ROOT)
+    started = time.monotonic()
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futs = {pool.submit(run_test, t, args.sim, args.timeout, args.logdir): t["name"]
                 for t in chosen}
@@ -180,7 +196,9 @@ def main():
 
     failed = [n for n, (k, _) in results.items() if k != "pass"]
     known_failed = [n for n in failed if n in known]
-    print(f"{len(results) - len(failed)} passed, {len(failed)} failed")
+    processor = sum(PROCESSOR.get(str(Path(args.logdir) / f"{n}.log"), 0) for n in results)
+    print(f"{len(results) - len(failed)} passed, {len(failed)} failed, "
+          f"{time.monotonic() - started:.0f} s with {args.jobs} jobs, {processor:.0f} s processor")
     print(f"{len(known_failed)} of the {len(failed)} failures are listed known issues")
     if not results:
         print(f"no test ran (pattern {args.tests!r}, list {args.list})")
