@@ -7,9 +7,14 @@ killed: the test fails (a cycle watchdog too).  survived: it passes.  A build
 error, a wall-clock timeout, a line that no longer matches (stale) or a test
 that fails on the clean RTL is no kill and is reported as such.  Exits non-zero
 if any mutant is not killed and not waived in the table (at most two waivers).
+
+--no-assertions compiles the copies, and the clean baseline, with SYNTHESIS
+defined, which leaves out every assertion block of the RTL, so that a kill
+comes from the testbench alone.  --rows takes a regular expression on the ids.
 """
 import argparse
 import os
+import re
 import shutil
 import sys
 from concurrent.futures import ThreadPoolExecutor
@@ -70,8 +75,15 @@ def main():
     ap.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     ap.add_argument("--timeout", type=float, default=300.0, help="seconds per run")
     ap.add_argument("--sim", default=os.environ.get("GBK_SIM"), help="simulator command")
-    ap.add_argument("--workdir", default=str(ROOT / "build/mutants"))
+    ap.add_argument("--workdir", default=None,
+                    help="build/mutants, or build/mutants_tb with --no-assertions")
+    ap.add_argument("--rows", default="", help="regular expression on mutant ids")
+    ap.add_argument("--no-assertions", action="store_true",
+                    help="the RTL's assertion blocks left out (SYNTHESIS defined)")
     args = ap.parse_args()
+    defines = ("SYNTHESIS",) if args.no_assertions else ()
+    if args.workdir is None:
+        args.workdir = str(ROOT / ("build/mutants_tb" if args.no_assertions else "build/mutants"))
     if not args.sim:
         sys.exit("no simulator command: run `make mutants`, or give --sim / GBK_SIM")
     if not Path(args.table).exists() or not read_mutants(args.table):
@@ -81,19 +93,26 @@ def main():
     waived = [m for m in muts if m["waiver"]]
     if len(waived) > MAX_WAIVERS:
         sys.exit(f"{len(waived)} waivers in {args.table}; at most {MAX_WAIVERS} are allowed")
+    muts = [m for m in muts if re.search(args.rows, m["id"])]
+    waived = [m for m in muts if m["waiver"]]
+    if not muts:
+        print(f"no mutant id matches {args.rows!r}: nothing checked")
+        return 1
     unknown = sorted({m["test"] for m in muts} - tests.keys())
     if unknown:
         sys.exit(f"mutants name tests that {args.list} lacks: {unknown}")
     work = Path(args.workdir)
 
     def baseline(name):
-        return run_tests.run_test(tests[name], args.sim, args.timeout, work / "baseline")
+        return run_tests.run_test(tests[name], args.sim, args.timeout, work / "baseline",
+                                  defines=defines)
 
     def one(m):
         if not plant(m, work / m["id"]):
             return "stale", f"line {m['line']} of {m['file']} no longer reads {m['old']!r}"
         kind, reason = run_tests.run_test(tests[m["test"]], args.sim, args.timeout,
-                                          work / m["id"], rtl_dir=work / m["id"] / "rtl")
+                                          work / m["id"], rtl_dir=work / m["id"] / "rtl",
+                                          defines=defines)
         return {"fail": "killed", "pass": "survived", "build": "build error",
                 "timeout": "timeout"}[kind], reason
 
@@ -116,7 +135,8 @@ def main():
                 bad.append(m["id"])
         print(f"{m['id']} {kind:11s} {m['file']}:{m['line']} by {m['test']}: "
               f"{m['old']}  ->  {m['new']}  ({reason}){note}")
-    print("mutants: " + ", ".join(f"{n} {k}" for k, n in sorted(counts.items()))
+    print("mutants" + (" (RTL assertions left out)" if args.no_assertions else "") + ": "
+          + ", ".join(f"{n} {k}" for k, n in sorted(counts.items()))
           + f" of {len(muts)}; {len(waived)} waived")
     if bad:
         print(f"mutants not killed and not waived: {' '.join(bad)}")
