@@ -147,6 +147,25 @@ def report_bins(points):
         print(f"  {name:<32}{hit:>4} / {total:<4}" + (f" missing {' '.join(missing)}" if missing else ""))
 
 
+def report_tests(runs):
+    """Points that one test alone reaches, from each test's own data."""
+    reached = {}
+    for dat in sorted(Path(runs).glob("*.dat")):
+        reached[dat.stem] = {tuple(fields.get(k, "") for k in ("f", "l", "n", "t", "o"))
+                             for fields, count in rtl_points(read_points(dat)) if count > 0}
+    holders = defaultdict(int)
+    for keys in reached.values():
+        for key in keys:
+            holders[key] += 1
+    own = {name: sum(holders[key] == 1 for key in keys) for name, keys in reached.items()}
+    print(f"\nPoints that one test alone reaches, of {len(reached)} tests with data:")
+    for name, count in sorted(own.items(), key=lambda item: -item[1]):
+        if count:
+            print(f"  {name:<40}{count:>6}")
+    print(f"Tests that reach no point of their own: "
+          f"{' '.join(sorted(n for n, c in own.items() if not c)) or 'none'}")
+
+
 # -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
@@ -157,6 +176,8 @@ def main():
     parser.add_argument("--waivers", default=str(ROOT / "dv/coverage_waivers.txt"))
     parser.add_argument("--annotate", help="folder for the annotated RTL sources")
     parser.add_argument("--runs", help="folder of the test logs, to list tests without data")
+    parser.add_argument("--per-test", action="store_true",
+                        help="with --runs, the points that each test alone reaches")
     parser.add_argument("--known", default=str(ROOT / "dv/tests/known_issues.txt"),
                         help="known issues, where coverage_line and coverage_branch excuse a miss")
     args = parser.parse_args()
@@ -195,6 +216,8 @@ def main():
         print(f"  {waiver['file']}:{waiver['first']}-{waiver['last']} {waiver['kind']}, {state}")
         print(f"    {waiver['reason']}")
     failed = False
+    if args.runs and args.per_test:
+        report_tests(args.runs)
     if args.runs:
         runs = Path(args.runs)
         silent = sorted(log.stem for log in runs.glob("*.log")
@@ -208,20 +231,25 @@ def main():
             print(f"coverage: FAILED, passing tests without coverage data: {' '.join(lost)}")
             failed = True
 
-    # A figure below the goal fails unless the known-issues list names it
+    # Both figures, before and after the waivers, must reach the goal; a figure
+    # below it fails unless the known-issues list names it
     known = read_known(args.known)
+    print(f"\n{'Figure':<10}{'Raw':>8}{'Waived':>10}{'Goal':>8}")
+    for kind in KINDS:
+        print(f"{NAMES[kind]:<10}{unwaived[kind]:>7.1f}%{figures[kind]:>9.1f}%{args.goal:>7g}%")
     print()
     for kind in KINDS:
-        name = f"coverage_{kind}"
-        figure = f"{NAMES[kind]} {figures[kind]:.1f}% against the goal of {args.goal:g}%"
-        if figures[kind] >= args.goal:
-            note = " -- listed as a known issue, take it off the list" if name in known else ""
-            print(f"PASS   {name}: {figure}{note}")
-        elif name in known:
-            print(f"KNOWN  {name}: {figure} (known issue: {known[name]})")
-        else:
-            print(f"FAIL   {name}: {figure}")
-            failed = True
+        for name, value, label in ((f"coverage_{kind}_raw", unwaived[kind], "without waivers"),
+                                   (f"coverage_{kind}", figures[kind], "with waivers")):
+            figure = f"{NAMES[kind]} {label} {value:.1f}% against the goal of {args.goal:g}%"
+            if value >= args.goal:
+                note = " -- listed as a known issue, take it off the list" if name in known else ""
+                print(f"PASS   {name}: {figure}{note}")
+            elif name in known:
+                print(f"KNOWN  {name}: {figure} (known issue: {known[name]})")
+            else:
+                print(f"FAIL   {name}: {figure}")
+                failed = True
     return 1 if failed else 0
 
 
