@@ -82,12 +82,16 @@ SIM          := env RANDOM_START='$(RANDOM_START)' bash tools/sim.sh
 TESTS        ?=
 TEST_TIMEOUT ?= 300
 
-.PHONY: test mutants
+.PHONY: test mutants mutants-tb
 test:
 	$(PYTHON) dv/run_tests.py --sim "$(SIM)" --timeout $(TEST_TIMEOUT) \
 	  $(if $(TESTS),--tests '$(TESTS)')
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --sim "$(SIM)" --timeout $(TEST_TIMEOUT)
+# The same table with the RTL's assertion blocks left out: what the testbench
+# kills on its own. Not part of make ci.
+mutants-tb:
+	$(PYTHON) dv/mutants/run_mutants.py --sim "$(SIM)" --timeout $(TEST_TIMEOUT) --no-assertions
 
 # -----------------------------------------------------------------------------
 # synth: gatesyn, ASAP7 slow corner (SS, 0.63 V, 100 C), RVT cells only
