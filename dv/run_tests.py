@@ -56,6 +56,17 @@ def read_tests(path):
     return tests
 
 
+def expected_cost(t):
+    """Rough run length: symbols a word times the longest cycle count given."""
+    symbols = next((int(p.split("=")[1]) for p in t["params"] if p.startswith("SYMBOLS=")), 16)
+    counts = {m.group(1): int(m.group(2)) for m in
+              (re.match(r"\+(WORDS|CAL_CYCLES|MAX_CYCLES)=(\d+)$", a) for a in t["plusargs"]) if m}
+    # MAX_CYCLES is a watchdog, often far above the run
+    cycles = max(counts.get("WORDS", 2000), counts.get("CAL_CYCLES", 0),
+                 counts.get("MAX_CYCLES", 0) // 4)
+    return symbols * cycles
+
+
 def read_known(path):
     if not Path(path).exists():
         return {}
@@ -174,6 +185,8 @@ def main():
     for name in known.keys() - tests.keys():
         print(f"note: known issue {name} names no test in {args.list}")
     chosen = [t for t in tests.values() if re.search(args.tests, t["name"])]
+    # Longest first, so that no long test starts last and sets the run's length
+    chosen.sort(key=expected_cost, reverse=True)
     results = {}
     logs = os.path.relpath(args.logdir, ROOT)
     started = time.monotonic()
