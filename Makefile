@@ -11,25 +11,36 @@ include $(wildcard dv/*.mk formal/formal.mk)
 
 .PHONY: ci clean link
 
-# lint, elab, test, mutants, formal and coverage in that order; all run, and
-# any failure fails ci. The Verilator builds of coverage start at once in the
-# background, because the stages before it leave cores idle, and coverage
-# waits for them. Each stage's time goes to build/ci/times.txt.
-CI_DIR := build/ci
+# lint, elab, test, mutants, formal and coverage; all run, and any failure
+# fails ci. The proofs and the Verilator builds of coverage start at once in
+# the background, because lint, elab and the proofs' long single solvers
+# leave cores idle; coverage waits for its builds. Each stage's wall-clock
+# time goes to build/ci/times.txt.
+# Half the cores for the background builds, since the stages run beside them
+CI_DIR        := build/ci
+CI_BUILD_JOBS ?= $(shell echo $$(( ($(NPROC) + 1) / 2 )))
 ci:
-	@mkdir -p $(CI_DIR); rm -f $(CI_DIR)/times.txt; rc=0; ci_start=$$(date +%s); \
-	$(MAKE) --no-print-directory -f dv/verilator.mk -j$(VLT_JOBS) vlt-build TESTS= \
-	  > $(CI_DIR)/vlt-build.log 2>&1 & build_pid=$$!; \
+	@mkdir -p $(CI_DIR); rm -f $(CI_DIR)/times.txt $(CI_DIR)/*.rc; rc=0; ci_start=$$(date +%s); \
+	( start=$$(date +%s); \
+	  $(MAKE) --no-print-directory -f dv/verilator.mk -j$(CI_BUILD_JOBS) vlt-build TESTS= \
+	    > $(CI_DIR)/vlt-build.log 2>&1; \
+	  echo "vlt-build $$(( $$(date +%s) - start )) s (background)" >> $(CI_DIR)/times.txt ) & build_pid=$$!; \
+	( start=$$(date +%s); \
+	  $(MAKE) --no-print-directory formal > $(CI_DIR)/formal.log 2>&1; echo $$? > $(CI_DIR)/formal.rc; \
+	  echo "formal $$(( $$(date +%s) - start )) s (background)" >> $(CI_DIR)/times.txt ) & formal_pid=$$!; \
 	for t in lint elab test mutants formal coverage; do \
-	  if [ $$t = coverage ]; then \
-	    wait $$build_pid; echo "Verilator builds done at $$(( $$(date +%s) - ci_start )) s" >> $(CI_DIR)/times.txt; \
-	  fi; \
 	  echo "==== make $$t"; start=$$(date +%s); \
-	  $(MAKE) --no-print-directory $$t || { echo "==== make $$t FAILED"; rc=1; }; \
+	  case $$t in \
+	    formal) wait $$formal_pid; cat $(CI_DIR)/formal.log; \
+	            [ "$$(cat $(CI_DIR)/formal.rc 2>/dev/null)" = 0 ] || { echo "==== make formal FAILED"; rc=1; };; \
+	    coverage) wait $$build_pid; \
+	              $(MAKE) --no-print-directory coverage || { echo "==== make coverage FAILED"; rc=1; };; \
+	    *) $(MAKE) --no-print-directory $$t || { echo "==== make $$t FAILED"; rc=1; };; \
+	  esac; \
 	  echo "$$t $$(( $$(date +%s) - start )) s" >> $(CI_DIR)/times.txt; \
 	done; \
 	echo "total $$(( $$(date +%s) - ci_start )) s" >> $(CI_DIR)/times.txt; \
-	echo "==== stage times (s)"; cat $(CI_DIR)/times.txt; exit $$rc
+	echo "==== stage times"; cat $(CI_DIR)/times.txt; exit $$rc
 
 # Floating-point and fixed-point receivers on the 20 dB channel
 LINK_DIR     := build/link
