@@ -233,7 +233,7 @@ coverage:
 	done; \
 	if ls $(VLT_DIR)/run/*.dat > /dev/null 2>&1; then \
 	  verilator_coverage --write $(VLT_DIR)/coverage/merged.dat $(VLT_DIR)/run/*.dat && \
-	  $(PYTHON) dv/coverage.py --goal $(COVER_GOAL) --runs $(VLT_DIR)/run \
+	  $(PYTHON) dv/coverage.py --goal $(COVER_GOAL) --runs $(VLT_DIR)/run --per-test \
 	    --annotate $(VLT_DIR)/coverage/annotated $(VLT_DIR)/coverage/merged.dat || rc=1; \
 	else \
 	  echo "coverage: FAILED, no test wrote coverage data"; rc=1; \
