@@ -12,9 +12,9 @@ COVER_GOAL  ?= 90
 PYTHON      ?= python3
 TESTS       ?=
 
-# Tests left out in Verilator, with their reason in section 4.1 of the test
-# plan
-VLT_SKIP    := gbk_tb_cal_skew_dd_ppm_p300_s16 gbk_tb_cal_skew_dd_ppm_m300_s16
+# Tests left out in Verilator, with their reason in section 6.3 of the test
+# plan. make coverage VLT_SKIP= runs them all.
+VLT_SKIP    ?= gbk_tb_adapt_cdr_hold_s128
 
 VLT_SOURCES := $(wildcard rtl/*.sv rtl/*.f dv/tb/* dv/unit/*/* dv/model/*.c dv/model/*.h)
 
