@@ -394,6 +394,8 @@ def round_draw(argv):
             next_id += len(picked)
             print(f"{group}: {len(picked)} of {args.rows} ({len(lines)} code lines, "
                   f"{len(cands)} candidate lines)")
+    if not new_rows:
+        sys.exit(f"round {args.round}: no line to draw, nothing written")
     command = " ".join(["dv/mutants/draw.py"] + argv)
     append(new_rows, f"round {args.round}: {command}")
     print(f"{len(rows) + len(new_rows)} mutants now in {TABLE.relative_to(ROOT)}")
