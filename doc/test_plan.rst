@@ -1661,12 +1661,15 @@ of an ``if``, ``case`` or conditional operator as one branch point. It places
 no point in a package or a continuous assignment, so the functions of the
 ``*_pkg.sv`` files are outside both figures.
 
-The goal is 90 % of the line points and 90 % of the branch points. A figure
-below the goal fails ``make coverage``, and with it ``make ci``, unless
-``dv/tests/known_issues.txt`` lists it as ``coverage_line`` or
-``coverage_branch`` with its reason, in which case it is reported as a known
-issue. A build that fails, a failing test that is not a known issue, and a
-passing test that left no data fail the target in every case.
+The goal is 90 % of the line points and 90 % of the branch points, both
+before and after the waivers below. A figure below the goal fails ``make
+coverage``, and with it ``make ci``, unless ``dv/tests/known_issues.txt``
+lists it with its reason (as ``coverage_line``, ``coverage_branch``,
+``coverage_line_raw`` or ``coverage_branch_raw``), in which case it is
+reported as a known issue. A build that fails, a failing test that is not a
+known issue, and a passing test that left no data fail the target in every
+case. The report also lists, for every test, the points that it alone
+reaches, from the data of each test.
 
 A point that no test hit may be waived in ``dv/coverage_waivers.txt`` by a
 line range and a reason that holds for every point in the range. The report
@@ -1691,20 +1694,16 @@ Unreachable default        The ``default`` of a ``case`` over an enumerated valu
 Points that a test could reach but none does, such as the saturation of a
 counter after 2^24 cycles, are not waived and count as misses.
 
-Two tests of the list are left out in Verilator, and ``make test`` still
-runs them. ``gbk_tb_cal_skew_dd_ppm_p300_s16`` and
-``gbk_tb_cal_skew_dd_ppm_m300_s16`` measure the rms skew over 2.2 million
-cycles each, which takes over eight minutes per test in Verilator and would
-set the length of the whole run. Of all the points that they reach, only the
-decision-directed update with the CDR locked and the FFE adapting is reached
-by no other test, and ``gbk_tb_cal_skew_dd_p300_short_s16`` reaches it in
-about 80,000 cycles. The list of left-out tests is ``VLT_SKIP`` in
-``dv/verilator.mk``.
+The tests that ``make coverage`` leaves out, which ``make test`` still runs,
+are listed in section 6.3 with their reasons.
 
-The figures of the last full run of ``make coverage`` on this release's
-RTL, in a clean clone, are listed below. The waivers were moved to the new
-lines of their constructs after that run, and the report was read again with
-them, with no waiver left stale.
+The figures of the last full run of ``make coverage``, in a clean clone, are
+listed below. That run was made before the last RTL changes of this release
+(the blind skew form removed, registered trim outputs, the CDR lock
+qualifier on adaptation), and ``make coverage`` has not run whole since. The
+waivers were moved to the new lines of their constructs after that run, and
+the report was read again with them, with no waiver left stale. The line
+figure before waivers is below the goal and is listed as a known issue.
 
 =========  ============  ===============  ====
 Figure     With waivers  Without waivers  Goal
@@ -1792,10 +1791,226 @@ cg_soft_adapt     cp_ffe        CTRL.SOFT_RESET set with ADAPT_CTRL.EN set,   ff
                                 with FRZ_FFE set and clear                    ffe_frozen in gbk_tb_adapt_random_s16_2 (2)
 ================  ============  ============================================  ============================================
 
-5. Planned tests
+5. Planted faults
+=================
+
+5.1 Table and draws
+-------------------
+
+Each row of ``dv/mutants/mutants.tsv`` is a one-line fault in the RTL and
+the test that must catch it. ``make mutants`` plants every row in its own
+copy of ``rtl/`` and runs the named test on the copy. The row is killed when
+the test fails, the cycle watchdog included. A build error, a wall-clock
+timeout and a line that no longer reads as drawn are no kill, and a named test
+that fails on the clean RTL fails the target without running its rows. At
+most two rows may carry a waiver, and each waiver gives its reason in the
+table.
+
+Rows are drawn by ``dv/mutants/draw.py`` and never picked by hand. It takes
+lines with ``shuf`` from a random source seeded by the round and the unit,
+half of them from control logic and half from data, and gives each line one
+fault from a fixed list of operators, in turn. The operators are listed
+below.
+
+==============  ==============================================================
+Operator        Fault
+==============  ==============================================================
+addsub          The first ``+`` becomes ``-``, or the reverse
+cond            The condition of an ``if`` is inverted
+const           A decimal constant moves by one
+cmp             A comparison is turned round (``==`` and ``!=``, ``<`` and
+                ``>=``, ``>`` and ``<=``)
+dropterm        One operand of a ``&``, ``|`` or ``^`` is dropped
+hold            A register keeps its value in place of its next value
+swap            The two arms of a conditional operator change places
+invert          A ``~`` or ``!`` is dropped
+==============  ==============================================================
+
+The table is committed before any of its rows runs. A row leaves it only if
+it no longer builds or its line is gone, and later rounds only add rows. The
+rounds are listed below. A round after the first names its file groups and
+its line filter in a comment line of the table, so that it can be drawn
+again from the same RTL.
+
+=====  ====  ============================================  ================================================
+Round  Rows  Lines                                         Units
+=====  ====  ============================================  ================================================
+1      29    Every statement line, 30 rows shared out      Every unit. m19, in the blind skew sums, left
+             by code lines, six operators                  the table when its line was rewritten
+r2     16    Lines that add, shift, multiply, compare,     Alignment, correction, FFE, DFE, MLSE, symbol
+             select or invert, two a unit, eight           output, monitor statistics and PRBS checker
+             operators
+=====  ====  ============================================  ================================================
+
+The operators swap and invert were added for round r2, at the end of the
+list, so that the first round still draws the same rows. In round r2 the
+arithmetic filter leaves few lines in some units (two in the alignment, three
+in the correction and the DFE, four in the symbol output), because most of
+their arithmetic sits in functions of a package or spans several lines.
+
+5.2 Results
+-----------
+
+``make mutants`` runs the table with the RTL's assertions in place, as every
+test runs. ``make mutants-tb`` runs it again with ``SYNTHESIS`` defined in
+the copies and in the clean baseline, which leaves out every assertion block
+of the RTL, so that a kill there comes from the scoreboard, the model
+comparison or the testbench's own checks. ``make mutants-tb`` is not part of
+``make ci``. The results by unit are listed below.
+
+The first failure of a killed row may be an assertion of the RTL or a
+check of the testbench. The table gives both runs by unit.
+
+==================  ====  ======  ==================  ===========================
+Unit                Rows  Killed  First failure in    Killed with the RTL's
+                                  an RTL assertion    assertions left out
+==================  ====  ======  ==================  ===========================
+Sample alignment    3     3       1                   3
+Correction          4     4       2                   4
+FFE                 4     4       4                   4
+DFE                 4     4       4                   4
+MLSE                4     4       1                   4
+Symbol output       3     3       1                   3
+Coefficient bank    2     2       2                   2
+Register file       6     6       4                   6
+Offset and gain     1     1       0                   1
+Skew                2     2       0                   2
+CDR                 2     2       1                   2
+Adaptation          2     1       0                   1
+Link monitor        7     7       3                   7
+Sequencer           1     1       0                   1
+Total               45    44      23                  44
+==================  ====  ======  ==================  ===========================
+
+Every unit has at least one row that the testbench kills on its own. The
+figures are those of one ``make mutants`` run and one ``make mutants-tb`` run
+of the table above on the RTL before this release's last changes.
+
+Mutant m25 (the adaptation age counter held at reset) survives in both runs
+and is waived in the table. ``make formal`` proves in part that it is
+equivalent (proof ``adapt_m25``): the capture, every age decode and the block
+index agree for every input sequence, and the ages differ only while no
+capture is in flight. That the rest of the engine sees the age only through
+those signals is by reading.
+
+Mutant m45 (the carry of a bit-error group subtracted) survived
+``gbk_tb_mon_prbs_gaps_s16``, in which no word has two bit errors in one
+group of the PRBS checker's counter, so the carry of that group is always
+zero. Its row names ``gbk_tb_mon_resync_s16``, whose noise bursts give such
+words. That test kills it, and kills it with the RTL's assertions left out.
+
+
+6. Continuous integration
+=========================
+
+6.1 Stages
+----------
+
+``.ci/run`` installs what the run needs, checks the tools with ``make
+check-tools`` and runs ``make ci``. The stages of ``make ci`` run in the
+order of the table below. Each stage runs even when an earlier one failed,
+and any failure fails the run. The Verilator builds of ``make coverage``
+start in the background as soon as ``make ci`` starts, because lint, the
+elaboration check and the proofs leave cores idle, and ``make coverage``
+waits for them before it runs its tests. Each stage's time is written to
+``build/ci/times.txt``. The test runner logs the wall-clock and processor
+time of every run, and starts the longest runs first, so that no long run
+starts last and sets the length of the stage.
+
+The stages are listed below with the time that each took when it was last
+measured, with other jobs sharing the eight cores, and an estimate for an
+idle machine of eight cores. The estimate divides the processor time of a
+stage by the cores that it can use, and adds the longest single run where
+that run is longer.
+
+===============  ================================  ===============================  ==========
+Stage            Work                              Last measured                    Estimate
+===============  ================================  ===============================  ==========
+Set-up           ``apt-get update``, Python        not timed                        2 min
+                 packages, ``make check-tools``
+lint             Verilator and slang on four       16-symbol build alone 5 min      3 min
+                 builds, side by side
+elab             Synthesis tool's checks on four   30 s (12 s processor)            1 min
+                 builds, side by side
+formal           Six proofs side by side, in the   254 s (106 s processor)          2 min,
+                 background from the start                                          beside lint
+test             The tests of                      11.4 min (49 min processor)      7 min
+                 ``dv/tests/tests.txt``, eight at
+                 a time, longest first
+mutants          Every row of the table and one    15 s processor a run             4 min
+                 baseline run of each named test
+coverage         Verilator builds in the           44 min for builds and tests      12 min
+                 background from the start, then   in the last release              after test
+                 the tests of section 6.3
+Total                                                                               29 min
+===============  ================================  ===============================  ==========
+
+The figures were measured on this release's RTL as follows. ``make lint``
+finished the 16-symbol build in 5 minutes and was stopped before the
+128-symbol builds, which take about 2.5 minutes each on an idle machine.
+``make elab`` and ``make formal`` ran whole. The ``make test`` figure is of
+the full list before the two runs of section 6.2 moved out. The ``make
+mutants`` figure is the mean of 62 runs of ``make mutants-tb``. The
+coverage estimate is the least certain. It takes the Verilator builds to
+finish within the 17 minutes of the stages before, on half the cores, and the
+tests in Verilator to take twice their processor time in the simulator.
+``make coverage`` could not be run whole on this release's RTL, because with
+the load of the machine at the time its first top-level build compiled 15 of
+352 files in 12 minutes. A full run on an idle machine will settle the
+estimate, and its report names the tests that add no point of their own.
+
+6.2 Runs outside make ci
+------------------------
+
+The long measurements of the README (section 5) run outside ``make ci``.
+Two runs were moved there from ``dv/tests/tests.txt`` for this release,
+because each runs 2.2 million cycles on one core, over 300 s with other jobs
+on the cores, and so sets the length of ``make test`` and can meet its
+timeout. They are listed below with the runs of ``make ci`` that keep their
+checks.
+
+====================================  ===================  ===================================================
+Run                                   Now in               Check kept in make ci by
+====================================  ===================  ===================================================
+gbk_tb_cal_skew_dd_ppm_p300_s16       make cal-residual    ``gbk_tb_cal_skew_dd_p300_short_s16`` (the
+                                                           decision-directed update with the CDR locked at
+                                                           +300 ppm) and ``gbk_tb_cal_reset_residual_s16_p300``
+                                                           (residuals 65,536 cycles after the offset enable)
+gbk_tb_cal_skew_dd_ppm_m300_s16       make cal-residual    The same two runs, which reach the same update
+====================================  ===================  ===================================================
+
+Both were already left out of ``make coverage``. Of all the points that they
+reach, only the decision-directed update with the CDR locked and the FFE
+adapting was reached by no other test, and
+``gbk_tb_cal_skew_dd_p300_short_s16`` was added to reach it in about 80,000
+cycles, so they add no coverage. ``gbk_tb_adapt_cdr_hold_s128`` also runs
+for minutes, but it stays in ``make test`` as the one check at 128 symbols of
+the CDR's phase error with every adaptation loop running, and the runner
+starts it first.
+
+6.3 Runs left out in Verilator
+------------------------------
+
+``make coverage`` runs the tests of ``dv/tests/tests.txt`` in Verilator, less
+the tests of ``VLT_SKIP`` in ``dv/verilator.mk``, which ``make test`` still
+runs in the simulator. A test is left out only when it adds no point to the
+figures of a run of every test (``make coverage VLT_SKIP=``, whose report
+lists the points that each test alone reaches). The tests left out are
+listed below.
+
+==================================  ============================================================
+Test                                Reason
+==================================  ============================================================
+gbk_tb_adapt_cdr_hold_s128          Runs up to 400,000 cycles at 128 symbols, longer in Verilator
+                                    than the rest of the run. It is a listed known issue, and a
+                                    failing test leaves no data, so it added nothing to the last
+                                    full run. ``gbk_tb_adapt_cdr_hold_s16`` runs in its place.
+==================================  ============================================================
+
+7. Planned tests
 ================
 
-5.1 Cases not yet run at the top level
+7.1 Cases not yet run at the top level
 --------------------------------------
 
 The bring-up from reset by the sequencer is run by the tests of section
