@@ -48,11 +48,11 @@ GROUPS = {
     "mon_stats": ["gbk_mon_stats"],
     "mon_prbs":  ["gbk_mon_prbs"],
     "cdr_fd":    ["gbk_cdr_fd"],
-    "cdr_loop":  ["gbk_cdr_loop"],
+    "cdr_loop":  ["gbk_cdr_loop", "gbk_cdr"],
     "cdr_det":   ["gbk_cdr_detect"],
     "adapt":     ["gbk_adapt", "gbk_adapt_burst", "gbk_adapt_gear", "gbk_adapt_sums"],
     "seq":       ["gbk_seq"],
-    "skew":      ["gbk_cal_skew", "gbk_cal_skew_dd", "gbk_cal_skew_solve"],
+    "skew":      ["gbk_cal_skew", "gbk_cal_skew_dd", "gbk_cal_skew_solve", "gbk_cal_skew_clip"],
     "cal":       ["gbk_cal_og", "gbk_cal_acc", "gbk_cal_sums", "gbk_cal_window"],
     "regs":      ["gbk_regs", "gbk_regs_apb"],
 }
