@@ -267,7 +267,8 @@ def candidates(lines, taken=(), only_arithmetic=False):
     cands = {}
     for path, no, text in lines:
         code = text.split("//")[0]
-        if f"{path}:{no}" in taken or "\t" in text or SKIP.match(text) \
+        if f"{path}:{no}" in taken or f"{path}\t{text.strip()}" in taken \
+                or "\t" in text or SKIP.match(text) \
                 or not STATEMENT.search(code) \
                 or re.match(r"\s*(for|while|case|unique|priority)\b", code) \
                 or (only_arithmetic and not arithmetic(text)):
@@ -376,7 +377,8 @@ def round_draw(argv):
     rows = read_rows()
     if any(l.startswith(f"# round {args.round}:") for l in TABLE.read_text().splitlines()):
         sys.exit(f"round {args.round} is already in the table")
-    taken = {f"{r[1]}:{r[2]}" for r in rows}
+    # A row's line may have moved since its draw, so its text counts as well
+    taken = {f"{r[1]}:{r[2]}" for r in rows} | {f"{r[1]}\t{r[3]}" for r in rows}
     next_id, new_rows = next_number(rows), []
     with tempfile.TemporaryDirectory() as tmp:
         for group, test in asked.items():
