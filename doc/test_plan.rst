@@ -2005,6 +2005,10 @@ gbk_tb_adapt_cdr_hold_s128          Runs up to 400,000 cycles at 128 symbols, lo
                                     than the rest of the run. It is a listed known issue, and a
                                     failing test leaves no data, so it added nothing to the last
                                     full run. ``gbk_tb_adapt_cdr_hold_s16`` runs in its place.
+gbk_dfe_s8, gbk_dfe_s128            The DFE bench at 8 and 128 symbols. In Verilator runs of the
+                                    three DFE bench tests on this release's RTL, each reached the
+                                    same 33 points of 33, so the bench at 16 symbols reaches every
+                                    point of the other two, and two Verilator builds are saved.
 ==================================  ============================================================
 
 7. Planned tests

@@ -14,7 +14,7 @@ TESTS       ?=
 
 # Tests left out in Verilator, with their reason in section 6.3 of the test
 # plan. make coverage VLT_SKIP= runs them all.
-VLT_SKIP    ?= gbk_tb_adapt_cdr_hold_s128
+VLT_SKIP    ?= gbk_tb_adapt_cdr_hold_s128 gbk_dfe_s8 gbk_dfe_s128
 
 VLT_SOURCES := $(wildcard rtl/*.sv rtl/*.f dv/tb/* dv/unit/*/* dv/model/*.c dv/model/*.h)
 
