@@ -25,7 +25,7 @@ Register file               gbk_regs        APB4 slave, shadows, trims, residues
 Delay line                  gbk_delay       Valid-qualified pipeline delay of words
 Coefficient delay line      gbk_coef_line   Delay of a set field group, reset to its reset value
 Offset and gain estimators  gbk_cal_og      Window, sums, update pass, trims and residues (section 5)
-Skew estimator              gbk_cal_skew    Neighbour correlations, direct solution, delay codes (section 8)
+Skew estimator              gbk_cal_skew    Error against neighbour decisions, delay codes (section 8)
 MLSE                        gbk_mlse        Windowed min-plus detector (section 6)
 CDR                         gbk_cdr         Phase detector, loop filter, search and lock (section 9)
 Adaptation                  gbk_adapt       Capture, sign correlation and integrators (section 7)
@@ -197,22 +197,46 @@ than about ten loads. Synthesis would merge such copies, so they are kept.
 5.3 Trims, residues and ownership
 ---------------------------------
 
-A loop's outputs come from its own registers in every cycle after an enabled
-or live cycle and from the register file's stored values otherwise, and
-those registers and the accumulators load the stored values in every cycle
-in which the loop is not live. The select is a register, so the enables
-never reach the outputs in the same cycle. In the cycles in which the two
-sources differ from the ownership rule of the register file, they hold the
-same values. A loop is live only after two enabled cycles, so the register
+The trim ports are driven by the trim registers of ``gbk_regs``, which hold
+the codes in force and are also the stored values that the loops start
+from. While a loop owns its field, and in the cycle after its enable clears,
+the register takes the loop's code in every cycle. Otherwise it holds, and a
+TRIM write changes only the fields that its strobes select.
+
+A loop's own outputs come from its registers in every cycle after an enabled
+or live cycle and from the stored values otherwise, and those registers and
+the accumulators load the stored values in every cycle in which the loop is
+not live. The select is a register, so the enables never reach the outputs
+in the same cycle. At an enable the trim register therefore takes back the
+value it already holds, and at a disable it takes the loop's last code,
+which the loop shows for one more cycle. Soft reset changes neither the
+enables nor the registers. No trim port moves in any of these cycles, and
+``gbk_regs`` asserts that a port holds whenever no loop owns it and no TRIM
+write arrives. A loop is live only after two enabled cycles, so the register
 that reads the accumulator ahead of the write can take the loaded
 accumulator while the loop is not live. In those two cycles the register
 file already owns the stored values, which therefore cannot change under
 the load.
 
-A residue change waits in a four-entry delay line of interleave number and
-value, which suffices because the pass writes at most one interleave per
-cycle. Only hard reset clears it, so a soft reset in the middle of a pass
-never leaves a trim code without its residue.
+The trim register puts one cycle between a loop's update and its port. A
+residue change therefore waits in a delay line of ``TRIM_LATENCY + 1``
+entries (five) of interleave number and value, which suffices because the
+pass writes at most one interleave per cycle. Only hard reset clears it, so
+a soft reset in the middle of a pass never leaves a trim code without its
+residue. For the same reason the window after a pass restarts one cycle
+later than the pass alone would need, so that the last interleave's new
+code is on its port at the restart. Residues stay inside the block and
+reach the correction through the register file's ownership select, which is
+timed as an internal path.
+
+The skew estimator has no live delay of its own, so it drives the stored
+codes in its first enabled cycle and loads its accumulators from them at the
+end of that cycle, as it does in every disabled cycle. A TRIM write that
+completed just before the enable is therefore kept. The stored codes come
+from the trim registers, so this path back into the estimator makes no
+combinational loop. The PI_CODE register follows the same pattern for the
+CDR: it takes the live code for one cycle after CDR_CTRL.EN clears, while
+the CDR holds its phase, so the last phase update is handed over.
 
 5.4 Choice of the schedule
 --------------------------
@@ -288,8 +312,9 @@ Skew            At least 9 updates, the first 4 fast        39,764       65,536
 The gain loop sets the window length during the gain phase, because it is
 the lowest stage, and reaches its tracking stage at most about 19,800
 cycles after OFS_EN, after which every window is 4,096 words long. A
-decision-directed window qualifies only when the CDR was locked from the
-close before it, so the window that is open when lock comes is lost. The
+decision-directed window is accepted only when the CDR was locked from
+three cycles before the close before it, so the window that is open when
+lock comes is lost. The
 figures are worst cases for each phase, and the skew loop then has at least
 nine updates: four at a shift of 1, which remove about 0.42 of the error
 each, and five at a shift of 2, which remove about 0.21 each. Together they
@@ -442,7 +467,7 @@ spans 2 and 4 make up about half of its registers.
 =============
 
 Adaptation works on one captured word at a time and returns at most one
-update of the active set per capture. ``gbk_adapt`` holds the capture
+write of the active set per capture. ``gbk_adapt`` holds the capture
 registers, the schedule, the commit tracking and the integrators,
 ``gbk_adapt_sums`` forms the error signs and block sums,
 ``gbk_adapt_gear`` keeps the gear and the settle window of each loop, and
@@ -474,7 +499,10 @@ Age                  Work
 9 + M + B            Settings, floor check and the sums scaled by their steps
                      (cycle ``U-2``)
 10 + M + B           Candidate values of all 18 coefficients (cycle ``U-1``)
-11 + M + B           Update cycle ``U``: gating and the write into the active set
+11 + M + B           Update cycle ``U``: commit gating, burst or hold choice, held
+                     codes, all registered in the write stage
+12 + M + B           Write cycle ``U+1``: compare with the active set, drop gating
+                     and the write into the active set
 ===================  ================================================================
 
 Only signs are kept of the samples, so the capture holds 2 bits per sample,
@@ -490,13 +518,19 @@ a tree of 16 signed values in {-1, 0, 1} per sum and an 8-bit accumulate.
 The scaled sum is saturated to 18 bits in cycle ``U-2``, which changes no
 result, because any step beyond twice the integrator's range saturates the
 integrator from every value it can hold. The integrator's 19-bit add and
-clamp then run alone in cycle ``U-1`` into registers, so the update cycle
-adds only the group gating in front of the coefficient bank's merge.
+clamp then run alone in cycle ``U-1`` into registers. Cycle ``U`` chooses per
+group between the candidate, the held code and no write, and registers the
+choice in the write stage, so no path from the burst counters reaches the
+coefficient bank. Cycle ``U+1`` compares the registered values with the
+active set to find the groups that change, gates them and hands them to the
+bank's merge and the set identifier's increment.
 
-Computing the candidates a cycle early is exact. A group whose active values
-differ between ``U-1`` and ``U`` has had a commit in one of those cycles, and
-every commit between the captured word and its update drops that group's
-update, while no other update can be in flight.
+Computing the candidates two cycles ahead of the write is exact. A group
+whose active values differ between ``U-1`` and ``U+1`` has had a commit in
+one of those cycles, and every commit from the captured word to the write
+drops that group's write, while no other write can be in flight. A new
+capture can start in cycle ``U+1`` beside the pending write, because its own
+candidates are formed many cycles later.
 
 7.3 Commits, resets and identifiers
 -----------------------------------
@@ -504,12 +538,27 @@ update, while no other update can be in flight.
 The engine keeps the commit masks of the last three cycles, so that at the
 capture it knows the commits that reached the active set after the captured
 word was offered, and it ORs every later commit into a stale mask until the
-update. Each commit also sets the fractions of its groups to one half. Either
-reset, and a cleared ADAPT_CTRL.EN, abandons the word in flight. Soft reset
-also clears the fractions and the update count, and the active set keeps the
-adapted values.
+update cycle. A commit in the write cycle itself wins in the bank and is also
+masked in the write stage. Each commit sets the fractions of its groups to one
+half and restarts the bursts of their loops. The fractions of a write change
+in the write cycle with the values, so a dropped write leaves both.
 
-An update writes only the groups in which a coefficient changes, so SET_ID
+Either reset, a cleared ADAPT_CTRL.EN and the loss of CDR lock while the CDR
+is enabled abandon the word in flight. In the write cycle the same conditions,
+and the freeze bit of a loop for that loop's group, drop the pending write.
+The lock qualifier is ``cdr_status.locked`` of the CDR, which the CDR clears on
+every slip, disable and reset. A write dropped for lost lock also restarts
+every burst, since its burst sums were taken on decisions that can no longer
+be trusted. Soft reset also clears the fractions and the update count, and the
+active set keeps the adapted values.
+
+The age counter of the capture has no reset. Every read of it is qualified by
+``busy_r``, which both resets clear, and an idle engine loads it with a
+constant. The block index into the sums is held at zero while idle for the
+same reason. The formal proof ``adapt_m25`` shows the unit equal to a copy in
+which every read of the age is masked by ``busy_r``.
+
+A write names only the groups in which a coefficient changes, so SET_ID
 moves only when the active set does. The 5-bit identifier cannot repeat
 within the 17 cycles of the longest delay line even at one write per cycle,
 and the swap proof drives adaptation updates in every cycle beside the
@@ -530,19 +579,24 @@ restarts a loop simply by freezing it for a cycle or more.
 In tracking, each of the 18 coefficients has a 20-bit window sum, which
 holds 4,096 sums of 128 exactly and saturates beyond. The block sums and
 freeze bits of a capture are held from cycle ``U-2``, and a window sum moves
-only in an update cycle, so ``A' = A + G`` and its magnitude are registered
-in cycle ``U-1`` from the value that ``A`` will hold in cycle ``U``. The update
-cycle then only compares the magnitudes with the settle bound and ANDs them
-over the loop. The bound is LIMIT times the build constant ``max(1, S/16)``,
-which is a wired shift at 16 and 128 symbols, and its largest value (524,280)
-still fits the 20-bit magnitude. The window counts are 12 bits wide, because WIN_LOG2 is held to 12 by
-the register file.
+only in an update cycle, so ``A + G`` is registered in cycle ``U-1``. A window
+cleared in cycle ``U-1`` is accounted for in cycle ``U`` by a registered flag
+per loop, which selects ``G`` alone, so the RESTART decode of an APB write
+reaches no adder. The update cycle then compares ``A'`` with the settle bound
+and its negative and ANDs the results over the loop, which needs no
+magnitude. The bound is LIMIT times the build constant
+``max(1, S/16)``, which is a wired shift at 16 and 128 symbols, and its
+largest value (524,280) still fits the 20-bit window sum. The window counts
+are 12 bits wide, because WIN_LOG2 is held to 12 by the register file.
 
 ``gbk_adapt_burst`` keeps the burst and hold phase of each loop, its count
-of updates and a 23-bit sum of codes for each coefficient. The sum of a
-burst's last update is formed in cycle ``U-1``, beside the candidate values,
-and cycle ``U`` adds only the rounding and the shift by BL, so the held codes
-and their group flags come from registers through one adder and a shifter.
+of updates and a 23-bit sum of codes for each coefficient. Cycle ``U-1``
+only registers the candidate codes. Cycle ``U`` adds them to the sums and
+forms the held code as ``((A >>> (BL-1)) + 1) >>> 1``, which equals the
+rounded mean, so the shift runs beside the add and the rounding is a 10-bit
+increment. The end of a burst is found by comparing the count with
+``2^BL - 1`` rather than the incremented count with ``2^BL``.
+
 Because each group of the active set belongs to exactly one loop, the loop's
 phase in cycle ``U`` chooses per group between the integrator's candidate,
 the held code and no write. The phase, the count and the settings read in
@@ -608,63 +662,69 @@ closed are given in the test plan, section 3.11.
 8. Skew estimator
 =================
 
-``gbk_cal_skew`` holds the delay codes, the window bookkeeping, the gear
-count and the settle test, and three modules do the arithmetic.
-``gbk_cal_skew_blind`` forms the sign agreements of neighbouring corrected
-samples at cycle 3 and sums them per interleave pair, and counts the clipped
-words of every interleave so that a window with a heavily clipped
-interleave can be left unsolved. ``gbk_cal_skew_dd`` registers the
-decisions, FFE outputs and slicer set of each word as they arrive at cycle
-10, forms the equalized error of every symbol against its neighbours'
-decisions a cycle later, and sums it per interleave. ``gbk_cal_skew_solve``
-turns the window sums into one estimate per interleave in seven pipeline
-stages after the close, listed below. Each delay code is the upper six bits
-of an accumulator with eight fraction bits, because a step rounded to whole
-codes would leave a dead band of several codes at the smaller loop gains.
+``gbk_cal_skew`` holds the delay codes, the window acceptance, the gear
+count and the settle test, and three modules do the rest.
+``gbk_cal_skew_dd`` registers the decisions, FFE outputs and slicer set of
+each word as they arrive at cycle 10, forms the equalized error of every
+symbol against its neighbours' decisions a cycle later, and sums it per
+interleave. ``gbk_cal_skew_clip`` counts the clipped words of every
+interleave, so that a window with a heavily clipped interleave is not
+accepted. ``gbk_cal_skew_solve`` turns the window sums into one estimate
+per interleave in seven pipeline stages after the close, listed below. Each
+delay code is the upper six bits of an accumulator with eight fraction bits,
+because a step rounded to whole codes would leave a dead band of several
+codes at the smaller loop gains.
 
 =======  ==============================================================
 Cycle    Work
 =======  ==============================================================
-e+1      Copy of the agreement sums, totals of groups of eight pairs,
-         low and high parts of D[k] - D[0], ``F``
-e+2      Total over all pairs, D[k] - D[0] joined, 13 F
-e+3      Negated spacing terms SA - I A[j], scaled decision-directed
-         sums, multiples 0 to 7 of 13 F
-e+4      First half of the running sum, multiples of 13 F joined
-e+5      Second half of the running sum, drift term of every interleave
-e+6      Blind estimate, decision-directed estimate with its drift,
-         choice of form, clamp
+e+1      Low and high parts of D[k] - D[0], ``F``
+e+2      D[k] - D[0] joined, multiples 0 to 7 of 13 F in carry-save form
+e+3      Sums scaled by the window length, low halves of the multiples
+         joined
+e+4      High halves of the multiples joined
+e+5      Sums clamped, drift term of every interleave
+e+6      Estimate with its drift, clamp
 e+7      Step scaled by the loop gain, bound check of every estimate
-e+8      Accumulators updated, new delay codes on ``o_trim_delay``,
-         settled bit written
+e+8      Accumulators updated, new delay codes, settled bit written
+e+9      New codes on ``o_trim_delay`` from the register file's trim
+         registers
 =======  ==============================================================
 
-The running sum is a log-depth prefix over the interleave pairs. Its first
-four levels are formed on the pair agreements in cycles ``e+1`` and ``e+2``,
-so that cycles ``e+4`` and ``e+5`` each add one level. The total is
-replicated, and the copies and the multiples of ``13 F`` are kept, to limit
-their fan-out. A serial pass like the offset and gain update
-would take ``I`` cycles after the close, which the window restart does not
-leave. The decision-directed sums take the counted words seven cycles late,
-so the last words of a window fall into the next one. That costs less than
-1 % of a window and keeps the solution ahead of the next window's first
-counted word.
+The solution holds the update at cycle ``e+7``, which the specification
+fixes, and still ends well before the next window counts its first word.
+The spare stages are spent on the drift term, so that no stage holds a
+full-width carry chain.
 
-Each decision-directed sum is kept as a 14-bit low part, a high part and
-the carry of the last low addition, which the high part takes a cycle
-later, so no adder of the word path is wider than half the sum. The first
-solution stage subtracts the parts of ``D[0]`` from those of every other
-sum, the low and the high parts apart, and the second takes the borrow of
-the low difference into the high one. The sums cannot overflow, because the
-largest term (about 3,800) over 2^15 words and the few that spill from the
-previous window stays below 2^27, so they need no clamp.
+The decision-directed sums take the counted words seven cycles late, so the
+last words of a window fall into the next one. That costs less than 1 % of
+a window. Each sum is kept as a 14-bit low part, a high part and the carry
+of the last low addition, which the high part takes a cycle later, so no
+adder of the word path is wider than half the sum. The first solution stage
+subtracts the parts of ``D[0]`` from those of every other sum, the low and
+the high parts apart, and the second takes the borrow of the low difference
+into the high one. The sums cannot overflow, because the largest term
+(about 3,800) over 2^15 words and the few that spill from the previous
+window stays below 2^27, so they need no clamp.
 
-The spacing terms are negated where they are formed, so the blind estimate
-takes the running sum without a negation. With ``k`` written as ``8a+b``, the
-drift term of interleave ``k`` is 8 times multiple ``a`` plus multiple ``b``
-of ``13 F``, rounded. The multiples leave cycle ``e+3`` in carry-save form
-and are joined in the next stage, so that no stage of the drift holds more
-than one carry chain.
+With ``k`` written as ``8a+b``, the drift term of interleave ``k`` is 8
+times multiple ``a`` plus multiple ``b`` of ``13 F``, rounded. Each multiple
+``13 j F`` is reduced from its shifted copies of ``F`` to two rows by four
+levels of 3:2 compression in cycle ``e+2``, and the two rows are added over
+the next two cycles, the low 15 bits first and the high 16 bits with their
+carry after.
+
+A window is accepted only if the CDR lock qualifier held from three cycles
+before the previous close. The sums restart at a close with the terms of
+the decisions still in the three-stage term pipeline, so those decisions
+belong to the new window and must have been taken in lock. A three-bit
+history of the qualifier is sampled at every close and every stopped cycle,
+and a single flag then records any cycle without lock up to the next close.
+A discarded window also clears the record of the previous update, so that
+the settle test only ever compares two accepted windows in a row. Without
+that, a loop that had one good window before a long run of discarded ones
+(a run of one level, or a CDR that loses lock) could settle on the first
+accepted window after them.
 
 The gear count and the shift it selects are formed in the close cycle from
 registers, and the shift and the settle bound are held for the solution.
@@ -677,7 +737,7 @@ reaches the solution's start in the same cycle.
 8.1 Floor study
 ---------------
 
-Both forms were run in floating point on the 20 dB channel by
+The estimator was run in floating point on the 20 dB channel by
 ``make skew-floor``, which builds ``dv/model/gbk_skew_floor.c`` on the
 channel model. The study follows the update arithmetic of the interface
 datasheet, section 10, on floating-point sums. It starts from uniform skews
@@ -691,36 +751,28 @@ SKEW_SHIFT of 3 (``make skew-floor``) and for SKEW_SHIFT 1
 ==========================================  =====  =============  ============  =============
 Form                                        ppm    s = 3, 65,536  s = 3, later  s = 1, 65,536
 ==========================================  =====  =============  ============  =============
-Blind                                       0      0.987 ps       0.988 ps      2.255 ps
-Blind                                       +300   0.873 ps       0.979 ps      2.493 ps
 Decision-directed                           0      0.117 ps       0.070 ps      0.061 ps
 Decision-directed                           +300   0.114 ps       0.071 ps      0.065 ps
 Decision-directed                           -300   0.117 ps       0.072 ps      0.064 ps
 Decision-directed without drift removal     +300   0.264 ps       0.226 ps      0.211 ps
 ==========================================  =====  =============  ============  =============
 
-The decision-directed form meets the 0.2 ps target at both gains, and its
-floor of about 0.07 ps includes the 0.043 ps rms quantization of the delay
-code. Without the drift removal it misses the target at 300 ppm. The study
-starts the decision-directed form at once and with an MMSE equalizer, while
-the block reaches it only after CDR lock and with the taps in force, so the
-figures at 65,536 cycles are a lower bound for the calibration test. The
-taps in force need not be adapted, because the intersymbol interference
-that they leave is the same for every interleave and cancels against
-interleave 0.
+The estimator meets the 0.2 ps target at both gains, and its floor of about
+0.07 ps includes the 0.043 ps rms quantization of the delay code. Without
+the drift removal it misses the target at 300 ppm. The study starts the
+estimator at once and with an MMSE equalizer, while the block reaches it
+only after CDR lock and with the taps in force, so the figures at 65,536
+cycles are a lower bound for the calibration test. The taps in force need
+not be adapted, because the intersymbol interference that they leave is
+the same for every interleave and cancels against interleave 0.
 
-The blind form does not converge with 64 interleaves. The floor of about
-0.25 ps that was expected for it counted only the data noise. On this
-channel the sign agreement of two neighbouring samples depends on where
-each of them sits on the pulse as well as on their spacing, because PAM4
-data sampled at the symbol rate is cyclostationary. A late sample changes
-the agreement of both of its pairs in the same direction, and the running
-sum turns that into an error that grows along the ring. The slow modes of
-the ring then do not decay at any usable loop gain. For that reason a
-window that does not qualify for the decision-directed form is dropped when
-SKEW_DD is set, instead of being solved blind. The blind form remains for
-SKEW_DD clear. It was not measured here at 8 interleaves, the 16-symbol
-build, where the ring has no slow modes of that kind.
+An earlier blind form, which correlated the signs of neighbouring corrected
+samples and summed the spacing errors around the ring, is not built. PAM4
+data sampled at the symbol rate is cyclostationary, so the sign agreement of
+two neighbouring samples depends on where each sits on the pulse as well as
+on their spacing. A late sample moves both of its pair agreements the same
+way, and the running sum turns that into an error that grows along the
+64-interleave ring and does not decay at any usable loop gain.
 
 9. CDR
 ======
@@ -734,9 +786,9 @@ section 11, and the stages are listed below.
 =====  ==================  ===================================================
 Cycle  Module              Work
 =====  ==================  ===================================================
-7      gbk_cdr_detect      Plain slices, tentative decisions and ambiguous
-                           symbols
-8      gbk_cdr_detect      Terms of every symbol and their sum over the word
+7      gbk_cdr_detect      Plain slices, tentative decisions, ambiguous
+                           symbols and the four addends of every term
+8      gbk_cdr_detect      Carry-save sum of the addends over the word
 9      gbk_cdr_loop        Gear, gain shifts of the proportional and
                            integral terms, magnitude of the word sum
 10     gbk_cdr_loop        Phase step, frequency accumulator, lock detector
@@ -753,23 +805,26 @@ bands (section 9.3), beside its plain slice, so the plain slice only steers
 four-way selects of finished results. The plain slice compares ``2y + 1``
 with the sum of the speculative thresholds of slicers 1 and 2, which is the
 same as comparing ``y`` with their midpoint, so the CDR needs neither a copy
-of the slicer group nor the midpoint's add. Cycle 7 ends with the tentative
-decisions, because every threshold fans out to all symbols straight from the
-port. The outputs and their triples, the multiples of the DFE tap and each
-symbol's own selects, decoded from the decisions, are registered with them,
-so that no decision fans out across the word in cycle 8.
+of the slicer group nor the midpoint's add. Cycle 7 ends with the four
+addends of every symbol's term, picked by that symbol's selects, which are
+decoded from its decisions. A select fans out only within its own symbol, and
+cycle 8 holds nothing but the carry-save tree.
 
 The term ``u[n] a[n-1] - u[n-1] a[n]`` is expanded into the sample products
-and a tap product, ``b (a[n-2] a[n] - a[n-1]^2)``. Every product is a
-sample or the DFE tap times a constant from a small set. In cycle 8 the
-registered selects pick four addends per symbol: ``y`` or ``3y`` for each
-sample product, inverted bitwise where the product is negative, and two of
-``b``, ``3b``, ``9b`` and their negatives. The ones that the inversions leave
-out add up to ``S - d[-1][1] + d[S-1][1]`` over the word and enter as one
-more row. All rows of the word are reduced to eight carry-save rows at the
-20-bit width of the word sum, and the loop adds them in cycle 9. The detector carries the last three
-outputs of the previous valid word and slices them again with the current
-word's set, so a word boundary needs no stored decisions.
+and a tap part, ``b (a[n-2] a[n] - a[n-1]^2)``. Every product is a sample or
+the DFE tap times a constant from a small set. The selects pick four addends
+per symbol: ``y`` or ``3y`` for each sample product, inverted bitwise where
+the product is negative, and two tap rows. The tap part takes only the
+values 0, 2b, 8b, -2b, -4b, -6b, -8b, -10b, -12b and -18b, and each is the
+sum of one row from 2b, -2b, -4b, 8b, -8b and -16b and one from -2b and -4b
+(either may be zero). Every row is ``b`` or ``-b`` shifted, so the tap
+reaches the symbols through one negation and no adder. The ones that the
+inversions leave out add up to ``S - d[-1][1] + d[S-1][1]`` over the word
+and enter as one more row. All rows of the word are reduced to eight
+carry-save rows at the 20-bit width of the word sum, and the loop adds them
+in cycle 9. The detector carries the last three outputs of the previous
+valid word and slices them again with the current word's set, so a word
+boundary needs no stored decisions.
 
 9.2 Loop filter
 ---------------
@@ -780,6 +835,11 @@ the phase without a shift. The word sum is scaled to the 128-symbol width by
 a shift of ``W`` before the gains, so the loop has the same dynamics in
 cycles at every word width, while the noise of a word sum grows as the word
 narrows.
+
+The proportional term is held to twice the step clamp when it is
+registered. That changes neither the step nor the window's step sum, because
+``|f|`` never exceeds the clamp, and it keeps the sign tests of the phase
+update to 26 bits at 128 symbols.
 
 The clamp is applied without chaining an add, a clamp and a second add. The
 sums ``P + f - C`` and ``P + f + C`` and the free phase ``phi + P + f`` are
@@ -808,7 +868,11 @@ takes the position of the leading one of each mean and shifts the scaled
 block value by it, so the detector has no divider. The block sums, the
 leading-one shifts, the two 8-bit products and the means all come from
 registers in cycle 10, and the product is registered and applied to the
-accumulator in the next update. The means are formed for all eight values of
+accumulator in the next update. The eye metric, the block's ambiguous count
+less its running mean, is formed one cycle ahead from the count of the next
+update and the mean as this update leaves it, and registered, because the
+subtraction in front of the shift, the clamp and the products was the
+longest path of the CDR. The means are formed for all eight values of
 MEAN_SHIFT and the setting selects one, so the setting meets only a
 multiplexer.
 
@@ -826,7 +890,71 @@ the judged count of the window before the current word, and take the word's
 own share of the limit off the sum beside the multiplier. These products are
 the longest setting paths of the lock detector.
 
-9.4 Proof and assertions
+LOCKED is the block's one lock qualifier. The loop clears it on a hard reset,
+on every restart (CDR_CTRL.EN clear or soft reset) and at the end of a window
+that fails or holds a slip, and sets it only at the end of a passing window.
+``o_pi_code`` is the top of the phase register in every cycle. In the first
+cycle with the loop off the register holds, while the register file copies
+the live code into PI_CODE, and from then on it loads PI_CODE, so a manual
+code reaches the port one cycle after the register file takes it.
+
+9.4 Phase error with adaptation running
+---------------------------------------
+
+The Mueller-Muller lock point is the zero of ``h(1) - b - h(-1)``, so every
+code of the DFE tap ``b`` and of the FFE tap after the main cursor moves it.
+On the 20 dB channel case one code moves it by 0.025 UI for ``b``, 0.010 UI
+for tap ``P+1`` and 0.010 UI for tap ``P-1`` (frozen while the CDR runs), and
+by less than 0.003 UI for every other tap. Sign-sign LMS moves ``b`` and tap
+``P+1`` together, since both correlate the error with the previous symbol.
+At 128 symbols one update at the acquisition step (4 fraction LSB per unit
+of a block sum of up to 127) can move each by two codes, once in about 27
+cycles with the MLSE on, while the loop needs its 14 cycles of delay and
+about 25 cycles more to follow a step of its lock point. At 16 symbols the
+same step moves a code by at most a quarter per update, which the loop
+follows.
+
+``make cdr-hold-study`` runs ``dv/model/gbk_cdr_hold.c`` on the bit-exact
+model. It locks on the channel case, turns on the MLSE and every adaptation
+loop with the reset freeze bits, and reports the rms phase error of four
+windows of 20,000 cycles from lock, against the optimum of the taps in force
+in every cycle and against one found again every 250 cycles as the top-level
+test does. It runs at 0 and +-300 ppm and at 128 and 16 symbols, and at +-300
+ppm and 128 symbols it adds a window from the relock after a soft reset and
+one from the relock after a forced loss of lock. The results below are the
+worst window of each row against the optimum in force, with ACQ_UPDATES at
+256 (the previous reset value) and at 0.
+
+===================================  ==================  ==================
+Point                                ACQ_UPDATES 256     ACQ_UPDATES 0
+===================================  ==================  ==================
+128 symbols, +300 ppm, first window  1/54.4 UI           1/74.5 UI
+128 symbols, -300 ppm, first window  1/54.5 UI           1/76.8 UI
+128 symbols, +-300 ppm, windows 1-3  1/75.3 UI           1/71.2 UI
+128 symbols, 0 ppm, every window     1/89.1 UI           1/126.8 UI
+128 symbols, after soft reset        1/55.2 UI           1/74.5 UI
+128 symbols, after loss of lock      1/77.4 UI           1/77.8 UI
+16 symbols, every point and window   1/117.4 UI          1/195.1 UI
+===================================  ==================  ==================
+
+Against the optimum found every 250 cycles, the worst window with
+ACQ_UPDATES at 0 is 1/71.1 UI. At +-300 ppm and 128 symbols the phase ramp
+across one word alone gives 1/90 UI, so the taps may add no more than about
+0.011 UI rms. The other settings were tried on the first window at +300 and
+-300 ppm. An acquisition step of 1 fraction LSB per unit of sum gave 1/64, a
+DFE acquisition step of 1 with the others at 4 gave 1/59, a proportional
+shift of 3 gave 1/62 to 1/64, and one of 5 gave 1/47, while a shift of 2 does
+not hold lock. Acquisitions of 16, 32 and 64 updates gave 1/72, 1/72 and
+1/69, and with 16 the measure of the top-level test (optimum found every 250
+cycles) reached 1/62 to 1/69 on four channel seeds, against 1/70 to 1/74
+with none. The plain sign-sign loop toggles
+``b`` at any step, and only the bursts and holds of tracking keep the
+toggling to a fifth of the updates, so ACQ_UPDATES resets to 0. With it the
+slicer SNR of the ``make adapt-snr`` measurement (0.5 LSB noise, unit main
+tap start) is 0.30 dB from the floating-point receiver, against 0.22 dB
+with 256.
+
+9.5 Proof and assertions
 ------------------------
 
 ``formal/cdr_step`` proves by k-induction at 8 symbols per word that the
@@ -1003,3 +1131,31 @@ which the constraints give 40 % of the period as an output. The first path
 needs the adaptation update registered once more before it reaches the
 coefficient bank, which moves the update cycle of the specification by one
 and was not done in this release.
+
+13. Output ports
+================
+
+Every output port of ``gbk_top`` is driven straight by a flip-flop, so that
+the neighbouring blocks get the whole of their share of the period. Because
+``o_pready`` is a register, it cannot fall in the first cycle of a hard
+reset. An access phase in that cycle completes, and its write is not applied
+(the access qualifier includes ``i_rst_n``), which matches the reset that
+clears every register at the end of the cycle. The ready register is clear
+in the first cycle after the reset, so a transfer held through the reset
+completes in the second, and the read response registers hold while it
+waits. The flip-flop behind each port is listed below.
+
+=================  ==============================  ==============  ==========================================
+Port               Flip-flop                       Module          Note
+=================  ==============================  ==============  ==========================================
+o_trim_offset      ``trim_offset_r``               gbk_regs        Codes in force, section 5.3
+o_trim_gain        ``trim_gain_r``                 gbk_regs        Codes in force, section 5.3
+o_trim_delay       ``trim_delay_r``                gbk_regs        Codes in force, section 5.3
+o_pi_code          ``phase_r``, top seven bits     gbk_cdr_loop    Section 9
+o_sym_valid        ``valid_r``                     gbk_symout
+o_sym_data         ``data_r``                      gbk_symout      Cleared when the word is not valid
+o_prdata           ``prdata_r``                    gbk_regs_apb    Registered at the end of the setup cycle
+o_pslverr          ``error_r``                     gbk_regs_apb    Registered at the end of the setup cycle
+o_pready           ``ready_r``                     gbk_regs_apb    Cleared by hard reset, set in the next cycle
+o_irq              ``irq_r``                       gbk_regs        OR of the enabled causes, registered
+=================  ==============================  ==============  ==========================================

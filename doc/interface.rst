@@ -78,6 +78,11 @@ o_irq              out    1       Interrupt, active high
 
 Trim fields are packed with interleave ``k`` in bits ``[6k+5:6k]``.
 
+Every output port is driven straight by a flip-flop of the block, with no
+logic between the flip-flop and the port. ``o_pi_code`` is the top seven
+bits of the CDR's phase register (section 11), and ``o_pready`` is a
+register that a hard reset clears (section 6.1).
+
 2.2 ADC word
 ------------
 
@@ -104,8 +109,9 @@ time order as the input word. Each symbol is the Gray-decoded PAM4 symbol
 2.4 APB4
 --------
 
-The APB4 port is a zero-wait-state slave. Outside hard reset ``o_pready`` is
-high in every access phase. ``i_paddr[1:0]`` and ``i_pprot`` are ignored. For
+The APB4 port is a zero-wait-state slave. ``o_pready`` is high in every
+access phase, except in every cycle of a hard reset and in the first cycle
+after it (section 6.1). ``i_paddr[1:0]`` and ``i_pprot`` are ignored. For
 writes, a byte lane whose strobe is low is left unchanged, including
 write-one-to-clear and command fields. Strobes are ignored for reads.
 
@@ -140,9 +146,9 @@ Write whose access phase completes in cycle ``t``,  The read returns the written
 then a read of the same register with ``s = t+1``   strobes with the old contents
 Event that changes a status bit at the end of       The read misses it, and the next read returns it
 cycle ``s``
-Hard reset in any cycle from ``s`` to the access    The access phase is held while ``i_rst_n`` is low and
-phase, or a setup phase in a reset cycle            completes in the first cycle after the reset (section 6.1).
-                                                    A read returns the reset value of its register
+Hard reset in force in the access phase ``s+1``, or  The access phase is held while ``o_pready`` is low and
+in the setup cycle ``s``                            completes in the second cycle after the reset (section
+                                                    6.1). A read returns the reset value of its register
                                                     (section 8), however long the reset. A write is applied
                                                     to the reset contents
 Soft reset coming into force in cycle ``s``         The read returns the contents of cycle ``s``, before the
@@ -214,6 +220,15 @@ Offset    Input shifted by +0.25 v LSB                          +-8 LSB
 Gain      Gain multiplied by (1 + 0.005 v)                      +-16 %
 Delay     Sampling instant moved later by 0.15 v ps             +-4.8 ps
 ========  ====================================================  ==============
+
+Each trim output is a register that holds the code in force. A code that a
+calibration loop writes at the end of cycle ``c`` is on its output from cycle
+``c+2``, and a TRIM write whose access phase completes in cycle ``t`` is on
+its output from cycle ``t+1`` (section 5.2). Apart from a hard reset, which
+clears every code, a trim output changes at no other time. In particular, no
+trim output changes in the cycle in which a loop is enabled or disabled or a
+soft reset starts or ends, and a TRIM write changes only the fields that its
+strobes select, of its own interleave.
 
 A trim code that is on its output in cycle ``u`` reaches the samples of the
 words offered from cycle ``u + TRIM_LATENCY`` on. A PI code that is on
@@ -350,7 +365,7 @@ COMMIT                   Named groups apply to words offered in cycle t+2 and la
                          and SET_ID and the ACT registers read the new set from t+2
 RES[k]                   Applies to words offered in cycle t+1 and later
 TRIM[k]                  New code on the trim output from cycle t+1
-PI_CODE                  New code on ``o_pi_code`` from cycle t+1
+PI_CODE                  With the CDR disabled, new code on ``o_pi_code`` from cycle t+2
 CTRL.SOFT_RESET          Soft reset in force from cycle t+1 while the bit is set
 Shadow registers         No effect on traffic until committed
 =======================  ====================================================
@@ -367,12 +382,17 @@ high in cycle ``w+1`` when some bit is set and enabled in cycle ``w``.
 6.1 Hard reset
 --------------
 
-``i_rst_n`` is a synchronous active-low reset of the whole block. While it is
-low, ``o_pready`` is low, so no APB transfer completes, and words on the ADC
-port are discarded. The APB master need not be reset with the block. A
-transfer whose access phase is held by ``o_pready`` through a hard reset
-completes normally, with its own address and data, in the first cycle after
-the reset ends. Every register, shadow and active coefficient set, trim
+``i_rst_n`` is a synchronous active-low reset of the whole block, and it
+takes effect at the end of each cycle in which it is low. The one exception
+is ``o_pready``, a register that the reset clears at once, so it is low in
+every cycle with ``i_rst_n`` low and in the first cycle with ``i_rst_n``
+high, and high again from the second cycle after the reset ends. No transfer
+completes while the reset is in force, whatever the cycle in which it starts
+(section 2.4). Words on the ADC port
+are discarded while ``i_rst_n`` is low. The APB master need not be reset
+with the block. A transfer whose access phase is held by ``o_pready``
+through a hard reset completes normally, with its own address and data, in
+the second cycle after the reset ends. Every register, shadow and active coefficient set, trim
 code, residue, counter and loop returns to its reset value. The first cycle
 with ``i_rst_n`` high accepts an APB setup phase and a valid ADC word.
 
@@ -400,7 +420,9 @@ Trim codes and fine residues                Kept
 
 Words offered while soft reset is in force are discarded. APB stays
 available, and a commit made during soft reset is applied as usual, so it
-reaches the first words offered after the soft reset ends.
+reaches the first words offered after the soft reset ends. A soft reset
+changes no trim code. A trim update that a loop wrote before the soft reset
+still reaches its output two cycles after the write (section 3.3).
 
 6.3 Words and resets
 --------------------
@@ -457,17 +479,24 @@ or resource.
 Requests                                            Outcome
 ==================================================  ===========================================================
 Two commits in cycles t1 < t2                       Words from t1+2 to t2+1 use the first, words from t2+2 the second
-Commit and adaptation update of one group,          The commit wins and the update is dropped. Adaptation
-same cycle                                          continues from the committed values (section 12.3)
-Commit and adaptation update of different groups,   Both apply in that cycle
+Commit and adaptation write of one group,           The commit wins and the write is dropped. Adaptation
+same cycle                                          continues from the committed values, and the loop's
+                                                    burst restarts (sections 12.3 and 12.5)
+Commit and adaptation write of different groups,    Both apply in that cycle
 same cycle
-Commit of a group between an adaptation capture     The update of that group is dropped (section 12.3)
-and its update
+Commit of a group between an adaptation capture     The write of that group is dropped (section 12.3)
+and its write
+Freeze, ADAPT_CTRL.EN clear or soft reset with an   The capture is abandoned (section 12.1), or the write
+adaptation capture in flight or its write pending   of each stopped loop is dropped (section 12.3)
+Loss of CDR lock with an adaptation capture in      The capture is abandoned (section 12.1), or the write
+flight or its write pending                         is dropped and the bursts restart (sections 12.3
+                                                    and 12.5)
 Commit during soft reset                            Applied as usual (section 6.2)
 Shadow write after a commit                         Reaches the shadow only, until the next commit
 TRIM or RES write while the owning estimator        Ignored. The field reads the live value
 is enabled
-PI_CODE write while the CDR is enabled              Ignored. The register reads the live code
+PI_CODE write while the CDR is enabled or in the    Ignored. The register reads the live code
+first cycle after it is disabled
 Enable or freeze write while the sequencer is       Ignored for the bits the sequencer drives (section 15.2)
 busy
 MLSE switch-on of the sequencer and an APB          One commit of both (section 15.3)
@@ -563,8 +592,8 @@ ACT_MODE.
 
 The calibration registers and per-interleave arrays are listed below. The
 estimators own a trim or residue field while their enable is set (section
-7.2). TRIM and RES read the live values that drive the trim outputs and the
-correction.
+7.2). TRIM reads the codes on the trim outputs, and RES reads the residues
+that the correction applies.
 
 =======  ==============  ======  ======  =======  =====================================================
 Addr     Register        Bits    Access  Reset    Field
@@ -572,7 +601,7 @@ Addr     Register        Bits    Access  Reset    Field
 0x200    CAL_CTRL        0       RW      0        OFS_EN, offset estimator
 0x200    CAL_CTRL        1       RW      0        GAIN_EN, gain estimator
 0x200    CAL_CTRL        2       RW      0        SKEW_EN, skew estimator
-0x200    CAL_CTRL        3       RW      1        SKEW_DD, decision-directed skew only (section 10)
+0x200    CAL_CTRL        3       RO      0        Reserved, reads zero and ignores writes
 0x200    CAL_CTRL        4       RW      1        GEAR_EN, gear shifting
 0x204    CAL_WINDOW      3:0     RW      12       WIN_LOG2, window of 2^K words, range 8..15
 0x204    CAL_WINDOW      7:4     RW      8        SUB_LOG2, sub-window of 2^K words, range 4..WIN_LOG2
@@ -666,7 +695,7 @@ Addr     Register      Bits    Access  Reset    Field
 0x390    ADAPT_TRACK   7:4     RW      0        DFE tracking step
 0x390    ADAPT_TRACK   11:8    RW      0        Alpha tracking step
 0x390    ADAPT_TRACK   15:12   RW      0        Level tracking step
-0x394    ADAPT_GEAR    15:0    RW      256      ACQ_UPDATES, updates of a loop in acquisition
+0x394    ADAPT_GEAR    15:0    RW      0        ACQ_UPDATES, updates of a loop in acquisition
 0x394    ADAPT_GEAR    19:16   W1P     0        RESTART, one bit per loop
 0x398    ADAPT_SETTLE  15:0    RW      512      LIMIT, bound on a window sum per 16 symbols
 0x398    ADAPT_SETTLE  19:16   RW      7        WIN_LOG2, settle window 2^n updates, range 1..12
@@ -806,7 +835,7 @@ word.
 Let ``c`` be the cycle in which the window's last word reaches the
 estimators. The window closes in cycle ``e = c+2``, the update pass of
 section 9.5 runs in cycles ``e+3`` to ``e+I+4``, and the next window begins
-with a restart in cycle ``e+I+5``. A restart also happens whenever the
+with a restart in cycle ``e+I+6``. A restart also happens whenever the
 calibration becomes active again, and a cycle in which it is not active
 abandons the open window and any update pass that has not finished. The
 timing of windows depends on the valid words and the resets only, never on
@@ -956,24 +985,35 @@ One trim step is 16 offset residue steps, exactly, and 20.48 gain residue
 steps, which the factor 41/8192 approximates to within 0.1 %.
 
 A loop is live in a cycle when its enable (CAL_CTRL.OFS_EN or GAIN_EN) is set
-in that cycle and in the two before. While its enable is set, the loop drives
-its trim codes and residues and the register file stores them (section 7.2).
-In every cycle in which the loop is not live, its outputs equal the stored
-values, and at the end of that cycle its output registers and accumulators
-are loaded from them:
+in that cycle and in the two before. The stored values of a loop are the
+codes on its trim outputs and the residues in its RES fields. In every cycle
+in which the loop is not live, its accumulators are loaded from them at the
+end of the cycle:
 
 .. code-block:: text
 
    ACC_O = clamp(trim * 4096 + res * 256, -2^17, 2^17 - 1)
    ACC_G = clamp(trim * 4096 + res * 200, -2^17, 2^17 - 1)
 
-The outputs therefore keep the stored values until the interleave's first
-update. An update written at the end of cycle ``e+5+k`` puts the new trim
-code on ``o_trim_offset`` or ``o_trim_gain`` from cycle ``e+6+k``. The new
-residue is applied at the end of cycle ``e+9+k``, if the loop is live in that
-cycle, so it reaches the words offered from cycle ``e+10+k`` on, the same
-words that the new trim code reaches. A residue always moves with this delay,
-whether or not its trim code changed.
+While its enable is set, the loop owns its trim codes and residues (section
+7.2), and they keep the stored values until the interleave's first update.
+An update written at the end of cycle ``e+5+k`` puts the new trim code on
+``o_trim_offset`` or ``o_trim_gain`` from cycle ``e+7+k`` (section 3.3). The
+new residue is applied at the end of cycle ``e+10+k``, if the loop is live in
+that cycle, so it reaches the words offered from cycle ``e+11+k`` on, the
+same words that the new trim code reaches. A residue always moves with this
+delay, whether or not its trim code changed.
+
+The cycles of one update of interleave ``k`` are listed below.
+
+=============  ============================================================
+Cycle          Event
+=============  ============================================================
+``e+5+k``      Accumulator written at the end of the cycle
+``e+7+k``      New trim code on the trim output, and read by TRIM from here
+``e+10+k``     New residue applied at the end of the cycle
+``e+11+k``     First word offered with both the new code and the new residue
+=============  ============================================================
 
 9.7 Status
 ----------
@@ -1037,11 +1077,17 @@ status bit, so the trims and residues start from zero. Soft reset makes the
 calibration inactive, which abandons the open window and the unfinished part
 of a pass, and clears the stages, the settled bits, the judged windows and
 DISCARDED. It keeps the accumulators, the trim codes, the residues and any
-residue change that is waiting for its cycle. Clearing a loop's enable
-clears its stage and settled bit. The register file keeps the values that
-the loop's outputs take at the end of its last enabled cycle, including a
-trim update or residue change made in that cycle, and the loop starts again
-from those when it is enabled again.
+residue change that is waiting for its cycle, and no trim output changes
+when it starts or ends. Clearing a loop's enable clears its stage and
+settled bit. The register file keeps the trim codes and residues that the
+loop holds at the end of its last enabled cycle, including a trim update or
+residue change made in that cycle, and the loop starts again from those
+when it is enabled again. Note that a residue change still waiting for its
+cycle when the enable clears is dropped, so the residue keeps its old value
+beside the new trim code. A trim update made in the last enabled cycle
+reaches the trim output two cycles later, as in section 3.3, and the trim
+outputs then hold. Setting an enable leaves every trim output and residue
+unchanged.
 
 10. Skew estimator
 ==================
@@ -1049,56 +1095,25 @@ from those when it is enabled again.
 The skew estimator measures the sampling instant of every interleave against
 interleave 0 once per calibration window and moves each delay code toward
 its estimate. Interleave 0 is the reference, and its delay code never
-changes while the estimator runs. The estimator uses the windows of section
-9, so its windows are kept or discarded together with those of the offset
-and gain loops. Every number in this section is an exact integer, and
-``>>>`` is an arithmetic shift right (a floor).
-
-It has two forms. The blind form correlates the signs of neighbouring
-corrected samples, and the spacing errors it measures are summed from
-interleave 0 around the ring. The decision-directed form correlates each
-interleave's equalized error with its neighbours' decisions, which measures
-its own timing directly and with far less data noise. SKEW_DD in CAL_CTRL is
-set at reset, and while it is set every window uses the decision-directed
-form and a window that does not qualify for it is dropped (section 10.4), so
-no blind estimate is ever applied. With SKEW_DD clear every window uses the
-blind form, which does not meet the skew target with 64 interleaves. The
-measured floors of both forms are given in the Grosbeak-RXDSP
+changes while the estimator runs. The estimate of an interleave is the
+correlation of its equalized error with the difference of its two
+neighbours' decisions, which measures its own timing against interleave 0.
+The estimator uses the windows of section 9, so its windows are kept or
+discarded together with those of the offset and gain loops, and it accepts a
+window only if the CDR held lock through it. Every number in this section is
+an exact integer, and ``>>>`` is an arithmetic shift right (a floor). The
+measured floor of the estimator is given in the Grosbeak-RXDSP
 Microarchitecture, section 8.1.
 
-10.1 Blind sums
----------------
+10.1 Window sums
+----------------
 
-The blind form takes every word that is counted by the window (section 9.1).
-With ``z`` the corrected samples of the word and ``sgn(z)`` its sign bit
-``z[7]``, the word contributes an agreement count ``a[j]`` to each
-interleave pair ``j`` (interleaves ``j`` and ``j+1``, and pair ``I-1`` for
-interleaves ``I-1`` and 0):
-
-.. code-block:: text
-
-   g[n]    = 1 if sgn(z[n]) = sgn(z[n+1]), else 0        n = 0 .. S-2
-   a[j]    = g[j] + g[j+I]                                j = 0 .. I-2
-   a[I-1]  = 2 * g[I-1]
-
-Pair ``I-1`` is taken only between symbols ``I-1`` and ``I`` of one word,
-because across a word boundary the PI code step of the CDR would shorten
-that spacing. Its single agreement counts twice so that every pair carries
-the same weight.
-
-Each pair has a 17-bit unsigned sum ``A[j]``, which saturates at 131071.
-A word counted at the estimators in cycle ``t`` is added at the end of cycle
-``t+1``.
-
-10.2 Decision-directed sums
----------------------------
-
-The decision-directed form takes the same counted words seven cycles later,
-when their DFE decisions ``d[n]`` and FFE outputs ``y[n]`` are formed
-(cycle 10). With ``Lv[0..3]`` the levels and ``b`` the DFE tap of the
-word's own coefficient set, and ``d[-1]`` the last decision of the previous
-valid word, as in section 4.4, every interleave ``k`` takes the term
-``h[k]``:
+The estimator takes every word that is counted by the window (section 9.1)
+seven cycles after it reaches the estimators, when its DFE decisions
+``d[n]`` and FFE outputs ``y[n]`` are formed (cycle 10). With ``Lv[0..3]``
+the levels and ``b`` the DFE tap of the word's own coefficient set, and
+``d[-1]`` the last decision of the previous valid word, as in section 4.4,
+every interleave ``k`` takes the term ``h[k]``:
 
 .. code-block:: text
 
@@ -1108,9 +1123,12 @@ valid word, as in section 4.4, every interleave ``k`` takes the term
    h[I-1]  = 2 * q[I-1]
 
 Symbol ``S-1`` is left out because its right neighbour is in the next word,
-and the single term of interleave ``I-1`` counts twice. A sample taken late
-raises the correlation of its error with the next decision and lowers it
-with the previous one, so ``h[k]`` grows with the delay of interleave ``k``.
+and the single term of interleave ``I-1`` counts twice. Interleave ``I-1``
+therefore meets interleave 0 only inside a word (symbols ``I-1`` and ``I``),
+because across a word boundary the PI code step of the CDR would shorten
+that spacing. A sample taken late raises the correlation of its error with
+the next decision and lowers it with the previous one, so ``h[k]`` grows
+with the delay of interleave ``k``.
 
 Each interleave has a signed sum ``D[k]``, which is exact because its
 register is wide enough for the longest window. A counted word whose
@@ -1118,86 +1136,93 @@ decisions are formed in cycle ``t`` is added at the end of cycle ``t+3``.
 Because of the seven-cycle offset, the last words of a window are added
 after its close and belong to the next window's sums.
 
-10.3 Window close and sums
---------------------------
+The estimator also keeps, for every interleave, a clip count of the counted
+words that set its CLIP condition (section 9.4). A word counted at the
+estimators in cycle ``t`` is added to the clip counts at the end of cycle
+``t+1``.
 
-In every cycle in which SKEW_EN is clear or either reset is in force, ``A``,
-``D`` and the clip counts of section 10.4 are cleared and nothing is added.
-In the close cycle ``e`` of a window (``o_win_close`` of section 9.1), the
-sums are read as they stand in cycle ``e``, and at the end of cycle ``e``
-they restart from the terms that are added in that cycle alone. ``A``
-therefore holds the words counted at the estimators up to cycle ``e-2``, and
-``D`` the words whose decisions were formed up to cycle ``e-4``.
+10.2 Window close
+-----------------
+
+In every cycle in which SKEW_EN is clear or either reset is in force, ``D``
+and the clip counts are cleared and nothing is added. In the close cycle
+``e`` of a window (``o_win_close`` of section 9.1), the sums are read as
+they stand in cycle ``e``, and at the end of cycle ``e`` they restart from
+the terms that are added in that cycle alone. ``D`` therefore holds the
+terms of decisions formed up to cycle ``e-4``, and the clip counts hold the
+words counted at the estimators up to cycle ``e-2``.
+
+In the rules below, ``e'`` is the latest cycle before ``e`` that was a
+close, a cycle in which SKEW_EN was clear or soft reset was in force, or a
+cycle of hard reset. The sums read in cycle ``e`` hold no decision formed
+before cycle ``e'-3``.
+
+10.3 Accepted windows
+---------------------
+
+A close in cycle ``e`` is accepted when every condition below holds.
+
+* ``o_win_keep`` is high in cycle ``e``, so the window met its transition
+  density floors (section 9.2).
+* SKEW_EN is set and soft reset is not in force in cycle ``e``.
+* The CDR was locked in every cycle from ``e'-3`` to ``e``. The CDR is
+  locked in a cycle when CDR_STATUS.LOCKED, as the register would return it,
+  is set in that cycle (section 11.5), and it counts as unlocked in every
+  cycle of hard reset. The span starts three cycles before ``e'`` because
+  the sums restart with the terms of decisions formed in cycle ``e'-3``.
+* The offset loop was settled (CAL_STATUS.OFS_SETTLED), or OFS_EN was
+  clear, in some cycle before ``e`` and after the last cycle in which
+  SKEW_EN was clear or either reset was in force. The decisions of an
+  interleave with a large offset error are biased, so the windows before
+  the offset loop first settles are discarded.
+* No interleave was heavily clipped, that is no clip count was at least
+  ``2^(L-1)`` in cycle ``e``. A clipped interleave gives a wrong estimate,
+  and a clipped interleave 0 spoils every estimate.
+* Every word counted at the estimators since the latest close or reset
+  before ``e`` was added to the clip counts, because SKEW_EN was set in the
+  cycle of its addition. A window in which SKEW_EN is set part-way fails
+  this test, because its sums miss the window's first words.
+
+Any other close is discarded. A discarded window changes no delay code, does
+not advance the gear count of section 10.5 and is not judged by the settle
+test of section 10.6. It also makes the estimator forget its previous
+update, so settling needs two accepted windows in a row. Adaptation plays no
+part in acceptance. With the FFE taps in force, adapted or not, the residual
+intersymbol interference is the same for every interleave and cancels
+against interleave 0.
+
+The offset and gain loops judge the transition floors and their own settle
+test by section 9 alone, so a window that the skew estimator discards for
+lock, offset, clipping or a part-way enable can still update them.
 
 10.4 Solution
 -------------
 
-A close in cycle ``e`` is solved when every condition below holds in cycle
-``e``:
-
-* ``o_win_keep`` is high, so the window is kept (section 9.2).
-* SKEW_EN is set and soft reset is not in force.
-* The offset loop was settled (CAL_STATUS.OFS_SETTLED), or OFS_EN was
-  clear, in some cycle before ``e`` and after the last cycle in which SKEW_EN
-  was clear or either reset was in force. Offset residues bias the sign
-  correlation, so the windows before the offset loop first settles are
-  discarded.
-* No interleave was heavily clipped in the window. The estimator keeps its
-  own count per interleave of the counted words that set its CLIP condition
-  (section 9.4), summed and restarted like ``A``, and an interleave with a
-  count of at least ``2^(L-1)`` in cycle ``e`` is heavily clipped. A clipped
-  interleave spoils both of its pairs and, through the running sum, every
-  estimate after it.
-* Since the previous close or reset, no counted word was left out of ``A``
-  because SKEW_EN was clear in the cycle of its addition. This happens when
-  SKEW_EN is set in the middle of a window, whose sums then miss its first
-  words.
-* With SKEW_DD set, the window qualifies for the decision-directed form.
-
-A window qualifies for the decision-directed form when SKEW_DD is set and
-the CDR is locked (CDR_STATUS.LOCKED, as the register would return it) in
-every cycle from ``e'+1`` to ``e``. Here ``e'`` is the latest cycle before
-``e`` that was a close, a cycle in which SKEW_EN was clear or soft reset was
-in force, or a cycle of hard reset. Adaptation plays no part. With the FFE
-taps in force, adapted or not, the residual intersymbol interference is the
-same for every interleave and cancels against interleave 0.
-
-The solution uses the window length ``L`` (``o_win_log2``) and the frequency
-accumulator ``F`` (CDR_FREQ, signed), both taken in cycle ``e``. ``F`` is
-the CDR's mean phase step per word in units of 2^-24
-UI, or 2^-17 of a PI code step (section 11.4), and ``log2(I)`` and
-``log2(S)`` are the exact logarithms of the build's widths. The estimate
-``v[k]`` of interleave ``k`` is positive when it samples late, and it is in
-units of 1/16 of a delay code on the 20 dB channel.
+The solution of an accepted window uses the window length ``L``
+(``o_win_log2``) and the frequency accumulator ``F`` (CDR_FREQ, signed),
+both taken in cycle ``e``. ``F`` is the CDR's mean phase step per word in
+units of 2^-24 UI, or 2^-17 of a PI code step (section 11.4). It is read
+only in the close cycle of an accepted window, so a discarded window plays
+no part in the drift term. ``log2(S)`` is the exact logarithm of the
+build's width. The estimate ``v[k]`` of interleave ``k`` is positive when it
+samples late, and it is in units of 1/16 of a delay code on the 20 dB
+channel:
 
 .. code-block:: text
 
-   blind form
-   SA      = A[0] + A[1] + ... + A[I-1]
-   u[j]    = I * A[j] - SA
-   R[k]    = u[0] + u[1] + ... + u[k-1]                   R[0] = 0
-   v[k]    = (-R[k]) >>> (L + log2(I) - 11)
-
-   decision-directed form
    m       = log2(S) + 17
    drift   = (13 * k * F + 2^(m-1)) >>> m
    v[k]    = ((D[k] - D[0]) >>> (L - 3)) + drift
 
-Both forms give ``v[0] = 0``. ``u[j]`` is ``I`` times pair ``j``'s agreement
-count less the mean over all pairs, which is proportional to the error in the
-spacing of interleaves ``j`` and ``j+1``. The running sum ``R[k]`` is then
-interleave ``k``'s delay error against interleave 0, because the spacing
-errors around the ring add up to zero. The shifts scale both forms so that
-16 units of ``v`` are close to one delay code on the 20 dB channel (0.6 code
-for the blind form and 0.84 code for the decision-directed form). The blind
-shift needs ``S`` of 16 or more.
+This gives ``v[0] = 0``. The shift scales the estimate so that 16 units of
+``v`` are close to 0.84 of a delay code on the 20 dB channel.
 
 The drift term removes ``k/S`` of the CDR's mean phase step per word from
 interleave ``k``. A frequency offset moves the sampling instants along the
 word while the PI code steps once per word, so without the term interleave
 ``k`` would read ``k/S`` of the step as its own delay. One PI code step is
-0.147 ps and reads as about 13/16 of a delay code in the decision-directed
-estimate, hence the factor 13 on the scale of 1/16 code.
+0.147 ps and reads as about 13/16 of a delay code in the estimate, hence the
+factor 13 on the scale of 1/16 code.
 
 10.5 Delay code update
 ----------------------
@@ -1215,28 +1240,30 @@ estimate is clamped and scaled by the loop gain ``2^-s``:
    code[k]  = ACC[k] >>> 8
 
 All accumulators take their new values together at the end of cycle
-``e+7``, so ``o_trim_delay`` carries the new codes from cycle ``e+8``, before
-the next window begins to count words. This write is the window's update,
-and it is dropped when SKEW_EN is clear or either reset is in force in any cycle from ``e`` to
-``e+7``. When ``ACC[k] - step[k]`` lies outside -8192..8191, the clamped
-value is written and CAL_STATUS.SKEW_SAT and IRQ_STATUS.CAL_SAT are set, so
-that reads return them set from cycle ``e+9`` (section 2.4).
+``e+7``, so the estimator's delay codes change from cycle ``e+8`` and
+``o_trim_delay`` carries them from cycle ``e+9``, before the next window
+begins to count words. This write is the window's update,
+and it is dropped when SKEW_EN is clear or either reset is in force in any
+cycle from ``e`` to ``e+7``. When ``ACC[k] - step[k]`` lies outside
+-8192..8191, the clamped value is written and CAL_STATUS.SKEW_SAT and
+IRQ_STATUS.CAL_SAT are set, so that reads return them set from cycle
+``e+9`` (section 2.4).
 
 The loop gain follows a gear schedule of two stages, a fast stage and the
 tracking stage. The estimator counts its updates since SKEW_EN was last
-clear, with a count that stops at 255 and is cleared in every cycle in
-which SKEW_EN is clear or either reset is in force. With ``c`` that count in
-cycle ``e``, and the fields of CAL_GAIN and CAL_SKEW_GEAR taken in cycle
-``e``, the shift of the window is:
+clear, with a count that stops at 255 and is cleared in every cycle in which
+SKEW_EN is clear or either reset is in force. Only accepted windows make
+updates, and a dropped update is not counted. With ``c`` that count in cycle
+``e``, and the fields of CAL_GAIN and CAL_SKEW_GEAR taken in cycle ``e``,
+the shift of the window is:
 
 .. code-block:: text
 
-   s = FAST_SHIFT    if GEAR_EN = 1, SKEW_DD = 1 and c < FAST_WINDOWS
+   s = FAST_SHIFT    if GEAR_EN = 1 and c < FAST_WINDOWS
    s = SKEW_SHIFT    otherwise
 
 With the reset values the first four updates use a shift of 1 and the later
-ones a shift of 2. The blind form always uses SKEW_SHIFT, because it does not
-converge at the fast gain (Grosbeak-RXDSP Microarchitecture, section 8.1). The window length is not part of this schedule. The
+ones a shift of 2. The window length is not part of this schedule. The
 windows come from section 9.3, and in a bring-up they are still short when
 the skew loop starts, because the gain loop has begun its own schedule only
 one phase before.
@@ -1258,18 +1285,29 @@ test as the offset and gain loops (section 9.7). An update is below the
 bound when ``|est[k]| <= SKEW_BOUND`` for every interleave ``k``, with
 SKEW_BOUND of CAL_BOUND taken in cycle ``e``, so the bound is in units of
 1/16 of a delay code on the scale of ``v``. SKEW_SETTLED is written at the
-end of cycle ``e+7`` of every update. It is set when the update and the
-estimator's previous update are both below the bound, and cleared
-otherwise. In every cycle in which SKEW_EN is clear or either reset is in
-force, SKEW_SETTLED is cleared and the estimator forgets its previous
-update. A window that is not solved, and an update that is dropped, leave
-SKEW_SETTLED and the previous update as they were.
+end of cycle ``e+7`` of every update. It is set when the update is below the
+bound and the estimator still holds a previous update that was below the
+bound, and cleared otherwise.
+
+The estimator holds an update from the end of its cycle ``e+7`` until the
+next update. It forgets it at the end of the close cycle of a discarded
+window, and in every cycle in which SKEW_EN is clear or either reset is in
+force. A discarded window leaves SKEW_SETTLED as it was.
+In every cycle in which SKEW_EN is clear or either reset is in force,
+SKEW_SETTLED is cleared. The sequencer's skew phase (section 15.1) therefore
+ends only after two accepted windows in a row are below the bound, or on
+its timeout, which counts cycles whether or not windows are accepted.
 
 While SKEW_EN is set the estimator drives the delay codes and the register
-file stores them (section 7.2). In every cycle in which SKEW_EN is clear,
-``o_trim_delay`` equals the stored TRIM values, and at the end of that cycle
-every ``ACC[k]`` is loaded with 256 times its stored code, so the estimator
-starts from the stored codes when it is enabled.
+file stores them (section 7.2). The estimator's delay codes equal the stored
+TRIM values in the first cycle in which SKEW_EN is set and in every cycle in
+which it is clear, except the first cycle after it clears, which still shows
+the accumulators so that an update of the last enabled cycle is stored. At
+the end of every cycle in which SKEW_EN is clear, and of the first cycle in
+which it is set, every ``ACC[k]`` is loaded with 256 times its stored code.
+The estimator therefore starts from the stored codes, including a TRIM write
+that completed in the cycle before SKEW_EN was set, and no delay code on
+``o_trim_delay`` changes when SKEW_EN is set or cleared.
 
 Hard reset clears the accumulators, the sums, the update count and every
 status bit. Soft reset clears the sums, the solution in flight, the update
@@ -1415,18 +1453,26 @@ budget to bring it back. A cycle in which ``f + I + F`` lies outside
 KP_SHIFT, KI_SHIFT, KA_SHIFT or GEAR_EN first reaches the terms formed in the
 cycle after the write completes, and the phase one cycle later.
 
-While CDR_CTRL.EN is set, ``o_pi_code`` is ``phi[23:17]``, and at the end of
-every such cycle the PI_CODE register takes the code that was on
-``o_pi_code`` in that cycle. While CDR_CTRL.EN is clear, ``o_pi_code`` equals
-the PI_CODE register in the same cycle, and ``phi'`` is ``PI_CODE * 2^17``.
-In a cycle with the soft reset in force and CDR_CTRL.EN set, ``phi`` holds.
+``o_pi_code`` is ``phi[23:17]`` in every cycle, because the port is driven
+by the phase register itself. At the end of every cycle with CDR_CTRL.EN set,
+and of the first cycle with it clear after such a cycle, the PI_CODE register
+takes the code that was on ``o_pi_code`` in that cycle, and a PI_CODE write
+that completes in one of those cycles is ignored. In that first cycle
+with CDR_CTRL.EN clear, ``phi`` holds. In every later cycle ``c`` with
+CDR_CTRL.EN clear, ``phi'`` is ``PI_CODE * 2^17`` with PI_CODE as it stands in
+cycle ``c``, so a PI_CODE write that completes in cycle ``w`` reaches
+``o_pi_code`` in cycle ``w + 2``. In a cycle with the soft reset in force and
+CDR_CTRL.EN set, ``phi`` holds.
 The terms registered in a cycle with CDR_CTRL.EN clear or either reset in
 force are zero (section 11.2), so the first update after the loop is enabled
 or after a soft reset adds only ``f``, which the acquisition start has
 cleared (section 11.5). Enabling the loop therefore starts from the current
-code, and disabling it leaves the code of the last enabled cycle on
-``o_pi_code``, both without a jump. ``f`` is the mean phase advance per
-cycle, so in lock ``f = -ppm * 1e-6 * S * 2^24`` for a sampling clock whose
+code without a jump, unless a PI_CODE write completes in the last cycle
+before the enable (possible only when the sequencer sets CDR_CTRL.EN), in
+which case the written code appears in the first enabled cycle. Disabling the
+loop leaves the code of its last update on ``o_pi_code``, also without a
+jump, and only the fraction bits of ``phi`` are cleared one cycle later. ``f`` is the
+mean phase advance per cycle, so in lock ``f = -ppm * 1e-6 * S * 2^24`` for a sampling clock whose
 phase drifts later by ``ppm`` (644,245 units at -300 ppm and ``S = 128``).
 Positive values move the sampling instant later.
 
@@ -1585,16 +1631,27 @@ CDR_STATUS.8      Sticky saturation of ``f``, write one to clear
 CDR_STATUS.9      Sticky slip, set by a window that holds a slip
 CDR_STATUS.10     Sticky saturation of SUM
 CDR_STATUS.11     Sticky saturation of STEPS
-PI_CODE           The live code while CDR_CTRL.EN is set (section 7.2)
+PI_CODE           ``o_pi_code`` in every cycle (section 11.4)
 ================  ==============================================================
 
 The loop state follows section 11.5 in every cycle, so in the first cycle
 with CDR_CTRL.EN clear, CDR_PHASE, CDR_FREQ, LOCKED and SETTLED still show the
-values of the last enabled cycle's update. From the next cycle on, CDR_PHASE
-reads the previous cycle's PI_CODE in bits 15:9 and zeros below, CDR_FREQ reads
-zero, and LOCKED and SETTLED are clear. CDR_STATUS.0 and STATUS.3 read LOCKED
-as it is, without regard to CDR_CTRL.EN. The FFE output of a valid word whose
+values of the last enabled cycle's update. From the next cycle on, CDR_FREQ
+reads zero and LOCKED and SETTLED are clear, while CDR_PHASE keeps its value
+for one more cycle and then reads the previous cycle's PI_CODE in bits 15:9
+and zeros below. CDR_STATUS.0 and STATUS.3 read LOCKED
+as it is, without regard to CDR_CTRL.EN. A PI_CODE read whose setup cycle
+directly follows the cycle in which a PI_CODE write completed returns the
+previous code, because the phase register takes the written code one cycle
+after the register file does. The FFE output of a valid word whose
 neighbour is a bubble is used as it is (section 3.2).
+
+LOCKED is the block's one lock qualifier, present in every build, and the
+decision-directed loops (adaptation and the skew estimator) are held by it.
+It is cleared by a hard reset, by every cycle with CDR_CTRL.EN clear or the
+soft reset in force (the acquisition start of section 11.5), and by the end
+of a window that fails or holds a slip. It is set only at the end of a
+window that passes while LOCKED is clear, and nothing else changes it.
 
 An event of CDR_STATUS bits 8 to 11 in cycle ``c`` sets its bit at the end of
 cycle ``c + 1``, and a write of one to clear the bit in cycle ``c + 1`` leaves
@@ -1623,16 +1680,18 @@ adds the block sums, scaled by each loop's step, to the coefficients of the
 active set. The loops are the 12 FFE taps, the DFE tap ``b``, alpha and the
 four levels ``L[0..3]``. Each loop has its own freeze bit and its own steps
 for acquisition and for tracking, and every coefficient saturates at its
-limits. An update enters the active set in one
-cycle, group by group, and reaches every unit with the words that follow it
-(section 7.1).
+limits. The engine forms an update in one cycle and writes it into the
+active set in the next, group by group, and the new values reach every unit
+with the words that follow (section 7.1).
 
 The main-cursor tap is frozen by default, because adapting it together with
 the levels leaves the gain undetermined. While the CDR is enabled the tap at
 ``P-1`` is frozen by default, because LMS would otherwise retune it to cancel
 the pre-cursor that the phase detector steers by, and the phase would drift.
 A captured word with too few transitions gives no update, so a long run of
-one level cannot drive the coefficients into saturation.
+one level cannot drive the coefficients into saturation. While the CDR is
+enabled and not locked, adaptation takes no capture and completes none,
+because the decisions of a loop that is reacquiring are not reliable.
 
 12.1 Capture
 ------------
@@ -1640,8 +1699,10 @@ one level cannot drive the coefficients into saturation.
 A word offered in cycle ``t`` is captured in cycle ``u = t+3``, which is the
 cycle in which its corrected samples leave the correction stage, and its
 update cycle is ``U = t + LATENCY + 3 + S/16``. The capture is in flight in
-cycles ``u+1`` to ``U``. The engine's processing time ``D = U - u + 1 =
-LATENCY + S/16 + 1`` is listed below.
+cycles ``u+1`` to ``U``. The engine forms the update in cycle ``U`` and
+writes it at the end of the write cycle ``U+1`` (section 12.3), in which the
+write is pending. The engine's processing time ``D = U - u + 1 = LATENCY +
+S/16 + 1`` is listed below.
 
 =========  ===========  ==========
 SYMBOLS    No MLSE      MLSE
@@ -1654,6 +1715,7 @@ A capture takes place in cycle ``v`` when all of the following hold in that
 cycle:
 
 * ADAPT_CTRL.EN is set and soft reset is not in force.
+* CDR_CTRL.EN is clear, or the CDR's LOCKED bit (section 11.5) is set.
 * No capture is in flight.
 * At least ``2^N_LOG2`` cycles have passed since the last capture
   (``v - u_last >= 2^N_LOG2``, with N_LOG2 read in cycle ``v``), or there has
@@ -1664,13 +1726,14 @@ cycle:
 Captures are therefore ``2^N_LOG2`` cycles apart when that is at least
 ``D`` and valid words are offered. With a smaller N_LOG2 a capture waits
 until the previous one is no longer in flight. A bubble is never captured,
-and the capture goes to the next valid word.
+and the capture goes to the next valid word. A capture can take place in the
+write cycle ``U+1`` of the previous one.
 
 A capture in flight is abandoned, with no update and no change of status,
-if ADAPT_CTRL.EN is clear or soft reset is in force in any cycle from
-``u+1`` to ``U``. The abandoned capture still counts as the last capture
-for the spacing rule, and the next capture may take place in the cycle after
-the abandon.
+if in any cycle from ``u+1`` to ``U`` ADAPT_CTRL.EN is clear, soft reset is
+in force, or CDR_CTRL.EN is set with LOCKED clear. The abandoned capture
+still counts as the last capture for the spacing rule, and the next capture
+may take place in the cycle after the abandon.
 
 12.2 Errors and correlations
 ----------------------------
@@ -1718,7 +1781,7 @@ Each adapted coefficient ``c`` has a hidden fraction ``f`` of 8 bits, and the
 loop integrates on ``V = 256 c + f``. A fraction is 128 after either reset,
 and every fraction of a group is set to 128 when a commit names that group.
 With the step shift ``STEP`` of the coefficient's loop and its sum ``G``,
-the update in cycle ``U`` is
+the update formed in cycle ``U`` is
 
 .. code-block:: text
 
@@ -1726,7 +1789,8 @@ the update in cycle ``U`` is
    V' = min(max(W, -128 * 256), 127 * 256 + 255)
    c' = V' >>> 8,  f' = V' mod 256
 
-where ``c`` is the coefficient's value in the active set in cycle ``U``.
+where ``c`` and ``f`` are the coefficient's value in the active set and its
+fraction in cycle ``U+1``.
 ``STEP`` is the loop's field of ADAPT_TRACK if the loop is in tracking in
 cycle ``U-2`` (section 12.4), and its field of ADAPT_STEP otherwise, read in
 cycle ``U-2``. The limits are -128 and 127 for every adapted coefficient.
@@ -1736,17 +1800,23 @@ hold:
 
 * ``X >= ADAPT_FLOOR``.
 * The coefficient is not frozen (table below).
-* No commit naming its group applies first to a word offered in cycles
-  ``t+1`` to ``U+1``, that is, no such COMMIT write completes in cycles
-  ``t-1`` to ``U-1`` (section 5.2).
+* No commit naming its group writes the active set in any cycle from ``t``
+  to ``U+1``. Such a commit applies first to a word offered in cycles
+  ``t+1`` to ``U+2``, and its COMMIT write completes in cycles ``t-1`` to
+  ``U`` (section 5.2).
+* In the write cycle ``U+1``, ADAPT_CTRL.EN is set, soft reset is not in
+  force, the freeze bit of the coefficient's loop (FRZ_FFE, FRZ_DFE,
+  FRZ_ALPHA or FRZ_LEVELS) is clear, and CDR_CTRL.EN is clear or LOCKED is
+  set.
 
 A coefficient to which the update does not apply keeps its value and its
 fraction. When ``X`` is below the floor, nothing changes at all. ADAPT_FLOOR
 resets to ``S/8`` (16 at 128 symbols, 2 at 16 symbols), which is one
 transition for every eight symbols. A word has at most ``S-1`` transitions,
 so the reset floor can be met at every width. The freeze rules are listed in
-the table below. ADAPT_FLOOR, the freeze bits and CDR_CTRL.EN are read in
-cycle ``U-2``, like the steps.
+the table below. ADAPT_FLOOR, the freeze bits and CDR_CTRL.EN of the table
+are read in cycle ``U-2``, like the steps, and the conditions of the last
+item above in cycle ``U+1``.
 
 =============  ===============================================================
 Coefficient    Frozen when
@@ -1758,11 +1828,12 @@ Alpha          FRZ_ALPHA, or the build has no MLSE
 Levels         FRZ_LEVELS (all four)
 =============  ===============================================================
 
-The new values enter the active set at the end of cycle ``U``, so they apply
-to words offered in cycle ``U+1`` and later, and the ACT registers read them
-from cycle ``U+1``. An update names a group (FFE, DFE, SLICER or MLSE of
-section 7.1) only when a coefficient of that group changes value, and only
-the named groups are written. The other fields of a named group (the cursor,
+The new values and fractions are written at the end of cycle ``U+1``, so the
+values apply to words offered in cycle ``U+2`` and later, and the ACT
+registers read them from cycle ``U+2``. An update names a group (FFE, DFE,
+SLICER or MLSE of section 7.1) only when a coefficient of that group to which
+it applies differs from its value in the active set in cycle ``U+1``, and
+only the named groups are written. The other fields of a named group (the cursor,
 the programmed thresholds) keep their active values. An update that names a
 group advances SET_ID once (section 7.1), and one that names none leaves it.
 
@@ -1823,23 +1894,34 @@ every cycle ``c`` the first of the following rules that applies is taken:
   ``w`` increases by one and every ``A[j]`` takes ``A'[j]``.
 * In every other cycle the state is kept.
 
-ACQ_UPDATES, WIN_LOG2 and LIMIT are read in cycle ``c``. A commit that drops
-a coefficient's update (section 12.3) leaves its sum in the window. A loop
+ACQ_UPDATES, WIN_LOG2 and LIMIT are read in cycle ``c``. An update that a
+commit or a condition of the write cycle drops (section 12.3) leaves its sums
+in the window. A loop
 that starts running therefore always starts in acquisition, and so does a
 loop restarted by software, while raising ACQ_UPDATES above ``K`` returns a
 loop to acquisition and lowering it to ``K`` or below moves it to tracking at
 once. With ACQ_UPDATES at zero a loop tracks from its first update.
 
-The reset values suit bring-up at every word width. Acquisition takes 256
-updates at a step of 4 fraction LSB per unit of sum, and tracking runs at 1
-fraction LSB per unit of sum, so a window of 128 updates moves a coefficient
-by ``A[j] / 256`` codes, and at 16 symbols the reset LIMIT of 512 allows a
-drift of two codes. In tracking with bursts and holds (section 12.5) a
-coefficient whose optimum lies between two codes is held at one of them, and
-its block sums keep a bias that grows in proportion to ``S``. The bound
-grows with it, so the same LIMIT serves every width. A loop that settles on its first window reports SETTLED 384 updates
-after it starts, which is about 10,400 cycles with the MLSE at the reset
-N_LOG2.
+The reset values suit bring-up at every word width. With ACQ_UPDATES at its
+reset value of 0 every loop tracks from its first update, with bursts and
+holds (section 12.5). Tracking runs at 1 fraction LSB per unit of sum, so a
+window of 128 updates moves a coefficient by ``A[j] / 256`` codes, and at 16
+symbols the reset LIMIT of 512 allows a drift of two codes. In tracking with
+bursts and holds a coefficient whose optimum lies between two codes is held
+at one of them, and its block sums keep a bias that grows in proportion to
+``S``. The bound grows with it, so the same LIMIT serves every width. A loop
+that settles on its first window reports SETTLED 128 updates after it
+starts, which is about 3,500 cycles with the MLSE at the reset N_LOG2.
+
+The acquisition gear is off at reset because of the CDR. The DFE tap and
+the FFE tap after the main cursor move the CDR's lock point by 0.025 UI and
+0.010 UI per code on the 20 dB channel, and at 128 symbols one update at the
+acquisition step of ADAPT_STEP (4 fraction LSB per unit of sum) can move each
+by two codes, about every 27 cycles, faster than the loop can follow. A
+plain sign-sign loop keeps toggling them at any step, and only the holds of
+tracking keep that toggling to a fifth of the updates. With ACQ_UPDATES
+above zero at 128 symbols, the rms phase error of the CDR can therefore
+exceed 1/64 UI while a loop acquires (``make cdr-hold-study``).
 
 ADAPT_STATUS.TRACKING[l] reads one in every cycle in which loop ``l`` is in
 tracking, and ADAPT_STATUS.SETTLED[l] reads the loop's SETTLED bit, so a
@@ -1847,11 +1929,11 @@ window that closes in cycle ``U`` is read from cycle ``U+1``.
 ADAPT_STATUS.UPDATES counts the captures that reached their update cycle
 with ``X >= ADAPT_FLOOR``, whether or not a value changed, and saturates at
 65535. ADAPT_STATUS.LIMIT and IRQ_STATUS.ADAPT_SAT are set at the end of
-cycle ``U`` when a coefficient to which the update applies reaches a limit.
-Both changes are read from cycle ``U+1``.
+cycle ``U+1`` when a coefficient to which the update applies reaches a limit.
+Both changes are read from cycle ``U+2``.
 
 Hard reset and soft reset return the engine to its reset state: no capture
-in flight, no capture since the reset, fractions at 128, UPDATES at 0 and
+in flight, no write pending, no capture since the reset, fractions at 128, UPDATES at 0 and
 every loop stopped, with its gear state cleared. The active coefficients are
 kept through soft reset (section 6.2), so adaptation resumes from them, in
 acquisition. ADAPT_STATUS.LIMIT and IRQ_STATUS.ADAPT_SAT belong to the
@@ -1884,9 +1966,9 @@ plain, burst and hold. A plain loop adapts as in section 12.3 alone.
 
 A capture counts for the bursts and holds of a loop when it counts for the
 loop by section 12.4 (it reaches ``U`` with ``X >= ADAPT_FLOOR`` and the loop
-running in cycle ``U-2``), and no commit naming the loop's group drops its
-update by the rule of section 12.3. The phase in cycle ``U`` decides whether
-the update applies. At the end of every cycle ``c`` the first of the
+running in cycle ``U-2``), and no commit naming the loop's group writes the
+active set in any cycle from ``t`` to ``U``. The phase in cycle ``U`` decides
+whether the update applies. At the end of every cycle ``c`` the first of the
 following rules that applies is taken:
 
 * The loop not in tracking in cycle ``c`` (section 12.4): the loop becomes
@@ -1894,6 +1976,10 @@ following rules that applies is taken:
 * A commit naming the loop's group writes the active set in cycle ``c``: a
   loop in a burst or hold starts a new burst, with ``j`` and its sums
   cleared. A plain loop stays plain.
+* ``c`` is the write cycle ``U+1`` of a capture that reached ``U`` with
+  ``X >= ADAPT_FLOOR``, and in ``c`` CDR_CTRL.EN is set and LOCKED is
+  clear: a loop in a burst or hold starts a new burst, with ``j`` and its
+  sums cleared. A plain loop stays plain.
 * ``c`` is the update cycle of a capture that counts for the loop, and its
   EN bit is clear: the update applies as in section 12.3, and the loop
   becomes plain with ``j`` and its sums cleared.
@@ -1933,10 +2019,9 @@ fraction.
 
 ``A`` is exact (it lies within ``-128 * 2^BL`` and ``127 * 2^BL``), so ``h``
 is the mean code rounded half up and always lies within the limits. The held
-values enter the active set at the end of cycle ``U`` of the burst's last
-update, so they apply to words offered in cycle ``U+1`` and later, like any
-update, and they name their groups and advance SET_ID by the rules of section
-12.3. ADAPT_STATUS.LIMIT and IRQ_STATUS.ADAPT_SAT are set by ``W`` of every
+values are written at the end of cycle ``U+1`` of the burst's last update,
+so they apply to words offered in cycle ``U+2`` and later, like any update,
+and they name their groups and advance SET_ID by the rules of section 12.3. ADAPT_STATUS.LIMIT and IRQ_STATUS.ADAPT_SAT are set by ``W`` of every
 burst update, the last included, as in section 12.4, and a clamped code is
 added to the sum like any other. A hold update applies to no coefficient of
 the loop, so it never reaches a limit. UPDATES, the gear count ``K`` and the
@@ -1945,7 +2030,8 @@ settle window sums of section 12.4 take every counted update, in any phase.
 The rules above cover the other controls. A freeze of the whole loop,
 ADAPT_CTRL.EN clear and either reset stop the loop (section 12.4), so it
 leaves tracking and becomes plain, and it starts its next tracking with a
-burst. So does a RESTART of the loop or an ACQ_UPDATES raised above ``K``. A
+burst. A write that one of these drops in cycle ``U+1`` therefore never
+leaves a loop in a burst or hold. So does a RESTART of the loop or an ACQ_UPDATES raised above ``K``. A
 capture abandoned by section 12.1 changes nothing.
 
 ADAPT_PHASE shows each loop's phase from the cycle after the one in which it

@@ -27,6 +27,8 @@ module gbk_regs_apb
 
     // Register file side
     output reg_sel_t                        o_sel,
+    output reg_sel_t                        o_setup_sel,
+    output logic                            o_setup_load,
     output logic                            o_write,
     output word_t                           o_wdata,
     output word_t                           o_wmask,
@@ -145,28 +147,6 @@ module gbk_regs_apb
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Decode register
-  // ---------------------------------------------------------------------------
-  // The write side takes the decode registered in the setup phase. It is
-  // also loaded in every selected cycle of hard reset, because a transfer
-  // held by PREADY through the reset completes in the first cycle after it
-  // and must see its own address.
-  logic     setup;
-  reg_sel_t decoded;
-  reg_sel_t sel_r;
-
-  assign setup   = i_psel && !i_penable;
-  assign decoded = decode(i_paddr[APB_ADDR_BITS-1:WORD_LSB]);
-
-  always_ff @(posedge i_clk) begin
-    if (setup || (i_psel && !i_rst_n)) begin
-      sel_r <= decoded;
-    end else if (!i_rst_n) begin
-      sel_r <= '{REG_NONE, '0};
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Read decode
   // ---------------------------------------------------------------------------
   // Reads compare the address with every register and array in parallel,
@@ -188,34 +168,34 @@ module gbk_regs_apb
 
   function automatic read_hits_t read_decode(word_addr_t addr);
     read_hits_t hits;
-    hits                      = '0;
+    hits                       = '0;
 
     // Plain registers
-    hits.cfg[CFG_CTRL]        = at(addr, ADDR_CTRL);
-    hits.cfg[CFG_IRQ_ENABLE]  = at(addr, ADDR_IRQ_ENABLE);
-    hits.cfg[CFG_PI_CODE]     = at(addr, ADDR_PI_CODE);
-    hits.cfg[CFG_CAL_CTRL]    = at(addr, ADDR_CAL_CTRL);
-    hits.cfg[CFG_CAL_WINDOW]  = at(addr, ADDR_CAL_WINDOW);
-    hits.cfg[CFG_CAL_GAIN]    = at(addr, ADDR_CAL_GAIN);
-    hits.cfg[CFG_CAL_FLOOR]   = at(addr, ADDR_CAL_FLOOR);
-    hits.cfg[CFG_SKEW_GEAR]   = at(addr, ADDR_CAL_SKEW_GEAR);
-    hits.cfg[CFG_CAL_BOUND]   = at(addr, ADDR_CAL_BOUND);
-    hits.cfg[CFG_CDR_CTRL]    = at(addr, ADDR_CDR_CTRL);
-    hits.cfg[CFG_CDR_LOCK]    = at(addr, ADDR_CDR_LOCK);
-    hits.cfg[CFG_CDR_FD]      = at(addr, ADDR_CDR_FD);
-    hits.cfg[CFG_CDR_SETTLE]  = at(addr, ADDR_CDR_SETTLE);
-    hits.cfg[CFG_ADAPT_CTRL]  = at(addr, ADDR_ADAPT_CTRL);
-    hits.cfg[CFG_ADAPT_STEP]  = at(addr, ADDR_ADAPT_STEP);
-    hits.cfg[CFG_ADAPT_FLOOR] = at(addr, ADDR_ADAPT_FLOOR);
-    hits.cfg[CFG_ADAPT_TRACK] = at(addr, ADDR_ADAPT_TRACK);
-    hits.cfg[CFG_ADAPT_GEAR]  = at(addr, ADDR_ADAPT_GEAR);
+    hits.cfg[CFG_CTRL]         = at(addr, ADDR_CTRL);
+    hits.cfg[CFG_IRQ_ENABLE]   = at(addr, ADDR_IRQ_ENABLE);
+    hits.cfg[CFG_PI_CODE]      = at(addr, ADDR_PI_CODE);
+    hits.cfg[CFG_CAL_CTRL]     = at(addr, ADDR_CAL_CTRL);
+    hits.cfg[CFG_CAL_WINDOW]   = at(addr, ADDR_CAL_WINDOW);
+    hits.cfg[CFG_CAL_GAIN]     = at(addr, ADDR_CAL_GAIN);
+    hits.cfg[CFG_CAL_FLOOR]    = at(addr, ADDR_CAL_FLOOR);
+    hits.cfg[CFG_SKEW_GEAR]    = at(addr, ADDR_CAL_SKEW_GEAR);
+    hits.cfg[CFG_CAL_BOUND]    = at(addr, ADDR_CAL_BOUND);
+    hits.cfg[CFG_CDR_CTRL]     = at(addr, ADDR_CDR_CTRL);
+    hits.cfg[CFG_CDR_LOCK]     = at(addr, ADDR_CDR_LOCK);
+    hits.cfg[CFG_CDR_FD]       = at(addr, ADDR_CDR_FD);
+    hits.cfg[CFG_CDR_SETTLE]   = at(addr, ADDR_CDR_SETTLE);
+    hits.cfg[CFG_ADAPT_CTRL]   = at(addr, ADDR_ADAPT_CTRL);
+    hits.cfg[CFG_ADAPT_STEP]   = at(addr, ADDR_ADAPT_STEP);
+    hits.cfg[CFG_ADAPT_FLOOR]  = at(addr, ADDR_ADAPT_FLOOR);
+    hits.cfg[CFG_ADAPT_TRACK]  = at(addr, ADDR_ADAPT_TRACK);
+    hits.cfg[CFG_ADAPT_GEAR]   = at(addr, ADDR_ADAPT_GEAR);
     hits.cfg[CFG_ADAPT_SETTLE] = at(addr, ADDR_ADAPT_SETTLE);
-    hits.cfg[CFG_ADAPT_HOLDS] = at(addr, ADDR_ADAPT_HOLDS);
-    hits.cfg[CFG_ADAPT_BURST] = at(addr, ADDR_ADAPT_BURST);
-    hits.cfg[CFG_ADAPT_HOLD]  = at(addr, ADDR_ADAPT_HOLD);
-    hits.cfg[CFG_MON_CTRL]    = at(addr, ADDR_MON_CTRL);
-    hits.cfg[CFG_MON_LOL]     = at(addr, ADDR_MON_LOL);
-    hits.cfg[CFG_SEQ_CTRL]    = at(addr, ADDR_SEQ_CTRL);
+    hits.cfg[CFG_ADAPT_HOLDS]  = at(addr, ADDR_ADAPT_HOLDS);
+    hits.cfg[CFG_ADAPT_BURST]  = at(addr, ADDR_ADAPT_BURST);
+    hits.cfg[CFG_ADAPT_HOLD]   = at(addr, ADDR_ADAPT_HOLD);
+    hits.cfg[CFG_MON_CTRL]     = at(addr, ADDR_MON_CTRL);
+    hits.cfg[CFG_MON_LOL]      = at(addr, ADDR_MON_LOL);
+    hits.cfg[CFG_SEQ_CTRL]     = at(addr, ADDR_SEQ_CTRL);
     for (int phase = 0; phase < SEQ_PHASES; phase++) begin
       hits.cfg[CFG_SEQ_TIMEOUT+phase] =
           at(addr, ADDR_SEQ_TIMEOUT + APB_ADDR_BITS'(phase << WORD_LSB));
@@ -275,6 +255,57 @@ module gbk_regs_apb
   assign o_read_hits  = read_hits;
   assign o_read_index = i_paddr[WORD_LSB+:REG_INDEX_BITS];
 
+  // ---------------------------------------------------------------------------
+  // Decode register
+  // ---------------------------------------------------------------------------
+  // The write side takes the select registered in the setup phase. It is
+  // encoded from the parallel hits, because the priority chain of decode()
+  // left too little of the cycle after the APB input delay. decode() stays
+  // as the reference of the assertions. The register is also loaded in every
+  // selected cycle of hard reset, because a transfer held by PREADY through
+  // the reset completes in the first cycle after it and must see its own
+  // address.
+  typedef logic [REG_INDEX_BITS-1:0] index_t;
+
+  function automatic index_t entry_of(index_t low, int count);
+    return low & index_t'((1 << $clog2(count)) - 1);
+  endfunction
+
+  function automatic reg_sel_t encode(read_hits_t hits, index_t low);
+    logic [  $bits(reg_e)-1:0] id;
+    logic [REG_INDEX_BITS-1:0] index;
+    id    = '0;
+    index = '0;
+    for (int reg_id = 1; reg_id < REG_IDS; reg_id++) begin
+      id |= {$bits(reg_e) {hits.id[reg_id]}} & $bits(reg_e)'(reg_id);
+    end
+    for (int cfg = 0; cfg < CFG_REGS; cfg++) begin
+      index |= {REG_INDEX_BITS{hits.cfg[cfg]}} & REG_INDEX_BITS'(cfg);
+    end
+    index |= {REG_INDEX_BITS{hits.id[REG_FFE_TAP]}} & entry_of(low, FFE_TAPS);
+    index |= {REG_INDEX_BITS{hits.id[REG_ACT_FFE_TAP]}} & entry_of(low, FFE_TAPS);
+    index |= {REG_INDEX_BITS{hits.id[REG_MON_HIST]}} & entry_of(low, HIST_ENTRIES);
+    index |= {REG_INDEX_BITS{hits.id[REG_TRIM]}} & entry_of(low, INTERLEAVES);
+    index |= {REG_INDEX_BITS{hits.id[REG_RES]}} & entry_of(low, INTERLEAVES);
+    index |= {REG_INDEX_BITS{hits.id[REG_CLIP]}} & entry_of(low, CLIP_WORDS_BUILT);
+    return '{reg_e'(id), index};
+  endfunction
+
+  logic     setup;
+  reg_sel_t decoded;
+  reg_sel_t sel_r;
+
+  assign setup   = i_psel && !i_penable;
+  assign decoded = encode(read_hits, i_paddr[WORD_LSB+:REG_INDEX_BITS]);
+
+  always_ff @(posedge i_clk) begin
+    if (setup || (i_psel && !i_rst_n)) begin
+      sel_r <= decoded;
+    end else if (!i_rst_n) begin
+      sel_r <= '{REG_NONE, '0};
+    end
+  end
+
   // Array fits the index and starts on a boundary of its size
   function automatic bit aligned(logic [APB_ADDR_BITS-1:0] start, int count);
     int span;
@@ -298,26 +329,51 @@ module gbk_regs_apb
   end
 
   // ---------------------------------------------------------------------------
+  // Ready
+  // ---------------------------------------------------------------------------
+  // PREADY is the one flop of the block that the reset clears at once, not at
+  // the clock edge. A port must come from a flip-flop and must not complete a
+  // transfer in any cycle of a reset, and a synchronous clear would leave it
+  // high in the first reset cycle. It is set again at the first edge with the
+  // reset released, so it is low from the first reset cycle to the first
+  // cycle after the reset.
+  logic ready_r;
+  logic waiting;
+
+  always_ff @(posedge i_clk or negedge i_rst_n) begin
+    if (!i_rst_n) begin
+      ready_r <= 1'b0;
+    end else begin
+      ready_r <= 1'b1;
+    end
+  end
+
+  assign waiting = i_psel && i_penable && !ready_r;
+
+  // ---------------------------------------------------------------------------
   // Read response
   // ---------------------------------------------------------------------------
   // The read mux runs on the setup-phase decode and its result is registered
   // at the end of the setup cycle, so PRDATA and PSLVERR leave flip-flops in
   // the access phase. In a selected reset cycle the response is the reset
-  // contents of the register, which a transfer held through the reset returns
-  // in the first cycle after it, whatever the length of the reset. Both read
-  // data inputs are zero for an unmapped address, so mapped gates only the
-  // error and stays off the data path.
+  // contents of the register, and it is held while the access phase waits,
+  // so a transfer held through the reset returns it whatever the length of
+  // the reset. Both read data inputs are zero for an unmapped address, so
+  // mapped gates only the error and stays off the data path.
   word_t prdata_r;
   logic  error_r;
+  logic  reset_request;
+
+  assign reset_request = i_psel && !(i_penable && ready_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      prdata_r <= (i_psel && !i_pwrite) ? i_reset_rdata : '0;
-      error_r  <= i_psel && !mapped;
+      prdata_r <= (reset_request && !i_pwrite) ? i_reset_rdata : '0;
+      error_r  <= reset_request && !mapped;
     end else if (setup) begin
       prdata_r <= !i_pwrite ? i_rdata : '0;
       error_r  <= !mapped;
-    end else begin
+    end else if (!waiting) begin
       prdata_r <= '0;
       error_r  <= 1'b0;
     end
@@ -328,7 +384,7 @@ module gbk_regs_apb
   // ---------------------------------------------------------------------------
   logic access;
 
-  assign access = i_rst_n && i_psel && i_penable;
+  assign access = i_rst_n && i_psel && i_penable && ready_r;
 
   always_comb begin
     for (int lane = 0; lane < APB_DATA_BITS / 8; lane++) begin
@@ -336,13 +392,15 @@ module gbk_regs_apb
     end
   end
 
-  assign o_sel     = sel_r;
-  assign o_write   = access && i_pwrite;
-  assign o_wdata   = i_pwdata;
+  assign o_sel        = sel_r;
+  assign o_setup_sel  = decoded;
+  assign o_setup_load = setup || (i_psel && !i_rst_n);
+  assign o_write      = access && i_pwrite;
+  assign o_wdata      = i_pwdata;
 
-  assign o_pready  = i_rst_n;
-  assign o_pslverr = error_r;
-  assign o_prdata  = prdata_r;
+  assign o_pready     = ready_r;
+  assign o_pslverr    = error_r;
+  assign o_prdata     = prdata_r;
 
   // i_pprot and the byte offset in i_paddr play no part in the decode
   logic unused;
@@ -373,7 +431,7 @@ module gbk_regs_apb
   cover property (@(posedge i_clk) disable iff (!i_rst_n) setup ##1 !i_psel);
 
   a_one_access_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) access_phase |=> !i_penable);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access_phase && o_pready |=> !i_penable);
 
   // Request held from setup through access
   a_address_stable :
@@ -410,7 +468,7 @@ module gbk_regs_apb
     for (int index = 0; index < CFG_REGS; index++) begin
       expected.cfg[index] = sel.id == REG_CFG && sel.index == REG_INDEX_BITS'(index);
     end
-    return read_decode(addr) == expected;
+    return read_decode(addr) == expected && encode(read_decode(addr), index_t'(addr)) == sel;
   endfunction
 
   initial begin : p_decodes_agree
@@ -435,7 +493,7 @@ module gbk_regs_apb
   word_t held_rdata;
 
   always_ff @(posedge i_clk) begin
-    responded    <= i_psel && !(i_penable && i_rst_n);
+    responded    <= i_psel && !(i_penable && o_pready);
     read_setup   <= setup && i_rst_n && !i_pwrite && mapped;
     read_held    <= held && !i_pwrite && mapped;
     was_unmapped <= !mapped;
@@ -443,8 +501,15 @@ module gbk_regs_apb
     held_rdata   <= i_reset_rdata;
   end
 
+  // PREADY follows the reset of the cycle before
   a_not_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_pready);
+
+  a_not_ready_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_pready);
+
+  a_ready_outside_reset :
+  assert property (@(posedge i_clk) i_rst_n |=> o_pready);
 
   a_write_no_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write_phase |-> o_prdata == '0);
