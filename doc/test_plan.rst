@@ -1835,15 +1835,22 @@ again from the same RTL.
 =====  ====  ============================================  ================================================
 Round  Rows  Lines                                         Units
 =====  ====  ============================================  ================================================
-1      29    Every statement line, 30 rows shared out      Every unit. m19, in the blind skew sums, left
-             by code lines, six operators                  the table when its line was rewritten
+1      27    Every statement line, 30 rows shared out      Every unit. m19 and m20, in the blind skew form,
+             by code lines, six operators                  left the table with their lines, and m25 when
+                                                           the adaptation age counter lost its reset
 r2     16    Lines that add, shift, multiply, compare,     Alignment, correction, FFE, DFE, MLSE, symbol
              select or invert, two a unit, eight           output, monitor statistics and PRBS checker
              operators
+r3     12    Lines changed in this release, two a group    CDR frequency detector and detector, adaptation,
+                                                           skew, calibration, register file
+r4     2     Every statement line                          Sequencer, in which no line changed
 =====  ====  ============================================  ================================================
 
 The operators swap and invert were added for round r2, at the end of the
-list, so that the first round still draws the same rows. In round r2 the
+list, so that the first round still draws the same rows. Round r3 takes the
+lines added or changed since the start of this release's changes, and leaves
+out the CDR loop filter and the MLSE, whose timing was still being changed
+when it was drawn. In round r2 the
 arithmetic filter leaves few lines in some units (two in the alignment, three
 in the correction and the DFE, four in the symbol output), because most of
 their arithmetic sits in functions of a package or spans several lines.
@@ -1859,7 +1866,8 @@ comparison or the testbench's own checks. ``make mutants-tb`` is not part of
 ``make ci``. The results by unit are listed below.
 
 The first failure of a killed row may be an assertion of the RTL or a
-check of the testbench. The table gives both runs by unit.
+check of the testbench. Rounds 1 and r2 ran whole on the RTL before this
+release's last changes, and their results by unit are listed below.
 
 ==================  ====  ======  ==================  ===========================
 Unit                Rows  Killed  First failure in    Killed with the RTL's
@@ -1874,24 +1882,40 @@ Symbol output       3     3       1                   3
 Coefficient bank    2     2       2                   2
 Register file       6     6       4                   6
 Offset and gain     1     1       0                   1
-Skew                2     2       0                   2
+Skew                1     1       0                   1
 CDR                 2     2       1                   2
-Adaptation          2     1       0                   1
+Adaptation          1     1       0                   1
 Link monitor        7     7       3                   7
 Sequencer           1     1       0                   1
-Total               45    44      23                  44
+Total               43    43      23                  43
 ==================  ====  ======  ==================  ===========================
 
-Every unit has at least one row that the testbench kills on its own. The
-figures are those of one ``make mutants`` run and one ``make mutants-tb`` run
-of the table above on the RTL before this release's last changes.
+Every unit has at least one row that the testbench kills on its own. No row
+is waived. The rows of rounds r3 and r4 are listed below. They have not run
+yet. On the RTL that they were drawn from, the clean baselines of their tests
+failed before any row could be judged: every test at cycle 0 on the PREADY
+check of hard reset, which the testbench did not yet follow, and with that
+check set aside in a scratch copy, on ``o_pi_code`` and on CAL_CTRL reads
+against a model that did not yet follow the RTL.
 
-Mutant m25 (the adaptation age counter held at reset) survives in both runs
-and is waived in the table. ``make formal`` proves in part that it is
-equivalent (proof ``adapt_m25``): the capture, every age decode and the block
-index agree for every input sequence, and the ages differ only while no
-capture is in flight. That the rest of the engine sees the age only through
-those signals is by reading.
+=====  ================  ======================================  ============================
+Row    Unit              Fault                                   Test
+=====  ================  ======================================  ============================
+m47    CDR               Eye count less the ambiguous symbols    gbk_tb_cdr_acquire_s16
+m48    CDR               Normalizing shift held                  gbk_tb_cdr_acquire_s16
+m49    CDR               Tap multiple 8 taken as 16              gbk_tb_cdr_track_s16
+m50    CDR               Detector term valid held                gbk_tb_cdr_track_s16
+m51    Adaptation        Age counter loaded with 2               gbk_tb_adapt_random_s16_1
+m52    Adaptation        Restart on loss of lock dropped         gbk_tb_adapt_random_s16_1
+m53    Skew              Below-bound flag held at its clear      gbk_tb_cal_skew_extreme_s16
+m54    Skew              Clip counter held at its clear          gbk_tb_cal_skew_extreme_s16
+m55    Offset and gain   Residue pending valids held             gbk_tb_cal_converge_s16
+m56    Offset and gain   Residue pending index held              gbk_tb_cal_converge_s16
+m57    Register file     Configuration select compared unequal   gbk_tb_ownership_s16
+m58    Register file     PREADY held at its clear                gbk_tb_ownership_s16
+m59    Sequencer         Reset condition inverted                gbk_tb_seq_s16
+m60    Sequencer         Acquired flag held                      gbk_tb_seq_s16
+=====  ================  ======================================  ============================
 
 Mutant m45 (the carry of a bit-error group subtracted) survived
 ``gbk_tb_mon_prbs_gaps_s16``, in which no word has two bit errors in one
