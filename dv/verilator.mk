@@ -12,9 +12,9 @@ COVER_GOAL  ?= 90
 PYTHON      ?= python3
 TESTS       ?=
 
-# Tests left out in Verilator, with their reason in section 4.1 of the test
-# plan
-VLT_SKIP    := gbk_tb_cal_skew_dd_ppm_p300_s16 gbk_tb_cal_skew_dd_ppm_m300_s16
+# Tests left out in Verilator, with their reason in section 6.3 of the test
+# plan. make coverage VLT_SKIP= runs them all.
+VLT_SKIP    ?= gbk_tb_adapt_cdr_hold_s128 gbk_dfe_s8 gbk_dfe_s128
 
 VLT_SOURCES := $(wildcard rtl/*.sv rtl/*.f dv/tb/* dv/unit/*/* dv/model/*.c dv/model/*.h)
 
@@ -233,7 +233,7 @@ coverage:
 	done; \
 	if ls $(VLT_DIR)/run/*.dat > /dev/null 2>&1; then \
 	  verilator_coverage --write $(VLT_DIR)/coverage/merged.dat $(VLT_DIR)/run/*.dat && \
-	  $(PYTHON) dv/coverage.py --goal $(COVER_GOAL) --runs $(VLT_DIR)/run \
+	  $(PYTHON) dv/coverage.py --goal $(COVER_GOAL) --runs $(VLT_DIR)/run --per-test \
 	    --annotate $(VLT_DIR)/coverage/annotated $(VLT_DIR)/coverage/merged.dat || rc=1; \
 	else \
 	  echo "coverage: FAILED, no test wrote coverage data"; rc=1; \
