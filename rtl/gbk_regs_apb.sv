@@ -509,7 +509,7 @@ module gbk_regs_apb
   assert property (@(posedge i_clk) !i_rst_n |=> !o_pready);
 
   a_ready_outside_reset :
-  assert property (@(posedge i_clk) i_rst_n |=> o_pready);
+  assert property (@(posedge i_clk) i_rst_n |=> !i_rst_n || o_pready);
 
   a_write_no_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write_phase |-> o_prdata == '0);
