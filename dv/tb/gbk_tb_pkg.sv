@@ -247,24 +247,24 @@ package gbk_tb_pkg;
   // ADC word driver
   // ===========================================================================
   class gbk_adc_driver;
-    virtual gbk_lane_if vif;
-    gbk_cfg             cfg;
+    virtual gbk_lane_if                            vif;
+    gbk_cfg                                        cfg;
 
-    source_e            source;
-    int                 gap_pct;
-    int                 gap_max;
-    int                 gap_left;
-    int                 force_valid;
-    int                 clip_interleave;
-    int                 clip_pct;
-    bit                 valid_after_reset;
-    bit                 last_reset;
-    bit                 chan_ready;
-    longint             words_offered;
+    source_e                                       source;
+    int                                            gap_pct;
+    int                                            gap_max;
+    int                                            gap_left;
+    int                                            force_valid;
+    int                                            clip_interleave;
+    int                                            clip_pct;
+    bit                                            valid_after_reset;
+    bit                                            last_reset;
+    bit                                            chan_ready;
+    longint                                        words_offered;
 
     // Word offered in place of the source's while hold is set
-    bit                            hold;
-    bit [MAX_SYMBOLS*ADC_BITS-1:0] hold_data;
+    bit                                            hold;
+    bit                 [MAX_SYMBOLS*ADC_BITS-1:0] hold_data;
 
     function new(virtual gbk_lane_if vif, gbk_cfg cfg);
       this.vif               = vif;
@@ -802,10 +802,12 @@ package gbk_tb_pkg;
     longint             cycle;
     int                 reset_left;
     cycle_sample_t      last;
+    bit                 reset_before;
+    longint             reset_last_cycle;
 
     // Transmitted bits of each offered word, for the symbol error rate
     bit                 track_tx;
-    int                 tx_bits        [HISTORY][MAX_SYMBOLS];
+    int                 tx_bits          [HISTORY][MAX_SYMBOLS];
     longint             ser_symbols;
     longint             ser_errors;
     longint             ser_skip_until;
@@ -832,8 +834,13 @@ package gbk_tb_pkg;
       apb.drive_idle();
     endfunction
 
+    // Drive a falling reset edge 1 ps after time zero. PREADY is cleared at
+    // once by the reset, and a design started two-state from a random state
+    // sees no edge in a reset that is low from time zero.
     task start();
       init_signals();
+      lane.rst_n = 1'b1;
+      #1 lane.rst_n = 1'b0;
       fork
         drive_loop();
         monitor_loop();
@@ -866,6 +873,8 @@ package gbk_tb_pkg;
         @(lane.mon_cb);
         last = mon.capture(cycle);
         check_bus(last);
+        reset_before = last.rst_n !== 1'b1;
+        if (reset_before) reset_last_cycle = cycle;
         if (cycle >= cfg.trace_from && cycle <= cfg.trace_to) trace(last);
         sb.check_outputs(last);
         soft_before = lat.soft_bit;
@@ -907,15 +916,22 @@ package gbk_tb_pkg;
                sb.exp_irq, s.pi_code, sb.exp_pi);
     endfunction
 
+    // PREADY is low in every reset cycle and in the first cycle after the
+    // reset, and high in every other cycle
     function void check_bus(const ref cycle_sample_t s);
       log.checks++;
       if (s.rst_n !== 1'b1) begin
         if (s.pready !== 1'b0)
           log.error($sformatf("cycle %0d: o_pready %b during hard reset", s.cycle, s.pready));
+      end else if (reset_before) begin
+        if (s.pready !== 1'b0)
+          log.error($sformatf(
+                    "cycle %0d: o_pready %b in the first cycle after hard reset", s.cycle, s.pready
+                    ));
+      end else if (s.pready !== 1'b1) begin
+        log.error($sformatf("cycle %0d: o_pready %b outside reset", s.cycle, s.pready));
       end else if (s.psel && s.penable) begin
-        if (s.pready !== 1'b1)
-          log.error($sformatf("cycle %0d: o_pready %b in an access phase", s.cycle, s.pready));
-        else if ($isunknown(s.pslverr) || (!s.pwrite && $isunknown(s.prdata)))
+        if ($isunknown(s.pslverr) || (!s.pwrite && $isunknown(s.prdata)))
           log.error($sformatf("cycle %0d: unknown PRDATA or PSLVERR", s.cycle));
       end
     endfunction

@@ -129,8 +129,13 @@ module gbk_tb_top #(
   a_pready_reset :
   assert property (@(posedge clk) !lane.rst_n |-> !pready);
 
+  a_pready_after_reset :
+  assert property (@(posedge clk) clocked && lane.rst_n && !$past(lane.rst_n) |-> !pready);
+
   a_pready_access :
-  assert property (@(posedge clk) lane.rst_n && bus.psel && bus.penable |-> pready);
+  assert property (@(posedge clk) clocked && lane.rst_n && $past(
+      lane.rst_n
+  ) && bus.psel && bus.penable |-> pready);
 
   a_outputs_known :
   assert property (@(posedge clk) $past(
