@@ -52,8 +52,9 @@ cycle, in which the model registers the read response from the register
 contents of that cycle (Grosbeak-RXDSP Interface Datasheet, section 2.4).
 
 The design starts from an unknown state. The environment drives every input
-from time zero with the reset asserted, and compares nothing before the first
-rising edge that sees ``i_rst_n`` low. Every run starts ``gbk_top``, and
+from time zero and lowers ``i_rst_n`` 1 ps later, so that the PREADY register,
+which the reset clears at once, sees a falling edge in a two-state start. It
+compares nothing before the first rising edge that sees ``i_rst_n`` low. Every run starts ``gbk_top``, and
 ``gbk_dfe`` in its own bench, from a random state drawn from the test's seed
 (``RANDOM_START`` of the flow's make include).
 
@@ -73,8 +74,8 @@ o_trim_*, every cycle       Reference model, every interleave
 PRDATA and PSLVERR          Reference model, every cycle outside hard reset, so
                             both are also checked zero after a cycle without a
                             setup phase
-o_pready                    Low in every cycle of hard reset, high in every access
-                            phase outside it
+o_pready                    Low in every cycle of hard reset and in the first cycle
+                            after it, high in every other cycle
 Word identity               The model's output word was offered exactly LATENCY
                             cycles earlier (11, or 18 with the MLSE slot)
 Words delivered             Count of delivered words equals the count predicted from
@@ -222,10 +223,8 @@ gbk_tb_regs_s16                 S=16                    Reset values against the
                                                         side effect, per-interleave addresses at
                                                         k = I, read-only registers, all-ones,
                                                         all-zeros and random writes with random
-                                                        strobes, clamped fields, W1C and W1P reads.
-                                                        Reads held through a hard reset of 1 to 4
-                                                        cycles, or set up in its first cycle,
-                                                        return the datasheet's reset value
+                                                        strobes, clamped fields, W1C and W1P reads,
+                                                        and the reset cases of the table below
 gbk_tb_regs_s128                S=128                   As above, 64 interleaves
 gbk_tb_regs_nomlse              S=16, HAS_MLSE=0        As above, MLSE left out
 gbk_tb_regs_nomon               S=16, HAS_MONITOR=0     As above, monitor registers read zero
@@ -239,6 +238,25 @@ gbk_tb_ownership_s16            S=16                    TRIM, RES and PI_CODE wr
                                                         CDR_CTRL.EN, field by field, in traffic
 gbk_tb_ownership_s128           S=128                   As above, 64 interleaves
 ==============================  ======================  ============================================
+
+The register test places one read and one write against a reset in each case
+of the table below, four times each, and fails if any case ran zero times. A
+hard reset lasts 1 to 4 cycles. The register is first written away from its
+reset value, and a write is read back after it completes.
+
+======================================  =====================  ==============================
+Case                                    Completes in           Read returns, write lands on
+======================================  =====================  ==============================
+Access phase in the first reset cycle   Second cycle after     Reset value
+                                        the reset
+Setup phase in a reset cycle            Second cycle after     Reset value
+                                        the reset
+Access phase in the first cycle after   Second cycle after     Reset value
+the reset                               the reset
+Setup phase in the first cycle after    The next cycle         Contents kept by the soft
+a soft reset                                                   reset
+======================================  =====================  ==============================
+
 
 3.5 Random
 ----------

@@ -556,6 +556,10 @@ package gbk_test_pkg;
   class gbk_regs_test extends gbk_test;
     bit [15:0] mapped[$];
 
+    localparam int ACCESS_FIRST = 0, SETUP_IN_RESET = 1, ACCESS_AFTER = 2, SOFT_AFTER = 3;
+    localparam int RESET_CASES = 4;
+    int case_count[RESET_CASES][2];
+
     function new(gbk_env env);
       super.new(env);
     endfunction
@@ -593,7 +597,7 @@ package gbk_test_pkg;
         ADDR_ACT_LEVELS: value = 32'h6020_E0A0;
         ADDR_ACT_THRESH: value = 32'h0040_00C0;
         ADDR_DFE_TAP, ADDR_ACT_DFE_TAP: value = 32'h09;
-        ADDR_CAL_CTRL: value = 32'h18;
+        ADDR_CAL_CTRL: value = 32'h10;
         ADDR_CAL_WINDOW: value = 32'h8C;
         ADDR_CAL_GAIN: value = 32'h233;
         ADDR_CAL_FLOOR: value = 32'h5000_6000;
@@ -608,7 +612,7 @@ package gbk_test_pkg;
         ADDR_ADAPT_CTRL: value = 32'h640;
         ADDR_ADAPT_STEP: value = 32'h2222;
         ADDR_ADAPT_FLOOR: value = 32'(cfg.symbols / 8);
-        ADDR_ADAPT_GEAR: value = 32'h0100;
+        ADDR_ADAPT_GEAR: value = 32'h0;
         ADDR_ADAPT_SETTLE: value = 32'h0007_0200;
         ADDR_ADAPT_HOLDS: value = 32'hF;
         ADDR_ADAPT_BURST: value = 32'h6666;
@@ -655,6 +659,114 @@ package gbk_test_pkg;
     function void configure();
       env.adc.force_valid = 0;
     endfunction
+
+    static function string case_name(int kind);
+      case (kind)
+        ACCESS_FIRST:   return "access phase in the first reset cycle";
+        SETUP_IN_RESET: return "setup phase in a reset cycle";
+        ACCESS_AFTER:   return "access phase in the first cycle after reset";
+        default:        return "access after a soft reset";
+      endcase
+    endfunction
+
+    static function bit [31:0] merge(bit [31:0] base, bit [31:0] data, bit [3:0] strb);
+      merge = base;
+      for (int b = 0; b < 4; b++) if (strb[b]) merge[8*b+:8] = data[8*b+:8];
+    endfunction
+
+    // One access against a hard or soft reset, completion cycle and result
+    task reset_access(int kind, bit write_access, int pick);
+      bit          [15:0] addr;
+      bit          [31:0] reset_value;
+      bit          [31:0] kept;
+      bit          [31:0] base;
+      bit          [31:0] wdata = $urandom;
+      bit          [ 3:0] strb = 4'($urandom);
+      int                 length = 1 + $urandom_range(3);
+      longint             due;
+      gbk_apb_item        item;
+      gbk_apb_item        release_item;
+
+      if (write_access) addr = ADDR_LEVELS;
+      else begin
+        case (pick % 4)
+          0: addr = ADDR_ADAPT_FLOOR;
+          1: addr = ADDR_LEVELS;
+          2: addr = ADDR_CDR_LOCK;
+          default: addr = ADDR_SEQ_TIMEOUT;
+        endcase
+      end
+      void'(datasheet_reset(addr, reset_value));
+
+      // Contents away from the reset value
+      write(addr, ~reset_value & 32'h00FF_FF7F);
+      read(addr, kept);
+      env.log.checks++;
+      if (kept === reset_value)
+        env.log.error($sformatf("0x%04h still at its reset value %h before the reset", addr, kept));
+
+      case (kind)
+        ACCESS_FIRST: begin
+          item = env.apb.post(write_access, addr, wdata, strb, 0);
+          while (env.apb.phase != gbk_apb_agent::PHASE_SETUP) @(posedge env.lane.clk);
+          env.reset_left = length;
+        end
+        SETUP_IN_RESET: begin
+          length = 2 + $urandom_range(2);
+          env.reset_left = length;
+          item = env.apb.post(write_access, addr, wdata, strb, $urandom_range(length - 2));
+        end
+        ACCESS_AFTER: begin
+          env.reset_left = length;
+          item = env.apb.post(write_access, addr, wdata, strb, length - 1);
+        end
+        default: begin
+          write(ADDR_CTRL, 32'h1);
+          env.wait_cycles(length);
+          release_item = env.apb.post(1'b1, ADDR_CTRL, 32'h0, 4'hF, -1);
+          item = env.apb.post(write_access, addr, wdata, strb, 0);
+        end
+      endcase
+      env.apb.wait_done(item);
+
+      // Completion cycle
+      if (kind == SOFT_AFTER) due = release_item.done_cycle + 2;
+      else due = env.reset_last_cycle + 2;
+      env.log.checks++;
+      if (item.done_cycle != due)
+        env.log.error($sformatf(
+                      "%s %s of 0x%04h: completed in cycle %0d, expected %0d",
+                      case_name(
+                          kind
+                      ),
+                      write_access ? "write" : "read",
+                      addr,
+                      item.done_cycle,
+                      due
+                      ));
+
+      // Response and contents
+      base = kind == SOFT_AFTER ? kept : reset_value;
+      env.log.checks++;
+      if (write_access) begin
+        if (item.slverr)
+          env.log.error($sformatf("%s write of 0x%04h: PSLVERR", case_name(kind), addr));
+        expect_read(addr, merge(base, wdata, strb), {case_name(kind), " write"});
+      end else if (item.rdata !== base || item.slverr) begin
+        env.log.error($sformatf(
+                      "%s read of 0x%04h: %h, PSLVERR %b, datasheet %h",
+                      case_name(
+                          kind
+                      ),
+                      addr,
+                      item.rdata,
+                      item.slverr,
+                      base
+                      ));
+      end
+      case_count[kind][write_access]++;
+      env.wait_reset_done();
+    endtask
 
     task body();
       bit [31:0] saved    [$];
@@ -792,38 +904,23 @@ package gbk_test_pkg;
       env.wait_reset_done();
       check_reset_values("reset value after hard reset");
 
-      // A read held through a hard reset, or set up in a reset cycle, returns
-      // the reset value however short the reset
-      for (int round = 0; round < 8; round++) begin
-        bit [15:0] addr;
-        bit [31:0] expected;
-        gbk_apb_item item;
-        addr = round % 2 ? ADDR_LEVELS : ADDR_ADAPT_FLOOR;
-        if (round >= 4) addr = round % 2 ? ADDR_SEQ_TIMEOUT : ADDR_CDR_LOCK;
-        void'(datasheet_reset(addr, expected));
-        write(addr, ~expected & 32'h00FF_FF7F, 4'hF);
-        if (round < 4) begin
-          item = env.apb.post(1'b0, addr, 0, 4'h0, 0);
-          while (env.apb.phase != gbk_apb_agent::PHASE_SETUP) @(posedge env.lane.clk);
-          env.reset_left = 1 + (round / 2) * $urandom_range(3);
-        end else begin
-          env.reset_left = 1 + (round % 3);
-          @(posedge env.lane.clk);
-          item = env.apb.post(1'b0, addr, 0, 4'h0, 0);
-        end
-        env.apb.wait_done(item);
+      // Accesses around hard and soft resets, each case counted
+      for (int round = 0; round < 8 * RESET_CASES; round++)
+        reset_access(round % RESET_CASES, (round / RESET_CASES) % 2, round / (2 * RESET_CASES));
+      foreach (case_count[kind, write_access]) begin
+        $display("regs: %s %s around a reset, %0d runs", case_name(kind),
+                 write_access ? "write" : "read", case_count[kind][write_access]);
         env.log.checks++;
-        if (item.rdata !== expected || item.slverr)
+        if (case_count[kind][write_access] == 0)
           env.log.error($sformatf(
-                        "read of 0x%04h %s a hard reset: %h, PSLVERR %b, datasheet %h",
-                        addr,
-                        round < 4 ? "held through" : "set up in",
-                        item.rdata,
-                        item.slverr,
-                        expected
+                        "%s %s around a reset ran zero times",
+                        case_name(
+                            kind
+                        ),
+                        write_access ? "write" : "read"
                         ));
-        env.wait_reset_done();
       end
+
       env.adc.force_valid = -1;
       run_words(50);
     endtask
