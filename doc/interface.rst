@@ -351,6 +351,9 @@ COMMIT                   Named groups apply to words offered in cycle t+2 and la
 RES[k]                   Applies to words offered in cycle t+1 and later
 TRIM[k]                  New code on the trim output from cycle t+1
 PI_CODE                  With the CDR disabled, new code on ``o_pi_code`` from cycle t+2
+CDR_LOCK, CDR_SETTLE     Lock detector uses the new fields from cycle t+1, except
+                         that the settle and false-lock tests take MEAN_LIMIT and
+                         LIMIT from cycle t+2 (section 11.5)
 CTRL.SOFT_RESET          Soft reset in force from cycle t+1 while the bit is set
 Shadow registers         No effect on traffic until committed
 =======================  ====================================================
@@ -1524,7 +1527,8 @@ Passes with LOCKED set and a small mean word sum       SETTLED set
 Passes otherwise                                       No change
 =====================================================  ==========================
 
-The mean word sum is small when ``|SUM'| <= MEAN_LIMIT * judged``.
+The mean word sum is small when ``|SUM'| <= MEAN_LIMIT * judged``, where
+MEAN_LIMIT is the value it held in the cycle before the window's last cycle.
 
 The window's judged and bad counts and both sums are cleared for the next
 window.
@@ -1538,7 +1542,10 @@ zero, which is when the integral path has taken up the frequency offset.
 
 A window that fails while the frequency detector is armed and with
 ``|SUM'| <= LIMIT * judged`` has a small mean word sum but a closed eye, which
-marks a false lock point of the detector. The ``floor(64 / C)`` cycles after its end are slew cycles, which
+marks a false lock point of the detector. As in the settle test, LIMIT here is
+the value of the cycle before the window's last cycle, while the bad-word test
+takes LIMIT of the cycle itself. A CDR_SETTLE or CDR_LOCK write that completes
+in cycle ``t`` therefore reaches these two tests from cycle ``t + 2`` on. The ``floor(64 / C)`` cycles after its end are slew cycles, which
 move the phase by half a UI at every word width. The first slew after an
 acquisition start is positive (``P = C * 2^17``), and each later one takes
 the other sign. A slew that starts while another runs replaces it. Slew
@@ -1609,7 +1616,9 @@ it set. A saturation of ``f`` also sets IRQ_STATUS.CDR_SAT at the end of cycle
 ``c + 1``. A slip event is the end of a window that holds a slip. Hard reset
 clears ``phi``, ``f``, every state bit and every sticky bit. The settings
 KP_SHIFT, KI_SHIFT, GEAR_EN, FD_EN, CDR_LOCK, CDR_FD and CDR_SETTLE take
-effect in the cycle after their write completes.
+effect in the cycle after their write completes, apart from MEAN_LIMIT and
+LIMIT in the settle and false-lock tests, which take effect one cycle later
+(section 11.5).
 
 **Reset values.** The reset values of CDR_CTRL, CDR_LOCK, CDR_FD and
 CDR_SETTLE are those with which the acquisition sweep (``make cdr-sweep``) was
