@@ -351,9 +351,9 @@ COMMIT                   Named groups apply to words offered in cycle t+2 and la
 RES[k]                   Applies to words offered in cycle t+1 and later
 TRIM[k]                  New code on the trim output from cycle t+1
 PI_CODE                  With the CDR disabled, new code on ``o_pi_code`` from cycle t+2
-CDR_LOCK, CDR_SETTLE     Lock detector uses the new fields from cycle t+1, except
-                         that the settle and false-lock tests take MEAN_LIMIT and
-                         LIMIT from cycle t+2 (section 11.5)
+CDR_LOCK, CDR_SETTLE     Lock detector uses the new fields from cycle t+1, and the
+                         settle and false-lock limits of the window take the new
+                         MEAN_LIMIT and LIMIT for words judged from t+1 (section 11.5)
 CTRL.SOFT_RESET          Soft reset in force from cycle t+1 while the bit is set
 Shadow registers         No effect on traffic until committed
 =======================  ====================================================
@@ -1527,11 +1527,21 @@ Passes with LOCKED set and a small mean word sum       SETTLED set
 Passes otherwise                                       No change
 =====================================================  ==========================
 
-The mean word sum is small when ``|SUM'| <= MEAN_LIMIT * judged``, where
-MEAN_LIMIT is the value it held in the cycle before the window's last cycle.
+The mean word sum is small when ``|SUM'| <= MSUM'``. The window keeps two
+limit sums, cleared when it starts, to which every judged word adds
+MEAN_LIMIT and LIMIT as they stand in the cycle of that word:
 
-The window's judged and bad counts and both sums are cleared for the next
-window.
+.. code-block:: text
+
+   MSUM' = MSUM + MEAN_LIMIT                     for every judged word
+   LSUM' = LSUM + LIMIT                          for every judged word
+
+While the settings are unchanged, ``MSUM' = MEAN_LIMIT * judged`` and
+``LSUM' = LIMIT * judged``, counting the word of the window's last cycle.
+Neither sum can overflow, because a window judges fewer than 2^16 words.
+
+The window's judged and bad counts and its four sums are cleared for the
+next window.
 
 A window that fails or holds a slip after lock is a loss of lock, which arms
 the frequency detector again and keeps ``f``, so acquisition restarts from the
@@ -1541,11 +1551,11 @@ test keeps the acquisition gains until the windowed mean of ``D`` is near
 zero, which is when the integral path has taken up the frequency offset.
 
 A window that fails while the frequency detector is armed and with
-``|SUM'| <= LIMIT * judged`` has a small mean word sum but a closed eye, which
-marks a false lock point of the detector. As in the settle test, LIMIT here is
-the value of the cycle before the window's last cycle, while the bad-word test
-takes LIMIT of the cycle itself. A CDR_SETTLE or CDR_LOCK write that completes
-in cycle ``t`` therefore reaches these two tests from cycle ``t + 2`` on. The ``floor(64 / C)`` cycles after its end are slew cycles, which
+``|SUM'| <= LSUM'`` has a small mean word sum but a closed eye, which
+marks a false lock point of the detector. A CDR_SETTLE or CDR_LOCK write
+that completes in cycle ``t`` changes the share of the words judged from
+cycle ``t + 1`` on, and the words judged before keep the share they added.
+The ``floor(64 / C)`` cycles after a false lock window's end are slew cycles, which
 move the phase by half a UI at every word width. The first slew after an
 acquisition start is positive (``P = C * 2^17``), and each later one takes
 the other sign. A slew that starts while another runs replaces it. Slew
@@ -1554,7 +1564,7 @@ cycles are ordinary cycles of their window in every other respect.
 The acquisition start is the state after hard reset, and the state in the
 cycle after any cycle in which CDR_CTRL.EN is clear or the soft reset is in
 force: LOCKED and SETTLED clear, ``f = 0``, no slew cycles left and the next
-slew positive, a new window with no judged words and both sums zero, a new
+slew positive, a new window with no judged words and all four sums zero, a new
 block with zero sums, the block before marked not good, and ``Gp``, ``Zp``,
 ``X``, MA, MG and MZ zero. A soft reset therefore clears the frequency
 accumulator and restarts acquisition, and keeps the phase register, so the
@@ -1616,9 +1626,8 @@ it set. A saturation of ``f`` also sets IRQ_STATUS.CDR_SAT at the end of cycle
 ``c + 1``. A slip event is the end of a window that holds a slip. Hard reset
 clears ``phi``, ``f``, every state bit and every sticky bit. The settings
 KP_SHIFT, KI_SHIFT, GEAR_EN, FD_EN, CDR_LOCK, CDR_FD and CDR_SETTLE take
-effect in the cycle after their write completes, apart from MEAN_LIMIT and
-LIMIT in the settle and false-lock tests, which take effect one cycle later
-(section 11.5).
+effect in the cycle after their write completes. For the settle and
+false-lock tests this means the words judged from that cycle on (section 11.5).
 
 **Reset values.** The reset values of CDR_CTRL, CDR_LOCK, CDR_FD and
 CDR_SETTLE are those with which the acquisition sweep (``make cdr-sweep``) was
