@@ -37,6 +37,8 @@ module gbk_cdr_loop
   localparam int AMBIGUOUS_TEST_BITS = AMBIGUOUS_BITS + SYMBOLS_LOG2 + 1;
   localparam int SETTLE_BITS = WINDOW_SUM_BITS + 1;
   localparam int FD_BITS = CROSS_BITS + GAIN_BITS;
+  localparam int MEAN_LIMIT_MAX = 2 ** MEAN_LIMIT_BITS - 1;
+  localparam int LIMIT_MAX = 2 ** LIMIT_BITS - 1;
 
   // The loop restarts its acquisition whenever it is off or in soft reset
   logic restart;
@@ -236,28 +238,32 @@ module gbk_cdr_loop
 
   // Both shifts of the detector term are floors, so they are taken as one
   logic signed [FD_BITS-1:0] fd_shifted;
-  logic signed [FD_BITS-1:0] fd_term;
-  step_t                     freq_sum;
-  freq_t                     freq_integrated;
-  logic                      freq_clamped;
 
   assign fd_shifted = (FD_BITS'(cross_product) <<< GAIN_BITS) >>> (i_cfg.fd_shift + 5'(WORD_SHIFT));
-  assign fd_term = armed ? fd_shifted : '0;
-  assign freq_sum = step_t'(freq_r) + integral_r + step_t'(fd_term);
 
   // The accumulator is held to the step clamp, because a larger value only
   // slips at the clamp while the detector drives it further away
-  always_comb begin
-    freq_clamped = 1'b1;
-    if (freq_sum > STEP_LIMIT) begin
-      freq_integrated = freq_t'(STEP_LIMIT);
-    end else if (freq_sum < -STEP_LIMIT) begin
-      freq_integrated = freq_t'(-STEP_LIMIT);
-    end else begin
-      freq_integrated = freq_t'(freq_sum);
-      freq_clamped    = 1'b0;
-    end
-  end
+  function automatic freq_t clamp_freq(step_t sum);
+    if (sum > STEP_LIMIT) return freq_t'(STEP_LIMIT);
+    if (sum < -STEP_LIMIT) return freq_t'(-STEP_LIMIT);
+    return freq_t'(sum);
+  endfunction
+
+  function automatic logic outside_clamp(step_t sum);
+    return sum > STEP_LIMIT || sum < -STEP_LIMIT;
+  endfunction
+
+  // The sums with and without the detector term are clamped side by side
+  // and selected by FD_EN last, to keep the setting off the adder.
+  step_t freq_plain;
+  step_t freq_driven;
+  freq_t freq_integrated;
+  logic  freq_clamped;
+
+  assign freq_plain      = step_t'(freq_r) + integral_r;
+  assign freq_driven     = freq_plain + step_t'(fd_shifted);
+  assign freq_integrated = armed ? clamp_freq(freq_driven) : clamp_freq(freq_plain);
+  assign freq_clamped    = armed ? outside_clamp(freq_driven) : outside_clamp(freq_plain);
 
   // ---------------------------------------------------------------------------
   // Cycle 10: lock detector windows
@@ -331,8 +337,9 @@ module gbk_cdr_loop
   logic                          sum_clamped;
   logic                          steps_clamped;
   logic        [SETTLE_BITS-1:0] steps_magnitude;
-  logic                          settle;
   logic                          slip;
+  window_sum_t                   sum_added;
+  logic                          sum_added_clamped;
 
   assign proportional = slewing ? slew_step : step_t'(proportional_r);
 
@@ -347,50 +354,81 @@ module gbk_cdr_loop
   end
 
   always_comb begin
-    sum_total   = add_saturated(sum_r, window_sum_t'(detect_r), sum_clamped);
+    sum_added   = add_saturated(sum_r, window_sum_t'(detect_r), sum_added_clamped);
     steps_total = add_saturated(steps_r, window_sum_t'(proportional_step), steps_clamped);
-    if (!judged) begin
-      sum_total   = sum_r;
-      sum_clamped = 1'b0;
-    end
   end
 
-  // The settle limit is MEAN_LIMIT times the window's judged count. The
-  // product is taken over the count before this cycle's word, and the word's
-  // own share of the limit is taken off the sum beside the multiplier. The
-  // magnitude test |SUM'| - share <= product is made as two signed bounds on
-  // SUM' side by side, so the sum meets no negation before the compares.
+  assign sum_total   = judged ? sum_added : sum_r;
+  assign sum_clamped = judged && sum_added_clamped;
+
+  // Every judged word adds MEAN_LIMIT and LIMIT of its own cycle to the
+  // window's settle and false-lock limits, so no multiplier meets the window
+  // end. The word's own share is taken off the sum beside the limit, and
+  // |SUM'| - share <= limit is made as two signed bounds, so the sum meets no
+  // negation. The tests with and without this cycle's word are selected by
+  // the judging compare last, because that compare waits on DWELL.
   localparam int BOUND_BITS = SETTLE_BITS + 2;
 
   typedef logic signed [BOUND_BITS-1:0] bound_t;
+  typedef logic [SETTLE_BITS-1:0] allowance_t;
 
-  function automatic logic bounded(bound_t sum, bound_t share, logic [SETTLE_BITS-1:0] product);
-    return sum - share <= bound_t'(product) && -sum - share <= bound_t'(product);
+  function automatic logic bounded(bound_t sum, bound_t share, allowance_t bound);
+    return sum - share <= bound_t'(bound) && -sum - share <= bound_t'(bound);
   endfunction
 
-  logic                     counted;
-  bound_t                   sum_wide;
-  bound_t                   mean_share;
-  logic   [SETTLE_BITS-1:0] settle_limit;
+  logic       counted;
+  allowance_t settle_limit_r;
+  allowance_t false_limit_r;
+  allowance_t settle_limit_nxt;
+  allowance_t false_limit_nxt;
+
+  assign counted = judged && !(&judged_r);
+
+  always_comb begin
+    settle_limit_nxt = settle_limit_r + allowance_t'(i_cfg.mean_limit);
+    false_limit_nxt  = false_limit_r + allowance_t'(limit);
+    if (restart || window_end) begin
+      settle_limit_nxt = '0;
+      false_limit_nxt  = '0;
+    end else if (!counted) begin
+      settle_limit_nxt = settle_limit_r;
+      false_limit_nxt  = false_limit_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_limit_r <= '0;
+      false_limit_r  <= '0;
+    end else begin
+      settle_limit_r <= settle_limit_nxt;
+      false_limit_r  <= false_limit_nxt;
+    end
+  end
+
+  bound_t sum_judged;
+  bound_t mean_share;
+  bound_t limit_share;
+  logic   settle_judged;
+  logic   settle_held;
+  logic   false_judged;
+  logic   false_held;
+  logic   settle;
+  logic   false_lock;
 
   assign steps_magnitude = steps_total < 0 ? -SETTLE_BITS'(steps_total) : SETTLE_BITS'(steps_total);
-  assign counted = judged && !(&judged_r);
-  assign sum_wide = bound_t'(sum_total);
-  assign mean_share = counted ? bound_t'(i_cfg.mean_limit) : '0;
-  assign settle_limit = SETTLE_BITS'(i_cfg.mean_limit) * SETTLE_BITS'(judged_r);
-  assign settle = bounded(sum_wide, mean_share, settle_limit);
   assign slip = locked_r && steps_magnitude >= (SETTLE_BITS'(i_cfg.slip) << SLIP_LSB);
 
-  // A window that fails with a small mean word sum sits at a false lock
-  // point, where the eye is closed, and while the detector is armed it starts
-  // a slew. The limit is LIMIT times the judged count, taken as above.
-  bound_t                   limit_share;
-  logic   [SETTLE_BITS-1:0] false_limit;
-  logic                     false_lock;
-
-  assign limit_share = counted ? bound_t'(limit) : '0;
-  assign false_limit = SETTLE_BITS'(limit) * SETTLE_BITS'(judged_r);
-  assign false_lock  = bounded(sum_wide, limit_share, false_limit);
+  // Settle and false-lock tests
+  assign sum_judged = bound_t'(sum_added);
+  assign mean_share = &judged_r ? '0 : bound_t'(i_cfg.mean_limit);
+  assign limit_share = &judged_r ? '0 : bound_t'(limit);
+  assign settle_judged = bounded(sum_judged, mean_share, settle_limit_r);
+  assign settle_held = bounded(bound_t'(sum_r), '0, settle_limit_r);
+  assign false_judged = bounded(sum_judged, limit_share, false_limit_r);
+  assign false_held = bounded(bound_t'(sum_r), '0, false_limit_r);
+  assign settle = judged ? settle_judged : settle_held;
+  assign false_lock = judged ? false_judged : false_held;
 
   // ---------------------------------------------------------------------------
   // State
@@ -537,6 +575,11 @@ module gbk_cdr_loop
 
   a_counts_judged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_r <= judged_r && judged_r <= window_r);
+
+  a_limits_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      settle_limit_r <= allowance_t'(MEAN_LIMIT_MAX) * allowance_t'(judged_r)
+      && false_limit_r <= allowance_t'(LIMIT_MAX) * allowance_t'(judged_r));
 
   a_no_x_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

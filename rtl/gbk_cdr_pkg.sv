@@ -68,6 +68,7 @@ package gbk_cdr_pkg;
   localparam int BAD_RATIO_LOG2 = 3;
   localparam int WINDOW_SUM_BITS = 32;
   localparam int SLIP_LSB = 16;
+  localparam int MEAN_LIMIT_BITS = 16;
 
   typedef logic [LOCK_BITS-1:0] count_t;
   typedef logic signed [WINDOW_SUM_BITS-1:0] window_sum_t;
