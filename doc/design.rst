@@ -797,7 +797,9 @@ the scaled sum by four-bit amounts, and they are registered in a stage of
 their own, so the gear and the shift amounts never reach the phase adders in
 the same cycle. The clamp stays in the cycle of the phase update and takes
 the frequency accumulator of that cycle, so the step bound holds whatever the
-registered terms contain. The term registers are loaded with zero whenever
+registered terms contain. The accumulator's next value is clamped both with
+and without the frequency detector term, and the armed state (FD_EN and
+LOCKED) selects one of the two results. The term registers are loaded with zero whenever
 the loop restarts, so the first update after an enable or a soft reset adds
 only the cleared accumulator.
 
@@ -832,10 +834,12 @@ frequency detector is armed sits at a false lock point of the detector, where
 the eye is closed, and starts a slew of half a UI, with the sign alternating
 from one slew to the next. The slew
 replaces the proportional term by a full clamped step, so it never exceeds
-the step clamp. The settle and slew tests multiply MEAN_LIMIT and LIMIT by
-the judged count of the window before the current word, and take the word's
-own share of the limit off the sum beside the multiplier. These products are
-the longest setting paths of the lock detector.
+the step clamp. The settle and slew tests compare the window sum with two
+limit sums, to which every judged word adds MEAN_LIMIT and LIMIT, so no
+multiplier is left at the window end. The current word's share is taken off
+the window sum beside the limit sum, and the tests with and without the
+current word are formed side by side and selected by the judging compare
+last, because that compare depends on DWELL.
 
 LOCKED is the block's one lock qualifier. The loop clears it on a hard reset,
 on every restart (CDR_CTRL.EN clear or soft reset) and at the end of a window
@@ -909,9 +913,29 @@ PI code moves by at most one code between two cycles in which the loop is
 enabled, taking the wrap into account, and that it holds in the first two
 updates after a restart (``make formal``). The step property also runs as a
 concurrent assertion inside ``gbk_cdr`` at every width with that width's
-clamp. ``gbk_cdr_loop`` also asserts that SETTLED implies LOCKED and that
-the lock detector's counts stay within the window, and ``gbk_cdr_fd`` that
-its means and cross product stay within their ranges.
+clamp. ``gbk_cdr_loop`` also asserts that SETTLED implies LOCKED, that
+the lock detector's counts stay within the window and that each limit sum
+stays within its setting's largest value times the judged count, and
+``gbk_cdr_fd`` that its means and cross product stay within their ranges.
+
+9.6 Timing
+----------
+
+Every path that ends in the CDR starts at a flip-flop at the top level. The
+samples come from the FFE output register, the slicer set from the
+coefficient bank and the settings straight from the register file's
+configuration registers, so a port path of the CDR taken alone is judged in
+the full-design run of ``make synth``. When the CDR is synthesized alone, its
+inputs are given 10 % of the period, which stands in for the launching
+register and the wire.
+
+Once the lock detector's products were gone, the longest paths left in the
+loop are the frequency detector's block sums (cycle 10) and the shift of the
+detector term by FD_SHIFT into the frequency accumulator. The shift takes
+the setting straight from the register file, so it meets the three-input
+add and the clamp in the cycle of the update. Registering the shifted term
+would make a FD_SHIFT write take effect one cycle later, which the reference
+model would see, so it is left as it is.
 
 10. Link monitor
 ================
