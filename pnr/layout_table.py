@@ -1,0 +1,121 @@
+#!/usr/bin/env python3
+# =============================================================================
+# layout_table.py : layout results of each unit as an RST table
+# =============================================================================
+
+import argparse
+import pathlib
+import re
+import sys
+
+NAMES = {
+    "align": "Alignment",
+    "corr": "Correction",
+    "ffe": "FFE",
+    "dfe": "DFE",
+    "symout": "Symbol output",
+    "cal_og": "Offset and gain calibration",
+    "cal_skew": "Skew calibration",
+    "cdr": "CDR",
+    "adapt": "Adaptation",
+    "mon": "Link monitor",
+    "regs": "Register file",
+    "coef": "Coefficient bank",
+    "seq": "Sequencer",
+    "mlse_tree": "MLSE tree",
+    "mlse_tree_end": "MLSE tree, end given",
+    "mlse_block": "MLSE block",
+}
+
+COLUMNS = ["Unit", "WC setup", "WC hold", "BC setup", "BC hold",
+           "DRC", "Area, um2", "Equivalence"]
+
+
+def read_summary(path):
+    fields = {}
+    if not path.is_file():
+        return fields
+    for line in path.read_text().splitlines():
+        match = re.match(r"(\S+(?: (?:setup|hold))?)\s{2,}(.*)$", line)
+        if match:
+            fields[match.group(1)] = match.group(2).strip()
+    return fields
+
+
+def slack(value):
+    if value is None:
+        return "not run"
+    match = re.search(r"WNS (-?[0-9.]+) ps", value)
+    if not match:
+        return "not read"
+    figure = f"{float(match.group(1)):+.1f}"
+    return figure + (" (fail)" if value.startswith("FAIL") else "")
+
+
+def drc(value):
+    if value is None:
+        return "not run"
+    match = re.search(r"(\d+) violations", value)
+    return match.group(1) if match else "not read"
+
+
+def area(value):
+    if value is None:
+        return "not run"
+    try:
+        return f"{float(value):,.0f}"
+    except ValueError:
+        return "not read"
+
+
+def equivalence(value):
+    if value is None:
+        return "not run"
+    if value.startswith("FAIL"):
+        match = re.search(r"exit (\S+),", value)
+        return f"fail (exit {match.group(1)})" if match else "fail"
+    return "equivalent"
+
+
+def table(rows):
+    widths = [max(len(row[i]) for row in rows + [COLUMNS])
+              for i in range(len(COLUMNS))]
+    rule = "  ".join("=" * width for width in widths)
+    lines = [rule,
+             "  ".join(c.ljust(w) for c, w in zip(COLUMNS, widths)).rstrip(),
+             rule]
+    for row in rows:
+        lines.append("  ".join(c.ljust(w) for c, w in zip(row, widths)).rstrip())
+    lines.append(rule)
+    return "\n".join(lines) + "\n"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--pnr", default="build/pnr")
+    parser.add_argument("--out", default="build/pnr/layout_table.rst")
+    parser.add_argument("units", nargs="+")
+    args = parser.parse_args()
+
+    rows = []
+    for unit in args.units:
+        fields = read_summary(pathlib.Path(args.pnr) / "units" / unit / "summary.txt")
+        equiv = fields.get("equivalence")
+        rows.append([
+            NAMES.get(unit, unit),
+            slack(fields.get("WC setup")),
+            slack(fields.get("WC hold")),
+            slack(fields.get("BC setup")),
+            slack(fields.get("BC hold")),
+            drc(fields.get("router_drc")),
+            area(fields.get("area_um2")),
+            equivalence(equiv),
+        ])
+
+    text = table(rows)
+    pathlib.Path(args.out).write_text(text)
+    sys.stdout.write(text)
+
+
+if __name__ == "__main__":
+    main()
