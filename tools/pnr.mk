@@ -294,8 +294,8 @@ pnr-check:
 	[ $$ports_ok = 1 ] && note port_delays "$$ins inputs and $$outs outputs, each with -min and -max"; \
 	\
 	eq=$$(grep -E '^eqcheck ' $(PNR)/steps.txt | awk '{print $$2}'); \
-	if [ "$$eq" = 0 ]; then note eqcheck "equivalent (exit 0), routed netlist against RTL"; \
-	else bad eqcheck "exit $${eq:-none}, see $(PNR_EQ)/run.log"; fi; \
+	if [ "$$eq" = 0 ]; then note equivalence "equivalent (exit 0), routed netlist against RTL"; \
+	else bad equivalence "exit $${eq:-none}, see $(PNR_EQ)/run.log"; fi; \
 	fi; \
 	\
 	if [ -n "$(PNR_CHECK_UNITS)" ]; then \
@@ -320,4 +320,8 @@ pnr-check:
 	\
 	while read step rc secs; do note "runtime $$step" "$$secs s (exit $$rc)"; done < <(cat $(PNR)/steps.txt 2>/dev/null); \
 	echo "---- pnr summary ($$s) ----"; cat $$s; \
+	if [ -n "$(PNR_CHECK_UNITS)" ]; then \
+	  echo "---- layout table ($(PNR)/layout_table.rst) ----"; \
+	  $(PYTHON) pnr/layout_table.py --pnr $(PNR) --out $(PNR)/layout_table.rst $(PNR_UNITS) || fail=1; \
+	fi; \
 	if [ $$fail = 0 ]; then echo "pnr: all checks pass"; else echo "pnr: FAILED"; fi; exit $$fail

@@ -1,17 +1,9 @@
 # =============================================================================
-# synth.tcl : gatesyn synthesis of Grosbeak-RXDSP, run by `make synth`
+# synth.tcl : gatesyn synthesis and timing reports
 # =============================================================================
 # gatesyn tools/synth.tcl key=value ...   (tools/tools.mk gives every key)
-#   top      top module                 filelist  .f file, paths from the cwd
-#   sdc      constraints                out       folder for netlist and reports
-#   libs     Liberty files, in order    dont_use  cell patterns not to use
-#   threads  thread count               params    NAME=VALUE,... for the top
-#   units    instances whose worst paths are reported apart
-#   margin   ps kept in hand while the netlist is built (GBK_SYNTH_MARGIN
-#            of the SDC); every report times the SDC as written
-# Nothing here is a pass/fail decision: tools/tools.mk reads the log.
 
-array set opt {params "" dont_use "" units "" margin 0}
+array set opt {params "" dont_use "" units "" margin 0 netlist "" listed 500}
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> k v]} { error "bad word '$word'" }
   set opt($k) $v
@@ -19,6 +11,11 @@ foreach word $argv {
 foreach k {top filelist sdc out libs threads} {
   if {![info exists opt($k)]} { error "missing $k=" }
 }
+set out $opt(out)
+
+# -----------------------------------------------------------------------------
+# Reading the design
+# -----------------------------------------------------------------------------
 
 # Files of a .f list: one or more a line, // and # comments, nested -f.
 proc read_list {path} {
@@ -51,62 +48,206 @@ proc read_list {path} {
 
 foreach lib $opt(libs) { read_liberty $lib }
 if {$opt(dont_use) ne ""} { set_dont_use $opt(dont_use) }
-
-lassign [read_list $opt(filelist)] files incs
-set rtl_args [list -top $opt(top)]
-foreach d $incs { lappend rtl_args -include $d }
-foreach p [split $opt(params) ","] {
-  if {$p ne ""} { lappend rtl_args -parameter $p }
-}
-read_rtl {*}$rtl_args {*}$files
-
-# Registers keep the polarity of the source, so that eqcheck can pair them.
-set_design_rules -same_polarity
-set_reset_inputs i_rst_n
 set_thread_count $opt(threads)
-set ::env(GBK_SYNTH_MARGIN) $opt(margin)
-read_sdc $opt(sdc)
 
-# removed.txt: why register bits of the RTL have no flip-flop (constant, equal, unread).
-synthesize -removed $opt(out)/removed.txt
+if {$opt(netlist) eq ""} {
+  lassign [read_list $opt(filelist)] files incs
+  set rtl_args [list -top $opt(top)]
+  foreach d $incs { lappend rtl_args -include $d }
+  foreach p [split $opt(params) ","] {
+    if {$p ne ""} { lappend rtl_args -parameter $p }
+  }
+  read_rtl {*}$rtl_args {*}$files
 
-# Reports at the constraints as written, without the margin
-unset ::env(GBK_SYNTH_MARGIN)
-read_sdc $opt(sdc)
+  # Registers keep the polarity of the source, so that eqcheck can pair them.
+  set_design_rules -same_polarity
+  set_reset_inputs i_rst_n
+  set ::env(GBK_SYNTH_MARGIN) $opt(margin)
+  read_sdc $opt(sdc)
 
-set out $opt(out)
-report_results              > $out/results.txt
-report_cell_usage           > $out/cells.txt
-report_estimate -path_count 4 > $out/estimate.txt
+  # removed.txt: why register bits of the RTL have no flip-flop (constant, equal, unread).
+  synthesize -removed $out/removed.txt
+
+  # The netlist is timed at the constraints as written, without the margin.
+  unset ::env(GBK_SYNTH_MARGIN)
+  read_sdc $opt(sdc)
+} else {
+  # A netlist of an earlier run, timed again. The layout estimate needs
+  # synthesis, so estimate.txt stays as that run left it.
+  read_verilog $opt(netlist)
+  link_design -as_written $opt(top)
+  read_sdc $opt(sdc)
+}
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+
+report_results                > $out/results.txt
+report_cell_usage             > $out/cells.txt
 report_checks -path_count 20 -format end > $out/worst_endpoints.txt
-report_checks               > $out/worst_path.txt
-write_netlist $out/$opt(top).v
+report_checks                 > $out/worst_path.txt
+report_checks -path_count 1000000 -slack_max $opt(listed) -format end > $out/endpoints_listed.txt
+if {$opt(netlist) eq ""} {
+  report_estimate -path_count 4 > $out/estimate.txt
+  write_netlist $out/$opt(top).v
+}
 
-# Worst slack of a report file written by report_checks, or "none".
-proc slack_of {file} {
+proc read_text {file} {
   set fh [open $file r]
   set text [read $fh]
   close $fh
-  if {[regexp {(-?[0-9.]+)\s+slack} $text -> s]} { return $s }
-  if {[regexp {slack (-?[0-9.]+)} $text -> s]} { return $s }
-  return none
+  return $text
 }
 
-set fh [open $out/results.txt r]
-set res [read $fh]
+# Start, end, slack and logic levels of the one path of a report_checks
+# report, or an empty list. Levels count every cell after the launching
+# register, buffers and inverters included.
+proc path_of {file} {
+  set start ""
+  set end ""
+  set slack ""
+  set levels 0
+  foreach line [split [read_text $file] "\n"] {
+    if {[regexp {^Endpoint (\S+), slack (-?[0-9.]+)} $line -> end slack]} { continue }
+    if {[regexp {^Startpoint (\S+)} $line -> start]} {
+      regsub {,$} $start {} start
+      continue
+    }
+    if {[regexp {\s(\S+) -> \S+ \(\S+\)} $line -> from]} {
+      if {$from ne $start} { incr levels }
+    }
+  }
+  if {$end eq "" || $slack eq ""} { return {} }
+  return [list $start $end $slack $levels]
+}
+
+# Unit of a pin or port name: the longest unit that prefixes it, "port" for
+# a port of the top, "top" for a cell of the top itself.
+proc unit_of {name units} {
+  set best ""
+  foreach u $units {
+    if {[string first "$u." $name] == 0 && [string length $u] > [string length $best]} {
+      set best $u
+    }
+  }
+  if {$best ne ""} { return $best }
+  if {[string first / $name] < 0} { return port }
+  return top
+}
+
+# Pin or port of a name as reports print it, brackets taken literally.
+proc pin_or_port {name} {
+  set pattern [string map {[ \\[ ] \\]} $name]
+  if {[string first / $name] < 0} { return [get_ports $pattern] }
+  return [get_pins $pattern]
+}
+
+# -----------------------------------------------------------------------------
+# Worst path of each unit
+# -----------------------------------------------------------------------------
+# Endpoints are listed worst first, one path each, down to the listed slack.
+# The first endpoint of a unit is its worst path in; the first whose start
+# lies in the unit is its worst path out, among the listed paths.
+
+array set worst_in {}
+array set worst_out {}
+set listed 0
+foreach line [split [read_text $out/endpoints_listed.txt] "\n"] {
+  if {![regexp {^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)} $line -> end slack start]} { continue }
+  incr listed
+  set u_end [unit_of $end $opt(units)]
+  set u_start [unit_of $start $opt(units)]
+  if {![info exists worst_in($u_end)]} { set worst_in($u_end) [list $start $end] }
+  if {![info exists worst_out($u_start)]} { set worst_out($u_start) [list $start $end] }
+}
+
+set rows {}
+set index 0
+foreach u [concat $opt(units) top port] {
+  foreach {kind table} {in worst_in out worst_out} {
+    if {![info exists ${table}($u)]} {
+      lappend rows [format "%-20s %-3s none below %s ps" $u $kind $opt(listed)]
+      continue
+    }
+    lassign [set ${table}($u)] start end
+    set file $out/path_[incr index].txt
+    report_checks -from [pin_or_port $start] -to [pin_or_port $end] > $file
+    set path [path_of $file]
+    if {[llength $path] == 0} {
+      lappend rows [format "%-20s %-3s unreadable report %s" $u $kind $file]
+      continue
+    }
+    lassign $path start end slack levels
+    lappend rows [format "%-20s %-3s %9.1f %6d  %s -> %s" $u $kind $slack $levels $start $end]
+  }
+}
+
+# -----------------------------------------------------------------------------
+# Output ports and their drivers
+# -----------------------------------------------------------------------------
+# Every output of the top must come from a flip-flop, through at most the
+# buffers and inverters that synthesis or layout may add.
+
+set flops {}
+foreach cell [all_registers -cells] { dict set flops [get_full_name $cell] 1 }
+
+proc output_source {port flops} {
+  set net [get_nets -quiet -of_objects $port]
+  for {set hop 0} {$hop < 16} {incr hop} {
+    if {[llength $net] == 0} { return "no net" }
+    set driver ""
+    foreach pin [get_pins -quiet -of_objects $net] {
+      if {[get_property $pin direction] eq "output"} { set driver $pin }
+    }
+    if {$driver eq ""} { return "an input port or nothing" }
+    set cell [$driver instance]
+    set name [get_full_name $cell]
+    if {[dict exists $flops $name]} { return flop }
+    set type [get_property $cell ref_name]
+    if {![get_property $cell is_buffer] && ![get_property $cell is_inverter]} {
+      return "$type $name"
+    }
+    set inputs [get_pins -quiet -of_objects $cell -filter "direction == input"]
+    if {[llength $inputs] != 1} { return "$type $name" }
+    set net [[lindex $inputs 0] net]
+  }
+  return "a chain of more than 16 buffers"
+}
+
+set outputs 0
+set bad_bits {}
+array set bad_bus {}
+set fh [open $out/output_sources.txt w]
+foreach port [all_outputs] {
+  incr outputs
+  set name [get_full_name $port]
+  set source [output_source $port $flops]
+  puts $fh [format "%-28s %s" $name $source]
+  if {$source ne "flop"} {
+    lappend bad_bits $name
+    regsub {\[[0-9]+\]$} $name {} bus
+    lappend bad_bus($bus) $source
+  }
+}
 close $fh
+
+# -----------------------------------------------------------------------------
+# Summary
+# -----------------------------------------------------------------------------
+
+set res [read_text $out/results.txt]
 regexp {cells\s+(\d+)} $res -> cells
 regexp {area\s+([0-9.]+)} $res -> area
 regexp {worst slack\s+(\S+)} $res -> wns
 
-# Worst slack by the layout estimate at the SDC as written: the least of the
-# paths that report_estimate lists, or none.
-set fh [open $out/estimate.txt r]
+# Worst slack by the layout estimate: the least of the paths listed.
 set est none
-foreach {all s} [regexp -all -inline {slack (-?[0-9.]+)} [read $fh]] {
-  if {$est eq "none" || $s < $est} { set est $s }
+if {[file exists $out/estimate.txt]} {
+  foreach {all s} [regexp -all -inline {slack (-?[0-9.]+)} [read_text $out/estimate.txt]] {
+    if {$est eq "none" || $s < $est} { set est $s }
+  }
 }
-close $fh
 
 set sum [open $out/summary.txt w]
 puts $sum "top           $opt(top) ($opt(params))"
@@ -116,18 +257,16 @@ puts $sum "worst_slack   $wns ps (ideal clock, wires by fan-out, the SDC as writ
 puts $sum "estimate      $est ps (layout estimate of wires, clock tree and port buffers, the SDC as written)"
 puts $sum "margin        $opt(margin) ps kept in hand while the netlist was built"
 puts $sum "note          FLOW-040 in the log is taken while the margin is in force"
-foreach u $opt(units) {
-  set regs [get_cells -quiet "$u.*"]
-  if {[llength $regs] == 0} {
-    puts $sum [format "%-13s no registers found" $u]
-    continue
+if {[llength $bad_bits] == 0} {
+  puts $sum "outputs       all $outputs output bits from a flip-flop"
+} else {
+  puts $sum "outputs       [llength $bad_bits] of $outputs output bits not from a flip-flop (output_sources.txt)"
+  foreach bus [lsort [array names bad_bus]] {
+    puts $sum [format "not_from_flop %-20s %4d bits, such as %s" $bus \
+      [llength $bad_bus($bus)] [lindex $bad_bus($bus) 0]]
   }
-  # Worst path inside the unit, worst ending in it, worst starting in it.
-  report_checks -from $regs -to $regs > $out/path_${u}_within.txt
-  report_checks -to $regs             > $out/path_${u}_in.txt
-  report_checks -from $regs           > $out/path_${u}_out.txt
-  puts $sum [format "%-13s within %s ps, into %s ps, out of %s ps (path_%s_*.txt)" $u \
-    [slack_of $out/path_${u}_within.txt] [slack_of $out/path_${u}_in.txt] \
-    [slack_of $out/path_${u}_out.txt] $u]
 }
+puts $sum "endpoints     $listed below $opt(listed) ps (endpoints_listed.txt)"
+puts $sum [format "path %-20s %-3s %9s %6s  %s" unit way slack levels "start -> end"]
+foreach row $rows { puts $sum "path $row" }
 close $sum

@@ -119,9 +119,17 @@ SYNTH_UNITS    := u_align u_corr u_ffe u_dfe u_symout g_mlse.u_mlse u_dec_y_dela
 SYNTH_DIR      := $(FLOW)/synth
 # ps that the netlist is built with in hand (GBK_SYNTH_MARGIN of the SDC).
 # Every report times the SDC as written, where each build must show
-# SYNTH_SLACK_GOAL ps of worst slack with an ideal clock.
+# SYNTH_SLACK_GOAL ps of worst slack, with an ideal clock and by the layout
+# estimate alike. Endpoints below SYNTH_LISTED ps are listed by unit.
 SYNTH_MARGIN     ?= 200
 SYNTH_SLACK_GOAL := 100
+SYNTH_LISTED     := 500
+
+# A figure of summary.txt: $(call synth_figure,key,file)
+synth_figure = sed -n 's/^$(1) *\(-\{0,1\}[0-9.]*\) ps.*/\1/p' $(2)
+
+# Each build runs on NPROC threads, one after the other; make synth NPROC=4
+# keeps the run to four cores.
 .PHONY: synth
 synth:
 	@[ -n "$(FLOW_HOME)" ] || { echo "synth: FLOW_HOME is not set"; exit 1; }
@@ -133,30 +141,39 @@ synth:
 	    no_monitor) params=$(SYNTH_PARAMS_no_monitor);; \
 	    *) echo "synth: unknown build $$build"; rc=1; continue;; \
 	  esac; \
-	  dir=$(SYNTH_DIR)/$$build; log=$$dir/gatesyn.log; mkdir -p $$dir; \
-	  echo "==== synth $$build ($$params)"; \
+	  dir=$(SYNTH_DIR)/$$build; log=$$dir/gatesyn.log; sum=$$dir/summary.txt; \
+	  rm -rf $$dir; mkdir -p $$dir; start=$$(date +%s); \
+	  echo "==== synth $$build ($$params), commit $$(git rev-parse --short HEAD 2>/dev/null)$$(git status --porcelain rtl syn 2>/dev/null | grep -q . && echo ' with local changes')"; \
 	  set -o pipefail; gatesyn tools/synth.tcl top=$(TOP) filelist=$(FILELIST) sdc=$(SDC) out=$$dir \
-	    threads=$(NPROC) params=$$params "libs=$(SYNTH_LIBS)" margin=$(SYNTH_MARGIN) \
+	    threads=$(NPROC) params=$$params "libs=$(SYNTH_LIBS)" margin=$(SYNTH_MARGIN) listed=$(SYNTH_LISTED) \
 	    "dont_use=$(SYNTH_DONT_USE)" "units=$(SYNTH_UNITS)" > $$log 2>&1 \
 	    || { echo "synth $$build: FAILED: synthesis exited non-zero ($$log)"; tail -n 20 $$log; rc=1; continue; }; \
-	  echo "---- synth summary $$build ($$dir) ----"; cat $$dir/summary.txt; \
+	  echo "---- synth summary $$build ($$dir), $$(( $$(date +%s) - start )) s on $(NPROC) threads ----"; \
+	  cat $$sum; \
 	  grep -h -E '\[FLOW-04[0-2]\]' $$log || true; \
 	  if grep -q 'SDC-00[26]' $$log; then \
 	    echo "synth $$build: FAILED: constraints that did not apply or ports left untimed (SDC-002/006)"; rc=1; fi; \
-	  est=$$(sed -n 's/^estimate *\(-\{0,1\}[0-9.]*\) ps.*/\1/p' $$dir/summary.txt); \
-	  if [ -z "$$est" ]; then \
-	    echo "synth $$build: FAILED: no layout estimate in $$dir/summary.txt"; rc=1; \
-	  elif awk -v e=$$est 'BEGIN { exit !(e < 0) }'; then \
-	    echo "synth $$build: FAILED: the layout estimate misses the clock by $$est ps"; rc=1; fi; \
 	  if grep -q '\[FLOW-042\]' $$log; then \
 	    echo "synth $$build: FAILED: FLOW-042, a path misses the clock by far and synthesis relaxed the whole clock"; rc=1; fi; \
-	  wns=$$(sed -n 's/^worst_slack *\(-\{0,1\}[0-9.]*\) ps.*/\1/p' $$dir/summary.txt); \
-	  if [ -z "$$wns" ]; then \
-	    echo "synth $$build: FAILED: no worst slack in $$dir/summary.txt"; rc=1; \
-	  elif awk -v w=$$wns -v g=$(SYNTH_SLACK_GOAL) 'BEGIN { exit !(w < g) }'; then \
-	    echo "synth $$build: FAILED: worst slack $$wns ps, below the $(SYNTH_SLACK_GOAL) ps goal"; rc=1; \
-	  else \
-	    echo "synth $$build: worst slack $$wns ps, at least $(SYNTH_SLACK_GOAL) ps"; fi; \
+	  for figure in worst_slack estimate; do \
+	    value=$$($(call synth_figure,$$figure,$$sum)); \
+	    if [ -z "$$value" ]; then \
+	      echo "synth $$build: FAILED: no $$figure in $$sum"; rc=1; \
+	    elif awk -v v=$$value -v g=$(SYNTH_SLACK_GOAL) 'BEGIN { exit !(v < g) }'; then \
+	      echo "synth $$build: FAILED: $$figure $$value ps, below the $(SYNTH_SLACK_GOAL) ps goal"; rc=1; \
+	    else \
+	      echo "synth $$build: $$figure $$value ps, at least $(SYNTH_SLACK_GOAL) ps"; fi; \
+	  done; \
+	  if ! grep -q '^outputs ' $$sum; then \
+	    echo "synth $$build: FAILED: no output port check in $$sum"; rc=1; \
+	  elif ! grep -q '^outputs *all [0-9]* output bits from a flip-flop' $$sum; then \
+	    echo "synth $$build: FAILED: output ports not driven by a flip-flop:"; grep '^not_from_flop' $$sum; rc=1; fi; \
+	  for unit in $(SYNTH_UNITS); do \
+	    for way in in out; do \
+	      grep -q -E "^path $$unit +$$way +(-?[0-9.]+ +[0-9]+ |none below )" $$sum || \
+	        { echo "synth $$build: FAILED: no worst path $$way for $$unit in $$sum"; rc=1; }; \
+	    done; \
+	  done; \
 	done; exit $$rc
 
 # -----------------------------------------------------------------------------
