@@ -85,7 +85,6 @@ if {$opt(netlist) eq ""} {
 
 report_results                > $out/results.txt
 report_cell_usage             > $out/cells.txt
-report_checks -path_count 20 -format end > $out/worst_endpoints.txt
 report_checks                 > $out/worst_path.txt
 report_checks -path_count 1000000 -slack_max $opt(listed) -format end > $out/endpoints_listed.txt
 if {$opt(netlist) eq ""} {
@@ -100,26 +99,33 @@ proc read_text {file} {
   return $text
 }
 
-# Start, end, slack and logic levels of the one path of a report_checks
-# report, or an empty list. Levels count every cell after the launching
-# register, buffers and inverters included.
-proc path_of {file} {
-  set start ""
+# Paths of a report_checks report: endpoint -> {start slack levels}.
+# Levels count every cell after the launching register, buffers and
+# inverters included.
+proc paths_of {file} {
+  set paths [dict create]
   set end ""
-  set slack ""
-  set levels 0
   foreach line [split [read_text $file] "\n"] {
-    if {[regexp {^Endpoint (\S+), slack (-?[0-9.]+)} $line -> end slack]} { continue }
+    if {[regexp {^Endpoint (\S+), slack (-?[0-9.]+)} $line -> end slack]} {
+      set start ""
+      set levels 0
+      continue
+    }
+    if {$end eq ""} { continue }
     if {[regexp {^Startpoint (\S+)} $line -> start]} {
       regsub {,$} $start {} start
       continue
     }
     if {[regexp {\s(\S+) -> \S+ \(\S+\)} $line -> from]} {
       if {$from ne $start} { incr levels }
+      continue
+    }
+    if {[regexp {^\s+-?[0-9.]+\s+slack} $line]} {
+      dict set paths $end [list $start $slack $levels]
+      set end ""
     }
   }
-  if {$end eq "" || $slack eq ""} { return {} }
-  return [list $start $end $slack $levels]
+  return $paths
 }
 
 # Unit of a pin or port name: the longest unit that prefixes it, "port" for
@@ -162,24 +168,36 @@ foreach line [split [read_text $out/endpoints_listed.txt] "\n"] {
   if {![info exists worst_out($u_start)]} { set worst_out($u_start) [list $start $end] }
 }
 
+# One report of the full paths to every endpoint that the table names,
+# because each report_checks times the whole design again.
+set ends {}
+foreach table {worst_in worst_out} {
+  foreach {u path} [array get $table] {
+    if {[lsearch -exact $ends [lindex $path 1]] < 0} { lappend ends [lindex $path 1] }
+  }
+}
+set paths [dict create]
+if {[llength $ends] > 0} {
+  set objects {}
+  foreach end $ends { lappend objects {*}[pin_or_port $end] }
+  report_checks -to $objects -path_count [llength $ends] > $out/unit_paths.txt
+  set paths [paths_of $out/unit_paths.txt]
+}
+
 set rows {}
-set index 0
 foreach u [concat $opt(units) top port] {
-  foreach {kind table} {in worst_in out worst_out} {
+  foreach {way table} {in worst_in out worst_out} {
     if {![info exists ${table}($u)]} {
-      lappend rows [format "%-20s %-3s none below %s ps" $u $kind $opt(listed)]
+      lappend rows [format "%-20s %-3s none below %s ps" $u $way $opt(listed)]
       continue
     }
     lassign [set ${table}($u)] start end
-    set file $out/path_[incr index].txt
-    report_checks -from [pin_or_port $start] -to [pin_or_port $end] > $file
-    set path [path_of $file]
-    if {[llength $path] == 0} {
-      lappend rows [format "%-20s %-3s unreadable report %s" $u $kind $file]
+    if {![dict exists $paths $end]} {
+      lappend rows [format "%-20s %-3s no full path to %s in unit_paths.txt" $u $way $end]
       continue
     }
-    lassign $path start end slack levels
-    lappend rows [format "%-20s %-3s %9.1f %6d  %s -> %s" $u $kind $slack $levels $start $end]
+    lassign [dict get $paths $end] start slack levels
+    lappend rows [format "%-20s %-3s %9.1f %6d  %s -> %s" $u $way $slack $levels $start $end]
   }
 }
 
