@@ -967,39 +967,45 @@ cycle of a run MLSE phase.
 12. Timing closure
 ==================
 
+12.1 Synthesis
+--------------
+
 Synthesis trades every picosecond of slack that it is not told to keep for
 area, and two runs of the same RTL differ by about 100 ps. ``make synth``
 therefore builds each shipped build with 200 ps added to the setup
 uncertainty of the constraints, then reports every figure against the
-constraints as written, where each build must show 100 ps of worst slack
-with an ideal clock and a layout estimate that is not negative.
+constraints as written. Each build must show at least 100 ps of worst setup
+slack at the slow corner, both with an ideal clock and by the layout
+estimate, and the clock is never relaxed to reach it. Every output port must
+be driven by a flip-flop, with at most buffers and inverters between, so the
+step lists each output bit with its driver and fails on any other.
 
-The table below gives, for each unit of the default build at 128 symbols,
-the worst path that ends in it, from the run of ``make synth`` on the RTL
-before the adaptation settle bound was scaled with the word width and the
-CDR frequency accumulator was clamped to the step limit. Neither change
-touches the paths listed.
+The constraints time every data port against a neighbour clocked by the same
+edge. The block keeps 60 % of the period for its own first and last stage.
+The one timing exception is the cut of ``i_rst_n`` before placement, which
+is taken back before clock tree synthesis, when the reset tree exists.
 
-==================  ===========================================================  =========
-Unit                Worst path ending in the unit                                Slack, ps
-==================  ===========================================================  =========
-Coefficient bank    Adaptation burst counter to the set identifier                   -57
-Adaptation          APB select to a settle window sum                                 77
-Skew calibration    Solution group register to the running total                      59
-CDR                 Eye mean of the frequency detector to its cross product           97
-Register file       APB address to the registered select                             109
-MLSE                Sample register to a block's branch metric                       244
-Offset and gain     Window total to the window difference                            287
-Link monitor        MSE window sum to the loss-of-lock event                         300
-FFE                 Carry-save rows to the next stage                                458
-Sequencer           Phase to the acquired flags                                      525
-==================  ===========================================================  =========
+The table below gives the worst path of each group of units with a path
+below +250 ps in the default build at 128 symbols, from ``make synth`` on the
+RTL before the trim outputs were registered. Slack is with an ideal clock.
 
-The alignment, correction, DFE and symbol output, and the decision delay lines
-that carry the DFE decisions to the MLSE's output cycle, all have more than
-500 ps. The worst path of the layout estimate (-10 ps) runs from the register
-file's calibration enables through the trim selection to ``o_trim_delay``,
-which the constraints give 40 % of the period as an output. The first path
-needs the adaptation update registered once more before it reaches the
-coefficient bank, which moves the update cycle of the specification by one
-and was not done in this release.
+==================  ==================  =========  ======  =========================================
+From                To                  Slack, ps  Levels  Path
+==================  ==================  =========  ======  =========================================
+Adaptation          Coefficient bank       -150.7      42  Burst counter to the active set
+CDR                 CDR                     +21.7      37  Judged decision to the slew flag
+Adaptation          Adaptation              +48.9      44  Step sum to the burst total
+Skew calibration    Skew calibration        +60.8      28  Solution group to the running total
+Register file       CDR                    +118.6      33  Loop setting to the frequency register
+APB inputs          Adaptation             +143.8      11  i_psel to the gear magnitude
+MLSE                MLSE                   +233.9      30  Sample register to a block's branch metric
+==================  ==================  =========  ======  =========================================
+
+The worst path ending in each other unit has more than 250 ps: offset and
+gain calibration +267.6 ps, register file +281.3 ps, link monitor +330.9 ps
+and FFE +420.0 ps. Alignment, correction, DFE, symbol output, sequencer and
+the decision delay lines have more than 500 ps. By the layout estimate the
+worst path is +32.3 ps, from the register file's calibration enables through
+the trim selection to ``o_trim_delay``, followed by the coefficient bank's
+MLSE targets into the MLSE trees (+43.0 ps). In the same run the trims,
+``o_pi_code`` and ``o_pready`` were not driven by flip-flops.
