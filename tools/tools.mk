@@ -126,7 +126,7 @@ SYNTH_SLACK_GOAL := 100
 SYNTH_LISTED     := 500
 
 # A figure of summary.txt: $(call synth_figure,key,file)
-synth_figure = sed -n 's/^$(1) *\(-\{0,1\}[0-9.]*\) ps.*/\1/p' $(2)
+synth_figure = sed -n "s/^$(1) *\(-\{0,1\}[0-9.]*\) ps.*/\1/p" $(2)
 
 # Each build runs on NPROC threads, one after the other; make synth NPROC=4
 # keeps the run to four cores.
