@@ -136,7 +136,7 @@ export PNR_EQ_JOB
 # for gbk_top with the parameters that the testbench sets.
 PNR_GL       := $(PNR)/gl
 PNR_GL_SIM   := poppy sim --threads $(NPROC) -nospecify $(PNR_GL_DEFINES) --seed 1
-PNR_GL_SMOKE := $(PNR_GL_SIM) -f dv/gl/gl_top.f $(PNR_GL)/$(TOP)_netlist.v --top gbk_tb_top \
+PNR_GL_SMOKE := $(PNR_GL_SIM) -f dv/gl/gl_top.f -f $(PNR_GL)/tb.f $(PNR_GL)/$(TOP)_netlist.v --top gbk_tb_top \
                 -G SYMBOLS=$(PNR_SYMBOLS) -G HAS_MLSE=$(PNR_HAS_MLSE) \
                 -G HAS_MONITOR=$(PNR_HAS_MONITOR) +TEST=smoke +NAME=gbk_gl_smoke +WORDS=500
 PNR_GL_RESET := $(PNR_GL_SIM) -f dv/gl/gl_reset.f $(PNR_GL)/$(TOP)_netlist.v --top gbk_gl_reset_tb
@@ -216,6 +216,7 @@ pnr-eqcheck:
 pnr-gl:
 	@mkdir -p $(PNR_GL)
 	@sed 's/^module $(TOP)(/module $(TOP)_netlist(/' $(PNR_NETLIST) > $(PNR_GL)/$(TOP)_netlist.v
+	@sed '/^-f rtl\//d' dv/tb/tb_top.f > $(PNR_GL)/tb.f
 	-$(call pnr_step,gl_smoke,$(PNR_GL)/smoke.log,$(PNR_GL_SMOKE))
 	$(call pnr_step,gl_reset,$(PNR_GL)/reset.log,$(PNR_GL_RESET))
 
