@@ -193,13 +193,16 @@ pnr-unit:
 	$(MAKE) --no-print-directory pnr-eqcheck; \
 	$(MAKE) --no-print-directory pnr-check
 
+# A clock that the synthesis estimate misses is left to the layout, whose own
+# slack decides, so that a unit's layout figures are there to read.
 pnr-synth:
 	@mkdir -p $(PNR)/synth
 	$(call pnr_step,synth,$(PNR)/synth/gatesyn.log,$(PNR_GATESYN))
 	@grep -h -E '\[FLOW-04[02]\]' $(PNR)/synth/gatesyn.log || true
-	@if grep -q -E 'SDC-00[26]|\[FLOW-042\]' $(PNR)/synth/gatesyn.log || \
-	  grep '\[FLOW-040\]' $(PNR)/synth/gatesyn.log | grep -q 'is missed'; then \
-	  echo "pnr: synthesis FAILED: constraints not applied, or the clock missed or relaxed"; exit 1; fi
+	@if grep -q -E 'SDC-00[26]|\[FLOW-042\]' $(PNR)/synth/gatesyn.log; then \
+	  echo "pnr: synthesis FAILED: constraints not applied, or the clock relaxed"; exit 1; fi
+	@if grep '\[FLOW-040\]' $(PNR)/synth/gatesyn.log | grep -q 'is missed'; then \
+	  echo "pnr: the synthesis estimate misses the clock; the layout's slack decides"; fi
 
 pnr-layout:
 	@rm -rf $(PNR_WORK) && mkdir -p $(PNR_RESULTS)
@@ -247,6 +250,8 @@ pnr-check:
 	num() { [[ "$$1" =~ ^-?[0-9]+(\.[0-9]+)?([eE][-+]?[0-9]+)?$$ ]]; }; \
 	\
 	note design "$(PNR_TOP) $(strip $(PNR_GENERICS))"; \
+	est=$$(sed -n 's/.*\[FLOW-040\].*; \(the clock .*\), by an estimate.*/\1/p' $(PNR)/synth/gatesyn.log 2>/dev/null | tail -n 1); \
+	[ -n "$$est" ] && note synth_estimate "$$est"; \
 	note layout "$(if $(PNR_UNIT),unit $(PNR_UNIT),$(if $(filter whole,$(PNR_LAYOUT)),whole,unit by unit: $(PNR_UNITS)))"; \
 	state=$(PNR_SOURCES)/state.txt; \
 	[ -z "$(PNR_UNIT)" ] && [ -f $$state ] && note sources "rtl/ as at $$(head -n 1 $$state), commit $$(sed -n 2p $$state | cut -c1-12) and $$(tail -n +3 $$state | wc -l) files changed"; \
