@@ -1009,3 +1009,37 @@ worst path is +32.3 ps, from the register file's calibration enables through
 the trim selection to ``o_trim_delay``, followed by the coefficient bank's
 MLSE targets into the MLSE trees (+43.0 ps). In the same run the trims,
 ``o_pi_code`` and ``o_pready`` were not driven by flip-flops.
+
+12.2 Layout
+-----------
+
+``make pnr`` lays out the 16-symbol build unit by unit with the constraints
+of synthesis, at the WC and BC corners. A unit's ports are all timed against
+the budget of a neighbouring register, so a path that runs from an input of
+a unit to one of its outputs without a register gets only what the two port
+budgets leave of the period (about 15 % after the uncertainty). The MLSE
+block's product inputs are the one exception to the budget of 40 %. The
+output registers of the tree beside the block drive them, so they are given
+10 % of the period.
+
+The table below gives the units laid out by ``make pnr`` on the RTL before
+the trim outputs were registered. Slack is in ps, and every unit listed
+routes every net and was proved equal to its RTL.
+
+===========================  ========  =======  ========  =======  ===  =========
+Unit                         WC setup  WC hold  BC setup  BC hold  DRC  Area, um2
+===========================  ========  =======  ========  =======  ===  =========
+Alignment                     +1071.5    +26.8   +1208.3     +8.0    0         97
+Offset and gain calibration     +68.1    +49.6    +221.9    +17.6    0      1,805
+Skew calibration               +322.8    +47.4    +856.8    +15.7    0      2,932
+CDR                             +88.7    +53.3    +278.0    +16.8    0      2,209
+Adaptation                      -13.8    +50.8    +177.8    +18.8    0      4,253
+Sequencer                      +216.2    +39.5    +292.1    +13.8    0         69
+MLSE tree                      +793.7    +38.5   +1080.6    +11.0    0     21,957
+===========================  ========  =======  ========  =======  ===  =========
+
+Adaptation misses WC setup on the path from its configuration input
+(``i_cfg``) through the update selection to ``o_update``, which has no
+register between them. The whole-block netlist of the same run passes the
+gate-level smoke test and leaves reset from X with every control output
+known.
