@@ -125,6 +125,9 @@ SYNTH_MARGIN     ?= 200
 SYNTH_SLACK_GOAL := 100
 SYNTH_LISTED     := 500
 
+# Every timing exception of the constraints has a "# Reason:" line just above.
+SYNTH_EXCEPTIONS := set_false_path|set_multicycle_path|set_max_delay|set_min_delay|set_disable_timing|set_case_analysis|unset_path_exceptions
+
 # A figure of summary.txt: $(call synth_figure,key,file)
 synth_figure = sed -n "s/^$(1) *\(-\{0,1\}[0-9.]*\) ps.*/\1/p" $(2)
 
@@ -134,6 +137,10 @@ synth_figure = sed -n "s/^$(1) *\(-\{0,1\}[0-9.]*\) ps.*/\1/p" $(2)
 synth:
 	@[ -n "$(FLOW_HOME)" ] || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@for f in $(SYNTH_LIBS); do [ -f $$f ] || { echo "synth: missing Liberty file $$f"; exit 1; }; done
+	@awk 'FNR == 1 { last = "" } \
+	  /^[[:space:]]*($(SYNTH_EXCEPTIONS))([[:space:]]|$$)/ && last !~ /^[[:space:]]*# Reason:/ \
+	    { print "synth: FAILED: timing exception without a reason line above it, " FILENAME ":" FNR; bad = 1 } \
+	  NF { last = $$0 } END { exit bad }' syn/*.sdc
 	@rc=0; for build in $(SYNTH_BUILDS); do \
 	  case $$build in \
 	    default) params=$(SYNTH_PARAMS_default);; \
