@@ -219,6 +219,23 @@ check-tools:
 	exit $$bad
 
 # -----------------------------------------------------------------------------
+# synth-at, pnr-at: a step on a clean checkout of one commit
+# -----------------------------------------------------------------------------
+# make pnr-at COMMIT=<rev> NPROC=2 PNR_JOBS=2 checks the commit out in
+# build/at/<rev>/ and runs the step there, so that edits to this tree cannot
+# reach a run of an hour. Variables given on the command line pass down.
+COMMIT ?=
+AT_DIR  = build/at/$(COMMIT)
+.PHONY: synth-at pnr-at
+synth-at pnr-at:
+	@[ -n "$(COMMIT)" ] || { echo "$@: give COMMIT=<rev>"; exit 1; }
+	@rev=$$(git rev-parse --verify -q '$(COMMIT)^{commit}') || { echo "$@: no commit $(COMMIT)"; exit 1; }; \
+	rm -rf $(AT_DIR) && git clone -q --shared --no-checkout . $(AT_DIR) && \
+	git -C $(AT_DIR) checkout -q --detach $$rev && \
+	echo "$@: $$(git -C $(AT_DIR) log -1 --format='%h %s') in $(AT_DIR)"
+	$(MAKE) --no-print-directory -C $(AT_DIR) $(patsubst %-at,%,$@)
+
+# -----------------------------------------------------------------------------
 # pnr: synthesis, layout, equivalence and gate-level checks at 16 symbols
 # -----------------------------------------------------------------------------
 include tools/pnr.mk
