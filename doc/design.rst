@@ -1030,6 +1030,7 @@ routes every net and was proved equal to its RTL.
 Unit                         WC setup  WC hold  BC setup  BC hold  DRC  Area, um2
 ===========================  ========  =======  ========  =======  ===  =========
 Alignment                     +1071.5    +26.8   +1208.3     +8.0    0         97
+Correction                     +604.2    +62.6    +987.8    +18.2    0      1,129
 Offset and gain calibration     +68.1    +49.6    +221.9    +17.6    0      1,805
 Skew calibration               +322.8    +47.4    +856.8    +15.7    0      2,932
 CDR                             +88.7    +53.3    +278.0    +16.8    0      2,209
