@@ -1119,55 +1119,96 @@ cycle of a run MLSE phase.
 12. Timing closure
 ==================
 
+12.1 Synthesis
+--------------
+
 Synthesis trades every picosecond of slack that it is not told to keep for
 area, and two runs of the same RTL differ by about 100 ps. ``make synth``
 therefore builds each shipped build with 200 ps added to the setup
 uncertainty of the constraints, then reports every figure against the
-constraints as written, where each build must show 100 ps of worst slack
-with an ideal clock and a layout estimate that is not negative.
+constraints as written. Each build must show at least 100 ps of worst setup
+slack at the slow corner, both with an ideal clock and by the layout
+estimate, and the clock is never relaxed to reach it. Every output port must
+be driven by a flip-flop, with at most buffers and inverters between, so the
+step lists each output bit with its driver and fails on any other.
 
-The table below gives, for each unit of the default build at 128 symbols,
-the worst path that ends in it, from the run of ``make synth`` on the RTL
-before the adaptation settle bound was scaled with the word width and the
-CDR frequency accumulator was clamped to the step limit. Neither change
-touches the paths listed.
+The constraints time every data port against a neighbour clocked by the same
+edge. The block keeps 60 % of the period for its own first and last stage.
+The one timing exception is the cut of ``i_rst_n`` before placement, which
+is taken back before clock tree synthesis, when the reset tree exists.
 
-==================  ===========================================================  =========
-Unit                Worst path ending in the unit                                Slack, ps
-==================  ===========================================================  =========
-Coefficient bank    Adaptation burst counter to the set identifier                   -57
-Adaptation          APB select to a settle window sum                                 77
-Skew calibration    Solution group register to the running total                      59
-CDR                 Eye mean of the frequency detector to its cross product           97
-Register file       APB address to the registered select                             109
-MLSE                Sample register to a block's branch metric                       244
-Offset and gain     Window total to the window difference                            287
-Link monitor        MSE window sum to the loss-of-lock event                         300
-FFE                 Carry-save rows to the next stage                                458
-Sequencer           Phase to the acquired flags                                      525
-==================  ===========================================================  =========
+The table below gives the worst path of each group of units with a path
+below +250 ps in the default build at 128 symbols, from ``make synth`` on the
+RTL before the trim outputs were registered. Slack is with an ideal clock.
 
-The alignment, correction, DFE and symbol output, and the decision delay lines
-that carry the DFE decisions to the MLSE's output cycle, all have more than
-500 ps. The worst path of the layout estimate (-10 ps) runs from the register
-file's calibration enables through the trim selection to ``o_trim_delay``,
-which the constraints give 40 % of the period as an output. The first path
-needs the adaptation update registered once more before it reaches the
-coefficient bank, which moves the update cycle of the specification by one
-and was not done in this release.
+==================  ==================  =========  ======  =========================================
+From                To                  Slack, ps  Levels  Path
+==================  ==================  =========  ======  =========================================
+Adaptation          Coefficient bank       -150.7      42  Burst counter to the active set
+CDR                 CDR                     +21.7      37  Judged decision to the slew flag
+Adaptation          Adaptation              +48.9      44  Step sum to the burst total
+Skew calibration    Skew calibration        +60.8      28  Solution group to the running total
+Register file       CDR                    +118.6      33  Loop setting to the frequency register
+APB inputs          Adaptation             +143.8      11  i_psel to the gear magnitude
+MLSE                MLSE                   +233.9      30  Sample register to a block's branch metric
+==================  ==================  =========  ======  =========================================
+
+The worst path ending in each other unit has more than 250 ps: offset and
+gain calibration +267.6 ps, register file +281.3 ps, link monitor +330.9 ps
+and FFE +420.0 ps. Alignment, correction, DFE, symbol output, sequencer and
+the decision delay lines have more than 500 ps. By the layout estimate the
+worst path is +32.3 ps, from the register file's calibration enables through
+the trim selection to ``o_trim_delay``, followed by the coefficient bank's
+MLSE targets into the MLSE trees (+43.0 ps). In the same run the trims,
+``o_pi_code`` and ``o_pready`` were not driven by flip-flops.
+
+12.2 Layout
+-----------
+
+``make pnr`` lays out the 16-symbol build unit by unit with the constraints
+of synthesis, at the WC and BC corners. A unit's ports are all timed against
+the budget of a neighbouring register, so a path that runs from an input of
+a unit to one of its outputs without a register gets only what the two port
+budgets leave of the period (about 15 % after the uncertainty). The MLSE
+block's product inputs are the one exception to the budget of 40 %. The
+output registers of the tree beside the block drive them, so they are given
+10 % of the period.
+
+The table below gives the units laid out by ``make pnr`` on the RTL before
+the trim outputs were registered. Slack is in ps, and every unit listed
+routes every net and was proved equal to its RTL.
+
+===========================  ========  =======  ========  =======  ===  =========
+Unit                         WC setup  WC hold  BC setup  BC hold  DRC  Area, um2
+===========================  ========  =======  ========  =======  ===  =========
+Alignment                     +1071.5    +26.8   +1208.3     +8.0    0         97
+Correction                     +604.2    +62.6    +987.8    +18.2    0      1,129
+Offset and gain calibration     +68.1    +49.6    +221.9    +17.6    0      1,805
+Skew calibration               +322.8    +47.4    +856.8    +15.7    0      2,932
+CDR                             +88.7    +53.3    +278.0    +16.8    0      2,209
+Adaptation                      -13.8    +50.8    +177.8    +18.8    0      4,253
+Register file                   +93.3    +47.9    +229.0    +10.3    0      1,202
+Sequencer                      +216.2    +39.5    +292.1    +13.8    0         69
+MLSE tree                      +793.7    +38.5   +1080.6    +11.0    0     21,957
+===========================  ========  =======  ========  =======  ===  =========
+
+Adaptation misses WC setup on the path from its configuration input
+(``i_cfg``) through the update selection to ``o_update``, which has no
+register between them. The whole-block netlist of the same run passes the
+gate-level smoke test and leaves reset from X with every control output
+known.
 
 13. Output ports
 ================
 
 Every output port of ``gbk_top`` is driven straight by a flip-flop, so that
-the neighbouring blocks get the whole of their share of the period. Because
-``o_pready`` is a register, it cannot fall in the first cycle of a hard
-reset. An access phase in that cycle completes, and its write is not applied
-(the access qualifier includes ``i_rst_n``), which matches the reset that
-clears every register at the end of the cycle. The ready register is clear
-in the first cycle after the reset, so a transfer held through the reset
-completes in the second, and the read response registers hold while it
-waits. The flip-flop behind each port is listed below.
+the neighbouring blocks get the whole of their share of the period. The
+ready register is the one flip-flop that the reset clears at once rather
+than at the clock edge, because a register cleared at the edge would still
+be high in the first cycle of a hard reset and would complete a transfer
+there. It is set again at the first edge after the reset, so a transfer held
+through the reset completes in the second cycle after it, and the read
+response registers hold while it waits. The flip-flop behind each port is listed below.
 
 =================  ==============================  ==============  ==========================================
 Port               Flip-flop                       Module          Note
@@ -1180,6 +1221,6 @@ o_sym_valid        ``valid_r``                     gbk_symout
 o_sym_data         ``data_r``                      gbk_symout      Cleared when the word is not valid
 o_prdata           ``prdata_r``                    gbk_regs_apb    Registered at the end of the setup cycle
 o_pslverr          ``error_r``                     gbk_regs_apb    Registered at the end of the setup cycle
-o_pready           ``ready_r``                     gbk_regs_apb    Cleared by hard reset, set in the next cycle
+o_pready           ``ready_r``                     gbk_regs_apb    Cleared at once by hard reset
 o_irq              ``irq_r``                       gbk_regs        OR of the enabled causes, registered
 =================  ==============================  ==============  ==========================================

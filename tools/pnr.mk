@@ -136,7 +136,7 @@ export PNR_EQ_JOB
 # for gbk_top with the parameters that the testbench sets.
 PNR_GL       := $(PNR)/gl
 PNR_GL_SIM   := poppy sim --threads $(NPROC) -nospecify $(PNR_GL_DEFINES) --seed 1
-PNR_GL_SMOKE := $(PNR_GL_SIM) -f dv/gl/gl_top.f $(PNR_GL)/$(TOP)_netlist.v --top gbk_tb_top \
+PNR_GL_SMOKE := $(PNR_GL_SIM) -f dv/gl/gl_top.f -f $(PNR_GL)/tb.f $(PNR_GL)/$(TOP)_netlist.v --top gbk_tb_top \
                 -G SYMBOLS=$(PNR_SYMBOLS) -G HAS_MLSE=$(PNR_HAS_MLSE) \
                 -G HAS_MONITOR=$(PNR_HAS_MONITOR) +TEST=smoke +NAME=gbk_gl_smoke +WORDS=500
 PNR_GL_RESET := $(PNR_GL_SIM) -f dv/gl/gl_reset.f $(PNR_GL)/$(TOP)_netlist.v --top gbk_gl_reset_tb
@@ -193,13 +193,16 @@ pnr-unit:
 	$(MAKE) --no-print-directory pnr-eqcheck; \
 	$(MAKE) --no-print-directory pnr-check
 
+# A clock that the synthesis estimate misses is left to the layout, whose own
+# slack decides, so that a unit's layout figures are there to read.
 pnr-synth:
 	@mkdir -p $(PNR)/synth
 	$(call pnr_step,synth,$(PNR)/synth/gatesyn.log,$(PNR_GATESYN))
 	@grep -h -E '\[FLOW-04[02]\]' $(PNR)/synth/gatesyn.log || true
-	@if grep -q -E 'SDC-00[26]|\[FLOW-042\]' $(PNR)/synth/gatesyn.log || \
-	  grep '\[FLOW-040\]' $(PNR)/synth/gatesyn.log | grep -q 'is missed'; then \
-	  echo "pnr: synthesis FAILED: constraints not applied, or the clock missed or relaxed"; exit 1; fi
+	@if grep -q -E 'SDC-00[26]|\[FLOW-042\]' $(PNR)/synth/gatesyn.log; then \
+	  echo "pnr: synthesis FAILED: constraints not applied, or the clock relaxed"; exit 1; fi
+	@if grep '\[FLOW-040\]' $(PNR)/synth/gatesyn.log | grep -q 'is missed'; then \
+	  echo "pnr: the synthesis estimate misses the clock; the layout's slack decides"; fi
 
 pnr-layout:
 	@rm -rf $(PNR_WORK) && mkdir -p $(PNR_RESULTS)
@@ -216,6 +219,7 @@ pnr-eqcheck:
 pnr-gl:
 	@mkdir -p $(PNR_GL)
 	@sed 's/^module $(TOP)(/module $(TOP)_netlist(/' $(PNR_NETLIST) > $(PNR_GL)/$(TOP)_netlist.v
+	@sed '/^-f rtl\//d' dv/tb/tb_top.f > $(PNR_GL)/tb.f
 	-$(call pnr_step,gl_smoke,$(PNR_GL)/smoke.log,$(PNR_GL_SMOKE))
 	$(call pnr_step,gl_reset,$(PNR_GL)/reset.log,$(PNR_GL_RESET))
 
@@ -246,6 +250,8 @@ pnr-check:
 	num() { [[ "$$1" =~ ^-?[0-9]+(\.[0-9]+)?([eE][-+]?[0-9]+)?$$ ]]; }; \
 	\
 	note design "$(PNR_TOP) $(strip $(PNR_GENERICS))"; \
+	est=$$(sed -n 's/.*\[FLOW-040\].*; \(the clock .*\), by an estimate.*/\1/p' $(PNR)/synth/gatesyn.log 2>/dev/null | tail -n 1); \
+	[ -n "$$est" ] && note synth_estimate "$$est"; \
 	note layout "$(if $(PNR_UNIT),unit $(PNR_UNIT),$(if $(filter whole,$(PNR_LAYOUT)),whole,unit by unit: $(PNR_UNITS)))"; \
 	state=$(PNR_SOURCES)/state.txt; \
 	[ -z "$(PNR_UNIT)" ] && [ -f $$state ] && note sources "rtl/ as at $$(head -n 1 $$state), commit $$(sed -n 2p $$state | cut -c1-12) and $$(tail -n +3 $$state | wc -l) files changed"; \
@@ -294,8 +300,8 @@ pnr-check:
 	[ $$ports_ok = 1 ] && note port_delays "$$ins inputs and $$outs outputs, each with -min and -max"; \
 	\
 	eq=$$(grep -E '^eqcheck ' $(PNR)/steps.txt | awk '{print $$2}'); \
-	if [ "$$eq" = 0 ]; then note eqcheck "equivalent (exit 0), routed netlist against RTL"; \
-	else bad eqcheck "exit $${eq:-none}, see $(PNR_EQ)/run.log"; fi; \
+	if [ "$$eq" = 0 ]; then note equivalence "equivalent (exit 0), routed netlist against RTL"; \
+	else bad equivalence "exit $${eq:-none}, see $(PNR_EQ)/run.log"; fi; \
 	fi; \
 	\
 	if [ -n "$(PNR_CHECK_UNITS)" ]; then \
@@ -320,4 +326,8 @@ pnr-check:
 	\
 	while read step rc secs; do note "runtime $$step" "$$secs s (exit $$rc)"; done < <(cat $(PNR)/steps.txt 2>/dev/null); \
 	echo "---- pnr summary ($$s) ----"; cat $$s; \
+	if [ -n "$(PNR_CHECK_UNITS)" ]; then \
+	  echo "---- layout table ($(PNR)/layout_table.rst) ----"; \
+	  $(PYTHON) pnr/layout_table.py --pnr $(PNR) --out $(PNR)/layout_table.rst $(PNR_UNITS) || fail=1; \
+	fi; \
 	if [ $$fail = 0 ]; then echo "pnr: all checks pass"; else echo "pnr: FAILED"; fi; exit $$fail
