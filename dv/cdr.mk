@@ -48,3 +48,18 @@ cdr-acquire:
 	  --timeout $(CDR_ACQ_TIMEOUT) --jobs $(CDR_ACQ_JOBS) --logdir $(CDR_DIR)/acquire || rc=1; \
 	grep -H -e '^cdr: .*locked after' -e '^cdr: .*no lock' -e '^cdr: [0-9]* acquisitions' \
 	  -e '^TEST' $(CDR_DIR)/acquire/*.log | sed 's|^$(CDR_DIR)/acquire/||'; exit $$rc
+
+# -----------------------------------------------------------------------------
+# Lock held for 200,000 cycles at +-300 ppm, 128 symbols
+# -----------------------------------------------------------------------------
+.PHONY: cdr-lock-hold
+
+CDR_HOLD_LIST    := dv/tests/cdr_lock_hold.txt
+CDR_HOLD_TIMEOUT ?= 7200
+
+cdr-lock-hold:
+	@mkdir -p $(CDR_DIR)/lock_hold
+	@rc=0; $(PYTHON) dv/run_tests.py --sim "$(SIM)" --list $(CDR_HOLD_LIST) \
+	  --timeout $(CDR_HOLD_TIMEOUT) --jobs 2 --logdir $(CDR_DIR)/lock_hold || rc=1; \
+	grep -H -e '^cdr: .*LOCKED read' -e '^cdr: lock held' -e '^TEST' \
+	  $(CDR_DIR)/lock_hold/*.log | sed 's|^$(CDR_DIR)/lock_hold/||'; exit $$rc

@@ -33,7 +33,15 @@ package gbk_test_cdr_pkg;
   localparam int PPM_POINTS = 10;
   localparam int PHASE_POINTS = 8;
   localparam real PPM_LIST[PPM_POINTS-1] = '{
-      0.0, 75.0, -75.0, 150.0, -150.0, 210.0, -210.0, 300.0, -300.0
+      0.0,
+      75.0,
+      -75.0,
+      150.0,
+      -150.0,
+      210.0,
+      -210.0,
+      300.0,
+      -300.0
   };
   localparam real PHASE_LIST[PHASE_POINTS] = '{
       0.5,
@@ -550,10 +558,10 @@ package gbk_test_cdr_pkg;
     // POINT_MASK selects frequency points by bit, so that the acquisitions
     // can be split between runs with all eight phases at each point
     task body();
-      int  mask;
-      int  count;
+      int mask;
+      int count;
       real worst_start;
-      int  only;
+      int only;
       real points[PPM_POINTS];
       if (!$value$plusargs("POINT_MASK=%h", mask)) mask = (1 << PPM_POINTS) - 1;
       if (!$value$plusargs("ONLY=%d", only)) only = -1;
@@ -880,6 +888,82 @@ package gbk_test_cdr_pkg;
   endclass
 
   // ===========================================================================
+  // Lock held at +300 and -300 ppm, CDR_STATUS.LOCKED polled over APB
+  // ===========================================================================
+  class gbk_cdr_lock_hold_test extends gbk_cdr_test;
+    localparam int LOCK_HOLD_CYCLES = 200000;
+    localparam int LOCK_POLL = 256;
+
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      real points      [$] = '{300.0, -300.0};
+      real only;
+      int  length;
+      int  polls_total;
+      int  clear_total;
+      if (!$value$plusargs("HOLD=%d", length)) length = LOCK_HOLD_CYCLES;
+      if ($value$plusargs("PPM=%f", only)) points = '{only};
+      setup_channel();
+
+      foreach (points[i]) begin
+        bit     locked;
+        int     polls;
+        int     clear;
+        longint first_clear = -1;
+        longint start;
+        longint slips_before;
+        string  what = $sformatf("%.0f ppm", points[i]);
+
+        lock_for_test(points[i], 1'b1, what, locked);
+        if (!locked) continue;
+
+        // From the lock on, with no settling time
+        start        = tick;
+        slips_before = slips;
+        start_measure();
+        while (tick < start + length) begin
+          bit [31:0] status;
+          read(ADDR_CDR_STATUS, status);
+          polls++;
+          if (!status[CDR_LOCKED_BIT]) begin
+            clear++;
+            if (first_clear < 0) first_clear = tick - start;
+          end
+          wait_ticks(LOCK_POLL);
+        end
+        void'(stop_measure($sformatf("lock held at %s", what), RMS_LIMIT));
+        $display("cdr: %s: CDR_STATUS.LOCKED read 0 in %0d of %0d polls over %0d cycles%s", what,
+                 clear, polls, tick - start, first_clear < 0 ? "" : $sformatf
+                 (", first %0d cycles after lock", first_clear));
+
+        env.log.checks += 3;
+        if (clear != 0)
+          env.log.error($sformatf(
+                        "%s: CDR_STATUS.LOCKED read 0 in %0d of %0d polls, first %0d cycles after lock",
+                        what,
+                        clear,
+                        polls,
+                        first_clear
+                        ));
+        if (slips != slips_before)
+          env.log.error($sformatf("%s: %0d slips", what, slips - slips_before));
+        if (polls < length / (2 * LOCK_POLL))
+          env.log.error($sformatf("%s: only %0d polls of CDR_STATUS", what, polls));
+        polls_total += polls;
+        clear_total += clear;
+      end
+
+      env.log.checks++;
+      if (polls_total == 0) env.log.error("CDR_STATUS was never polled in a locked run");
+      $display("cdr: %0d polls of CDR_STATUS, %0d with LOCKED clear", polls_total, clear_total);
+      report_symbols();
+    endtask
+  endclass
+
+  // ===========================================================================
   // Long locked run with FFE and DFE adaptation
   // ===========================================================================
   class gbk_cdr_adapt_phase_test extends gbk_cdr_test;
@@ -986,6 +1070,7 @@ package gbk_test_cdr_pkg;
     gbk_cdr_events_test events;
     gbk_cdr_latency_test latency;
     gbk_cdr_adapt_phase_test adapt_phase;
+    gbk_cdr_lock_hold_test lock_hold;
     case (name)
       "cdr_acquire": begin
         acquire = new(env);
@@ -1002,6 +1087,10 @@ package gbk_test_cdr_pkg;
       "cdr_latency": begin
         latency = new(env);
         return latency;
+      end
+      "cdr_lock_hold": begin
+        lock_hold = new(env);
+        return lock_hold;
       end
       "cdr_adapt_phase": begin
         adapt_phase = new(env);
