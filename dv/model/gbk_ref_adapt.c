@@ -32,7 +32,7 @@
 #define PHASE_BURST    1
 #define PHASE_HOLD     2
 #define K_MAX          65535
-#define COUNTS         7
+#define COUNTS         9
 #define WINDOW_MAX     524287
 #define WINDOW_MIN     (-524288)
 
@@ -551,3 +551,5 @@ int gbk_ref_adapt_fraction(int index) {
 int gbk_ref_adapt_in_flight(void) { return ad.in_flight; }
 
 unsigned long long gbk_ref_adapt_update_cycle(void) { return ad.update; }
+
+unsigned long long gbk_ref_adapt_capture_cycle(void) { return ad.t + 3; }

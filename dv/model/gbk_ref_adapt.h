@@ -56,8 +56,9 @@ int gbk_ref_adapt_out_coef(int which);
 
 // Counts since power-up: updates applied (0), captures abandoned (1),
 // updates in which a coefficient reached a limit (2), captures (3), updates
-// that named a group (4), bursts ended with held values (5) and hold updates
-// of the loops (6)
+// that named a group (4), bursts ended with held values (5), hold updates
+// of the loops (6), updates dropped while the CDR was enabled and unlocked
+// (7) and group updates dropped by a commit (8)
 unsigned long long gbk_ref_adapt_count(int kind);
 
 // Hidden fraction of a coefficient: FFE taps 0..11, DFE 12, alpha 13,
@@ -67,6 +68,9 @@ int gbk_ref_adapt_fraction(int index);
 // Whether a capture is in flight, and its update cycle U
 int gbk_ref_adapt_in_flight(void);
 unsigned long long gbk_ref_adapt_update_cycle(void);
+
+// Capture cycle u of the capture in flight, or of the last one
+unsigned long long gbk_ref_adapt_capture_cycle(void);
 
 #ifdef __cplusplus
 }

@@ -12,6 +12,7 @@ package gbk_test_adapt_pkg;
   import "DPI-C" function longint unsigned gbk_ref_adapt_count(input int kind);
   import "DPI-C" function int gbk_ref_adapt_in_flight();
   import "DPI-C" function longint unsigned gbk_ref_adapt_update_cycle();
+  import "DPI-C" function longint unsigned gbk_ref_adapt_capture_cycle();
 
   // ---------------------------------------------------------------------------
   // Register fields
@@ -53,6 +54,7 @@ package gbk_test_adapt_pkg;
   localparam int COUNT_CAPTURES = 3;
   localparam int COUNT_HELD = 5;
   localparam int COUNT_HOLD_UPDATES = 6;
+  localparam int COUNT_UNLOCKED = 7;
 
   localparam string DEFAULT_CASE = "dv/tests/cases/chan_20db_coef.txt";
 
@@ -331,9 +333,8 @@ package gbk_test_adapt_pkg;
       $display("adapt: %0d updates read, model %0d captures and %0d updates", status,
                gbk_ref_adapt_count(COUNT_CAPTURES), gbk_ref_adapt_count(COUNT_UPDATES));
       $display("adapt: active set %s", coefs_text(value));
-      $display(
-          "adapt: slicer SNR %.2f dB with a unit main tap, %.2f dB adapted (%0d symbols)",
-          start_snr, snr_db(), snr_symbols);
+      $display("adapt: slicer SNR %.2f dB with a unit main tap, %.2f dB adapted (%0d symbols)",
+               start_snr, snr_db(), snr_symbols);
       $display("adapt: DUT symbol error rate %0d / %0d = %.3e", env.ser_errors, env.ser_symbols,
                env.ser_symbols > 0 ? real'(env.ser_errors) / real'(env.ser_symbols) : 0.0);
       check(status != 0, "ADAPT_STATUS.UPDATES reads 0 after the run");
@@ -441,6 +442,244 @@ package gbk_test_adapt_pkg;
   endclass
 
   // ===========================================================================
+  // Commits at every offset from a capture to past its update (review row 26)
+  // ===========================================================================
+  class gbk_adapt_commit_offsets_test extends gbk_adapt_test;
+    localparam int EARLY = 3;
+    localparam int LATE = 3;
+    localparam int REPEATS = 3;
+    localparam int N_LOG2 = 7;
+    localparam int ROUND_WATCHDOG = 20;
+
+    int span;
+    int hits        [];
+    int held_hits;
+    int held_checks;
+
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    // Commit completing at offset from the next capture, which comes 2^N_LOG2
+    // cycles after the capture in flight because no word is a bubble.
+    // Returns the offset seen from the model's capture cycle.
+    task commit_at(int offset, bit [4:0] groups, output int seen, output longint update);
+      longint      next;
+      longint      capture;
+      gbk_apb_item item;
+      wait_in_flight();
+      next = longint'(gbk_ref_adapt_capture_cycle()) + (1 << N_LOG2);
+      while (env.cycle < next + offset - 2) @(negedge env.lane.clk);
+      item = env.apb.post(1'b1, ADDR_COMMIT, 32'(groups), 4'hF, 0);
+      env.apb.wait_all();
+      while (env.cycle <= next + 1) @(negedge env.lane.clk);
+      capture = longint'(gbk_ref_adapt_capture_cycle());
+      update  = longint'(gbk_ref_adapt_update_cycle());
+      seen    = int'(item.done_cycle - capture);
+    endtask
+
+    task body();
+      int        last;
+      int        floor = (cfg.symbols - 1) / 3;
+      int        rounds;
+      bit [31:0] data;
+
+      start_channel(0);
+      program_set(case_set(0), 5'h1F);
+      // Steps large enough that one update moves a code after the fraction
+      // was set to 128 by a commit
+      set_adapt(ctrl_word(N_LOG2, FRZ_DEFAULT), 32'h5555, floor);
+      wait_in_flight();
+      span = int'(gbk_ref_adapt_update_cycle() - gbk_ref_adapt_capture_cycle());
+      last = span + LATE;
+      hits = new[EARLY + last + 1];
+      $display("adapt: update %0d cycles after its capture, commits from %0d to %0d", span, -EARLY,
+               last);
+
+      for (int pass = 0; pass < REPEATS; pass++) begin
+        for (int offset = -EARLY; offset <= last; offset++) begin
+          int                tries;
+          int                seen;
+          longint            update;
+          gbk_coef_set       set = case_set(3);
+          bit          [4:0] groups = 5'($urandom_range(1, 15)) | 5'(1 << GROUP_DFE);
+          do begin
+            post_set(set, groups);
+            env.apb.wait_all();
+            commit_at(offset, groups, seen, update);
+            if (seen >= -EARLY && seen <= last) hits[seen+EARLY]++;
+            tries++;
+            rounds++;
+          end while (seen != offset && tries < ROUND_WATCHDOG);
+
+          // Past the update cycle, the DFE tap is the committed one whenever
+          // the commit completed at or after the capture: either the update
+          // was dropped, or the commit came after it
+          while (env.cycle <= update + 1) @(negedge env.lane.clk);
+          read(ADDR_ACT_DFE_TAP, data);
+          if (seen >= 0) begin
+            held_checks++;
+            check(sext8(data, 0) == set.dfe_tap, $sformatf(
+                  "commit %0d cycles after the capture: ACT_DFE_TAP %0d, committed %0d",
+                  seen,
+                  sext8(
+                      data, 0
+                  ),
+                  set.dfe_tap
+                  ));
+          end
+          read_active();
+          post_read(ADDR_ADAPT_STATUS);
+          post_read(PHASE_ADDR);
+          env.apb.wait_all();
+        end
+      end
+
+      $display("adapt: %0d rounds, %0d checks of the committed DFE tap", rounds, held_checks);
+      for (int offset = -EARLY; offset <= last; offset++) begin
+        $display("adapt: commits %0d cycles from the capture: %0d", offset, hits[offset+EARLY]);
+        check(hits[offset+EARLY] >= REPEATS, $sformatf(
+              "%0d commits %0d cycles from the capture, %0d required",
+              hits[offset+EARLY],
+              offset,
+              REPEATS
+              ));
+      end
+      check(gbk_ref_adapt_count(COUNT_UPDATES) > 0, "no update was applied");
+    endtask
+  endclass
+
+  // ===========================================================================
+  // No update while the CDR is enabled and unlocked (review row 27)
+  // ===========================================================================
+  class gbk_adapt_cdr_unlocked_test extends gbk_adapt_test;
+    localparam bit [31:0] CDR_RUN_NO_FD = 32'h0000_A40D;
+    localparam bit [31:0] CDR_LOCK_RESET = 32'h02FF_0080;
+    localparam bit [31:0] CDR_LOCK_NEVER = 32'h0200_0080;
+    localparam int POLL = 64;
+    localparam int LOCK_WATCHDOG = 20000;
+
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    // Adaptation with the CDR off or locked: UPDATES advances and some
+    // coefficient moves
+    task expect_running(string what, int words);
+      int        start         [COEFS];
+      int        finish        [COEFS];
+      bit [31:0] status_before;
+      bit [31:0] status_after;
+      bit        moved;
+      read_coefs(start);
+      read_field(ADDR_ADAPT_STATUS, UPDATES_MASK, status_before);
+      run_words(words);
+      read_coefs(finish);
+      read_field(ADDR_ADAPT_STATUS, UPDATES_MASK, status_after);
+      foreach (finish[i]) if (finish[i] != start[i]) moved = 1'b1;
+      check(status_after > status_before, $sformatf("%s: UPDATES stayed at %0d", what, status_before
+            ));
+      check(moved, $sformatf("%s: no coefficient moved in %0d words", what, words));
+      $display("adapt: %s: UPDATES %0d to %0d, %s", what, status_before, status_after, coefs_text(
+               finish));
+    endtask
+
+    task wait_locked(string what);
+      bit     [31:0] status;
+      longint        deadline = env.cycle + LOCK_WATCHDOG;
+      do begin
+        env.wait_cycles(POLL);
+        read(ADDR_CDR_STATUS, status);
+      end while (!status[0] && env.cycle < deadline);
+      check(status[0], $sformatf(
+            "%s: CDR_STATUS.LOCKED not read 1 within %0d cycles", what, LOCK_WATCHDOG));
+    endtask
+
+    task body();
+      int            held                                              [COEFS];
+      int            later                                             [COEFS];
+      bit     [31:0] id_before;
+      bit     [31:0] id_after;
+      bit     [31:0] status;
+      int            polls;
+      int            code;
+      longint        unlocked_before;
+      longint        unlocked_after;
+      longint        deadline;
+      int            settle = 2 * (cfg.latency + cfg.symbols / 16 + 4);
+      int            words = cfg.words;
+
+      // Every loop held in acquisition, so no hold stops it
+      start_channel(0);
+      program_set(case_set(0), 5'h1F);
+      write(ADDR_ADAPT_GEAR, 32'h0000_FFFF);
+      set_adapt(ctrl_word(4, FRZ_DEFAULT), 32'h3333, (cfg.symbols - 1) / 3);
+      run_words(100);
+      expect_running("CDR disabled", words);
+
+      // A lock detector limit of zero judges every word bad, so LOCKED never
+      // sets. The frequency detector is off, so the phase stays near the
+      // optimum and the captured words keep their transitions.
+      write(ADDR_CDR_LOCK, CDR_LOCK_NEVER);
+      write(ADDR_CDR_CTRL, CDR_RUN_NO_FD);
+      env.wait_cycles(settle);
+      read_coefs(held);
+      read(ADDR_SET_ID, id_before);
+      unlocked_before = gbk_ref_adapt_count(COUNT_UNLOCKED);
+      for (longint target = env.cycle + 40 * longint'(words); env.cycle < target; polls++) begin
+        env.wait_cycles(POLL);
+        read(ADDR_CDR_STATUS, status);
+        check(!status[0], "CDR_STATUS.LOCKED read 1 with a lock limit of zero");
+      end
+      read_coefs(later);
+      read(ADDR_SET_ID, id_after);
+      unlocked_after = gbk_ref_adapt_count(COUNT_UNLOCKED);
+      $display("adapt: CDR enabled and unlocked: %0d polls, %0d updates dropped by the model",
+               polls, unlocked_after - unlocked_before);
+      check(unlocked_after - unlocked_before >= 10, $sformatf(
+            "only %0d updates met the unlocked CDR in the model", unlocked_after - unlocked_before
+            ));
+      check(id_after == id_before, $sformatf(
+            "SET_ID moved from %0d to %0d with the CDR unlocked", id_before, id_after));
+      for (int i = 0; i < COEFS; i++)
+        check(later[i] == held[i], $sformatf(
+              "coefficient %0d moved from %0d to %0d with the CDR unlocked", i, held[i], later[i]));
+
+      // Reset lock limits: the loop locks and adaptation resumes
+      write(ADDR_CDR_LOCK, CDR_LOCK_RESET);
+      wait_locked("reset lock limits");
+      expect_running("CDR locked", words);
+
+      // Loss of lock forced by half a UI written with the loop disabled for
+      // a few cycles; the model follows every update and read through the
+      // relock
+      unlocked_before = gbk_ref_adapt_count(COUNT_UNLOCKED);
+      env.apb.wait_all();
+      write(ADDR_CDR_CTRL, CDR_CTRL_RESET, 4'hF, 0);
+      read(ADDR_PI_CODE, status);
+      code = int'(status[6:0]);
+      write(ADDR_PI_CODE, 32'((code + 64) & 127), 4'hF, 0);
+      write(ADDR_CDR_CTRL, CDR_CTRL_RESET | 32'h1, 4'hF, 0);
+      deadline = env.cycle + LOCK_WATCHDOG;
+      do begin
+        read_active();
+        read(ADDR_CDR_STATUS, status);
+      end while (!status[0] && env.cycle < deadline);
+      check(status[0], $sformatf(
+            "CDR_STATUS.LOCKED not read 1 within %0d cycles of the jump", LOCK_WATCHDOG));
+      unlocked_after = gbk_ref_adapt_count(COUNT_UNLOCKED);
+      $display("adapt: relock after the PI code jump: %0d updates dropped by the model",
+               unlocked_after - unlocked_before);
+      check(unlocked_after > unlocked_before, "no update met the relock in the model");
+      expect_running("CDR locked again", words);
+
+      // CDR disabled: adaptation runs as before
+      write(ADDR_CDR_CTRL, CDR_CTRL_RESET);
+      expect_running("CDR disabled again", words);
+    endtask
+  endclass
+
+  // ===========================================================================
   // Long run of one level while adaptation runs (review row 5)
   // ===========================================================================
   class gbk_adapt_long_run_test extends gbk_adapt_test;
@@ -521,6 +760,9 @@ package gbk_test_adapt_pkg;
   // Each freeze bit stops exactly its loop
   // ===========================================================================
   class gbk_adapt_freeze_test extends gbk_adapt_test;
+    localparam int PHASE_WATCHDOG = 200000;
+    localparam int LOCK_WATCHDOG = 20000;
+
     function new(gbk_env env);
       super.new(env);
     endfunction
@@ -542,38 +784,63 @@ package gbk_test_adapt_pkg;
       return 3;
     endfunction
 
+    // A free loop near its optimum toggles at random and can stand still
+    // for a while, so the phase runs on until every free loop has moved,
+    // within a watchdog of PHASE_WATCHDOG cycles
     task run_phase(string name, bit [31:0] freeze, bit cdr, int reads);
-      int first[COEFS];
-      int value[COEFS];
-      bit moved[COEFS];
-      bit loop_moved[4];
-      bit loop_free[4];
+      int     first     [COEFS];
+      int     value     [COEFS];
+      bit     moved     [COEFS];
+      bit     loop_moved[    4];
+      bit     loop_free [    4];
+      bit     all_moved;
+      int     done;
+      longint deadline;
 
-      if (cdr) write(ADDR_CDR_CTRL, CDR_CTRL_RESET | 32'h1);
+      for (int i = 0; i < COEFS; i++)
+        if (!is_frozen(i, freeze, case_cursor, cdr)) loop_free[loop_of(i)] = 1'b1;
+
+      // Adaptation takes no update while the CDR is enabled and unlocked,
+      // so the phase starts once LOCKED reads 1
+      if (cdr) begin
+        bit [31:0] status;
+        write(ADDR_CDR_CTRL, CDR_CTRL_RESET | 32'h1);
+        deadline = env.cycle + LOCK_WATCHDOG;
+        do begin
+          env.wait_cycles(64);
+          read(ADDR_CDR_STATUS, status);
+        end while (!status[0] && env.cycle < deadline);
+        check(status[0], $sformatf(
+              "%s: CDR_STATUS.LOCKED not read 1 within %0d cycles", name, LOCK_WATCHDOG));
+      end
       write(ADDR_ADAPT_CTRL, ctrl_word(3, freeze));
       env.wait_cycles(2 * (cfg.latency + cfg.symbols / 16 + 4));
       read_coefs(first);
-      for (int r = 0; r < reads; r++) begin
+      deadline = env.cycle + PHASE_WATCHDOG;
+      while (done < reads || (!all_moved && env.cycle < deadline)) begin
         run_words(40);
         read_coefs(value);
-        for (int i = 0; i < COEFS; i++) if (value[i] != first[i]) moved[i] = 1'b1;
+        done++;
+        for (int i = 0; i < COEFS; i++) begin
+          if (value[i] == first[i]) continue;
+          moved[i] = 1'b1;
+          loop_moved[loop_of(i)] = 1'b1;
+        end
+        all_moved = 1'b1;
+        for (int l = 0; l < 4; l++) if (loop_free[l] && !loop_moved[l]) all_moved = 1'b0;
       end
       write(ADDR_ADAPT_CTRL, 32'h0000_0030 | freeze);
       if (cdr) write(ADDR_CDR_CTRL, CDR_CTRL_RESET);
 
-      for (int i = 0; i < COEFS; i++) begin
-        if (is_frozen(i, freeze, case_cursor, cdr)) begin
+      for (int i = 0; i < COEFS; i++)
+        if (is_frozen(i, freeze, case_cursor, cdr))
           check(!moved[i], $sformatf("%s: frozen coefficient %0d moved from %0d", name, i, first[i]
                 ));
-        end else begin
-          loop_free[loop_of(i)] = 1'b1;
-          if (moved[i]) loop_moved[loop_of(i)] = 1'b1;
-        end
-      end
       for (int l = 0; l < 4; l++)
         if (loop_free[l])
-          check(loop_moved[l], $sformatf("%s: loop %0d did not adapt while free", name, l));
-      $display("adapt: %s: %s", name, coefs_text(value));
+          check(loop_moved[l], $sformatf(
+                "%s: loop %0d did not adapt while free in %0d reads", name, l, done));
+      $display("adapt: %s: %0d reads, %s", name, done, coefs_text(value));
     endtask
 
     task body();
@@ -582,7 +849,9 @@ package gbk_test_adapt_pkg;
 
       start_channel();
       program_set(case_set(0), 5'h1F);
-      set_adapt(32'h0000_0030, 32'h4444, (cfg.symbols - 1) / 3);
+      // Alpha sits near its optimum with the MLSE off, where its sums are
+      // small, so it gets a larger step to leave a code sooner
+      set_adapt(32'h0000_0030, 32'h4644, (cfg.symbols - 1) / 3);
 
       run_phase("FRZ_FFE", FRZ_FFE, 1'b0, reads);
       run_phase("FRZ_MAIN", FRZ_MAIN, 1'b0, reads);
@@ -905,9 +1174,9 @@ package gbk_test_adapt_pkg;
     endfunction
 
     task body();
-      int        value   [COEFS];
-      bit        at_low  [COEFS];
-      bit        at_high [COEFS];
+      int        value                   [COEFS];
+      bit        at_low                  [COEFS];
+      bit        at_high                 [COEFS];
       bit [31:0] data;
       int        rounds = cfg.words / 40;
       int        limits;
@@ -956,7 +1225,8 @@ package gbk_test_adapt_pkg;
     localparam bit [31:0] PHASE_BURST_MASK = 32'h0000_000F;
     localparam bit [31:0] PHASE_HOLD_MASK = 32'h0000_00F0;
 
-    int holds_seen;
+    localparam int HOLD_WATCHDOG = 40000;
+
     int steady_checks;
 
     function new(gbk_env env);
@@ -967,39 +1237,68 @@ package gbk_test_adapt_pkg;
     task short_settings();
       write(ADDR_ADAPT_GEAR, 32'(2 + $urandom_range(6)));
       write(ADDR_ADAPT_TRACK, 32'($urandom_range(16'h2222)));
-      write(BURST_ADDR, 32'($urandom_range(3)) | 32'($urandom_range(3)) << 4 |
-                        32'($urandom_range(3)) << 8 | 32'($urandom_range(3)) << 12);
-      write(HOLD_ADDR, 32'($urandom_range(4)) | 32'($urandom_range(4)) << 4 |
-                       32'($urandom_range(4)) << 8 | 32'($urandom_range(4)) << 12);
+      write(BURST_ADDR, 32'($urandom_range(3)) | 32'($urandom_range(3)) << 4 | 32'($urandom_range(3
+            )) << 8 | 32'($urandom_range(3)) << 12);
+      write(HOLD_ADDR, 32'($urandom_range(4)) | 32'($urandom_range(4)) << 4 | 32'($urandom_range(4
+            )) << 8 | 32'($urandom_range(4)) << 12);
       write(HOLDS_ADDR, 32'hF);
     endtask
 
-    // While a loop holds, its coefficients stay. Two reads of the FFE taps
-    // inside one hold must agree: the hold is long enough that no burst fits
-    // between them.
+    // While a loop holds, its coefficients stay. The FFE loop is driven into
+    // a hold of 256 updates after bursts of 8, with captures 64 cycles apart,
+    // so that two reads of its taps a few words apart fall inside one hold.
+    // The case set is committed first, because the random steps can leave
+    // the eye closed and the words below the transition floor. A try in
+    // which the hold ended or a burst's worth of updates passed between the
+    // reads is made again, until HOLD_WATCHDOG cycles have gone.
     task check_hold_steady();
-      bit [31:0] phase_before, phase_after, status_before, status_after;
-      int        first[COEFS], second[COEFS];
+      bit     [31:0] phase_before;
+      bit     [31:0] phase_after;
+      bit     [31:0] status_before;
+      bit     [31:0] status_after;
+      bit     [31:0] data;
+      int            first         [FFE_TAPS];
+      int            second        [FFE_TAPS];
+      bit            done;
+      longint        deadline;
+
+      program_set(case_set(0), 5'h0F);
+      write(ADDR_ADAPT_TRACK, 32'h0);
+      write(HOLDS_ADDR, 32'hF);
       write(HOLD_ADDR, 32'h0000_8888);
       write(BURST_ADDR, 32'h0000_3333);
-      repeat (40) begin
+      write(ADDR_ADAPT_GEAR, 32'd2);
+      write(ADDR_ADAPT_CTRL, ctrl_word(6, FRZ_DEFAULT));
+      deadline = env.cycle + HOLD_WATCHDOG;
+
+      while (!done && env.cycle < deadline) begin
         read(PHASE_ADDR, phase_before);
-        if (phase_before[4]) break;
-        run_words(2);
-      end
-      if (!phase_before[4]) return;
-      read(ADDR_ADAPT_STATUS, status_before);
-      read_coefs(first);
-      run_words(4);
-      read_coefs(second);
-      read(ADDR_ADAPT_STATUS, status_after);
-      read(PHASE_ADDR, phase_after);
-      // Fewer updates than one burst in between, FFE still holding
-      if (!phase_after[4] || status_after[15:0] - status_before[15:0] >= 8) return;
-      steady_checks++;
-      for (int k = 0; k < FFE_TAPS; k++)
+        if (!phase_before[4]) begin
+          run_words(8);
+          continue;
+        end
+        read(ADDR_ADAPT_STATUS, status_before);
+        for (int k = 0; k < FFE_TAPS; k++) begin
+          read(ADDR_ACT_FFE_TAP + 16'(4 * k), data);
+          first[k] = sext8(data, 0);
+        end
+        run_words(4);
+        for (int k = 0; k < FFE_TAPS; k++) begin
+          read(ADDR_ACT_FFE_TAP + 16'(4 * k), data);
+          second[k] = sext8(data, 0);
+        end
+        read(ADDR_ADAPT_STATUS, status_after);
+        read(PHASE_ADDR, phase_after);
+        if (!phase_after[4] || status_after[15:0] - status_before[15:0] >= 8) continue;
+
+        done = 1'b1;
+        steady_checks++;
+        for (int k = 0; k < FFE_TAPS; k++)
         check(first[k] == second[k], $sformatf(
               "FFE tap %0d moved from %0d to %0d inside a hold", k, first[k], second[k]));
+      end
+      check(done, $sformatf("no steady FFE hold found within %0d cycles", HOLD_WATCHDOG));
+      write(ADDR_ADAPT_CTRL, ctrl_word(3, FRZ_DEFAULT));
     endtask
 
     task body();
@@ -1017,6 +1316,12 @@ package gbk_test_adapt_pkg;
         env.adc.gap_pct = $urandom_range(3) == 0 ? 20 : 2;
         env.adc.gap_max = 1 + $urandom_range(4);
 
+        // Steady-hold checks at fixed steps as well as drawn ones
+        if (step % 40 == 20) begin
+          check_hold_steady();
+          short_settings();
+        end
+
         if (choice < 15) begin
           // Commit of random groups next to an update
           post_set(case_set(3), 5'($urandom_range(1, 15)));
@@ -1029,15 +1334,17 @@ package gbk_test_adapt_pkg;
           write(ADDR_ADAPT_CTRL, ctrl_word(3, FRZ_DEFAULT));
         end else if (choice < 32) begin
           // EN clear for a while, sometimes next to an update
-          if ($urandom_range(1)) timed_write(ADDR_ADAPT_CTRL, ctrl_word(3, FRZ_DEFAULT) & ~CTRL_EN,
-                                             $urandom_range(4) - 2);
+          if ($urandom_range(1))
+            timed_write(ADDR_ADAPT_CTRL, ctrl_word(3, FRZ_DEFAULT) & ~CTRL_EN, $urandom_range(4
+                        ) - 2);
           else write(ADDR_ADAPT_CTRL, ctrl_word(3, FRZ_DEFAULT) & ~CTRL_EN);
           run_words($urandom_range(20));
           write(ADDR_ADAPT_CTRL, ctrl_word(3, FRZ_DEFAULT));
         end else if (choice < 40) begin
           // Restart of some loops, or the gear moved under them
-          if ($urandom_range(1)) post_write(ADDR_ADAPT_GEAR, 32'($urandom_range(15)) << 16 |
-                                            32'(2 + $urandom_range(6)), 4'($urandom), 0);
+          if ($urandom_range(1))
+            post_write(ADDR_ADAPT_GEAR, 32'($urandom_range(15)) << 16 | 32'(2 + $urandom_range(6)),
+                       4'($urandom), 0);
           else post_write(ADDR_ADAPT_GEAR, 32'($urandom_range(60)), 4'hF, 0);
         end else if (choice < 48) begin
           // Bursts and holds switched per loop, lengths rewritten
@@ -1074,72 +1381,153 @@ package gbk_test_adapt_pkg;
   endclass
 
   // ===========================================================================
-  // Locked CDR with FFE, DFE, level and alpha adaptation (MLSE on) at the
-  // reset gear, bursts and holds: windows of 20,000 cycles against 1/64 UI
-  // rms, and the lock never lost
+  // Locked CDR while the adaptation loops start phase by phase (FFE taps and
+  // levels, DFE tap, alpha with the MLSE on), through a soft reset and a
+  // forced loss of lock: windows of 20,000 cycles against 1/64 UI rms, from
+  // each phase start and from each relock
   // ===========================================================================
   class gbk_adapt_cdr_hold_test extends gbk_test_cdr_pkg::gbk_cdr_adapt_phase_test;
     localparam bit [31:0] ADAPT_RUN = 32'h0000_0641;
     localparam bit [31:0] ADAPT_STOP = 32'h0000_0640;
     localparam bit [31:0] MODE_MLSE = 32'h0000_0002;
     localparam bit [31:0] TRACKING_MASK = 32'h00F0_0000;
+    localparam int RELOCK_POLL = 32;
+
+    int     period;
+    int     lost;
+    int     polls;
+    longint cycles;
+    int     windows_run;
+    real    results     [$];
+    string  names       [$];
 
     function new(gbk_env env);
       super.new(env);
     endfunction
 
+    // One window from now, the optimum following the taps in force
+    task measure_window(string name);
+      longint slips_before = slips;
+      longint window_end = tick + WINDOW;
+      start_measure();
+      while (tick + period <= window_end) begin
+        bit [31:0] cdr;
+        wait_ticks(period);
+        follow_taps();
+        read(ADDR_CDR_STATUS, cdr);
+        polls++;
+        if (!cdr[gbk_test_cdr_pkg::CDR_LOCKED_BIT]) lost++;
+      end
+      if (tick < window_end) wait_ticks(int'(window_end - tick));
+      cycles += measured;
+      windows_run++;
+      results.push_back(stop_measure(name, gbk_test_cdr_pkg::RMS_LIMIT));
+      names.push_back(name);
+      env.log.checks++;
+      if (slips != slips_before)
+        env.log.error($sformatf("%s: %0d slips", name, slips - slips_before));
+    endtask
+
+    // Relock after the loop restarted from its acquisition state, judged by
+    // the channel phase and by CDR_STATUS.LOCKED, within the lock budget
+    task relock(string what, output bit locked);
+      longint start = tick;
+      longint design_lock = -1;
+      slot_valid   = 1'b0;
+      anchor_valid = 1'b0;
+      inside_since = -1;
+      lock_tick    = -1;
+      acquiring    = 1'b1;
+      while ((lock_tick < 0 || design_lock < 0) &&
+             tick < start + gbk_test_cdr_pkg::LOCK_BUDGET + gbk_test_cdr_pkg::LOCK_HOLD) begin
+        bit [31:0] status;
+        read(ADDR_CDR_STATUS, status);
+        if (status[gbk_test_cdr_pkg::CDR_LOCKED_BIT] && design_lock < 0) design_lock = tick;
+        wait_ticks(RELOCK_POLL);
+      end
+      acquiring = 1'b0;
+      locked    = lock_tick >= 0 && design_lock >= 0;
+      env.log.checks++;
+      if (!locked)
+        env.log.error($sformatf(
+                      "%s: no relock within %0d cycles (phase %0d, status %0d)",
+                      what,
+                      gbk_test_cdr_pkg::LOCK_BUDGET,
+                      lock_tick < 0 ? -1 : lock_tick - start,
+                      design_lock < 0 ? -1 : design_lock - start
+                      ));
+      else
+        $display(
+            "adapt: %s: relocked after %0d cycles, status after %0d",
+            what,
+            lock_tick - start,
+            design_lock - start
+        );
+    endtask
+
     task body();
-      real    points [3] = '{0.0, 300.0, -300.0};
-      int     windows;
-      int     lost;
-      longint cycles;
-      bit     mlse = cfg.has_mlse;
-      int     period;
-      if (!$value$plusargs("WINDOWS=%d", windows)) windows = 4;
+      real points[$] = '{0.0, 300.0, -300.0};
+      real only;
+      int windows;
+      bit mlse = cfg.has_mlse;
+      if (!$value$plusargs("WINDOWS=%d", windows)) windows = 1;
+      if ($value$plusargs("PPM=%f", only)) points = '{only};
       // The acquisition gear moves the taps faster than the CDR tests assume,
       // so the optimum is found again four times as often
       if (!$value$plusargs("TAP_PERIOD=%d", period)) period = TAP_PERIOD / 4;
       setup_channel();
 
       foreach (points[i]) begin
-        bit          locked;
-        bit   [31:0] status, phase, value;
-        string       what = $sformatf("%.0f ppm", points[i]);
+        bit locked;
+        bit [31:0] status, phase, value;
+        int    code;
+        string what = $sformatf("%.0f ppm", points[i]);
 
         if (!load_case(cfg.case_file)) return;
         find_optimum();
         lock_for_test(points[i], 1'b1, what, locked);
         if (!locked) continue;
         wait_ticks(gbk_test_cdr_pkg::SETTLE);
+        if ($value$plusargs("ADAPT_STEP=%h", value)) write(ADDR_ADAPT_STEP, value);
+        if ($value$plusargs("ADAPT_GEAR=%d", value)) write(ADDR_ADAPT_GEAR, value);
 
-        // MLSE on, then adaptation with the reset freeze bits, gear, bursts and holds
+        // Phase starts in the order of bring-up, reset freeze bits, gear,
+        // bursts and holds
+        write(ADDR_ADAPT_CTRL, ADAPT_RUN | FRZ_DFE | FRZ_ALPHA);
+        measure_window($sformatf("FFE and level start at %s", what));
+        write(ADDR_ADAPT_CTRL, ADAPT_RUN | FRZ_ALPHA);
+        measure_window($sformatf("DFE start at %s", what));
         if (mlse) begin
           write(ADDR_MODE, MODE_MLSE);
           write(ADDR_COMMIT, 32'(1 << GROUP_MODE));
         end
-        if ($value$plusargs("ADAPT_STEP=%h", value)) write(ADDR_ADAPT_STEP, value);
-        if ($value$plusargs("ADAPT_GEAR=%d", value)) write(ADDR_ADAPT_GEAR, value);
         write(ADDR_ADAPT_CTRL, ADAPT_RUN);
+        measure_window($sformatf("alpha and MLSE start at %s", what));
+        for (int w = 0; w < windows; w++)
+        measure_window($sformatf("tracking window %0d at %s", w, what));
 
-        for (int w = 0; w < windows; w++) begin
-          longint slips_before = slips;
-          longint window_end = tick + WINDOW;
-          string  name = $sformatf("window %0d at %s", w, what);
-          start_measure();
-          while (tick + period <= window_end) begin
-            bit [31:0] cdr;
-            wait_ticks(period);
-            follow_taps();
-            read(ADDR_CDR_STATUS, cdr);
-            if (!cdr[gbk_test_cdr_pkg::CDR_LOCKED_BIT]) lost++;
-          end
-          if (tick < window_end) wait_ticks(int'(window_end - tick));
-          cycles += measured;
-          void'(stop_measure(name, gbk_test_cdr_pkg::RMS_LIMIT));
-          env.log.checks++;
-          if (slips != slips_before)
-            env.log.error($sformatf("%s: %0d slips", name, slips - slips_before));
-        end
+        // Soft reset: the loops restart in acquisition and the CDR
+        // reacquires from the phase register it kept
+        write(ADDR_CTRL, 32'h1);
+        slot_valid = 1'b0;
+        env.wait_cycles(cfg.latency + $urandom_range(16));
+        write(ADDR_CTRL, 32'h0, 4'hF, 0);
+        relock($sformatf("soft reset at %s", what), locked);
+        if (locked) measure_window($sformatf("relock after soft reset at %s", what));
+
+        // Loss of lock forced by half a UI written to PI_CODE with the loop
+        // disabled for a few cycles
+        env.apb.wait_all();
+        clamp_check = 1'b0;
+        slot_valid  = 1'b0;
+        set_enable(1'b0);
+        code = code_ring[tick%gbk_test_cdr_pkg::CODE_RING];
+        write(ADDR_PI_CODE, 32'((code + 64) & 127), 4'hF, 0);
+        set_enable(1'b1);
+        wait_ticks(2);
+        clamp_check = 1'b1;
+        relock($sformatf("loss of lock at %s", what), locked);
+        if (locked) measure_window($sformatf("relock after loss of lock at %s", what));
 
         read(ADDR_ADAPT_STATUS, status);
         read(PHASE_ADDR, phase);
@@ -1155,12 +1543,21 @@ package gbk_test_adapt_pkg;
         end
       end
 
-      env.log.checks++;
-      if (lost != 0) env.log.error($sformatf("CDR_STATUS.LOCKED read 0 in %0d polls", lost));
-      env.log.checks++;
-      if (cycles < longint'(windows) * 3 * (WINDOW - 2 * period))
+      foreach (results[i])
+        $display(
+            "adapt: %s: rms phase error %.5f UI (1/%.1f UI)", names[i], results[i], 1.0 / results[i]
+        );
+      env.log.checks += 3;
+      if (lost != 0)
+        env.log.error($sformatf("CDR_STATUS.LOCKED read 0 in %0d of %0d polls", lost, polls));
+      if (windows_run != points.size() * (5 + windows))
+        env.log.error(
+            $sformatf(
+            "%0d windows measured, %0d planned", windows_run, points.size() * (5 + windows)));
+      if (cycles < longint'(windows_run) * (WINDOW - 2 * period))
         env.log.error($sformatf("only %0d locked cycles measured with adaptation on", cycles));
-      $display("adapt: %0d locked cycles measured with adaptation on", cycles);
+      $display("adapt: %0d windows, %0d locked cycles measured with adaptation on", windows_run,
+               cycles);
       report_symbols();
     endtask
   endclass
@@ -1169,17 +1566,19 @@ package gbk_test_adapt_pkg;
   // Test by name
   // ===========================================================================
   function automatic gbk_test create_test(string name, gbk_env env);
-    gbk_adapt_channel_test    channel;
-    gbk_adapt_commit_test     commit;
-    gbk_adapt_long_run_test   long_run;
-    gbk_adapt_freeze_test     freeze;
-    gbk_adapt_saturate_test   saturate;
-    gbk_adapt_reset_soft_test reset_soft;
-    gbk_adapt_reset_hard_test reset_hard;
-    gbk_adapt_random_test     random;
-    gbk_adapt_holds_test      holds;
-    gbk_adapt_saturate_all_test saturate_all;
-    gbk_adapt_cdr_hold_test   cdr_hold;
+    gbk_adapt_channel_test        channel;
+    gbk_adapt_commit_test         commit;
+    gbk_adapt_commit_offsets_test commit_offsets;
+    gbk_adapt_cdr_unlocked_test   cdr_unlocked;
+    gbk_adapt_long_run_test       long_run;
+    gbk_adapt_freeze_test         freeze;
+    gbk_adapt_saturate_test       saturate;
+    gbk_adapt_reset_soft_test     reset_soft;
+    gbk_adapt_reset_hard_test     reset_hard;
+    gbk_adapt_random_test         random;
+    gbk_adapt_holds_test          holds;
+    gbk_adapt_saturate_all_test   saturate_all;
+    gbk_adapt_cdr_hold_test       cdr_hold;
     case (name)
       "adapt_channel": begin
         channel = new(env);
@@ -1188,6 +1587,14 @@ package gbk_test_adapt_pkg;
       "adapt_commit": begin
         commit = new(env);
         return commit;
+      end
+      "adapt_commit_offsets": begin
+        commit_offsets = new(env);
+        return commit_offsets;
+      end
+      "adapt_cdr_unlocked": begin
+        cdr_unlocked = new(env);
+        return cdr_unlocked;
       end
       "adapt_long_run": begin
         long_run = new(env);
