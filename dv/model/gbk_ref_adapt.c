@@ -4,6 +4,7 @@
 
 #include "gbk_ref_adapt.h"
 #include "gbk_ref.h"
+#include "gbk_ref_cdr.h"
 #include "gbk_ref_int.h"
 
 #include <stdint.h>
@@ -90,16 +91,23 @@ typedef struct {
   int updates;
   int limit;
 
-  // Update of this edge
-  int pending;
-  int counted;
-  int write[COEFS];
-  int value[COEFS];
-  int new_fraction[COEFS];
-  int limit_event;
-  int applies[LOOPS];
-  int counts[LOOPS];
-  int frozen_now[COEFS];
+  // Update formed at the edge of cycle U, and its write at the edge of U+1
+  int      pending;
+  int      counted;
+  int      write[COEFS];
+  int      value[COEFS];
+  int      new_fraction[COEFS];
+  int      limit_hit[COEFS];
+  int      limit_event;
+  int      applies[LOOPS];
+  int      counts[LOOPS];
+  int      frozen_now[COEFS];
+  int      write_pending;
+  uint64_t write_cycle;
+  int      write_stale;
+  int      write_stopped[LOOPS];
+  int      write_unlocked;
+  int      writing;
 
   // Gear and settle state of each loop (K, w, window sums, SETTLED), and
   // the loop states of the current cycle
@@ -212,12 +220,18 @@ static void track_restart(int loop, int phase) {
     if (loop_of(i) == loop) ad.burst_sum[i] = 0;
 }
 
+// CDR_CTRL.EN clear or LOCKED set in the cycle now ending
+static int lock_qualified(void) {
+  return !(gbk_m.r.cdr_ctrl & CDR_EN) || gbk_cdr_locked_cycle();
+}
+
 static void engine_reset(void) {
-  ad.in_flight = 0;
-  ad.have_last = 0;
-  ad.have_sums = 0;
-  ad.pending   = 0;
-  ad.updates   = 0;
+  ad.in_flight     = 0;
+  ad.have_last     = 0;
+  ad.have_sums     = 0;
+  ad.pending       = 0;
+  ad.write_pending = 0;
+  ad.updates       = 0;
   for (int i = 0; i < COEFS; i++) ad.fraction[i] = FRACTION_RESET;
   for (int l = 0; l < LOOPS; l++) {
     track_restart(l, PHASE_OFF);
@@ -288,8 +302,11 @@ static void compute_update(void) {
   for (int l = 0; l < LOOPS; l++) ad.applies[l] = ad.counts[l] = 0;
   if (ad.transitions < (int)(ad.floor & 0xFF)) return;
 
-  ad.pending = 1;
-  ad.counted = 1;
+  ad.pending       = 1;
+  ad.counted       = 1;
+  ad.write_pending = 1;
+  ad.write_cycle   = ad.update + 1;
+  ad.write_stale   = ad.stale;
   for (int l = 0; l < LOOPS; l++) {
     ad.counts[l]  = ad.running_u2[l];
     ad.applies[l] = ad.counts[l] && !(ad.stale & loop_group(l));
@@ -299,12 +316,13 @@ static void compute_update(void) {
     int     l = loop_of(i);
     int64_t v, w;
     ad.write[i]      = 0;
+    ad.limit_hit[i]  = 0;
     ad.frozen_now[i] = frozen(i);
     if (frozen(i) || (ad.stale & group_of(i))) continue;
     if (ad.phase[l] == PHASE_HOLD && ad.applies[l] && ((ad.holds >> l) & 1)) continue;
     v = 256 * (int64_t)c + ad.fraction[i];
     w = v + (int64_t)ad.sum[i] * ((int64_t)1 << step_of(i));
-    if (w < V_MIN || w > V_MAX) ad.limit_event = 1;
+    ad.limit_hit[i] = w < V_MIN || w > V_MAX;
     if (w < V_MIN) w = V_MIN;
     if (w > V_MAX) w = V_MAX;
     ad.write[i]        = 1;
@@ -357,6 +375,10 @@ static void loops_update(int merging) {
       if (ad.phase[l] != PHASE_OFF) track_restart(l, PHASE_BURST);
       continue;
     }
+    if (ad.writing && ad.write_unlocked) {
+      if (ad.phase[l] != PHASE_OFF) track_restart(l, PHASE_BURST);
+      continue;
+    }
     if (!update || !ad.applies[l]) continue;
     if (!((ad.holds >> l) & 1)) {
       track_restart(l, PHASE_OFF);
@@ -395,11 +417,13 @@ void gbk_adapt_clock(int hard, int soft) {
   const regs_t *r = &gbk_m.r;
   uint64_t      c = gbk_m.cycle;
   int           enabled = (r->adapt_ctrl & CTRL_EN) != 0;
+  int           qualified = lock_qualified();
   int           ended = 0;
 
   ad.pending     = 0;
   ad.counted     = 0;
   ad.limit_event = 0;
+  ad.writing     = 0;
 
   // Loop states of this cycle, before its APB write
   ad.acq_updates  = (int)(r->adapt_gear & 0xFFFF);
@@ -421,10 +445,21 @@ void gbk_adapt_clock(int hard, int soft) {
     return;
   }
 
+  // Write cycle U+1 of the update formed at the last edge: each loop that
+  // is stopped now drops its part, and an unlocked CDR drops all of it
+  if (ad.write_pending && c == ad.write_cycle) {
+    ad.write_pending  = 0;
+    ad.writing        = 1;
+    ad.write_unlocked = !qualified;
+    for (int l = 0; l < LOOPS; l++) ad.write_stopped[l] = !loop_running(l, r->adapt_ctrl);
+    if (!qualified) ad.count[7]++;
+  }
+
   if (ad.in_flight) {
-    if (!enabled) {
+    if (!enabled || !qualified) {
       ad.in_flight = 0;
       ad.count[1]++;
+      if (!qualified) ad.count[7]++;
     } else {
       if (c + 2 == ad.update) {
         ad.ctrl     = r->adapt_ctrl;
@@ -449,7 +484,7 @@ void gbk_adapt_clock(int hard, int soft) {
   }
 
   // Capture of the word offered three cycles ago
-  if (enabled && !ad.in_flight && !ended && c >= 3) {
+  if (enabled && qualified && !ad.in_flight && !ended && c >= 3) {
     int            spacing = 1 << ((r->adapt_ctrl >> 4) & 15);
     const word_t  *w = &gbk_m.ring[(c - 3) % RING];
     int            word_ok = w->present && w->cycle == c - 3 && w->alive;
@@ -476,14 +511,21 @@ int gbk_adapt_commit(int commit, int merging) {
   if (ad.in_flight && c + 1 <= ad.update) ad.stale |= commit;
 
   loops_update(merging);
-  if (ad.pending) {
+  if (ad.writing) {
+    int stale = ad.write_stale | merging;
     for (int i = 0; i < COEFS; i++) {
       int *coef;
-      if (!ad.write[i] || (merging & group_of(i))) continue;
+      if (!ad.write[i]) continue;
+      if (ad.write_unlocked || ad.write_stopped[loop_of(i)]) continue;
+      if (stale & group_of(i)) {
+        ad.count[8]++;
+        continue;
+      }
       coef = active_coef(active, i);
       if (*coef != ad.value[i]) named |= group_of(i);
-      *coef            = ad.value[i];
-      ad.fraction[i]   = ad.new_fraction[i];
+      *coef          = ad.value[i];
+      ad.fraction[i] = ad.new_fraction[i];
+      if (ad.limit_hit[i]) ad.limit_event = 1;
     }
     if (ad.limit_event) {
       ad.limit = 1;
@@ -529,7 +571,7 @@ void gbk_adapt_status_clear(uint32_t bits) {
 }
 
 uint32_t gbk_adapt_irq_events(void) {
-  return ad.pending && ad.limit_event ? IRQ_ADAPT_SAT : 0;
+  return ad.writing && ad.limit_event ? IRQ_ADAPT_SAT : 0;
 }
 
 // -----------------------------------------------------------------------------

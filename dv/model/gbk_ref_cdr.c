@@ -63,6 +63,7 @@ typedef struct {
   term_t   term;
 
   int      locked;
+  int      locked_cycle;
   int      settled;
   int      slew_left;
   int      slew_down;
@@ -425,6 +426,8 @@ void gbk_cdr_clock(int hard, int soft) {
   stage_t word = cdr.total;
   term_t term;
 
+  cdr.locked_cycle = cdr.locked;
+
   // Sticky events seen one cycle later
   cdr.irq_events = 0;
   cdr.raised = (cdr.sat_pending ? STATUS_SAT : 0) | (cdr.slip_pending ? STATUS_SLIP : 0) |
@@ -461,6 +464,10 @@ int gbk_cdr_pi_code(void) {
 
 int gbk_cdr_locked(void) {
   return cdr.locked;
+}
+
+int gbk_cdr_locked_cycle(void) {
+  return cdr.locked_cycle;
 }
 
 uint32_t gbk_cdr_read(unsigned addr) {

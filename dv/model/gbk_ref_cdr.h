@@ -31,6 +31,10 @@ int gbk_cdr_pi_code(void);
 // CDR_STATUS.LOCKED, also STATUS.3
 int gbk_cdr_locked(void);
 
+// LOCKED as it was in the cycle whose edge gbk_cdr_clock just took, for the
+// units clocked after the CDR
+int gbk_cdr_locked_cycle(void);
+
 // Read value of PI_CODE, CDR_PHASE, CDR_FREQ or CDR_STATUS; 0 for other
 // addresses
 uint32_t gbk_cdr_read(unsigned addr);
