@@ -95,7 +95,8 @@ package gbk_test_adapt_pkg;
     real    error_sum;
     longint snr_symbols;
 
-    // Commit timing against the update in flight
+    // Commit timing against the update in flight: merging in the write
+    // cycle U+1, and merging between the captured word and the write
     int     commit_same;
     int     commit_inside;
     int     commit_outside;
@@ -260,7 +261,7 @@ package gbk_test_adapt_pkg;
       wait_in_flight();
       update = longint'(gbk_ref_adapt_update_cycle());
       word   = update - cfg.latency - 3 - cfg.symbols / 16;
-      target = update - 1 + offset;
+      target = update + offset;
       while (env.cycle < target - 2) @(negedge env.lane.clk);
       item[0] = env.apb.post(1'b1, ADDR_COMMIT, 32'(first), 4'hF, 0);
       if (second != 0) item[1] = env.apb.post(1'b1, ADDR_COMMIT, 32'(second), 4'hF, 0);
@@ -269,8 +270,8 @@ package gbk_test_adapt_pkg;
         longint done;
         if (item[i] == null) continue;
         done = item[i].done_cycle;
-        if (done == update - 1) commit_same++;
-        else if (done >= word - 1 && done < update - 1) commit_inside++;
+        if (done == update) commit_same++;
+        else if (done >= word - 1 && done < update) commit_inside++;
         else commit_outside++;
       end
     endtask
@@ -393,7 +394,7 @@ package gbk_test_adapt_pkg;
             post_read(ADDR_SET_ID, 0);
           end
           3: begin
-            // Same group as the update, in its cycle
+            // Same groups as the update, merging in its write cycle
             post_set(set, 5'h0F);
             env.apb.wait_all();
             timed_commits(5'h0F, 0, 0);
@@ -410,9 +411,10 @@ package gbk_test_adapt_pkg;
                         ) - 4);
           end
           6: begin
-            // Freeze bits changed around cycle U-2
+            // Freeze bits changed around cycle U-2, where the table reads them,
+            // and the write cycle U+1, where a loop's own bit drops its write
             timed_write(ADDR_ADAPT_CTRL, ctrl_word(4, 32'($urandom_range(63)) << 8), $urandom_range(
-                        3) - 4);
+                        5) - 4);
             run_words(5 + $urandom_range(20));
             write(ADDR_ADAPT_CTRL, ctrl_word(4, FRZ_DEFAULT));
           end
@@ -435,7 +437,7 @@ package gbk_test_adapt_pkg;
           commit_same, commit_inside, commit_outside);
       $display("adapt: model %0d captures and %0d updates", gbk_ref_adapt_count(COUNT_CAPTURES),
                gbk_ref_adapt_count(COUNT_UPDATES));
-      check(commit_same >= 4, "fewer than four commits met an update in its cycle");
+      check(commit_same >= 4, "fewer than four commits met an update in its write cycle");
       check(commit_inside >= 4, "fewer than four commits fell between a capture and its update");
       check(gbk_ref_adapt_count(COUNT_UPDATES) > 0, "no update was applied");
     endtask
@@ -446,7 +448,7 @@ package gbk_test_adapt_pkg;
   // ===========================================================================
   class gbk_adapt_commit_offsets_test extends gbk_adapt_test;
     localparam int EARLY = 3;
-    localparam int LATE = 3;
+    localparam int LATE = 4;
     localparam int REPEATS = 3;
     localparam int N_LOG2 = 7;
     localparam int ROUND_WATCHDOG = 20;
@@ -463,7 +465,8 @@ package gbk_test_adapt_pkg;
     // Commit completing at offset from the next capture, which comes 2^N_LOG2
     // cycles after the capture in flight because no word is a bubble.
     // Returns the offset seen from the model's capture cycle.
-    task commit_at(int offset, bit [4:0] groups, output int seen, output longint update);
+    task commit_at(int offset, bit [4:0] groups, output int seen, output longint update,
+                   output longint done);
       longint      next;
       longint      capture;
       gbk_apb_item item;
@@ -476,6 +479,7 @@ package gbk_test_adapt_pkg;
       capture = longint'(gbk_ref_adapt_capture_cycle());
       update  = longint'(gbk_ref_adapt_update_cycle());
       seen    = int'(item.done_cycle - capture);
+      done    = item.done_cycle;
     endtask
 
     task body();
@@ -501,21 +505,23 @@ package gbk_test_adapt_pkg;
           int                tries;
           int                seen;
           longint            update;
+          longint            done;
           gbk_coef_set       set = case_set(3);
           bit          [4:0] groups = 5'($urandom_range(1, 15)) | 5'(1 << GROUP_DFE);
           do begin
             post_set(set, groups);
             env.apb.wait_all();
-            commit_at(offset, groups, seen, update);
+            commit_at(offset, groups, seen, update, done);
             if (seen >= -EARLY && seen <= last) hits[seen+EARLY]++;
             tries++;
             rounds++;
           end while (seen != offset && tries < ROUND_WATCHDOG);
 
-          // Past the update cycle, the DFE tap is the committed one whenever
-          // the commit completed at or after the capture: either the update
-          // was dropped, or the commit came after it
-          while (env.cycle <= update + 1) @(negedge env.lane.clk);
+          // Once the write and the commit have both reached the active set,
+          // the DFE tap is the committed one whenever the commit completed at
+          // or after the capture: either the write was dropped, or the commit
+          // came after it
+          while (env.cycle <= update + 1 || env.cycle <= done + 1) @(negedge env.lane.clk);
           read(ADDR_ACT_DFE_TAP, data);
           if (seen >= 0) begin
             held_checks++;
