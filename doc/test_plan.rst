@@ -895,6 +895,14 @@ gbk_tb_cdr_adapt_phase_hold     S=16                    Locked at 0, +300 and -3
                                                         must stay below 1/64 UI against the optimum
                                                         of the taps in force, with no slip, and
                                                         ADAPT_STATUS.UPDATES nonzero
+gbk_tb_cdr_lock_hold_p300_s128  S=128                   make cdr-lock-hold (outside make ci): locked
+                                                        at +300 ppm from a hard reset with the case's
+                                                        noise and jitter, then 200,000 cycles from
+                                                        the lock with CDR_STATUS read every 256
+                                                        cycles. Every read must show LOCKED set, with
+                                                        no slip and the rms phase error of the whole
+                                                        run below 1/64 UI
+gbk_tb_cdr_lock_hold_m300_s128  S=128                   As above at -300 ppm
 ==============================  ======================  ============================================
 
 The plusargs of these tests are listed below.
@@ -913,6 +921,7 @@ Plusarg                 Default      Meaning
                                      run with adaptation
 +CHAN_SEED=<n>          seed         Seed of the first channel restart
 +CDR_TRACE_FROM/TO      off          Prints the code and the phase error every cycle
++PPM=<ppm>              both ends    Frequency offset of the lock-hold run
 ======================  ===========  ===================================================
 
 The design review rows that these tests cover are listed below. The timing
@@ -1018,121 +1027,169 @@ The adaptation tests run the channel model with the 20 dB pulse and the PI
 code of the channel test, without calibration, except where the table below
 says otherwise. The reference model carries the adaptation engine of the
 interface datasheet, section 12: the capture rule, the block sums, the update
-with its hidden fractions, the commit window, SET_ID and ADAPT_STATUS. The
+with its hidden fractions, its write one cycle after it is formed, the
+commit window, the drops in the write cycle, the CDR lock qualifier, SET_ID
+and ADAPT_STATUS. The
 symbol check of section 1.3 therefore compares the design's adapted
 coefficients with the model's on every word, and the scoreboard compares
 every read of the ACT registers, SET_ID, ADAPT_STATUS and IRQ_STATUS, and
 ``o_irq`` in every cycle. Each test also checks its own property from
 register reads, without the model. The tests are listed below.
 
-===========================  ==================  ================================================  ======
-Test                         Build               Content                                           Review
-===========================  ==================  ================================================  ======
-gbk_tb_adapt_chan_s16        S=16                Adaptation from a pass-through set (unit main
-                                                 tap, no DFE tap, reset levels) with the default
-                                                 freeze bits over 20,000 words. UPDATES must
-                                                 advance, and the slicer SNR must gain at least 6
-                                                 dB on the pass-through set
-gbk_tb_adapt_chan_s128       S=128               As above, 4,000 words
-gbk_tb_adapt_mlse_s16        S=16                1 + 0.5 D channel at 1.0 LSB rms of noise with
-                                                 MODE.MLSE_EN set and alpha starting at 16, so
-                                                 that the word's error is the MLSE error and
-                                                 alpha adapts
-gbk_tb_adapt_commit_s16      S=16                Single and back-to-back commits of random         2
-                                                 partial masks placed from nine cycles before to
-                                                 one after the update cycle, commits of the
-                                                 adapted groups in the cycle before the update,
-                                                 shadow writes in traffic, ADAPT_CTRL.EN cleared
-                                                 around the update cycle, ADAPT_STEP, the freeze
-                                                 bits and ADAPT_FLOOR changed around cycle U-2,
-                                                 N_LOG2 from 3 to 6 and valid gaps. At least four
-                                                 commits must complete in cycle U-1 and four
-                                                 between a capture and its update
-gbk_tb_adapt_long_run_s16    S=16                Eight runs of one level of 400 words each (ADC    5
-                                                 codes 2, 26, 38 and 61, with one code of dither)
-                                                 during adaptation with ADAPT_FLOOR at 4. Every
-                                                 coefficient, SET_ID and UPDATES read the same
-                                                 before and after the run, at least ten captures
-                                                 fall inside it, and UPDATES advances again when
-                                                 the data return
-gbk_tb_adapt_freeze_s16      S=16                Each freeze bit alone (FRZ_FFE, FRZ_MAIN,         12
-                                                 FRZ_PRE1 with the CDR off and on, FRZ_DFE,
-                                                 FRZ_ALPHA, FRZ_LEVELS) and none. A frozen
-                                                 coefficient never changes over ten reads of the
-                                                 active set, and every loop with a free
-                                                 coefficient changes
-gbk_tb_adapt_freeze_nomlse   S=16, HAS_MLSE=0    As above without the CDR phase. Alpha never
-                                                 adapts in this build
-gbk_tb_adapt_saturate_s16    S=16                Channel of 3 LSB amplitude with FRZ_LEVELS, so
-                                                 the main tap is driven past its range. It
-                                                 reaches 127 and stays near it, LIMIT and
-                                                 IRQ_STATUS.ADAPT_SAT read 1, and both are set
-                                                 again after a clear. LIMIT is read through a
-                                                 soft reset. The same with the main tap inverted,
-                                                 to -128. Then 24 approaches from 127 with the
-                                                 fraction at 128 and a step of one fraction LSB,
-                                                 so that an update can land exactly on the end of
-                                                 the range
-gbk_tb_adapt_sat_all_s16     S=16                Uniform random codes and steps of 2^15 in both
-                                                 gears, with holds of one update. Each of 150
-                                                 rounds commits a set spread 20 codes around the
-                                                 case and lets two updates run. Every coefficient
-                                                 (alpha only with the MLSE) must read -128 and
-                                                 127 in some round, LIMIT must be set in more
-                                                 than half of the rounds, and
-                                                 IRQ_STATUS.ADAPT_SAT at the end
-gbk_tb_adapt_reset_soft_s16  S=16                Soft reset at a random point of a capture in
-                                                 flight, with a commit during it in every second
-                                                 round. TRIM, RES and PI_CODE read their written
-                                                 values, UPDATES reads 0, an access in the first
-                                                 cycle after the release, UPDATES advances again
-gbk_tb_adapt_reset_hard_s16  S=16                Hard reset of 1 to 5 cycles at a random point of
-                                                 a capture in flight, with a read or an
-                                                 ADAPT_CTRL write in the first cycle after it.
-                                                 ADAPT_CTRL, ADAPT_STEP, ADAPT_FLOOR,
-                                                 ADAPT_STATUS, SET_ID, the active set,
-                                                 ADAPT_TRACK, ADAPT_GEAR, ADAPT_SETTLE,
-                                                 ADAPT_HOLDS, ADAPT_BURST, ADAPT_HOLD and
-                                                 ADAPT_PHASE read their reset values
-gbk_tb_adapt_random_s16_1    S=16                Steps of 5 to 35 words mixing writes of the       2
-                                                 adaptation registers with random data and
-                                                 strobes, random freeze bits and N_LOG2, sets
-                                                 near the case with random masks and double
-                                                 commits, soft resets with a commit inside, hard
-                                                 resets, readback, valid gaps and uniform random
-                                                 codes in place of the channel
-gbk_tb_adapt_random_s16_2    S=16, HAS_MLSE=0    As above, seed 412
-gbk_tb_adapt_holds_s16       S=16                Bursts of 1 to 8 updates and holds of 1 to 16     19
-                                                 after a gear of 2 to 7 updates, with random
-                                                 tracking steps. Commits of random groups next to
-                                                 an update, whole-loop and single-tap freezes, EN
-                                                 cleared next to an update, RESTART and
-                                                 ACQ_UPDATES writes, ADAPT_HOLDS, ADAPT_BURST and
-                                                 ADAPT_HOLD rewritten inside bursts and holds,
-                                                 soft resets and valid gaps. Inside one hold of
-                                                 256 updates, two reads of the FFE taps fewer
-                                                 than eight updates apart must agree. At least
-                                                 one burst must end in a hold
-gbk_tb_adapt_holds_s128      S=128               As above, 4,000 words                             19
-gbk_tb_adapt_cdr_hold_s16    S=16                CDR locked at 0, +300 and -300 ppm from a hard    12
-                                                 reset with the case taps, then MODE.MLSE_EN set
-                                                 and adaptation of the FFE taps (main and P-1
-                                                 frozen), the DFE tap, the levels and alpha at
-                                                 the reset gear, bursts and holds, for four
-                                                 windows of 20,000 cycles at each point. Every
-                                                 window must stay below 1/64 UI rms against the
-                                                 optimum of the taps in force (read back every
-                                                 1,000 cycles), with no slip, CDR_STATUS.LOCKED
-                                                 read 1 at every poll and some loop in tracking
-                                                 at the end
-gbk_tb_adapt_cdr_hold_s128   S=128               As above with one window at each point. The       12
-                                                 four-window runs at both widths are ``make
-                                                 adapt-cdr-hold``
-===========================  ==================  ================================================  ======
+================================  ==================  ================================================  ======
+Test                              Build               Content                                           Review
+================================  ==================  ================================================  ======
+gbk_tb_adapt_chan_s16             S=16                Adaptation from a pass-through set (unit main
+                                                      tap, no DFE tap, reset levels) with the default
+                                                      freeze bits over 20,000 words. UPDATES must
+                                                      advance, and the slicer SNR must gain at least 6
+                                                      dB on the pass-through set
+gbk_tb_adapt_chan_s128            S=128               As above, 4,000 words
+gbk_tb_adapt_mlse_s16             S=16                1 + 0.5 D channel at 1.0 LSB rms of noise with
+                                                      MODE.MLSE_EN set and alpha starting at 16, so
+                                                      that the word's error is the MLSE error and
+                                                      alpha adapts
+gbk_tb_adapt_commit_s16           S=16                Single and back-to-back commits of random         2
+                                                      partial masks completing from eight cycles
+                                                      before to two after the update cycle U, commits
+                                                      of the adapted groups completing in cycle U, so
+                                                      that they merge in the write cycle, shadow
+                                                      writes in traffic, ADAPT_CTRL.EN cleared around
+                                                      the update cycle, ADAPT_STEP and ADAPT_FLOOR
+                                                      changed around cycle U-2 and the freeze bits
+                                                      from U-3 to U+1, N_LOG2 from 3 to 6 and valid
+                                                      gaps. At least four commits must complete in
+                                                      cycle U and four between a capture and its
+                                                      update
+gbk_tb_adapt_commit_offsets_s16   S=16                Commits of the DFE group and random other         26
+                                                      adapted groups completing at every offset from
+                                                      three cycles before a capture to four after its
+                                                      update cycle, three times each, with captures
+                                                      128 cycles apart and no bubbles. The offset of
+                                                      each commit is taken from the capture cycle, and
+                                                      every offset must be hit three times. Once the
+                                                      write cycle and the commit have passed,
+                                                      ACT_DFE_TAP must read the committed value for
+                                                      every commit that completed at or after the
+                                                      capture, and the whole active set is read
+                                                      against the model after every commit
+gbk_tb_adapt_commit_offsets_s128  S=128               As above at the product width                     26
+gbk_tb_adapt_cdr_unlocked_s16     S=16                Adaptation with the CDR disabled, then enabled    27
+                                                      with a lock limit of zero and the frequency
+                                                      detector off, so that LOCKED never sets while
+                                                      the phase stays near the optimum for 60,000
+                                                      cycles. Every poll must read LOCKED clear, no
+                                                      coefficient and no SET_ID may move, and the
+                                                      model must drop at least ten updates for the
+                                                      lock. Then the reset limits, lock and adaptation
+                                                      again, a loss of lock forced by half a UI
+                                                      written to PI_CODE with the loop disabled for a
+                                                      few cycles, the active set read against the
+                                                      model through the relock, and adaptation with
+                                                      the CDR disabled again. In each phase with the
+                                                      CDR disabled or locked, UPDATES must advance and
+                                                      some coefficient must move
+gbk_tb_adapt_long_run_s16         S=16                Eight runs of one level of 400 words each (ADC    5
+                                                      codes 2, 26, 38 and 61, with one code of dither)
+                                                      during adaptation with ADAPT_FLOOR at 4. Every
+                                                      coefficient, SET_ID and UPDATES read the same
+                                                      before and after the run, at least ten captures
+                                                      fall inside it, and UPDATES advances again when
+                                                      the data return
+gbk_tb_adapt_freeze_s16           S=16                Each freeze bit alone (FRZ_FFE, FRZ_MAIN,         12
+                                                      FRZ_PRE1 with the CDR off and on, FRZ_DFE,
+                                                      FRZ_ALPHA, FRZ_LEVELS) and none, alpha at a step
+                                                      of 2^6. A frozen coefficient never changes over
+                                                      at least ten reads of the active set 40 words
+                                                      apart, and every loop with a free coefficient
+                                                      changes. A phase runs on until every free loop
+                                                      has moved, and fails after 200,000 cycles. The
+                                                      phase with the CDR on starts once LOCKED reads
+                                                      1, within 20,000 cycles
+gbk_tb_adapt_freeze_nomlse        S=16, HAS_MLSE=0    As above without the CDR phase. Alpha never
+                                                      adapts in this build
+gbk_tb_adapt_saturate_s16         S=16                Channel of 3 LSB amplitude with FRZ_LEVELS, so
+                                                      the main tap is driven past its range. It
+                                                      reaches 127 and stays near it, LIMIT and
+                                                      IRQ_STATUS.ADAPT_SAT read 1, and both are set
+                                                      again after a clear. LIMIT is read through a
+                                                      soft reset. The same with the main tap inverted,
+                                                      to -128. Then 24 approaches from 127 with the
+                                                      fraction at 128 and a step of one fraction LSB,
+                                                      so that an update can land exactly on the end of
+                                                      the range
+gbk_tb_adapt_sat_all_s16          S=16                Uniform random codes and steps of 2^15 in both
+                                                      gears, with holds of one update. Each of 150
+                                                      rounds commits a set spread 20 codes around the
+                                                      case and lets two updates run. Every coefficient
+                                                      (alpha only with the MLSE) must read -128 and
+                                                      127 in some round, LIMIT must be set in more
+                                                      than half of the rounds, and
+                                                      IRQ_STATUS.ADAPT_SAT at the end
+gbk_tb_adapt_reset_soft_s16       S=16                Soft reset at a random point of a capture in
+                                                      flight, with a commit during it in every second
+                                                      round. TRIM, RES and PI_CODE read their written
+                                                      values, UPDATES reads 0, an access in the first
+                                                      cycle after the release, UPDATES advances again
+gbk_tb_adapt_reset_hard_s16       S=16                Hard reset of 1 to 5 cycles at a random point of
+                                                      a capture in flight, with a read or an
+                                                      ADAPT_CTRL write in the first cycle after it.
+                                                      ADAPT_CTRL, ADAPT_STEP, ADAPT_FLOOR,
+                                                      ADAPT_STATUS, SET_ID, the active set,
+                                                      ADAPT_TRACK, ADAPT_GEAR, ADAPT_SETTLE,
+                                                      ADAPT_HOLDS, ADAPT_BURST, ADAPT_HOLD and
+                                                      ADAPT_PHASE read their reset values
+gbk_tb_adapt_random_s16_1         S=16                Steps of 5 to 35 words mixing writes of the       2
+                                                      adaptation registers with random data and
+                                                      strobes, random freeze bits and N_LOG2, sets
+                                                      near the case with random masks and double
+                                                      commits, soft resets with a commit inside, hard
+                                                      resets, readback, valid gaps and uniform random
+                                                      codes in place of the channel
+gbk_tb_adapt_random_s16_2         S=16, HAS_MLSE=0    As above, seed 412
+gbk_tb_adapt_holds_s16            S=16                Bursts of 1 to 8 updates and holds of 1 to 16     19
+                                                      after a gear of 2 to 7 updates, with random
+                                                      tracking steps. Commits of random groups next to
+                                                      an update, whole-loop and single-tap freezes, EN
+                                                      cleared next to an update, RESTART and
+                                                      ACQ_UPDATES writes, ADAPT_HOLDS, ADAPT_BURST and
+                                                      ADAPT_HOLD rewritten inside bursts and holds,
+                                                      soft resets and valid gaps. At every 40th step
+                                                      and on some drawn ones, the case set is
+                                                      committed and the FFE loop is driven into a hold
+                                                      of 256 updates after bursts of 8, with captures
+                                                      64 cycles apart. Two reads of its taps inside
+                                                      one hold, fewer than eight updates apart, must
+                                                      agree, and a steady hold must be found within
+                                                      40,000 cycles of each try. At least one burst
+                                                      must end in a hold
+gbk_tb_adapt_holds_s128           S=128               As above, 4,000 words                             19
+gbk_tb_adapt_cdr_hold_s16         S=16                CDR locked at 0, +300 and -300 ppm from a hard    12, 27
+                                                      reset with the case taps. Adaptation then starts
+                                                      in the order of bring-up at the reset gear,
+                                                      bursts and holds (main and P-1 taps frozen): the
+                                                      FFE taps and levels, then the DFE tap, then
+                                                      alpha with MODE.MLSE_EN set, with a window of
+                                                      20,000 cycles from each start and +WINDOWS more
+                                                      with every loop running. A soft reset and a loss
+                                                      of lock forced by half a UI written to PI_CODE
+                                                      with the loop disabled for a few cycles follow,
+                                                      each with a relock within 4,000 cycles and a
+                                                      window from it. Every window must stay below
+                                                      1/64 UI rms against the optimum of the taps in
+                                                      force (read back every 250 cycles), with no
+                                                      slip, CDR_STATUS.LOCKED read 1 at every poll
+                                                      inside the windows and some loop in tracking at
+                                                      the end
+gbk_tb_adapt_cdr_hold_s128        S=128               As above at -300 ppm alone. The runs at all       12, 27
+                                                      three points with three more windows, at both
+                                                      widths, are make adapt-cdr-hold
+================================  ==================  ================================================  ======
 
-Three plusargs belong to these tests: +MLSE sets MODE.MLSE_EN in the channel
-test, +NO_CDR leaves out the freeze phase with the CDR on, and +WINDOWS sets
-the windows per frequency point of the locked runs (4 by default).
+Four plusargs belong to these tests: +MLSE sets MODE.MLSE_EN in the channel
+test, +NO_CDR leaves out the freeze phase with the CDR on, +WINDOWS sets the
+windows with every loop running after the alpha start in the locked runs (1
+by default), and +PPM=<ppm> runs those at one frequency offset alone.
 
 The slicer SNR of the channel tests is taken from the model's FFE outputs,
 the levels and DFE tap of each word's own set, and the transmitted levels.
