@@ -915,6 +915,7 @@ Plusarg                 Default      Meaning
                                      +300, -300 and the drawn offset
 +ONLY=<n>               all          Acquisition n alone
 +HOLD=<n>               20000        Locked cycles measured per frequency offset
+                                     (200,000 in the lock-hold runs)
 +FIRST_POINT=<n>        0            Tracking from offset n of 0, +300 and -300 ppm
 +STEPS=<n>              64           Phase steps of the latency test
 +WINDOWS=<n>            4            Windows of 20,000 cycles per offset of the long
@@ -972,6 +973,23 @@ Rms phase error with adaptation, worst   1/57 UI (S=16),       gbk_tb_cdr_adapt_
 window of 20,000 cycles                  6 of 12 windows
                                          above 1/64 UI
 =======================================  ====================  ====================================
+
+The lock-hold runs (``make cdr-lock-hold``, outside make ci, about eight
+minutes each on a loaded machine) hold the CDR from its lock for 200,000
+cycles at each end of the frequency range, with no adaptation running. Their
+figures are listed below.
+
+=================================  ======================  ======================
+Result                             +300 ppm                -300 ppm
+=================================  ======================  ======================
+Lock after the loop enable         698 cycles              1,399 cycles
+Polls of CDR_STATUS with LOCKED    0 of 771                0 of 771
+clear
+Rms phase error over 200,000       1/88.1 UI               1/88.1 UI
+cycles from the lock
+Slips, PI step clamp violations    0, 0                    0, 0
+Symbol errors against the channel  0 in 2.56e7             0 in 2.56e7
+=================================  ======================  ======================
 
 The acquisition sweep (``make cdr-sweep``, outside make ci) runs the CDR of
 the reference model in closed loop with the channel model, with no RTL, over
