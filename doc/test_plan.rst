@@ -1098,13 +1098,13 @@ gbk_tb_adapt_cdr_unlocked_s16     S=16                Adaptation with the CDR di
                                                       the phase stays near the optimum for 60,000
                                                       cycles. Every poll must read LOCKED clear, no
                                                       coefficient and no SET_ID may move, and the
-                                                      model must drop at least ten updates for the
-                                                      lock. Then the reset limits, lock and adaptation
-                                                      again, a loss of lock forced by half a UI
-                                                      written to PI_CODE with the loop disabled for a
-                                                      few cycles, the active set read against the
-                                                      model through the relock, and adaptation with
-                                                      the CDR disabled again. In each phase with the
+                                                      model must hold a capture back for the lock in
+                                                      at least ten cycles. Then the reset limits,
+                                                      lock and adaptation again, a loss of lock
+                                                      forced by half a UI written to PI_CODE with the
+                                                      loop disabled for a few cycles, the active set
+                                                      read against the model through the relock, and
+                                                      adaptation with the CDR disabled again. In each phase with the
                                                       CDR disabled or locked, UPDATES must advance and
                                                       some coefficient must move
 gbk_tb_adapt_long_run_s16         S=16                Eight runs of one level of 400 words each (ADC    5

@@ -105,8 +105,8 @@ typedef struct {
   int      write_pending;
   uint64_t write_cycle;
   int      write_stale;
-  int      write_stopped[LOOPS];
   int      write_unlocked;
+  int      write_apply[COEFS];
   int      writing;
 
   // Gear and settle state of each loop (K, w, window sums, SETTLED), and
@@ -445,14 +445,24 @@ void gbk_adapt_clock(int hard, int soft) {
     return;
   }
 
-  // Write cycle U+1 of the update formed at the last edge: each loop that
-  // is stopped now drops its part, and an unlocked CDR drops all of it
+  // Write cycle U+1 of the update formed at the last edge: an unlocked CDR
+  // drops all of it, and a stopped loop or a commit merging at this edge
+  // drops its part. The limit event is raised here, before the register
+  // file collects this edge's interrupt causes.
   if (ad.write_pending && c == ad.write_cycle) {
+    int stale = ad.write_stale | r->commit_mask;
     ad.write_pending  = 0;
     ad.writing        = 1;
     ad.write_unlocked = !qualified;
-    for (int l = 0; l < LOOPS; l++) ad.write_stopped[l] = !loop_running(l, r->adapt_ctrl);
     if (!qualified) ad.count[7]++;
+    for (int i = 0; i < COEFS; i++) {
+      ad.write_apply[i] = ad.write[i] && qualified && loop_running(loop_of(i), r->adapt_ctrl);
+      if (ad.write_apply[i] && (stale & group_of(i))) {
+        ad.write_apply[i] = 0;
+        ad.count[8]++;
+      }
+      if (ad.write_apply[i] && ad.limit_hit[i]) ad.limit_event = 1;
+    }
   }
 
   if (ad.in_flight) {
@@ -484,11 +494,13 @@ void gbk_adapt_clock(int hard, int soft) {
   }
 
   // Capture of the word offered three cycles ago
-  if (enabled && qualified && !ad.in_flight && !ended && c >= 3) {
+  if (enabled && !ad.in_flight && !ended && c >= 3) {
     int            spacing = 1 << ((r->adapt_ctrl >> 4) & 15);
     const word_t  *w = &gbk_m.ring[(c - 3) % RING];
     int            word_ok = w->present && w->cycle == c - 3 && w->alive;
-    if (word_ok && (!ad.have_last || c - ad.last >= (uint64_t)spacing)) {
+    int            due = word_ok && (!ad.have_last || c - ad.last >= (uint64_t)spacing);
+    if (due && !qualified) ad.count[7]++;
+    if (due && qualified) {
       ad.in_flight = 1;
       ad.have_sums = 0;
       ad.t         = c - 3;
@@ -512,20 +524,13 @@ int gbk_adapt_commit(int commit, int merging) {
 
   loops_update(merging);
   if (ad.writing) {
-    int stale = ad.write_stale | merging;
     for (int i = 0; i < COEFS; i++) {
       int *coef;
-      if (!ad.write[i]) continue;
-      if (ad.write_unlocked || ad.write_stopped[loop_of(i)]) continue;
-      if (stale & group_of(i)) {
-        ad.count[8]++;
-        continue;
-      }
+      if (!ad.write_apply[i]) continue;
       coef = active_coef(active, i);
       if (*coef != ad.value[i]) named |= group_of(i);
       *coef          = ad.value[i];
       ad.fraction[i] = ad.new_fraction[i];
-      if (ad.limit_hit[i]) ad.limit_event = 1;
     }
     if (ad.limit_event) {
       ad.limit = 1;

@@ -57,8 +57,9 @@ int gbk_ref_adapt_out_coef(int which);
 // Counts since power-up: updates applied (0), captures abandoned (1),
 // updates in which a coefficient reached a limit (2), captures (3), updates
 // that named a group (4), bursts ended with held values (5), hold updates
-// of the loops (6), updates dropped while the CDR was enabled and unlocked
-// (7) and group updates dropped by a commit (8)
+// of the loops (6), cycles with a capture held back, captures abandoned and
+// writes dropped while the CDR was enabled and unlocked (7), and coefficient
+// writes dropped by a commit (8)
 unsigned long long gbk_ref_adapt_count(int kind);
 
 // Hidden fraction of a coefficient: FFE taps 0..11, DFE 12, alpha 13,

@@ -640,10 +640,11 @@ package gbk_test_adapt_pkg;
       read_coefs(later);
       read(ADDR_SET_ID, id_after);
       unlocked_after = gbk_ref_adapt_count(COUNT_UNLOCKED);
-      $display("adapt: CDR enabled and unlocked: %0d polls, %0d updates dropped by the model",
-               polls, unlocked_after - unlocked_before);
+      $display(
+          "adapt: CDR enabled and unlocked: %0d polls, %0d captures held back or dropped by the model",
+          polls, unlocked_after - unlocked_before);
       check(unlocked_after - unlocked_before >= 10, $sformatf(
-            "only %0d updates met the unlocked CDR in the model", unlocked_after - unlocked_before
+            "only %0d captures met the unlocked CDR in the model", unlocked_after - unlocked_before
             ));
       check(id_after == id_before, $sformatf(
             "SET_ID moved from %0d to %0d with the CDR unlocked", id_before, id_after));
@@ -674,9 +675,10 @@ package gbk_test_adapt_pkg;
       check(status[0], $sformatf(
             "CDR_STATUS.LOCKED not read 1 within %0d cycles of the jump", LOCK_WATCHDOG));
       unlocked_after = gbk_ref_adapt_count(COUNT_UNLOCKED);
-      $display("adapt: relock after the PI code jump: %0d updates dropped by the model",
-               unlocked_after - unlocked_before);
-      check(unlocked_after > unlocked_before, "no update met the relock in the model");
+      $display(
+          "adapt: relock after the PI code jump: %0d captures held back or dropped by the model",
+          unlocked_after - unlocked_before);
+      check(unlocked_after > unlocked_before, "no capture met the relock in the model");
       expect_running("CDR locked again", words);
 
       // CDR disabled: adaptation runs as before
