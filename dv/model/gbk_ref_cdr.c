@@ -459,7 +459,7 @@ void gbk_cdr_clock(int hard, int soft) {
 }
 
 int gbk_cdr_pi_code(void) {
-  return enabled() ? (int)(cdr.phase >> CODE_SHIFT) : gbk_m.r.pi_code;
+  return (int)(cdr.phase >> CODE_SHIFT);
 }
 
 int gbk_cdr_locked(void) {

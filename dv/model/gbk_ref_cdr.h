@@ -23,9 +23,9 @@ void gbk_cdr_reset(void);
 // cycle's APB write. hard and soft are the resets in force this cycle.
 void gbk_cdr_clock(int hard, int soft);
 
-// Code on o_pi_code and the PI_CODE read value, the live code while the loop
-// is enabled and the register otherwise. The register takes the live code
-// in every enabled cycle.
+// Code on o_pi_code and the PI_CODE read value, the phase register's code in
+// every cycle. The register takes the live code in every enabled cycle, and
+// the phase register takes the register's code in every disabled one.
 int gbk_cdr_pi_code(void);
 
 // CDR_STATUS.LOCKED, also STATUS.3
