@@ -145,7 +145,7 @@ static void reset_regs(void) {
   r->adapt_ctrl  = 0x640;
   r->adapt_floor = (uint32_t)gbk_m.symbols / 8;
   r->adapt_step   = 0x2222;
-  r->adapt_gear   = 256;
+  r->adapt_gear   = 16;
   r->adapt_settle = 0x70200;
   r->adapt_holds  = 0xF;
   r->adapt_burst = 0x6666;

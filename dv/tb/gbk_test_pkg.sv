@@ -608,7 +608,7 @@ package gbk_test_pkg;
         ADDR_ADAPT_CTRL: value = 32'h640;
         ADDR_ADAPT_STEP: value = 32'h2222;
         ADDR_ADAPT_FLOOR: value = 32'(cfg.symbols / 8);
-        ADDR_ADAPT_GEAR: value = 32'h0100;
+        ADDR_ADAPT_GEAR: value = 32'h0010;
         ADDR_ADAPT_SETTLE: value = 32'h0007_0200;
         ADDR_ADAPT_HOLDS: value = 32'hF;
         ADDR_ADAPT_BURST: value = 32'h6666;
