@@ -315,6 +315,10 @@ package gbk_test_adapt_pkg;
       start_snr = snr_db();
       measure   = 1'b0;
 
+      // The reset acquisition of 16 updates is sized for the CDR at 128
+      // symbols and leaves a pass-through set far from its optimum, so the
+      // loops acquire for 256 updates here
+      write(ADDR_ADAPT_GEAR, 32'd256);
       set_adapt(ctrl_word(4, FRZ_DEFAULT), 32'h2222, floor);
       for (int i = 0; i < reads; i++) begin
         run_words(cfg.words / (2 * reads));
@@ -491,7 +495,9 @@ package gbk_test_adapt_pkg;
       start_channel(0);
       program_set(case_set(0), 5'h1F);
       // Steps large enough that one update moves a code after the fraction
-      // was set to 128 by a commit
+      // was set to 128 by a commit, and every loop kept in acquisition so
+      // that no hold stands in for the update
+      write(ADDR_ADAPT_GEAR, 32'h0000_FFFF);
       set_adapt(ctrl_word(N_LOG2, FRZ_DEFAULT), 32'h5555, floor);
       wait_in_flight();
       span = int'(gbk_ref_adapt_update_cycle() - gbk_ref_adapt_capture_cycle());
@@ -859,6 +865,9 @@ package gbk_test_adapt_pkg;
       program_set(case_set(0), 5'h1F);
       // Alpha sits near its optimum with the MLSE off, where its sums are
       // small, so it gets a larger step to leave a code sooner
+      // Every loop held in acquisition at the steps above, so that no hold
+      // of the tracking gear stops a free loop
+      write(ADDR_ADAPT_GEAR, 32'h0000_FFFF);
       set_adapt(32'h0000_0030, 32'h4644, (cfg.symbols - 1) / 3);
 
       run_phase("FRZ_FFE", FRZ_FFE, 1'b0, reads);
@@ -931,6 +940,7 @@ package gbk_test_adapt_pkg;
       set.thresh  = '{-64, 0, 64};
       program_set(set, 5'h07);
       write(ADDR_IRQ_ENABLE, 32'(1 << IRQ_ADAPT));
+      write(ADDR_ADAPT_GEAR, 32'h0000_FFFF);
       set_adapt(ctrl_word(4, FRZ_PRE1 | FRZ_LEVELS), 32'h2225, (cfg.symbols - 1) / 2);
       drive_to(127, reads);
 
