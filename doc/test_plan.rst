@@ -969,9 +969,9 @@ Relock after hard reset at -150 ppm      74 cycles (S=16),     gbk_tb_cdr_events
                                          214 cycles (S=128)
 Slips after 20 invalid words at          0 in 6 runs at each   gbk_tb_cdr_events_s16, _s128
 +-300 ppm                                width
-Rms phase error with adaptation, worst   1/57 UI (S=16),       gbk_tb_cdr_adapt_phase_hold
-window of 20,000 cycles                  6 of 12 windows
-                                         above 1/64 UI
+Rms phase error with adaptation, worst   1/232 UI (S=16), all  gbk_tb_cdr_adapt_phase_hold
+window of 20,000 cycles                  12 windows below
+                                         1/64 UI
 =======================================  ====================  ====================================
 
 The lock-hold runs (``make cdr-lock-hold``, outside make ci, about eight
@@ -1025,9 +1025,6 @@ Worst rms error after lock          1/66 UI (S=16),             1/70 UI (S=16),
 Curve winding number                -1                          -1
 ==================================  ==========================  ==========================
 
-With adaptation running, the window figures range from 1/94 to 1/57 UI, with
-no slip. The test is listed as a known issue.
-
 At 128 symbols per word a word spans 0.038 UI of drift at 300 ppm, and that
 drift alone gives 0.011 UI rms over the symbols of a word, which is most of
 the 1/88 UI figure.
@@ -1059,9 +1056,10 @@ Test                              Build               Content                   
 ================================  ==================  ================================================  ======
 gbk_tb_adapt_chan_s16             S=16                Adaptation from a pass-through set (unit main
                                                       tap, no DFE tap, reset levels) with the default
-                                                      freeze bits over 20,000 words. UPDATES must
-                                                      advance, and the slicer SNR must gain at least 6
-                                                      dB on the pass-through set
+                                                      freeze bits and 256 updates of acquisition over
+                                                      20,000 words. UPDATES must advance, and the
+                                                      slicer SNR must gain at least 6 dB on the
+                                                      pass-through set
 gbk_tb_adapt_chan_s128            S=128               As above, 4,000 words
 gbk_tb_adapt_mlse_s16             S=16                1 + 0.5 D channel at 1.0 LSB rms of noise with
                                                       MODE.MLSE_EN set and alpha starting at 16, so
@@ -1104,9 +1102,9 @@ gbk_tb_adapt_cdr_unlocked_s16     S=16                Adaptation with the CDR di
                                                       forced by half a UI written to PI_CODE with the
                                                       loop disabled for a few cycles, the active set
                                                       read against the model through the relock, and
-                                                      adaptation with the CDR disabled again. In each phase with the
-                                                      CDR disabled or locked, UPDATES must advance and
-                                                      some coefficient must move
+                                                      adaptation with the CDR disabled again. In each
+                                                      phase with the CDR disabled or locked, UPDATES
+                                                      must advance and some coefficient must move
 gbk_tb_adapt_long_run_s16         S=16                Eight runs of one level of 400 words each (ADC    5
                                                       codes 2, 26, 38 and 61, with one code of dither)
                                                       during adaptation with ADAPT_FLOOR at 4. Every
@@ -1126,8 +1124,9 @@ gbk_tb_adapt_freeze_s16           S=16                Each freeze bit alone (FRZ
                                                       1, within 20,000 cycles
 gbk_tb_adapt_freeze_nomlse        S=16, HAS_MLSE=0    As above without the CDR phase. Alpha never
                                                       adapts in this build
-gbk_tb_adapt_saturate_s16         S=16                Channel of 3 LSB amplitude with FRZ_LEVELS, so
-                                                      the main tap is driven past its range. It
+gbk_tb_adapt_saturate_s16         S=16                Channel of 3 LSB amplitude with FRZ_LEVELS and
+                                                      the loops kept in acquisition, so the main tap
+                                                      is driven past its range. It
                                                       reaches 127 and stays near it, LIMIT and
                                                       IRQ_STATUS.ADAPT_SAT read 1, and both are set
                                                       again after a clear. LIMIT is read through a
@@ -1223,26 +1222,38 @@ test``.
 Result                                      Figure                       Test
 ==========================================  ===========================  =========================
 Slicer SNR, pass-through set, S=16          8.85 dB                      gbk_tb_adapt_chan_s16
-Slicer SNR, adapted, S=16, second half of   18.91 dB, 0 symbol errors    gbk_tb_adapt_chan_s16
-20,000 words                                in 160,896
-Slicer SNR, adapted, S=128, second half of  21.51 dB, 0 symbol errors    gbk_tb_adapt_chan_s128
-4,000 words                                 in 263,808
-Slicer SNR, 1 + 0.5 D channel, MLSE on      5.66 dB at reset, 14.75 dB   gbk_tb_adapt_mlse_s16
-                                            adapted, SER 2.4e-2
-Rms phase error, locked, every loop         worst 1/76 UI over 12        gbk_tb_adapt_cdr_hold_s16
-adapting, S=16                              windows, no loss of lock
-Rms phase error, locked, FFE and DFE        worst 1/82 UI over 12        gbk_tb_cdr_adapt_phase_hold
+Slicer SNR, adapted, S=16, second half of   19.54 dB, 0 symbol errors    gbk_tb_adapt_chan_s16
+20,000 words                                in 160,912
+Slicer SNR, adapted, S=128, second half of  21.65 dB, 1 symbol error in  gbk_tb_adapt_chan_s128
+4,000 words                                 262,528
+Slicer SNR, 1 + 0.5 D channel, MLSE on      5.66 dB at reset, 16.50 dB   gbk_tb_adapt_mlse_s16
+                                            adapted, SER 7.4e-5
+Commits at every offset from three cycles   27 offsets (S=16) and 34     gbk_tb_adapt_commit_offsets_s16, _s128
+before a capture to four after its update   (S=128), each hit 3 times,
+                                            72 and 93 reads of the
+                                            committed DFE tap, all
+                                            equal
+CDR enabled and unlocked for 60,000 cycles  877 polls, LOCKED clear in   gbk_tb_adapt_cdr_unlocked_s16
+                                            each, no coefficient or
+                                            SET_ID moved, captures held
+                                            back in 60,099 cycles
+Rms phase error, locked, phase starts,      worst 1/149 UI over 15       gbk_tb_adapt_cdr_hold_s16
+soft reset and loss of lock, S=16           windows, no loss of lock
+Rms phase error, locked, FFE and DFE        worst 1/232 UI over 12       gbk_tb_cdr_adapt_phase_hold
 adapting, S=16                              windows
-Rms phase error, locked, every loop         1/54 UI worst, in the first  make adapt-cdr-hold
-adapting, S=128                             window at -300 ppm; 1/68
-                                            after it, no loss of lock
+Rms phase error, locked, phase starts,      worst 1/79 UI over 5         gbk_tb_adapt_cdr_hold_s128
+soft reset and loss of lock, S=128,         windows, after the soft
+-300 ppm                                    reset, no loss of lock
 ==========================================  ===========================  =========================
 
-The adapted figures of the channel tests fell with the gear of the interface
-datasheet, section 12.4. At its reset values a loop adapts at 4 fraction LSB
-per unit of sum for 256 updates and then at 1, in bursts of 64 updates out
-of 320, and at 16 symbols the block sums are too small for 256 updates to
-bring a pass-through set to its optimum.
+The channel and MLSE tests run 256 updates of acquisition, the reset value of
+ADAPT_GEAR.ACQ_UPDATES before this release. The reset value is now 16, which
+the CDR needs at 128 symbols, and with it a pass-through set at 16
+symbols gains only 0.94 dB of slicer SNR in 20,000 words
+(gbk_tb_adapt_chan_s16 at reset gear), because the block sums at 16 symbols
+are small and the tracking step moves a coefficient by one fraction LSB per
+unit of sum. The freeze, saturation and commit-offset tests keep every loop
+in acquisition, so that no hold of the tracking gear stands in for an update.
 
 The equalization targets are measured by ``make adapt-snr``, outside ``make
 ci``. The measurement program runs the model's cycle interface at 128
