@@ -1244,6 +1244,13 @@ adapting, S=16                              windows
 Rms phase error, locked, phase starts,      worst 1/79 UI over 5         gbk_tb_adapt_cdr_hold_s128
 soft reset and loss of lock, S=128,         windows, after the soft
 -300 ppm                                    reset, no loss of lock
+Same, 0 and +-300 ppm, three more windows   worst 1/79.3 UI over 24      make adapt-cdr-hold
+with every loop running, S=128              windows, after the soft
+                                            reset at -300 ppm; 1/81.7
+                                            to 1/282 in the others
+Same, S=16                                  worst 1/138 UI over 24       make adapt-cdr-hold
+                                            windows, at the alpha start
+                                            at -300 ppm
 ==========================================  ===========================  =========================
 
 The channel and MLSE tests run 256 updates of acquisition, the reset value of
@@ -1254,6 +1261,8 @@ symbols gains only 0.94 dB of slicer SNR in 20,000 words
 are small and the tracking step moves a coefficient by one fraction LSB per
 unit of sum. The freeze, saturation and commit-offset tests keep every loop
 in acquisition, so that no hold of the tracking gear stands in for an update.
+``make adapt-cdr-hold`` took 124 s at 16 symbols and 1,310 s at 128 symbols
+of wall time on a shared machine.
 
 The equalization targets are measured by ``make adapt-snr``, outside ``make
 ci``. The measurement program runs the model's cycle interface at 128
