@@ -127,6 +127,22 @@ Most runs use ``SYMBOLS=16``, which runs about 9,500 cycles per second.
 ``SYMBOLS=128`` runs about 700 cycles per second, so fewer and shorter runs
 use it. The whole list takes about one minute on eight cores.
 
+The clock recovery and adaptation runs that are too long for ``make test``
+have make targets of their own, outside ``make ci``. They run lists in the
+format of ``dv/tests/tests.txt`` through the same runner and are listed below.
+
+======================  ================================  ===========================================
+Target                  List                              Work
+======================  ================================  ===========================================
+make cdr-acquire        ``dv/tests/cdr_acquire.txt``      The 128-symbol acquisitions beyond those in
+                                                          ``make test``
+make cdr-lock-hold      ``dv/tests/cdr_lock_hold.txt``    Lock held for 200,000 cycles at +300 and
+                                                          -300 ppm, 128 symbols, CDR_STATUS polled
+make adapt-cdr-hold     ``dv/tests/adapt_cdr_hold.txt``   Locked CDR through the adaptation phase
+                                                          starts, a soft reset and a forced loss of
+                                                          lock, at 16 and 128 symbols
+======================  ================================  ===========================================
+
 3. Tests
 ========
 
