@@ -50,6 +50,21 @@ cdr-acquire:
 	  -e '^TEST' $(CDR_DIR)/acquire/*.log | sed 's|^$(CDR_DIR)/acquire/||'; exit $$rc
 
 # -----------------------------------------------------------------------------
+# Lock held for 200,000 cycles at +-300 ppm, 128 symbols
+# -----------------------------------------------------------------------------
+.PHONY: cdr-lock-hold
+
+CDR_LOCK_LIST    := dv/tests/cdr_lock_hold.txt
+CDR_LOCK_TIMEOUT ?= 7200
+
+cdr-lock-hold:
+	@mkdir -p $(CDR_DIR)/lock_hold
+	@rc=0; $(PYTHON) dv/run_tests.py --sim "$(SIM)" --list $(CDR_LOCK_LIST) \
+	  --timeout $(CDR_LOCK_TIMEOUT) --jobs 2 --logdir $(CDR_DIR)/lock_hold || rc=1; \
+	grep -H -e '^cdr: .*LOCKED read' -e '^cdr: lock held' -e '^TEST' \
+	  $(CDR_DIR)/lock_hold/*.log | sed 's|^$(CDR_DIR)/lock_hold/||'; exit $$rc
+
+# -----------------------------------------------------------------------------
 # Locked CDR with adaptation running, on the reference model
 # -----------------------------------------------------------------------------
 .PHONY: cdr-hold-study
