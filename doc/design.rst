@@ -1031,6 +1031,9 @@ Unit                         WC setup  WC hold  BC setup  BC hold  DRC  Area, um
 ===========================  ========  =======  ========  =======  ===  =========
 Alignment                     +1071.5    +26.8   +1208.3     +8.0    0         97
 Correction                     +604.2    +62.6    +987.8    +18.2    0      1,129
+FFE                            +152.4    +55.8    +782.0    +23.3    0      5,131
+DFE                            +860.7    +51.5   +1107.7    +17.6    0        588
+Symbol output                 +1025.2    +22.8   +1180.5     +6.0    0         34
 Offset and gain calibration     +68.1    +49.6    +221.9    +17.6    0      1,805
 Skew calibration               +322.8    +47.4    +856.8    +15.7    0      2,932
 CDR                             +88.7    +53.3    +278.0    +16.8    0      2,209
@@ -1038,6 +1041,7 @@ Adaptation                      -13.8    +50.8    +177.8    +18.8    0      4,25
 Register file                   +93.3    +47.9    +229.0    +10.3    0      1,202
 Sequencer                      +216.2    +39.5    +292.1    +13.8    0         69
 MLSE tree                      +793.7    +38.5   +1080.6    +11.0    0     21,957
+MLSE tree, end given           +732.4    +41.3   +1073.1    +11.7    0     22,245
 ===========================  ========  =======  ========  =======  ===  =========
 
 Adaptation misses WC setup on the path from its configuration input
