@@ -1038,7 +1038,7 @@ Offset and gain calibration     +68.1    +49.6    +221.9    +17.6    0      1,80
 Skew calibration               +322.8    +47.4    +856.8    +15.7    0      2,932
 CDR                             +88.7    +53.3    +278.0    +16.8    0      2,209
 Adaptation                      -13.8    +50.8    +177.8    +18.8    0      4,253
-Register file                   +93.3    +47.9    +229.0    +10.3    0      1,202
+Register file                   +93.2    +47.9    +229.0    +10.3    0      1,202
 Sequencer                      +216.2    +39.5    +292.1    +13.8    0         69
 MLSE tree                      +793.7    +38.5   +1080.6    +11.0    0     21,957
 MLSE tree, end given           +732.4    +41.3   +1073.1    +11.7    0     22,245
