@@ -1037,6 +1037,8 @@ Symbol output                 +1025.2    +22.8   +1180.5     +6.0    0         3
 Offset and gain calibration     +68.1    +49.6    +221.9    +17.6    0      1,805
 Skew calibration               +322.8    +47.4    +856.8    +15.7    0      2,932
 CDR                             +88.7    +53.3    +278.0    +16.8    0      2,209
+Link monitor                   +133.9    +62.3    +761.0    +27.6    0      2,654
+Coefficient bank               +651.1    +52.4    +982.9    +17.0    0        827
 Adaptation                      -13.8    +50.8    +177.8    +18.8    0      4,253
 Register file                   +93.2    +47.9    +229.0    +10.3    0      1,202
 Sequencer                      +216.2    +39.5    +292.1    +13.8    0         69
