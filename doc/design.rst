@@ -1022,15 +1022,15 @@ block's product inputs are the one exception to the budget of 40 %. The
 output registers of the tree beside the block drive them, so they are given
 10 % of the period.
 
-The table below gives the units laid out by ``make pnr`` on the RTL before
-the trim outputs were registered. Slack is in ps, and every unit listed
+The table below gives every unit as laid out by ``make pnr`` on the RTL
+before the trim outputs were registered. Slack is in ps, and every unit
 routes every net and was proved equal to its RTL.
 
 ===========================  ========  =======  ========  =======  ===  =========
 Unit                         WC setup  WC hold  BC setup  BC hold  DRC  Area, um2
 ===========================  ========  =======  ========  =======  ===  =========
 Alignment                     +1071.5    +26.8   +1208.3     +8.0    0         97
-Correction                     +604.2    +62.6    +987.8    +18.2    0      1,129
+Correction                     +604.1    +62.6    +987.8    +18.2    0      1,129
 FFE                            +152.4    +55.8    +782.0    +23.3    0      5,131
 DFE                            +860.7    +51.5   +1107.7    +17.6    0        588
 Symbol output                 +1025.2    +22.8   +1180.5     +6.0    0         34
@@ -1044,6 +1044,7 @@ Register file                   +93.2    +47.9    +229.0    +10.3    0      1,20
 Sequencer                      +216.2    +39.5    +292.1    +13.8    0         69
 MLSE tree                      +793.7    +38.5   +1080.6    +11.0    0     21,957
 MLSE tree, end given           +732.4    +41.3   +1073.1    +11.7    0     22,245
+MLSE block                      +12.6    +48.1    +710.6    +10.0    0     14,055
 ===========================  ========  =======  ========  =======  ===  =========
 
 Adaptation misses WC setup on the path from its configuration input
