@@ -12,7 +12,7 @@ module gbk_mlse
     input logic i_rst_n,
     input logic i_soft_rst,
 
-    // FFE output and the word's own MLSE set, cycle 6
+    // FFE output, cycle 6, and the set of the word that follows it, cycle 5
     input logic                    i_valid,
     input sample_t   [SYMBOLS-1:0] i_y,
     input mlse_set_t               i_set,
@@ -35,6 +35,23 @@ module gbk_mlse
   logic clear;
 
   assign clear = !i_rst_n || i_soft_rst;
+
+  // ---------------------------------------------------------------------------
+  // Reference copies, cycle 6
+  // ---------------------------------------------------------------------------
+  // Each segment tree, and the previous word's segment, reads a copy of its
+  // own, loaded from the set one cycle ahead of the samples. One register
+  // reading every symbol of the word missed timing on its wires, so the
+  // copies carry keep to stop synthesis from joining them again.
+  localparam int PREV_COPY = BLOCKS;
+
+  (* keep *) ref_table_t [BLOCKS:0] target_copy_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b <= BLOCKS; b++) begin
+      target_copy_r[b] <= i_set.target;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Previous word's last segment
@@ -80,15 +97,23 @@ module gbk_mlse
   // ---------------------------------------------------------------------------
   // Samples and references held for the last level
   // ---------------------------------------------------------------------------
+  // The last stage of the references is copied per block, for the same
+  // reason as the segment copies.
   sample_t    [SAMPLE_STAGE-1:0][SYMBOLS-1:0] y_r;
-  ref_table_t [SAMPLE_STAGE-1:0]              target_r;
+  ref_table_t [SAMPLE_STAGE-2:0]              target_r;
+  (* keep *)ref_table_t [      BLOCKS-1:0]              target_block_r;
 
   always_ff @(posedge i_clk) begin
     y_r[0]      <= i_y;
-    target_r[0] <= i_set.target;
+    target_r[0] <= target_copy_r[PREV_COPY];
     for (int s = 1; s < SAMPLE_STAGE; s++) begin
-      y_r[s]      <= y_r[s-1];
+      y_r[s] <= y_r[s-1];
+    end
+    for (int s = 1; s < SAMPLE_STAGE - 1; s++) begin
       target_r[s] <= target_r[s-1];
+    end
+    for (int b = 0; b < BLOCKS; b++) begin
+      target_block_r[b] <= target_r[SAMPLE_STAGE-2];
     end
   end
 
@@ -114,13 +139,13 @@ module gbk_mlse
 
   always_comb begin
     for (int n = 0; n < MLSE_BLOCK; n++) begin
-      prev_bm[n] = branch_metrics(history_r[n], i_set.target);
+      prev_bm[n] = branch_metrics(history_r[n], target_copy_r[PREV_COPY]);
       next_bm[n] = branch_metrics(i_y[n], target_r[0]);
     end
     next_end = branch_row_min(i_y[MLSE_BLOCK-1], target_r[0]);
     for (int b = 0; b < BLOCKS; b++) begin
       for (int n = 0; n < MLSE_BLOCK; n++) begin
-        own_bm[b][n] = branch_metrics(i_y[MLSE_BLOCK*b+n], i_set.target);
+        own_bm[b][n] = branch_metrics(i_y[MLSE_BLOCK*b+n], target_copy_r[b]);
       end
     end
   end
@@ -228,7 +253,7 @@ module gbk_mlse
         .i_p4       (own_p4[b]),
         .i_p2       (own_p2[b]),
         .i_y        (y_r[SAMPLE_STAGE-1][MLSE_BLOCK*b+:MLSE_BLOCK]),
-        .i_target   (target_r[SAMPLE_STAGE-1]),
+        .i_target   (target_block_r[b]),
         .o_dec      (block_dec[b])
     );
   end
@@ -268,6 +293,35 @@ module gbk_mlse
   a_first_word_no_history :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r < START_STAGE |->
       !prev_ok_r[START_STAGE-1]);
+
+  // Every copy of the references holds the set that the word's samples meet
+  localparam int TARGET_STAGES = SAMPLE_STAGE + 1;
+  mlse_set_t [TARGET_STAGES-1:0] set_check_r;
+
+  always_ff @(posedge i_clk) begin
+    set_check_r <= {set_check_r[TARGET_STAGES-2:0], i_set};
+  end
+
+  function automatic logic copies_match(ref_table_t [BLOCKS-1:0] copies, ref_table_t target);
+    logic match;
+    match = 1'b1;
+    for (int b = 0; b < BLOCKS; b++) begin
+      match &= copies[b] == target;
+    end
+    return match;
+  endfunction
+
+  a_segment_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r >= 1 |-> copies_match(
+      target_copy_r[BLOCKS-1:0], set_check_r[0].target
+  ) && target_copy_r[PREV_COPY] == set_check_r[0].target)
+  else $error("segment references differ from set %0d", set_check_r[0].set_id);
+
+  a_block_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r >= TARGET_STAGES |-> copies_match(
+      target_block_r, set_check_r[TARGET_STAGES-1].target
+  ))
+  else $error("block references differ from set %0d", set_check_r[TARGET_STAGES-1].set_id);
 
   a_no_x_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_valid));

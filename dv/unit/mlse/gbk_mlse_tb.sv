@@ -479,21 +479,23 @@ module gbk_mlse_tb
   mlse_scoreboard   scoreboard;
   mlse_window_stats window;
   mlse_cycle        current;
+  mlse_cycle        upcoming;
   mlse_word         expected;
   longint unsigned  cycle;
   int unsigned      cycles;
   int unsigned      hard_resets;
   int unsigned      soft_resets;
 
-  task automatic drive(mlse_cycle c);
+  // The set goes in one cycle ahead of the samples that it serves
+  task automatic drive(mlse_cycle c, mlse_cycle following);
     sample_t   [SYMBOLS-1:0] y_word;
     mlse_set_t               set_word;
     for (int n = 0; n < SYMBOLS; n++) y_word[n] = sample_t'(c.y[n]);
     set_word         = '0;
-    set_word.set_id  = c.set_id;
-    set_word.mlse_en = c.mlse_en;
+    set_word.set_id  = following.set_id;
+    set_word.mlse_en = following.mlse_en;
     for (int j = 0; j < STATES; j++)
-      for (int i = 0; i < STATES; i++) set_word.target[j][i] = 10'(c.reference[j][i]);
+      for (int i = 0; i < STATES; i++) set_word.target[j][i] = 10'(following.reference[j][i]);
     rst_n    <= c.rst_n;
     soft_rst <= c.soft_rst;
     valid    <= c.valid;
@@ -514,7 +516,8 @@ module gbk_mlse_tb
     // Hard reset to start
     current       = generator.next();
     current.rst_n = 1'b0;
-    drive(current);
+    upcoming      = generator.next();
+    drive(current, upcoming);
     repeat (3) begin
       @(posedge clk);
       reference.step(longint'(cycle), current);
@@ -523,8 +526,9 @@ module gbk_mlse_tb
     expected = reference.out;
 
     while (cycle < longint'(cycles)) begin
-      current = generator.next();
-      drive(current);
+      current  = upcoming;
+      upcoming = generator.next();
+      drive(current, upcoming);
       @(posedge clk);
       foreach (seen[n]) seen[n] = out_dec[n];
       scoreboard.compare(expected, out_valid, seen, cycle);
