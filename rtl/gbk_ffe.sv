@@ -6,7 +6,8 @@ module gbk_ffe
   import gbk_pkg::*;
   import gbk_booth_pkg::*;
 #(
-    parameter int SYMBOLS = 128
+    parameter int SYMBOLS  = 128,
+    parameter bit HAS_MLSE = 1'b1
 ) (
     input  logic                   i_clk,
     input  logic                   i_rst_n,
@@ -15,7 +16,8 @@ module gbk_ffe
     input  sample_t  [SYMBOLS-1:0] i_sample,
     input  ffe_set_t               i_set,
     output logic                   o_valid,
-    output sample_t  [SYMBOLS-1:0] o_y
+    output sample_t  [SYMBOLS-1:0] o_y,
+    output sample_t  [SYMBOLS-1:0] o_y_mlse
 );
 
   // ---------------------------------------------------------------------------
@@ -248,6 +250,24 @@ module gbk_ffe
   assign o_y     = y_r;
 
   // ---------------------------------------------------------------------------
+  // Output copy for the MLSE
+  // ---------------------------------------------------------------------------
+  // The MLSE reads every sample several dozen times on top of the DFE, CDR
+  // and delay lines, so it gets a register of its own. Keep stops synthesis
+  // from joining the copy with y_r.
+  if (HAS_MLSE) begin : g_mlse_copy
+    (* keep *) sample_t [SYMBOLS-1:0] y_mlse_r;
+
+    always_ff @(posedge i_clk) begin
+      y_mlse_r <= y_nxt;
+    end
+
+    assign o_y_mlse = y_mlse_r;
+  end else begin : g_no_mlse_copy
+    assign o_y_mlse = '0;
+  end
+
+  // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
@@ -316,6 +336,11 @@ module gbk_ffe
 
   a_no_x_y :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(o_y));
+
+  if (HAS_MLSE) begin : g_mlse_copy_check
+    a_mlse_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_y_mlse == o_y);
+  end
 
   a_bubble_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_valid |-> i_sample == '0);

@@ -219,9 +219,11 @@ module gbk_top
   // ---------------------------------------------------------------------------
   logic                  ffe_valid;
   sample_t [SYMBOLS-1:0] ffe_y;
+  sample_t [SYMBOLS-1:0] ffe_y_mlse;
 
   gbk_ffe #(
-      .SYMBOLS(SYMBOLS)
+      .SYMBOLS (SYMBOLS),
+      .HAS_MLSE(HAS_MLSE)
   ) u_ffe (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
@@ -230,7 +232,8 @@ module gbk_top
       .i_sample  (corr_sample),
       .i_set     (ffe_set),
       .o_valid   (ffe_valid),
-      .o_y       (ffe_y)
+      .o_y       (ffe_y),
+      .o_y_mlse  (ffe_y_mlse)
   );
 
   // ---------------------------------------------------------------------------
@@ -307,7 +310,7 @@ module gbk_top
         .i_rst_n   (i_rst_n),
         .i_soft_rst(soft_rst),
         .i_valid   (ffe_valid),
-        .i_y       (ffe_y),
+        .i_y       (ffe_y_mlse),
         .i_set     (mlse_set),
         .o_valid   (mlse_valid),
         .o_dec     (mlse_dec)
@@ -323,8 +326,8 @@ module gbk_top
     assign sel_valid = dfe_valid;
     assign sel_dec   = dfe_dec;
 
-    logic unused_mlse_set;
-    assign unused_mlse_set = ^mlse_set;
+    logic unused_mlse_inputs;
+    assign unused_mlse_inputs = ^{mlse_set, ffe_y_mlse};
   end
 
   // ---------------------------------------------------------------------------
