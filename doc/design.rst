@@ -68,9 +68,11 @@ the set of the word offered in cycle ``v``. It then delays the set to each
 unit by that unit's input cycle offset: 3 cycles to the FFE, 6 to the DFE
 (with the speculative thresholds derived inside the delay), and 10 or 17 to
 symbol output. Each unit receives the set in the same cycle as the word it
-belongs to and carries it along with the word. A 5-bit set identifier travels
-with every copy, so assertions and the swap proof can check that every stage
-of a word used one set.
+belongs to and carries it along with the word. The MLSE is the exception,
+with a delay of 5 cycles, because it registers its own copies of the
+references (section 6.4). A 5-bit set identifier travels with every copy, so
+assertions and the swap proof can check that every stage of a word used one
+set.
 
 The active set and its delay lines are reset only by hard reset. Soft reset
 therefore loses no commit, and a commit made during soft reset reaches the
@@ -350,7 +352,8 @@ gbk_mlse_pkg    Metric widths, min-plus products, four-way minimum
 
 The coefficient bank derives the 16 references in the last two stages of the
 MLSE delay line (alpha products, then the sums), so they reach the detector
-with the word's FFE outputs in cycle 6.
+in cycle 5, one cycle ahead of the word's FFE outputs. The detector
+registers them in cycle 6 as one copy for each segment tree (section 6.4).
 
 6.1 Segments and blocks
 -----------------------
@@ -432,12 +435,34 @@ before the square, so the squarer is 7 by 7 bits.
 6.4 Timing and size
 -------------------
 
-At the full width of 128 symbols, ``make synth`` reports the detector's worst
-path at +168 ps of slack against the 2409 ps clock (ideal clock, slow
-corner). It is the next word's last row minimum in cycle 8, which chains the
-error, its clamp, a four-way minimum and the square. The detector is most of
-that build's 2,455,623 cells and 332,299 registers, and the held products over
-spans 2 and 4 make up about half of its registers.
+Every symbol of a word compares its sample with the same 16 references, and
+each of the first 16 samples also feeds the next word's segment and its row
+minimum. With one register behind each of these signals the branch metric
+paths had ample slack with an ideal clock, but lost most of it to wire load
+in the layout estimate. The detector therefore reads the registers below,
+each of which drives a single segment or block.
+
+=========================  ======  =====================================================
+Register                   Cycle   Readers
+=========================  ======  =====================================================
+``target_copy_r[b]``       6       Branch metrics of segment ``b``, 16 symbols
+``target_copy_r[S/16]``    6       Previous word's segment, and the reference delay line
+``target_block_r[b]``      14      Second branch metrics of block ``b``
+``y_mlse_r`` (FFE)         6       The detector only, never the DFE, CDR or delay lines
+=========================  ======  =====================================================
+
+The coefficient bank sends the MLSE set in cycle 5, one stage earlier than
+the other units' sets. The copies then hold the word's own set in cycle 6,
+so every decision of a word still depends on one set (interface datasheet,
+section 13.6) and the latency is unchanged. Every copy carries the ``keep``
+attribute, because synthesis otherwise joins registers that always hold
+equal values. Assertions in ``gbk_mlse`` check each reference copy against
+the set it was loaded from, and one in ``gbk_ffe`` checks the sample copy
+against the main output.
+
+The deepest logic is the next word's last row minimum in cycle 8, which
+chains the error, its clamp, a four-way minimum and the square. The held
+products over spans 2 and 4 make up about half of the detector's registers.
 
 7. Adaptation
 =============
