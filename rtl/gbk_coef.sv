@@ -34,9 +34,7 @@ module gbk_coef
   // ---------------------------------------------------------------------------
   localparam int FFE_DELAY = STAGE_FFE;
   localparam int DFE_DELAY = STAGE_DFE;
-  // The detector registers its own copies of the references, so its set
-  // leaves one cycle ahead of the word's samples.
-  localparam int MLSE_DELAY = STAGE_MLSE - 1;
+  localparam int MLSE_DELAY = STAGE_MLSE - 1;  // the MLSE copies its references in cycle 6
   localparam int SYM_DELAY = HAS_MLSE ? STAGE_SYMOUT + MLSE_EXTRA : STAGE_SYMOUT;
 
   // The last two DFE stages derive the thresholds, the rest carry raw fields
