@@ -440,14 +440,13 @@ each of the first 16 samples also feeds the next word's segment and its row
 minimum. With one register behind each of these signals the branch metric
 paths had ample slack with an ideal clock, but lost most of it to wire load
 in the layout estimate. The detector therefore reads the registers below,
-each of which drives a single segment or block.
+each of which drives a single segment, or the detector alone.
 
 =========================  ======  =====================================================
 Register                   Cycle   Readers
 =========================  ======  =====================================================
 ``target_copy_r[b]``       6       Branch metrics of segment ``b``, 16 symbols
 ``target_copy_r[S/16]``    6       Previous word's segment, and the reference delay line
-``target_block_r[b]``      14      Second branch metrics of block ``b``
 ``y_mlse_r`` (FFE)         6       The detector only, never the DFE, CDR or delay lines
 =========================  ======  =====================================================
 
@@ -459,6 +458,11 @@ attribute, because synthesis otherwise joins registers that always hold
 equal values. Assertions in ``gbk_mlse`` check each reference copy against
 the set it was loaded from, and one in ``gbk_ffe`` checks the sample copy
 against the main output.
+
+The second branch metrics of cycle 15 still read the one reference register
+at the end of the delay line. Kept copies of it, one for each block, were
+tried in a synthesis of the detector alone and left those paths with less
+slack, not more.
 
 The deepest logic is the next word's last row minimum in cycle 8, which
 chains the error, its clamp, a four-way minimum and the square. The held

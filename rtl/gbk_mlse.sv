@@ -97,23 +97,15 @@ module gbk_mlse
   // ---------------------------------------------------------------------------
   // Samples and references held for the last level
   // ---------------------------------------------------------------------------
-  // The last stage of the references is copied per block, for the same
-  // reason as the segment copies.
   sample_t    [SAMPLE_STAGE-1:0][SYMBOLS-1:0] y_r;
-  ref_table_t [SAMPLE_STAGE-2:0]              target_r;
-  (* keep *)ref_table_t [      BLOCKS-1:0]              target_block_r;
+  ref_table_t [SAMPLE_STAGE-1:0]              target_r;
 
   always_ff @(posedge i_clk) begin
     y_r[0]      <= i_y;
     target_r[0] <= target_copy_r[PREV_COPY];
     for (int s = 1; s < SAMPLE_STAGE; s++) begin
-      y_r[s] <= y_r[s-1];
-    end
-    for (int s = 1; s < SAMPLE_STAGE - 1; s++) begin
+      y_r[s]      <= y_r[s-1];
       target_r[s] <= target_r[s-1];
-    end
-    for (int b = 0; b < BLOCKS; b++) begin
-      target_block_r[b] <= target_r[SAMPLE_STAGE-2];
     end
   end
 
@@ -253,7 +245,7 @@ module gbk_mlse
         .i_p4       (own_p4[b]),
         .i_p2       (own_p2[b]),
         .i_y        (y_r[SAMPLE_STAGE-1][MLSE_BLOCK*b+:MLSE_BLOCK]),
-        .i_target   (target_block_r[b]),
+        .i_target   (target_r[SAMPLE_STAGE-1]),
         .o_dec      (block_dec[b])
     );
   end
@@ -295,11 +287,10 @@ module gbk_mlse
       !prev_ok_r[START_STAGE-1]);
 
   // Every copy of the references holds the set that the word's samples meet
-  localparam int TARGET_STAGES = SAMPLE_STAGE + 1;
-  mlse_set_t [TARGET_STAGES-1:0] set_check_r;
+  mlse_set_t set_check_r;
 
   always_ff @(posedge i_clk) begin
-    set_check_r <= {set_check_r[TARGET_STAGES-2:0], i_set};
+    set_check_r <= i_set;
   end
 
   function automatic logic copies_match(ref_table_t [BLOCKS-1:0] copies, ref_table_t target);
@@ -313,15 +304,9 @@ module gbk_mlse
 
   a_segment_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r >= 1 |-> copies_match(
-      target_copy_r[BLOCKS-1:0], set_check_r[0].target
-  ) && target_copy_r[PREV_COPY] == set_check_r[0].target)
-  else $error("segment references differ from set %0d", set_check_r[0].set_id);
-
-  a_block_copies :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r >= TARGET_STAGES |-> copies_match(
-      target_block_r, set_check_r[TARGET_STAGES-1].target
-  ))
-  else $error("block references differ from set %0d", set_check_r[TARGET_STAGES-1].set_id);
+      target_copy_r[BLOCKS-1:0], set_check_r.target
+  ) && target_copy_r[PREV_COPY] == set_check_r.target)
+  else $error("segment references differ from set %0d", set_check_r.set_id);
 
   a_no_x_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_valid));
