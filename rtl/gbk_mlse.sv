@@ -287,10 +287,12 @@ module gbk_mlse
       !prev_ok_r[START_STAGE-1]);
 
   // Every copy of the references holds the set that the word's samples meet
-  mlse_set_t set_check_r;
+  ref_table_t check_target_r;
+  set_id_t    check_set_id_r;
 
   always_ff @(posedge i_clk) begin
-    set_check_r <= i_set;
+    check_target_r <= i_set.target;
+    check_set_id_r <= i_set.set_id;
   end
 
   function automatic logic copies_match(ref_table_t [BLOCKS-1:0] copies, ref_table_t target);
@@ -304,9 +306,9 @@ module gbk_mlse
 
   a_segment_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r >= 1 |-> copies_match(
-      target_copy_r[BLOCKS-1:0], set_check_r.target
-  ) && target_copy_r[PREV_COPY] == set_check_r.target)
-  else $error("segment references differ from set %0d", set_check_r.set_id);
+      target_copy_r[BLOCKS-1:0], check_target_r
+  ) && target_copy_r[PREV_COPY] == check_target_r)
+  else $error("segment references differ from set %0d", check_set_id_r);
 
   a_no_x_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_valid));
