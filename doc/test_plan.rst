@@ -1313,9 +1313,9 @@ Same, S=16                                  worst 1/138 UI over 24       make ad
 ==========================================  ===========================  =========================
 
 The channel and MLSE tests run 256 updates of acquisition, the reset value of
-ADAPT_GEAR.ACQ_UPDATES before this release. The reset value is now 16, which
-the CDR needs at 128 symbols, and with it a pass-through set at 16
-symbols gains only 0.94 dB of slicer SNR in 20,000 words
+ADAPT_GEAR.ACQ_UPDATES before this release. The reset value is now 0, which
+the CDR needs at 128 symbols, and with the tracking gear alone a pass-through
+set at 16 symbols gains only 0.94 dB of slicer SNR in 20,000 words
 (gbk_tb_adapt_chan_s16 at reset gear), because the block sums at 16 symbols
 are small and the tracking step moves a coefficient by one fraction LSB per
 unit of sum. The freeze, saturation and commit-offset tests keep every loop

@@ -30,7 +30,7 @@ package gbk_test_adapt_pkg;
   localparam bit [31:0] LIMIT_MASK = 32'h0001_0000;
   localparam bit [31:0] CDR_CTRL_RESET = 32'h0000_A40E;
   localparam bit [31:0] ADAPT_STEP_RESET = 32'h0000_2222;
-  localparam bit [31:0] ADAPT_GEAR_RESET = 32'h0000_0010;
+  localparam bit [31:0] ADAPT_GEAR_RESET = 32'h0000_0000;
   localparam bit [31:0] ADAPT_SETTLE_RESET = 32'h0007_0200;
 
   // Bursts and holds
