@@ -1082,7 +1082,10 @@ package gbk_test_adapt_pkg;
         expect_read(ADDR_ADAPT_STEP, ADAPT_STEP_RESET, "ADAPT_STEP after hard reset");
         // The reset floor is S/8, a count that every word width can reach
         expect_read(ADDR_ADAPT_FLOOR, 32'(cfg.symbols / 8), "ADAPT_FLOOR after hard reset");
-        expect_read(ADDR_ADAPT_STATUS, 0, "ADAPT_STATUS after hard reset");
+        // A round that writes ADAPT_CTRL through the reset leaves every loop
+        // running, and with the reset ACQ_UPDATES of zero a running loop tracks
+        expect_read(ADDR_ADAPT_STATUS, (round % 2 == 0) ? 32'h0 : 32'h00F0_0000,
+                    "ADAPT_STATUS after hard reset");
         expect_read(ADDR_SET_ID, 0, "SET_ID after hard reset");
         expect_read(ADDR_ACT_FFE_TAP + 16'(4 * RESET_CURSOR), 32'(RESET_MAIN_TAP),
                     "ACT main tap after hard reset");
@@ -1093,8 +1096,9 @@ package gbk_test_adapt_pkg;
         expect_read(HOLDS_ADDR, HOLDS_RESET, "ADAPT_HOLDS after hard reset");
         expect_read(BURST_ADDR, BURST_RESET, "ADAPT_BURST after hard reset");
         expect_read(HOLD_ADDR, HOLD_RESET, "ADAPT_HOLD after hard reset");
-        // Still in acquisition, so no loop is in a burst or hold yet
-        expect_read(PHASE_ADDR, 0, "ADAPT_PHASE after hard reset");
+        // A running loop starts tracking in a burst, a stopped one in neither
+        expect_read(PHASE_ADDR, (round % 2 == 0) ? 32'h0 : 32'h0000_000F,
+                    "ADAPT_PHASE after hard reset");
         write(ADDR_ADAPT_CTRL, ADAPT_CTRL_RESET);
         run_words(20 + $urandom_range(40));
       end
