@@ -420,7 +420,7 @@ static int reg_write(unsigned a, uint32_t wd, int strb, uint32_t *clip_clear,
     case 0x210: gbk_cal_status_clear(wd & mask); break;
     case 0x300: r->cdr_ctrl = merge(r->cdr_ctrl, wd, mask & 0xFF0F); break;
     case 0x304:
-      if ((mask & 0xFF) && !(r->cdr_ctrl & 1)) r->pi_code = (int)(wd & 0x7F);
+      if ((mask & 0xFF) && gbk_cdr_pi_code_open()) r->pi_code = (int)(wd & 0x7F);
       break;
     case 0x314: r->cdr_lock = merge(r->cdr_lock, wd, mask); break;
     case 0x318: r->cdr_fd = merge(r->cdr_fd, wd, mask & 0xF7F); break;
@@ -615,6 +615,7 @@ void gbk_ref_clock(int rst_n, int adc_valid) {
     commit = reg_write(gbk_m.apb_addr, gbk_m.apb_wdata, gbk_m.apb_strb, clip_clear, &irq_clear);
   gbk_m.apb_valid = 0;
   commit |= gbk_seq_drive();
+  gbk_cdr_settle_writes();
   update_trim_outputs(trim_owner, loop_code);
 
   // Sticky bits, a new event wins over a clear

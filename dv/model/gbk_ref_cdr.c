@@ -72,6 +72,8 @@ typedef struct {
   int      bad;
   int64_t  window_sum;
   int64_t  window_steps;
+  int64_t  mean_limit_sum;
+  int64_t  limit_sum;
   int64_t  mean_a;
   int64_t  mean_d;
   int64_t  mean_e;
@@ -86,6 +88,10 @@ typedef struct {
   int      slip_pending;
   int      sum_sat_pending;
   int      steps_sat_pending;
+
+  int      was_enabled;
+  int      from_register;
+  int      pi_code_open;
 
   int      sat_pending;
   uint32_t raised;
@@ -231,6 +237,8 @@ static void acquisition_start(void) {
   cdr.bad          = 0;
   cdr.window_sum   = 0;
   cdr.window_steps = 0;
+  cdr.mean_limit_sum = 0;
+  cdr.limit_sum    = 0;
   cdr.mean_a       = 0;
   cdr.mean_d       = 0;
   cdr.mean_e       = 0;
@@ -369,6 +377,8 @@ static void loop_clock(const term_t *word) {
   // Lock detector, with the ambiguous count judged per 16 symbols
   if (word->valid && (cdr.locked || cdr.window_age >= (window >> 1))) {
     cdr.judged++;
+    cdr.mean_limit_sum += mean_limit;
+    cdr.limit_sum += limit;
     cdr.window_sum = saturate(cdr.window_sum + d, SUM_BITS, &cdr.sum_sat_pending);
     if (d >= 8 * (int64_t)limit || -d >= 8 * (int64_t)limit ||
         (int64_t)word->ambiguous * 16 > (int64_t)ambig * gbk_m.symbols)
@@ -392,7 +402,7 @@ static void loop_clock(const term_t *word) {
     int64_t steps = cdr.window_steps < 0 ? -cdr.window_steps : cdr.window_steps;
     int slip = cdr.locked && steps >= slip_limit;
     if (slip) cdr.slip_pending = 1;
-    if (!passed && armed && sum <= (int64_t)limit * cdr.judged) {
+    if (!passed && armed && sum <= cdr.limit_sum) {
       cdr.slew_down = !cdr.slew_down;
       cdr.slew_left = SLEW_SPAN / step_clamp();
     }
@@ -400,7 +410,7 @@ static void loop_clock(const term_t *word) {
       cdr.locked = cdr.settled = 0;
     } else if (!cdr.locked) {
       cdr.locked = 1;
-    } else if (sum <= mean_limit * cdr.judged) {
+    } else if (sum <= cdr.mean_limit_sum) {
       cdr.settled = 1;
     }
     cdr.window_age = 0;
@@ -408,6 +418,8 @@ static void loop_clock(const term_t *word) {
     cdr.bad = 0;
     cdr.window_sum = 0;
     cdr.window_steps = 0;
+    cdr.mean_limit_sum = 0;
+    cdr.limit_sum = 0;
   } else {
     cdr.window_age++;
   }
@@ -445,17 +457,36 @@ void gbk_cdr_clock(int hard, int soft) {
 
   detector_clock(hard || soft);
 
+  // PI_CODE takes the live code at the end of every enabled cycle and of
+  // the first cycle after the loop is turned off, and ignores a write then
+  cdr.pi_code_open = !enabled() && !cdr.was_enabled;
   if (!enabled()) {
-    cdr.phase = (uint32_t)r->pi_code << CODE_SHIFT;
+    if (cdr.was_enabled) {
+      gbk_m.r.pi_code = (int)(cdr.phase >> CODE_SHIFT);
+      cdr.from_register = 0;
+    } else {
+      cdr.phase = (uint32_t)r->pi_code << CODE_SHIFT;
+      cdr.from_register = 1;
+    }
     acquisition_start();
   } else {
-    // The register takes the live code of every enabled cycle, so clearing
-    // the enable holds the code of the last enabled cycle
+    cdr.from_register = 0;
     gbk_m.r.pi_code = (int)(cdr.phase >> CODE_SHIFT);
     if (soft) acquisition_start();
     else loop_clock(&cdr.term);
   }
+  cdr.was_enabled = enabled();
   cdr.term = term;
+}
+
+int gbk_cdr_pi_code_open(void) {
+  return cdr.pi_code_open;
+}
+
+// A PI_CODE write in the last cycle before the sequencer sets EN is already
+// on the port in the first enabled cycle
+void gbk_cdr_settle_writes(void) {
+  if (cdr.from_register && enabled()) cdr.phase = (uint32_t)gbk_m.r.pi_code << CODE_SHIFT;
 }
 
 int gbk_cdr_pi_code(void) {
