@@ -1062,6 +1062,127 @@ package gbk_test_cdr_pkg;
   endclass
 
   // ===========================================================================
+  // Lock detector limits written within a window
+  // ===========================================================================
+  class gbk_cdr_limit_write_test extends gbk_cdr_test;
+    localparam int DWELL = 16;
+    localparam int TRIALS = 32;
+    localparam bit [31:0] LOCK_OPEN = 32'hFFFF_0000 | 32'(DWELL);
+    localparam bit [31:0] SETTLE_HELD = 32'h00FF_0000;
+    localparam bit [31:0] SETTLE_OPEN = 32'h00FF_FFFF;
+
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    // Loop restarted from its own code, locked again with SETTLED held clear
+    task relock();
+      set_enable(1'b0);
+      set_enable(1'b1);
+      wait_ticks(4 * DWELL);
+      post_read(ADDR_CDR_STATUS, 0);
+    endtask
+
+    task body();
+      bit        locked;
+      bit [31:0] status;
+      int        settled_seen = 0;
+      int        slews = 0;
+      setup_channel();
+      lock_for_test(0.0, 1'b1, "0 ppm", locked);
+      if (!locked) return;
+
+      // Short windows, every word passing, settle test closed
+      write(ADDR_CDR_LOCK, LOCK_OPEN);
+      write(ADDR_CDR_SETTLE, SETTLE_HELD);
+
+      // MEAN_LIMIT opened for a stretch shorter than a window, at every
+      // offset from the window end
+      for (int trial = 0; trial < TRIALS; trial++) begin
+        relock();
+        env.wait_cycles(trial % DWELL);
+        post_write(ADDR_CDR_SETTLE, SETTLE_OPEN, 4'hF, 0);
+        post_write(ADDR_CDR_SETTLE, SETTLE_HELD, 4'hF, trial / DWELL);
+        env.apb.wait_all();
+        for (int poll = 0; poll < 2 * DWELL; poll += 4) post_read(ADDR_CDR_STATUS, 2);
+        env.apb.wait_all();
+        read(ADDR_CDR_STATUS, status);
+        if (status[2]) settled_seen++;
+      end
+
+      // LIMIT opened for a short stretch while the detector is armed and
+      // every other word fails, so only the false-lock test can move the phase
+      for (int trial = 0; trial < TRIALS; trial++) begin
+        write(ADDR_CDR_LOCK, 32'(DWELL));
+        relock();
+        env.wait_cycles(trial % DWELL);
+        post_write(ADDR_CDR_LOCK, 32'h00FF_0000 | 32'(DWELL), 4'hF, 0);
+        post_write(ADDR_CDR_LOCK, 32'(DWELL), 4'hF, trial / DWELL);
+        env.apb.wait_all();
+        for (int poll = 0; poll < 2 * DWELL; poll += 4) post_read(ADDR_CDR_PHASE, 2);
+        env.apb.wait_all();
+      end
+      write(ADDR_CDR_LOCK, LOCK_OPEN);
+
+      // The stimulus must have reached the settle test at least once
+      $display("cdr: SETTLED read set after %0d of %0d settle trials", settled_seen, TRIALS);
+      env.log.checks++;
+      if (settled_seen == 0)
+        env.log.error("SETTLED never read set, so no settle trial reached a window end");
+      report_symbols();
+    endtask
+  endclass
+
+  // ===========================================================================
+  // PI_CODE write in the cycle before the sequencer sets CDR_CTRL.EN
+  // ===========================================================================
+  class gbk_cdr_pi_enable_test extends gbk_cdr_test;
+    localparam int TRIALS = 8;
+    localparam int CDR_TIMEOUT = 40;
+    localparam int ENABLE_DELAY = 4;
+    localparam bit [31:0] SEQ_CDR_ONLY = 32'h0000_7700;
+
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      gbk_apb_item start;
+      gbk_apb_item codes    [3];
+      int          hits = 0;
+      setup_channel();
+      write(ADDR_SEQ_TIMEOUT + 16'(4 * 3), CDR_TIMEOUT);
+
+      // Phases 0 to 2 skipped, so the sequencer drives EN from the fifth
+      // cycle after START and the write that completes just before is taken
+      for (int trial = 0; trial < TRIALS; trial++) begin
+        set_enable(1'b0);
+        env.wait_cycles(4);
+        start = env.apb.post(1'b1, ADDR_SEQ_CTRL, SEQ_CDR_ONLY | 32'h1, 4'hF, 0);
+        foreach (codes[i])
+        codes[i] = env.apb.post(1'b1, ADDR_PI_CODE, 32'($urandom_range(127)), 4'hF,
+                                i == 0 ? trial % 3 : 0);
+        env.apb.wait_all();
+        $display("cdr: trial %0d: START done in cycle %0d, PI_CODE %0d, %0d, %0d done in %0d, %0d, %0d",
+                 trial, start.done_cycle, codes[0].wdata, codes[1].wdata, codes[2].wdata,
+                 codes[0].done_cycle, codes[1].done_cycle, codes[2].done_cycle);
+        foreach (codes[i]) if (codes[i].done_cycle == start.done_cycle + ENABLE_DELAY) hits++;
+        post_read(ADDR_PI_CODE, 0);
+        post_read(ADDR_CDR_PHASE, 0);
+        wait_ticks(CDR_TIMEOUT + 32);
+        post_read(ADDR_SEQ_STATUS);
+        env.apb.wait_all();
+      end
+
+      $display("cdr: %0d of %0d trials wrote PI_CODE in the last cycle before the enable", hits,
+               TRIALS);
+      env.log.checks++;
+      if (hits == 0) env.log.error("no PI_CODE write completed in the cycle before the enable");
+      report_symbols();
+    endtask
+  endclass
+
+  // ===========================================================================
   // Test by name
   // ===========================================================================
   function automatic gbk_test create_test(string name, gbk_env env);
@@ -1071,6 +1192,8 @@ package gbk_test_cdr_pkg;
     gbk_cdr_latency_test latency;
     gbk_cdr_adapt_phase_test adapt_phase;
     gbk_cdr_lock_hold_test lock_hold;
+    gbk_cdr_limit_write_test limit_write;
+    gbk_cdr_pi_enable_test pi_enable;
     case (name)
       "cdr_acquire": begin
         acquire = new(env);
@@ -1091,6 +1214,14 @@ package gbk_test_cdr_pkg;
       "cdr_lock_hold": begin
         lock_hold = new(env);
         return lock_hold;
+      end
+      "cdr_limit_write": begin
+        limit_write = new(env);
+        return limit_write;
+      end
+      "cdr_pi_enable": begin
+        pi_enable = new(env);
+        return pi_enable;
       end
       "cdr_adapt_phase": begin
         adapt_phase = new(env);
