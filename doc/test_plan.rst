@@ -954,6 +954,25 @@ gbk_tb_cdr_adapt_phase_hold     S=16                    Locked at 0, +300 and -3
                                                         must stay below 1/64 UI against the optimum
                                                         of the taps in force, with no slip, and
                                                         ADAPT_STATUS.UPDATES nonzero
+gbk_tb_cdr_limit_write_s16      S=16                    Locked at 0 ppm with DWELL 16 and
+                                                        MEAN_LIMIT 0, then 32 trials that open
+                                                        MEAN_LIMIT to 0xFFFF for 2 or 3 cycles at
+                                                        offsets spread over the window, each after
+                                                        a short disable and relock. Then 32
+                                                        trials with LIMIT and AMBIG 0 and the
+                                                        detector armed, which open LIMIT to 0xFF
+                                                        for 2 or 3 cycles. CDR_STATUS and
+                                                        CDR_PHASE are read every few cycles, and
+                                                        SETTLED must read set after at least one
+                                                        trial
+gbk_tb_cdr_limit_write_s128     S=128                   As above, at the product width
+gbk_tb_cdr_pi_enable_s16        S=16                    Eight starts by the sequencer with phases 0
+                                                        to 2 and 4 to 6 skipped and a CDR phase
+                                                        timeout of 40 cycles, so CDR_CTRL.EN is set
+                                                        from the fifth cycle after START. Three
+                                                        PI_CODE writes follow START, and in at
+                                                        least one trial one of them must complete
+                                                        in the last cycle before the enable
 gbk_tb_cdr_lock_hold_p300_s128  S=128                   make cdr-lock-hold (outside make ci): locked
                                                         at +300 ppm from a hard reset with the case's
                                                         noise and jitter, then 200,000 cycles from
@@ -983,6 +1002,12 @@ Plusarg                 Default      Meaning
 +CDR_TRACE_FROM/TO      off          Prints the code and the phase error every cycle
 +PPM=<ppm>              both ends    Frequency offset of the lock-hold run
 ======================  ===========  ===================================================
+
+The limit-write test tells the per-word limit sums of the settle and
+false-lock tests from the product of the limit at the window end and the
+judged count. A model with the product rule fails it in both halves, at
+cycle 575 on a CDR_STATUS read (SETTLED) and at cycle 5460 on ``o_pi_code``
+(a slew), in ``make test TESTS=gbk_tb_cdr_limit_write_s16``.
 
 The design review rows that these tests cover are listed below. The timing
 of the detector and the loop filter (rows 1 and 11) is shown by synthesis.
