@@ -1163,9 +1163,10 @@ package gbk_test_cdr_pkg;
         codes[i] = env.apb.post(1'b1, ADDR_PI_CODE, 32'($urandom_range(127)), 4'hF,
                                 i == 0 ? trial % 3 : 0);
         env.apb.wait_all();
-        $display("cdr: trial %0d: START done in cycle %0d, PI_CODE %0d, %0d, %0d done in %0d, %0d, %0d",
-                 trial, start.done_cycle, codes[0].wdata, codes[1].wdata, codes[2].wdata,
-                 codes[0].done_cycle, codes[1].done_cycle, codes[2].done_cycle);
+        $display(
+            "cdr: trial %0d: START done in cycle %0d, PI_CODE %0d, %0d, %0d done in %0d, %0d, %0d",
+            trial, start.done_cycle, codes[0].wdata, codes[1].wdata, codes[2].wdata,
+            codes[0].done_cycle, codes[1].done_cycle, codes[2].done_cycle);
         foreach (codes[i]) if (codes[i].done_cycle == start.done_cycle + ENABLE_DELAY) hits++;
         post_read(ADDR_PI_CODE, 0);
         post_read(ADDR_CDR_PHASE, 0);
