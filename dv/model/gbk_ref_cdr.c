@@ -227,29 +227,29 @@ static void detector_clock(int in_reset) {
 // Loop filter, frequency detector and lock detector
 // -----------------------------------------------------------------------------
 static void acquisition_start(void) {
-  cdr.locked       = 0;
-  cdr.settled      = 0;
-  cdr.slew_left    = 0;
-  cdr.slew_down    = 1;
-  cdr.freq         = 0;
-  cdr.window_age   = 0;
-  cdr.judged       = 0;
-  cdr.bad          = 0;
-  cdr.window_sum   = 0;
-  cdr.window_steps = 0;
+  cdr.locked         = 0;
+  cdr.settled        = 0;
+  cdr.slew_left      = 0;
+  cdr.slew_down      = 1;
+  cdr.freq           = 0;
+  cdr.window_age     = 0;
+  cdr.judged         = 0;
+  cdr.bad            = 0;
+  cdr.window_sum     = 0;
+  cdr.window_steps   = 0;
   cdr.mean_limit_sum = 0;
-  cdr.limit_sum    = 0;
-  cdr.mean_a       = 0;
-  cdr.mean_d       = 0;
-  cdr.mean_e       = 0;
-  cdr.last_valid   = 0;
-  cdr.last_d       = 0;
-  cdr.last_e       = 0;
-  cdr.cross        = 0;
-  cdr.block_count  = 0;
-  cdr.block_ok     = 1;
-  cdr.block_d      = 0;
-  cdr.block_a      = 0;
+  cdr.limit_sum      = 0;
+  cdr.mean_a         = 0;
+  cdr.mean_d         = 0;
+  cdr.mean_e         = 0;
+  cdr.last_valid     = 0;
+  cdr.last_d         = 0;
+  cdr.last_e         = 0;
+  cdr.cross          = 0;
+  cdr.block_count    = 0;
+  cdr.block_ok       = 1;
+  cdr.block_d        = 0;
+  cdr.block_a        = 0;
 }
 
 static int64_t saturate(int64_t v, int bits, int *event) {

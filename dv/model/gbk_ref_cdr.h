@@ -24,8 +24,9 @@ void gbk_cdr_reset(void);
 void gbk_cdr_clock(int hard, int soft);
 
 // Code on o_pi_code and the PI_CODE read value, the phase register's code in
-// every cycle. The register takes the live code in every enabled cycle, and
-// the phase register takes the register's code in every disabled one.
+// every cycle. The register takes the live code in every enabled cycle and
+// in the first one after the loop is turned off, when the phase holds, and
+// the phase register takes the register's code in every later disabled one.
 int gbk_cdr_pi_code(void);
 
 // Whether a PI_CODE write completing in the cycle just clocked is taken,
