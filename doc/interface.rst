@@ -1470,9 +1470,12 @@ The terms registered in a cycle with CDR_CTRL.EN clear or either reset in
 force are zero (section 11.2), so the first update after the loop is enabled
 or after a soft reset adds only ``f``, which the acquisition start has
 cleared (section 11.5). Enabling the loop therefore starts from the current
-code without a jump, unless a PI_CODE write completes in the last cycle
-before the enable (possible only when the sequencer sets CDR_CTRL.EN), in
-which case the written code appears in the first enabled cycle. Disabling the
+code without a jump. A PI_CODE write that completes in the last cycle before
+the enable (possible only when the sequencer sets CDR_CTRL.EN) is lost, like
+a write in the first cycle after a disable: the loop starts from the code
+that PI_CODE held before the write, and the register then takes the live
+code. Software that sets the PI code for a bring-up must write it before
+START or skip the CDR phases. Disabling the
 loop leaves the code of its last update on ``o_pi_code``, also without a
 jump, and only the fraction bits of ``phi`` are cleared one cycle later. ``f`` is the
 mean phase advance per cycle, so in lock ``f = -ppm * 1e-6 * S * 2^24`` for a sampling clock whose
