@@ -43,13 +43,11 @@ No.   Failing case                                    Severity  Fix             
       made during soft reset was never applied, and             through soft reset and only the frequency          gbk_tb_cdr_events_s16 keeps the PI code through a
       clearing the loop filter moved the PI code                accumulator is cleared.                            soft reset while locked, with the PI step assertion
       from 100 to 0 in one update.                                                                                 on.
-4     Interleave 0 at +2 ps and another at -2 ps      Serious   Delay step 0.15 ps (+-4.8 ps) and gain step 0.5 %  gbk_tb_cal_skew_extreme_s16 and
-      need 4.0 ps of correction against a 3.1 ps                (+-16 %).                                          gbk_tb_cal_gain_extreme_s16. make cal-residual runs
-      range, and one interleave at -6 % gain among                                                                 both patterns at 128 symbols: the blind form misses
-      others at +6 % needs 12.6 % against +-8 %.                                                                   skew; the decision-directed form at 0 and +-300 ppm
-                                                                                                                   with the reset gear meets all three targets in all
-                                                                                                                   nine runs, 65,536 cycles after its switch-on (skew
-                                                                                                                   0.053 to 0.063 ps, gain 0.25 to 0.33 %).
+4     Interleave 0 at +2 ps and another at -2 ps      Serious   Delay step 0.15 ps (+-4.8 ps) and gain step 0.5 %  gbk_tb_cal_gain_extreme_s16 at 16 symbols; make
+      need 4.0 ps of correction against a 3.1 ps                (+-16 %).                                          cal-residual runs both patterns from reset at 128
+      range, and one interleave at -6 % gain among                                                                 symbols and 0 and +-300 ppm with the decision-
+      others at +6 % needs 12.6 % against +-8 %.                                                                   directed skew form, which is the only form shipped
+                                                                                                                   (section 5).
 5     A long run of one level inside an estimator     Serious   Adaptation checks the transition count of its own  gbk_tb_adapt_long_run_s16: eight runs of one level
       window let adaptation apply about 256                     captured word against a per-word floor.            during adaptation, every coefficient holds.
       updates before the window's count was known,
@@ -63,13 +61,11 @@ No.   Failing case                                    Severity  Fix             
 7     An MLSE swap at word W made W-1's traceback     Moderate  The warm-up and traceback spans are formed again   gbk_tb_mlse_commit_s16 and _s128: alpha and level
       use W's branch metrics and W's warm-up use                with the word's own references.                    commits during MLSE traffic, bit-exact against a
       W-1's, mixing sets within a word.                                                                            model that applies one set per word.
-8     Blind sign correlation of random PAM4 leaves    Serious   The decision-directed form is used once the        make skew-floor: decision-directed form 0.117 ps
-      a skew floor of 0.22 to 0.32 ps rms even                  CDR locks. SKEW_DD is set at reset, so no blind    rms, blind form 0.99 ps. make cal-residual at 128
-      after 65,536 cycles.                                      estimate is applied, and a fast gear stage of      symbols: blind form 1.30 ps, missed and listed;
-                                                                four updates at a shift of 1 precedes tracking at  decision-directed form with the reset gear 0.053 to
-                                                                a shift of 2.                                      0.063 ps in 9 of 9 runs, counted from its switch-on.
-                                                                a shift of 2.
-
+8     Blind sign correlation of random PAM4 leaves    Serious   The decision-directed form, on CDR lock, with a    The blind form was removed from the product
+      a skew floor of 0.22 to 0.32 ps rms even                  fast gear stage of four updates at a shift of 1    (section 5). make skew-floor gives the floor of the
+      after 65,536 cycles.                                      before tracking at a shift of 2. The blind form    decision-directed form; make cal-residual gives its
+                                                                is not shipped (row 23).                           residual 65,536 cycles after the sequencer enables
+                                                                                                                   the offset loop, from reset at 128 symbols.
 9     An MLSE min-plus level was estimated at 1.8     Moderate  Four-way minimum by six parallel comparisons, and  Synthesis timing of the MLSE at full width (make
       to 2.5 ns, and the start-vector cycle                     start vectors built up the tree one level per      synth): every stage meets 2409 ps, worst +192 ps.
       chained two levels.                                       cycle.                                             make pnr lays the MLSE block out alone, where it
@@ -115,8 +111,7 @@ No.   Failing case                                    Severity  Fix             
 13    From 300 ppm with the frequency accumulator     Serious   A frequency search with a lock detector and a      make cdr-sweep (model in closed loop, every 10 ppm,
       at zero, the 13-cycle loop delay and the                  dwell. The first build stepped through presets     eight phases, +-2 ps skew): 488 of 488 starts lock
       1 UI detector range make a proportional loop              and left gaps at 128 symbols; the rotational       within 4,000 cycles at 16 and at 128 symbols, with
-      slip cycles and never lock.                               frequency detector of row 21 replaces them.
-      slip cycles and never lock.                                                                                  the reset and with the case's coefficients.
+      slip cycles and never lock.                               frequency detector of row 21 replaces them.        the reset and with the case's coefficients.
                                                                                                                    gbk_tb_cdr_acquire_s16 (80 of 80),
                                                                                                                    gbk_tb_cdr_acquire_s128_1 (24 of 24) and make
                                                                                                                    cdr-acquire (56 of 56) on the RTL.
@@ -187,4 +182,51 @@ No.   Failing case                                    Severity  Fix             
 22    A reduced build that closes with 40 ps of       Moderate  Each of the three shipped builds must show at      make synth of the three builds at 128 symbols.
       slack fails on the next run of the same RTL,              least 100 ps of slack at the slow corner with an
       since runs differ by about 100 ps.                        ideal clock.
+====  ==============================================  ========  =================================================  ===================================================
+
+5. Review of the release plan
+============================
+
+For the release the blind skew form leaves the product, every output port is
+driven by a flip-flop, the adaptation update takes one more cycle, and the CDR
+must hold 1/64 UI in every window with adaptation running. A reading of those
+changes at limits, errors and mode changes found the faults below. Each fix is
+a rule of the specification, and the last column gives the result of its test
+or run on the release commit.
+
+====  ==============================================  ========  =================================================  ===================================================
+No.   Failing case                                    Severity  Fix                                                Covering test or run, result on the release commit
+====  ==============================================  ========  =================================================  ===================================================
+23    Skew phase from reset: the fast-gear windows    Serious   A window discarded for lock or transition density  {R23}
+      before CDR lock are discarded, and during a               counts toward neither settle, nor the gear
+      run of one level the decision-directed sums               schedule, nor the CDR phase-step mean, and settle
+      are exactly zero, so "largest estimate below              needs two accepted windows in a row. The phase
+      the bound in two windows" settled the loop                timeout still counts cycles. The blind skew form
+      with +-2 ps left, and a gear counted in                   is removed.
+      windows was spent on discarded ones.
+24    CDR lock lost in the middle of a skew window    Serious   One lock qualifier in the CDR                      {R24}
+      (a soft reset with the phase kept at 300 ppm,             (CDR_STATUS.LOCKED), present in every build,
+      or a slip) while a lock flag still reads set:             cleared by hard reset, soft reset, CDR disable
+      the window is accepted with wrong decisions               and any slip. A skew window is accepted only if
+      and moves 63 delay codes.                                 the qualifier held from three cycles before its
+                                                                start to its close.
+25    Registered trim outputs behind a source         Serious   The trim registers of the register file drive the  {R25}
+      multiplexer: a loop disable, a hand write or a            ports and always hold the codes in force, handed
+      soft reset changes the selected source, so all            over equal at every enable, disable, hand write
+      192 trims jump while the kept residues hold               and soft reset, and the residue delay is one
+      the loop's values. A multiplexer and flop on              cycle longer (five). o_pi_code is the CDR's phase
+      the PI code would make the CDR latency 11 and             register in every cycle.
+      let the code jump.
+26    With one more cycle in the adaptation update,   Serious   An update is formed in cycle U and written at the  {R26}
+      an update built from the old set lands the                end of U+1. The write is dropped, and the loop's
+      cycle after a software commit to its group and            burst restarted from the committed value, when a
+      overwrites the committed taps.                            commit to its group has landed since the capture.
+                                                                Freeze, disable, both resets and loss of CDR lock
+                                                                drop writes in flight.
+27    Adaptation keeps updating while the CDR         Serious   While the CDR is enabled and LOCKED is clear,      {R27}
+      reacquires after a soft reset or a slip, so               adaptation takes no capture and drops a pending
+      levels and taps drift on wrong decisions and              write, and skew windows are discarded.
+      the phase-error windows after relock start                ADAPT_GEAR.ACQ_UPDATES resets to 0, because the
+      from a worse set.                                         acquisition step moved the DFE tap and tap P+1
+                                                                faster than the CDR follows at 128 symbols.
 ====  ==============================================  ========  =================================================  ===================================================
