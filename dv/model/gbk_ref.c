@@ -615,7 +615,6 @@ void gbk_ref_clock(int rst_n, int adc_valid) {
     commit = reg_write(gbk_m.apb_addr, gbk_m.apb_wdata, gbk_m.apb_strb, clip_clear, &irq_clear);
   gbk_m.apb_valid = 0;
   commit |= gbk_seq_drive();
-  gbk_cdr_settle_writes();
   update_trim_outputs(trim_owner, loop_code);
 
   // Sticky bits, a new event wins over a clear

@@ -90,7 +90,6 @@ typedef struct {
   int      steps_sat_pending;
 
   int      was_enabled;
-  int      from_register;
   int      pi_code_open;
 
   int      sat_pending;
@@ -463,14 +462,11 @@ void gbk_cdr_clock(int hard, int soft) {
   if (!enabled()) {
     if (cdr.was_enabled) {
       gbk_m.r.pi_code = (int)(cdr.phase >> CODE_SHIFT);
-      cdr.from_register = 0;
     } else {
       cdr.phase = (uint32_t)r->pi_code << CODE_SHIFT;
-      cdr.from_register = 1;
     }
     acquisition_start();
   } else {
-    cdr.from_register = 0;
     gbk_m.r.pi_code = (int)(cdr.phase >> CODE_SHIFT);
     if (soft) acquisition_start();
     else loop_clock(&cdr.term);
@@ -481,12 +477,6 @@ void gbk_cdr_clock(int hard, int soft) {
 
 int gbk_cdr_pi_code_open(void) {
   return cdr.pi_code_open;
-}
-
-// A PI_CODE write in the last cycle before the sequencer sets EN is already
-// on the port in the first enabled cycle
-void gbk_cdr_settle_writes(void) {
-  if (cdr.from_register && enabled()) cdr.phase = (uint32_t)gbk_m.r.pi_code << CODE_SHIFT;
 }
 
 int gbk_cdr_pi_code(void) {

@@ -33,10 +33,6 @@ int gbk_cdr_pi_code(void);
 // false in every enabled cycle and in the first cycle with EN clear after one
 int gbk_cdr_pi_code_open(void);
 
-// After the cycle's APB write and sequencer drive, so a PI_CODE write in the
-// last cycle before the sequencer sets EN reaches the phase register
-void gbk_cdr_settle_writes(void);
-
 // CDR_STATUS.LOCKED, also STATUS.3
 int gbk_cdr_locked(void);
 
