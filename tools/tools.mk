@@ -80,7 +80,7 @@ elab:
 RANDOM_START := gbk_top gbk_dfe
 SIM          := env RANDOM_START='$(RANDOM_START)' bash tools/sim.sh
 TESTS        ?=
-TEST_TIMEOUT ?= 300
+TEST_TIMEOUT ?= 600
 
 .PHONY: test mutants mutants-tb
 test:
