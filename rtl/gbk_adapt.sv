@@ -51,7 +51,6 @@ module gbk_adapt
   // Engine schedule, in cycles after the capture
   // ---------------------------------------------------------------------------
   localparam int BLOCKS = SYMBOLS / BLOCK;
-  localparam int BLOCK_BITS = BLOCKS > 1 ? $clog2(BLOCKS) : 1;
   localparam int WINDOW = SYMBOLS + EDGE_SAMPLES;
   localparam int LATENCY = HAS_MLSE ? LATENCY_MLSE : LATENCY_BASE;
 
@@ -241,16 +240,34 @@ module gbk_adapt
   // ---------------------------------------------------------------------------
   // Block sums
   // ---------------------------------------------------------------------------
-  logic                   block_valid;
-  logic  [BLOCK_BITS-1:0] block;
-  sums_t                  sums;
+  logic  [BLOCKS-1:0]                    select_nxt;
+  logic                                  block_valid_r;
+  sums_t                                 sums;
 
-  assign block_valid = busy_r && age_r >= age_t'(FIRST_BLOCK_AGE)
-                    && age_r < age_t'(FIRST_BLOCK_AGE + BLOCKS);
+  // Block j is selected in the cycle of age FIRST_BLOCK_AGE + j. The select
+  // is decoded from the next age and registered, so that the block mux sees
+  // a flip-flop and not the age compare. An idle engine selects no block.
+  (* keep *)logic  [BLOCKS-1:0][SELECT_COPIES-1:0] select_r;
 
-  // The sums register the selected block in every cycle. The index is held at
-  // zero while idle so that no register takes the age of an idle engine.
-  assign block = busy_r ? BLOCK_BITS'(age_r - age_t'(FIRST_BLOCK_AGE)) : '0;
+  always_comb begin
+    for (int j = 0; j < BLOCKS; j++) begin
+      select_nxt[j] = busy_r && take && age_r + age_t'(1) == age_t'(FIRST_BLOCK_AGE + j);
+    end
+  end
+
+  // Keep every copy of a select, because each one drives only its own four
+  // symbols and synthesis would otherwise join the equal registers again.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_soft_rst) begin
+      select_r      <= '0;
+      block_valid_r <= 1'b0;
+    end else begin
+      for (int j = 0; j < BLOCKS; j++) begin
+        select_r[j] <= {SELECT_COPIES{select_nxt[j]}};
+      end
+      block_valid_r <= |select_nxt;
+    end
+  end
 
   gbk_adapt_sums #(
       .SYMBOLS(SYMBOLS)
@@ -267,8 +284,8 @@ module gbk_adapt
       .i_mlse_post  (mlse_post_r),
       .i_mlse_en    (mlse_en_r),
       .i_clear      (capture),
-      .i_block_valid(block_valid),
-      .i_block      (block),
+      .i_block_valid(block_valid_r),
+      .i_select     (select_r),
       .o_sums       (sums)
   );
 
@@ -691,7 +708,7 @@ module gbk_adapt
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   initial begin
-    assert (SEL_AGE >= Y_AGE && Y_AGE > NEXT_AGE)
+    assert (SEL_AGE >= Y_AGE && Y_AGE > NEXT_AGE && FIRST_BLOCK_AGE > 1)
     else $fatal(1, "adaptation schedule out of order");
   end
 
@@ -705,6 +722,11 @@ module gbk_adapt
   // One word in flight, writes only in the write cycle
   a_no_capture_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> !capture);
+
+  a_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    block_valid_r == (busy_r && age_r >= age_t'(FIRST_BLOCK_AGE)
+                      && age_r < age_t'(FIRST_BLOCK_AGE + BLOCKS)));
 
   a_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

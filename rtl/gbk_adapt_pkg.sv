@@ -21,6 +21,10 @@ package gbk_adapt_pkg;
   // Sample signs a block of symbols reaches across all taps
   localparam int SLICE = BLOCK + FFE_TAPS - 1;
 
+  // Copies of each block select, one for every four symbols of the block
+  localparam int SELECT_COPIES = 4;
+  localparam int COPY_SYMBOLS = BLOCK / SELECT_COPIES;
+
   // Adapted coefficients, in this order
   localparam int FFE_FIRST = 0;
   localparam int DFE_INDEX = FFE_TAPS;

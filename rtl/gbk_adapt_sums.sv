@@ -8,9 +8,8 @@ module gbk_adapt_sums
 #(
     parameter int SYMBOLS = 128,
 
-    localparam int BLOCKS     = SYMBOLS / BLOCK,
-    localparam int BLOCK_BITS = BLOCKS > 1 ? $clog2(BLOCKS) : 1,
-    localparam int WINDOW     = SYMBOLS + EDGE_SAMPLES
+    localparam int BLOCKS = SYMBOLS / BLOCK,
+    localparam int WINDOW = SYMBOLS + EDGE_SAMPLES
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -27,9 +26,9 @@ module gbk_adapt_sums
     input logic                  i_mlse_en,
 
     // Block sequence
-    input logic                  i_clear,
-    input logic                  i_block_valid,
-    input logic [BLOCK_BITS-1:0] i_block,
+    input logic                                 i_clear,
+    input logic                                 i_block_valid,
+    input logic [BLOCKS-1:0][SELECT_COPIES-1:0] i_select,
 
     output sums_t o_sums
 );
@@ -38,12 +37,16 @@ module gbk_adapt_sums
   // Block select
   // ---------------------------------------------------------------------------
   // Symbol 16j-1 comes along as the previous decision of the block's first
-  // symbol. Symbol 0 of the word is never used.
+  // symbol. Symbol 0 of the word is never used. The select is one-hot, or
+  // zero outside the block cycles, so the mux is an AND-OR. Symbol i and
+  // slice position p read the copy of their own quarter of the block.
   sample_t [BLOCK-1:0] block_y;
   dec_t    [BLOCK-1:0] block_dec;
   dec_t    [BLOCK-1:0] block_prev;
   logic    [BLOCK-1:0] block_used;
   sign_t   [SLICE-1:0] block_slice;
+  sign_t   [SLICE-1:0] shifted;
+  logic                hit;
 
   always_comb begin
     block_y     = '0;
@@ -51,27 +54,30 @@ module gbk_adapt_sums
     block_prev  = '0;
     block_used  = '1;
     block_slice = '0;
+    shifted     = '0;
+    hit         = 1'b0;
     for (int j = 0; j < BLOCKS; j++) begin
-      if (i_block == BLOCK_BITS'(j)) begin
-        for (int i = 0; i < BLOCK; i++) begin
-          block_y[i]   = i_y[BLOCK*j+i];
-          block_dec[i] = i_dec[BLOCK*j+i];
+      for (int i = 0; i < BLOCK; i++) begin
+        hit = i_select[j][i/COPY_SYMBOLS];
+        block_y[i] |= {SAMPLE_BITS{hit}} & i_y[BLOCK*j+i];
+        block_dec[i] |= {DEC_BITS{hit}} & i_dec[BLOCK*j+i];
+        if (i > 0) begin
+          block_prev[i] |= {DEC_BITS{hit}} & i_dec[BLOCK*j+i-1];
+        end else if (j > 0) begin
+          block_prev[i] |= {DEC_BITS{hit}} & i_dec[BLOCK*j-1];
+        end else if (hit) begin
+          block_used[i] = 1'b0;
         end
-        for (int i = 1; i < BLOCK; i++) begin
-          block_prev[i] = i_dec[BLOCK*j+i-1];
-        end
-        if (j > 0) begin
-          block_prev[0] = i_dec[BLOCK*j-1];
-        end else begin
-          block_used[0] = 1'b0;
-        end
-        for (int position = 0; position < SLICE; position++) begin
-          for (int cursor = 0; cursor <= CURSOR_MAX; cursor++) begin
-            if (i_cursor == cursor_t'(cursor)) begin
-              block_slice[position] = i_window[BLOCK*j+cursor+position];
-            end
+      end
+      for (int position = 0; position < SLICE; position++) begin
+        shifted[position] = '0;
+        for (int cursor = 0; cursor <= CURSOR_MAX; cursor++) begin
+          if (i_cursor == cursor_t'(cursor)) begin
+            shifted[position] = i_window[BLOCK*j+cursor+position];
           end
         end
+        hit = i_select[j][position*SELECT_COPIES/SLICE];
+        block_slice[position] |= {$bits(sign_t) {hit}} & shifted[position];
       end
     end
   end
@@ -227,8 +233,25 @@ module gbk_adapt_sums
   a_no_overlap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_clear && sum_valid_r));
 
-  a_block_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_block_valid |-> 32'(i_block) < BLOCKS);
+  // One block at most, with every copy of its select alike
+  logic [BLOCKS-1:0] selected;
+  logic [BLOCKS-1:0] copies_alike;
+
+  always_comb begin
+    for (int j = 0; j < BLOCKS; j++) begin
+      selected[j]     = |i_select[j];
+      copies_alike[j] = i_select[j] == '0 || i_select[j] == '1;
+    end
+  end
+
+  a_select_one_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(selected));
+
+  a_select_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &copies_alike);
+
+  a_select_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_block_valid == |selected);
 `endif
 
 endmodule
