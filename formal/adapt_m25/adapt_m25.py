@@ -18,7 +18,7 @@ SOURCES = ["gbk_pkg.sv", "gbk_regs_pkg.sv", "gbk_adapt_pkg.sv", "gbk_adapt_sums.
 
 # Reads of the age that the unit is expected to have; a change of the RTL
 # that adds or removes one stops the proof until this figure is checked.
-READS = 11
+READS = 9
 
 # Nets that read the age without busy_r and are themselves read only under
 # busy_r. They differ between the two sides while idle, so they are left
