@@ -525,6 +525,30 @@ coefficient bank. Cycle ``U+1`` compares the registered values with the
 active set to find the groups that change, gates them and hands them to the
 bank's merge and the set identifier's increment.
 
+Stage A takes its block through an AND-OR mux whose one-hot select comes
+straight from flip-flops. The select of block ``j`` is decoded from the next
+value of the age in the cycle before age ``8 + M + j`` and registered. Each
+block has four copies of its select, one for every four symbols and the
+matching quarter of the 27 slice positions, so that no copy gates more than
+62 data bits. The copies are marked to be kept, because synthesis joins
+equal registers otherwise. With a single decode of ``busy_r`` and the age,
+one inverter drove 165 loads and held the worst path of the design by the
+layout estimate (+55.8 ps).
+
+The results of ``make synth SYNTH_BUILDS=no_mlse`` for adaptation after the
+change are given in the table below, with an ideal clock.
+
+=================================  =========  ==========================================
+Endpoint                           Slack, ps  Start
+=================================  =========  ==========================================
+Worst in adaptation                   +234.4  Burst sum to the write stage
+Worst stage A error sign              +248.4  Block select copy
+=================================  =========  ==========================================
+
+In that run no path ending in adaptation is among the four worst register
+paths of the layout estimate, which end at +27.3 ps, so the estimate gives no
+closer figure for the unit.
+
 Computing the candidates two cycles ahead of the write is exact. A group
 whose active values differ between ``U-1`` and ``U+1`` has had a commit in
 one of those cycles, and every commit from the captured word to the write
@@ -554,8 +578,8 @@ active set keeps the adapted values.
 
 The age counter of the capture has no reset. Every read of it is qualified by
 ``busy_r``, which both resets clear, and an idle engine loads it with a
-constant. The block index into the sums is held at zero while idle for the
-same reason. The formal proof ``adapt_m25`` shows the unit equal to a copy in
+constant. The block selects of the sums are cleared while idle for the same
+reason. The formal proof ``adapt_m25`` shows the unit equal to a copy in
 which every read of the age is masked by ``busy_r``.
 
 A write names only the groups in which a coefficient changes, so SET_ID
