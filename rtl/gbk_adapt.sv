@@ -244,19 +244,20 @@ module gbk_adapt
   logic                                  block_valid_r;
   sums_t                                 sums;
 
+  // Each copy drives a quarter of its block. Synthesis would join the equal
+  // registers again without the keep.
+  (* keep *)
+  logic  [BLOCKS-1:0][SELECT_COPIES-1:0] select_r;
+
   // Block j is selected in the cycle of age FIRST_BLOCK_AGE + j. The select
   // is decoded from the next age and registered, so that the block mux sees
   // a flip-flop and not the age compare. An idle engine selects no block.
-  (* keep *)logic  [BLOCKS-1:0][SELECT_COPIES-1:0] select_r;
-
   always_comb begin
     for (int j = 0; j < BLOCKS; j++) begin
       select_nxt[j] = busy_r && take && age_r + age_t'(1) == age_t'(FIRST_BLOCK_AGE + j);
     end
   end
 
-  // Keep every copy of a select, because each one drives only its own four
-  // symbols and synthesis would otherwise join the equal registers again.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_soft_rst) begin
       select_r      <= '0;
