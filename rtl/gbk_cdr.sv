@@ -19,6 +19,7 @@ module gbk_cdr
     input logic                   i_valid,
     input sample_t  [SYMBOLS-1:0] i_y,
     input dfe_set_t               i_set,
+    input dfe_set_t               i_set_ahead,
 
     output pi_code_t    o_pi_code,
     output cdr_status_t o_status,
@@ -45,6 +46,7 @@ module gbk_cdr
       .i_valid    (i_valid),
       .i_y        (i_y),
       .i_set      (i_set),
+      .i_set_ahead(i_set_ahead),
       .o_valid    (detect_valid),
       .o_sum_rows (detect_sum_rows),
       .o_ambiguous(detect_ambiguous)

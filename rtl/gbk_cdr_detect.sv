@@ -15,6 +15,7 @@ module gbk_cdr_detect
     input  logic                     i_valid,
     input  sample_t    [SYMBOLS-1:0] i_y,
     input  dfe_set_t                 i_set,
+    input  dfe_set_t                 i_set_ahead,
     output logic                     o_valid,
     output sum_rows_t                o_sum_rows,
     output ambiguous_t               o_ambiguous
@@ -50,6 +51,48 @@ module gbk_cdr_detect
   assign span = {i_y, history_r};
 
   // ---------------------------------------------------------------------------
+  // Slicer set products, one cycle ahead
+  // ---------------------------------------------------------------------------
+  // The thresholds are prepared from the set that the coefficient bank loads
+  // into its own register in the same edge, so they still belong to the word
+  // in cycle 7 and the adds leave the decision path.
+  typedef logic signed [MID_BITS:0] plain_sum_t;
+  typedef logic signed [MID_BITS-1:0] bound_t;
+
+  typedef struct packed {
+    thresh_t [LEVELS-1:0][THRESHOLDS-1:0] thresh;
+    bound_t [LEVELS-1:0][THRESHOLDS-1:0]  near_low;
+    bound_t [LEVELS-1:0][THRESHOLDS-1:0]  near_high;
+    plain_sum_t [THRESHOLDS-1:0]          plain_sum;
+    term_t                                tap;
+    term_t                                tap_negative;
+  } prepared_t;
+
+  function automatic prepared_t prepare(thresh_t [LEVELS-1:0][THRESHOLDS-1:0] spec_thresh,
+                                        coef_t dfe_tap);
+    prepared_t prepared;
+    prepared.thresh = spec_thresh;
+    for (int j = 0; j < LEVELS; j++) begin
+      for (int i = 0; i < THRESHOLDS; i++) begin
+        prepared.near_low[j][i]  = bound_t'(spec_thresh[j][i]) - bound_t'(MARGIN);
+        prepared.near_high[j][i] = bound_t'(spec_thresh[j][i]) + bound_t'(MARGIN);
+      end
+    end
+    for (int i = 0; i < THRESHOLDS; i++) begin
+      prepared.plain_sum[i] = plain_sum_t'(spec_thresh[1][i]) + plain_sum_t'(spec_thresh[2][i]);
+    end
+    prepared.tap          = term_t'(dfe_tap);
+    prepared.tap_negative = -term_t'(dfe_tap);
+    return prepared;
+  endfunction
+
+  prepared_t prepared_r;
+
+  always_ff @(posedge i_clk) begin
+    prepared_r <= prepare(i_set_ahead.spec_thresh, i_set_ahead.dfe_tap);
+  end
+
+  // ---------------------------------------------------------------------------
   // Cycle 7: tentative decisions and terms
   // ---------------------------------------------------------------------------
   function automatic dec_t slice(sample_t y, thresh_t [THRESHOLDS-1:0] thresh);
@@ -63,11 +106,12 @@ module gbk_cdr_detect
 
   // A symbol is ambiguous when it lies within MARGIN of a threshold of the
   // slicer that its previous tentative decision selects
-  function automatic logic near(sample_t y, thresh_t [THRESHOLDS-1:0] thresh);
+  function automatic logic near(sample_t y, bound_t [THRESHOLDS-1:0] low,
+                                bound_t [THRESHOLDS-1:0] high);
     logic result;
     result = 1'b0;
     for (int i = 0; i < THRESHOLDS; i++) begin
-      result |= int'(y) > int'(thresh[i]) - MARGIN && int'(y) < int'(thresh[i]) + MARGIN;
+      result |= int'(y) > int'(low[i]) && int'(y) < int'(high[i]);
     end
     return result;
   endfunction
@@ -79,13 +123,12 @@ module gbk_cdr_detect
 
   // The plain slice compares 2y + 1 with the sum of the thresholds of slicers
   // 1 and 2, which is y >= their midpoint without the midpoint's own add.
-  function automatic dec_t slice_plain(sample_t y, thresh_t [THRESHOLDS-1:0] lower,
-                                       thresh_t [THRESHOLDS-1:0] upper);
+  // Neither side can overflow the sum's width, so the compare is exact.
+  function automatic dec_t slice_plain(sample_t y, plain_sum_t [THRESHOLDS-1:0] plain_sum);
     dec_t decision;
     decision = '0;
     for (int i = 0; i < THRESHOLDS; i++) begin
-      decision = decision + dec_t'((MID_BITS + 1)'(signed'({y, 1'b1})) - (MID_BITS + 1)'(lower[i])
-                                   - (MID_BITS + 1)'(upper[i]) >= 0);
+      decision = decision + dec_t'(plain_sum_t'(signed'({y, 1'b1})) >= plain_sum[i]);
     end
     return decision;
   endfunction
@@ -100,10 +143,10 @@ module gbk_cdr_detect
 
   always_comb begin
     for (int k = 0; k < SPAN; k++) begin
-      plain[k] = slice_plain(span[k], i_set.spec_thresh[1], i_set.spec_thresh[2]);
+      plain[k] = slice_plain(span[k], prepared_r.plain_sum);
       for (int j = 0; j < LEVELS; j++) begin
-        candidate[k][j]      = slice(span[k], i_set.spec_thresh[j]);
-        candidate_near[k][j] = near(span[k], i_set.spec_thresh[j]);
+        candidate[k][j] = slice(span[k], prepared_r.thresh[j]);
+        candidate_near[k][j] = near(span[k], prepared_r.near_low[j], prepared_r.near_high[j]);
       end
     end
     tentative[0] = '0;
@@ -148,8 +191,8 @@ module gbk_cdr_detect
   always_comb begin
     term_t tap;
     term_t tap_negative;
-    tap                        = i_dfe_sub ? term_t'(i_set.dfe_tap) : '0;
-    tap_negative               = -tap;
+    tap                        = i_dfe_sub ? prepared_r.tap : '0;
+    tap_negative               = i_dfe_sub ? prepared_r.tap_negative : '0;
     row_x_multiple[X_PLUS_2]   = tap <<< 1;
     row_x_multiple[X_MINUS_2]  = tap_negative <<< 1;
     row_x_multiple[X_MINUS_4]  = tap_negative <<< 2;
@@ -378,7 +421,7 @@ module gbk_cdr_detect
   assign o_ambiguous = ambiguous_t'(count_r);
 
   logic unused_set_fields;
-  assign unused_set_fields = ^{i_set.set_id, i_set.level};
+  assign unused_set_fields = ^{i_set, i_set_ahead.set_id, i_set_ahead.level};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -400,6 +443,14 @@ module gbk_cdr_detect
   a_term_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) term_valid_r |-> terms_in_range(
       addend_r, first_negative_r, second_negative_r
+  ));
+
+  // The prepared thresholds belong to the set that travels with the word
+  a_prepared_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> prepared_r == prepare(
+      i_set.spec_thresh, i_set.dfe_tap
   ));
 
   a_no_x_valid :

@@ -25,6 +25,7 @@ module gbk_coef
 
     output ffe_set_t  o_ffe_set,
     output dfe_set_t  o_dfe_set,
+    output dfe_set_t  o_dfe_set_ahead,
     output mlse_set_t o_mlse_set,
     output sym_set_t  o_sym_set
 );
@@ -249,15 +250,18 @@ module gbk_coef
   assign dfe_nxt   = derive_spec(slicer_mid_r);
   assign dfe_reset = derive_spec(slicer_mid_reset);
 
+  dfe_set_t dfe_ahead;
+
+  assign dfe_ahead = i_rst_n ? dfe_nxt : dfe_reset;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dfe_r <= dfe_reset;
-    end else begin
-      dfe_r <= dfe_nxt;
-    end
+    dfe_r <= dfe_ahead;
   end
 
-  assign o_dfe_set = dfe_r;
+  // The CDR registers its own products of the set from the input of dfe_r,
+  // so its copy holds the same set as o_dfe_set in every cycle.
+  assign o_dfe_set       = dfe_r;
+  assign o_dfe_set_ahead = dfe_ahead;
 
   // ---------------------------------------------------------------------------
   // MLSE delay line

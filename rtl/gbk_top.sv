@@ -149,6 +149,7 @@ module gbk_top
   // ---------------------------------------------------------------------------
   ffe_set_t    ffe_set;
   dfe_set_t    dfe_set;
+  dfe_set_t    dfe_set_ahead;
   mlse_set_t   mlse_set;
   sym_set_t    sym_set;
   logic        adapt_update;
@@ -171,6 +172,7 @@ module gbk_top
       .o_active_set_id(active_set_id),
       .o_ffe_set      (ffe_set),
       .o_dfe_set      (dfe_set),
+      .o_dfe_set_ahead(dfe_set_ahead),
       .o_mlse_set     (mlse_set),
       .o_sym_set      (sym_set)
   );
@@ -429,16 +431,17 @@ module gbk_top
   gbk_cdr #(
       .SYMBOLS(SYMBOLS)
   ) u_cdr (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_soft_rst(soft_rst),
-      .i_cfg     (cdr_cfg),
-      .i_valid   (ffe_valid),
-      .i_y       (ffe_y),
-      .i_set     (dfe_set),
-      .o_pi_code (pi_code),
-      .o_status  (cdr_status),
-      .o_events  (cdr_events)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_soft_rst (soft_rst),
+      .i_cfg      (cdr_cfg),
+      .i_valid    (ffe_valid),
+      .i_y        (ffe_y),
+      .i_set      (dfe_set),
+      .i_set_ahead(dfe_set_ahead),
+      .o_pi_code  (pi_code),
+      .o_status   (cdr_status),
+      .o_events   (cdr_events)
   );
 
   // ---------------------------------------------------------------------------

@@ -15,7 +15,8 @@ module gbk_cdr_step_check
     input cdr_cfg_t               i_cfg,
     input logic                   i_valid,
     input sample_t  [SYMBOLS-1:0] i_y,
-    input dfe_set_t               i_set
+    input dfe_set_t               i_set,
+    input dfe_set_t               i_set_ahead
 );
 
   localparam int STEP_CODES = step_codes(SYMBOLS);
@@ -29,15 +30,16 @@ module gbk_cdr_step_check
   gbk_cdr #(
       .SYMBOLS(SYMBOLS)
   ) u_cdr (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_soft_rst(i_soft_rst),
-      .i_cfg     (i_cfg),
-      .i_valid   (i_valid),
-      .i_y       (i_y),
-      .i_set     (i_set),
-      .o_pi_code (pi_code),
-      .o_status  (status)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_soft_rst (i_soft_rst),
+      .i_cfg      (i_cfg),
+      .i_valid    (i_valid),
+      .i_y        (i_y),
+      .i_set      (i_set),
+      .i_set_ahead(i_set_ahead),
+      .o_pi_code  (pi_code),
+      .o_status   (status)
   );
 
   logic unused_status;
