@@ -236,11 +236,6 @@ module gbk_cdr_loop
       .o_cross         (cross_product)
   );
 
-  // Both shifts of the detector term are floors, so they are taken as one
-  logic signed [FD_BITS-1:0] fd_shifted;
-
-  assign fd_shifted = (FD_BITS'(cross_product) <<< GAIN_BITS) >>> (i_cfg.fd_shift + 5'(WORD_SHIFT));
-
   // The accumulator is held to the step clamp, because a larger value only
   // slips at the clamp while the detector drives it further away
   function automatic freq_t clamp_freq(step_t sum);
@@ -253,17 +248,33 @@ module gbk_cdr_loop
     return sum > STEP_LIMIT || sum < -STEP_LIMIT;
   endfunction
 
-  // The sums with and without the detector term are clamped side by side
-  // and selected by FD_EN last, to keep the setting off the adder.
-  step_t freq_plain;
-  step_t freq_driven;
-  freq_t freq_integrated;
-  logic  freq_clamped;
+  // The sum with the detector term is formed and clamped for every FD_SHIFT,
+  // and FD_SHIFT then FD_EN select last, so the settings meet only
+  // multiplexers. Both shifts of the detector term are floors, so they are
+  // taken as one.
+  localparam int FD_SHIFTS = 2 ** $bits(i_cfg.fd_shift);
 
-  assign freq_plain      = step_t'(freq_r) + integral_r;
-  assign freq_driven     = freq_plain + step_t'(fd_shifted);
-  assign freq_integrated = armed ? clamp_freq(freq_driven) : clamp_freq(freq_plain);
-  assign freq_clamped    = armed ? outside_clamp(freq_driven) : outside_clamp(freq_plain);
+  step_t freq_plain;
+  freq_t freq_driven_by_shift[FD_SHIFTS];
+  logic clamped_driven_by_shift[FD_SHIFTS];
+  freq_t freq_integrated;
+  logic freq_clamped;
+
+  assign freq_plain = step_t'(freq_r) + integral_r;
+
+  always_comb begin
+    logic signed [FD_BITS-1:0] fd_shifted;
+    step_t                     freq_driven;
+    for (int shift = 0; shift < FD_SHIFTS; shift++) begin
+      fd_shifted = (FD_BITS'(cross_product) <<< GAIN_BITS) >>> (shift + WORD_SHIFT);
+      freq_driven = freq_plain + step_t'(fd_shifted);
+      freq_driven_by_shift[shift] = clamp_freq(freq_driven);
+      clamped_driven_by_shift[shift] = outside_clamp(freq_driven);
+    end
+  end
+
+  assign freq_integrated = armed ? freq_driven_by_shift[i_cfg.fd_shift] : clamp_freq(freq_plain);
+  assign freq_clamped = armed ? clamped_driven_by_shift[i_cfg.fd_shift] : outside_clamp(freq_plain);
 
   // ---------------------------------------------------------------------------
   // Cycle 10: lock detector windows
