@@ -93,12 +93,27 @@ module gbk_cdr_fd
   // ---------------------------------------------------------------------------
   // Cross product and running means
   // ---------------------------------------------------------------------------
+  // Each product is formed from the low bits of the scaled value beside the
+  // product of the clamp, and the clamp's compare selects among them, so the
+  // compare runs beside the multiplier instead of ahead of it.
+  function automatic cross_t clamped_product(logic signed [SCALED_SUM_BITS-1:0] value,
+                                             normal_t factor);
+    cross_t product;
+    cross_t limit;
+    product = cross_t'(normal_t'(value)) * cross_t'(factor);
+    limit   = cross_t'(NORMAL_MAX) * cross_t'(factor);
+    if (value > SCALED_SUM_BITS'(NORMAL_MAX)) return limit;
+    if (value < -SCALED_SUM_BITS'(NORMAL_MAX)) return -limit;
+    return product;
+  endfunction
+
   cross_t cross_product;
 
-  assign cross_product = previous_good_r && block_good
-      ? cross_t'(sum_previous_r) * cross_t'(spread_normal)
-        - cross_t'(sum_normal) * cross_t'(spread_previous_r)
-      : '0;
+  assign cross_product = previous_good_r && block_good ? clamped_product(
+      SCALED_SUM_BITS'(spread_scaled), sum_previous_r
+  ) - clamped_product(
+      sum_scaled, spread_previous_r
+  ) : '0;
 
   // Each mean moves by a floor of part of its distance to the input, so it
   // stays within the input's range and needs no saturation.
@@ -238,6 +253,12 @@ module gbk_cdr_fd
   ) && spread_shift_r == leading_one(
       SUM_MEAN_BITS'(spread_mean_r)
   ));
+
+  a_cross_clamped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cross_product == (
+      previous_good_r && block_good
+      ? cross_t'(sum_previous_r) * cross_t'(spread_normal)
+        - cross_t'(sum_normal) * cross_t'(spread_previous_r) : '0));
 
   a_cross_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cross_r <= cross_t'(CROSS_MAX)
