@@ -250,8 +250,9 @@ module gbk_cdr_loop
 
   // The sum with the detector term is formed and clamped for every FD_SHIFT,
   // and FD_SHIFT then FD_EN select last, so the settings meet only
-  // multiplexers. Both shifts of the detector term are floors, so they are
-  // taken as one.
+  // multiplexers. Each sum is one three-input add rather than two adds in a
+  // row. Both shifts of the detector term are floors, so they are taken as
+  // one.
   localparam int FD_SHIFTS = 2 ** $bits(i_cfg.fd_shift);
 
   step_t freq_plain;
@@ -267,7 +268,7 @@ module gbk_cdr_loop
     step_t                     freq_driven;
     for (int shift = 0; shift < FD_SHIFTS; shift++) begin
       fd_shifted = (FD_BITS'(cross_product) <<< GAIN_BITS) >>> (shift + WORD_SHIFT);
-      freq_driven = freq_plain + step_t'(fd_shifted);
+      freq_driven = step_t'(freq_r) + integral_r + step_t'(fd_shifted);
       freq_driven_by_shift[shift] = clamp_freq(freq_driven);
       clamped_driven_by_shift[shift] = outside_clamp(freq_driven);
     end
