@@ -982,13 +982,41 @@ the full-design run of ``make synth``. When the CDR is synthesized alone, its
 inputs are given 10 % of the period, which stands in for the launching
 register and the wire.
 
-Once the lock detector's products were gone, the longest paths left in the
-loop are the frequency detector's block sums (cycle 10) and the shift of the
-detector term by FD_SHIFT into the frequency accumulator. The shift takes
-the setting straight from the register file, so it meets the three-input
-add and the clamp in the cycle of the update. Registering the shifted term
-would make a FD_SHIFT write take effect one cycle later, which the reference
-model would see, so it is left as it is.
+The detector's first cycle (cycle 7) does not add the slicer set. The
+coefficient bank also gives out the input of its DFE set register, and the
+detector registers from it the threshold sums of the plain slice, the near
+bounds (each threshold minus and plus MARGIN) and both signs of the tap. That
+register is loaded in the same edge as the bank's own, so it holds the
+prepared form of the word's own set, and the assertion ``a_prepared_set``
+compares it with the set on ``i_set`` in every cycle. DFE_SUB still gates the
+tap in cycle 7, because a register write reaches the detector in the cycle
+after it completes.
+
+The frequency accumulator adds the detector term shifted by FD_SHIFT. The
+sum (one three-input add) and its clamp are formed for all 16 shifts, and
+FD_SHIFT and then FD_EN select last, so the settings meet only multiplexers
+ahead of the register.
+In the frequency detector the clamp of each factor of the cross product runs
+beside the multiplier. Each product is formed from the low bits of the
+scaled value and from the clamp limit, and the clamp compare selects between
+them (assertion ``a_cross_clamped``). None of these changes moves a result
+by a cycle or a bit.
+
+The slack of the CDR's worst endpoints in ``make synth SYNTH_BUILDS=no_mlse``
+(128 symbols, ideal clock) is listed below. The lock detector's window end
+(from the window sum into the slip and lock registers) remains below the
+100 ps goal, and the layout estimate of the frequency register's own loop
+is 7.2 ps.
+
+=====================================  =========  ======
+Endpoint                               Slack, ps  Levels
+=====================================  =========  ======
+Detector addends, from the FFE output  269.2      22
+Slip counter, from the window sum      58.4       37
+Lock and settled flags                 63.0
+Frequency register                     100.9
+Cross product register                 132.1
+=====================================  =========  ======
 
 10. Link monitor
 ================
