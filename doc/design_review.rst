@@ -185,48 +185,59 @@ No.   Failing case                                    Severity  Fix             
 ====  ==============================================  ========  =================================================  ===================================================
 
 5. Review of the release plan
-============================
+=============================
 
 For the release the blind skew form leaves the product, every output port is
 driven by a flip-flop, the adaptation update takes one more cycle, and the CDR
 must hold 1/64 UI in every window with adaptation running. A reading of those
 changes at limits, errors and mode changes found the faults below. Each fix is
 a rule of the specification, and the last column gives the result of its test
-or run on the release commit.
+or run. The tests of ``make test`` ran on the release commit. The long
+measurements named there ran on commit 40fa36a, whose behaviour the release
+commit keeps (README, section 4).
 
 ====  ==============================================  ========  =================================================  ===================================================
 No.   Failing case                                    Severity  Fix                                                Covering test or run, result on the release commit
 ====  ==============================================  ========  =================================================  ===================================================
-23    Skew phase from reset: the fast-gear windows    Serious   A window discarded for lock or transition density  {R23}
-      before CDR lock are discarded, and during a               counts toward neither settle, nor the gear
-      run of one level the decision-directed sums               schedule, nor the CDR phase-step mean, and settle
-      are exactly zero, so "largest estimate below              needs two accepted windows in a row. The phase
-      the bound in two windows" settled the loop                timeout still counts cycles. The blind skew form
-      with +-2 ps left, and a gear counted in                   is removed.
-      windows was spent on discarded ones.
-24    CDR lock lost in the middle of a skew window    Serious   One lock qualifier in the CDR                      {R24}
-      (a soft reset with the phase kept at 300 ppm,             (CDR_STATUS.LOCKED), present in every build,
-      or a slip) while a lock flag still reads set:             cleared by hard reset, soft reset, CDR disable
-      the window is accepted with wrong decisions               and any slip. A skew window is accepted only if
-      and moves 63 delay codes.                                 the qualifier held from three cycles before its
-                                                                start to its close.
-25    Registered trim outputs behind a source         Serious   The trim registers of the register file drive the  {R25}
-      multiplexer: a loop disable, a hand write or a            ports and always hold the codes in force, handed
-      soft reset changes the selected source, so all            over equal at every enable, disable, hand write
-      192 trims jump while the kept residues hold               and soft reset, and the residue delay is one
-      the loop's values. A multiplexer and flop on              cycle longer (five). o_pi_code is the CDR's phase
-      the PI code would make the CDR latency 11 and             register in every cycle.
-      let the code jump.
-26    With one more cycle in the adaptation update,   Serious   An update is formed in cycle U and written at the  {R26}
-      an update built from the old set lands the                end of U+1. The write is dropped, and the loop's
-      cycle after a software commit to its group and            burst restarted from the committed value, when a
-      overwrites the committed taps.                            commit to its group has landed since the capture.
-                                                                Freeze, disable, both resets and loss of CDR lock
-                                                                drop writes in flight.
-27    Adaptation keeps updating while the CDR         Serious   While the CDR is enabled and LOCKED is clear,      {R27}
-      reacquires after a soft reset or a slip, so               adaptation takes no capture and drops a pending
-      levels and taps drift on wrong decisions and              write, and skew windows are discarded.
-      the phase-error windows after relock start                ADAPT_GEAR.ACQ_UPDATES resets to 0, because the
-      from a worse set.                                         acquisition step moved the DFE tap and tap P+1
-                                                                faster than the CDR follows at 128 symbols.
+23    Skew phase from reset: the fast-gear windows    Serious   A window discarded for lock or transition density  gbk_tb_cal_reset_long_run_s16 and
+      before CDR lock are discarded, and during a               counts toward neither settle, nor the gear         gbk_tb_cal_reset_late_lock_s16 (make test) and
+      run of one level the decision-directed sums               schedule, nor the CDR phase-step mean, and settle  gbk_tb_seq_long_run_s16, in which SKEW_SETTLED must
+      are exactly zero, so "largest estimate below              needs two accepted windows in a row. The phase     read clear after each run of one level before it is
+      the bound in two windows" settled the loop                timeout still counts cycles. The blind skew form   set again (it also kills mutant m53); make cal-
+      with +-2 ps left, and a gear counted in                   is removed.                                        residual runs the same corners at 128 symbols, -300
+      windows was spent on discarded ones.                                                                         ppm with a run of one level and +-300 ppm with late
+                                                                                                                   lock: the residual targets are met (skew 0.058 to
+                                                                                                                   0.067 ps, gain up to 0.34 %, offset up to 0.058
+                                                                                                                   LSB). All pass in make test on the release commit.
+24    CDR lock lost in the middle of a skew window    Serious   One lock qualifier in the CDR                      gbk_tb_cal_skew_lock_loss_s16 and _s128 (make
+      (a soft reset with the phase kept at 300 ppm,             (CDR_STATUS.LOCKED), present in every build,       test): a loss of lock inside a skew window at +-300
+      or a slip) while a lock flag still reads set:             cleared by hard reset, soft reset, CDR disable     ppm discards that window and no delay code moves
+      the window is accepted with wrong decisions               and any slip. A skew window is accepted only if    until the next accepted close. make cdr-lock-hold:
+      and moves 63 delay codes.                                 the qualifier held from three cycles before its    LOCKED read clear in 0 of 771 polls over 200,000
+                                                                start to its close.                                cycles at each of +-300 ppm. All pass in make test
+                                                                                                                   on the release commit.
+25    Registered trim outputs behind a source         Serious   The trim registers of the register file drive the  gbk_tb_cal_trim_hold_s16 and _s128 (make test): no
+      multiplexer: a loop disable, a hand write or a            ports and always hold the codes in force, handed   trim output changes at 28 loop enables, disables,
+      soft reset changes the selected source, so all            over equal at every enable, disable, hand write    hand writes and soft reset edges a run;
+      192 trims jump while the kept residues hold               and soft reset, and the residue delay is one       gbk_tb_cal_handback_s16, _og_s16 and _s128 check
+      the loop's values. A multiplexer and flop on              cycle longer (five). o_pi_code is the CDR's phase  the residue hand-over at every trim carry;
+      the PI code would make the CDR latency 11 and             register in every cycle.                           gbk_tb_cdr_latency_s16 and _s128 still measure 10
+      let the code jump.                                                                                           cycles; the PI step proof (make formal). make
+                                                                                                                   synth: all 1,451 output bits driven by flip-flops
+                                                                                                                   in each build. All pass in make test on the release
+                                                                                                                   commit.
+26    With one more cycle in the adaptation update,   Serious   An update is formed in cycle U and written at the  gbk_tb_adapt_commit_offsets_s16 and _s128 (make
+      an update built from the old set lands the                end of U+1. The write is dropped, and the loop's   test): commits at every offset from three cycles
+      cycle after a software commit to its group and            burst restarted from the committed value, when a   before a capture to four after its update, each
+      overwrites the committed taps.                            commit to its group has landed since the capture.  offset hit at least three times, against the model;
+                                                                Freeze, disable, both resets and loss of CDR lock  the swap proof (make formal). All pass in make test
+                                                                drop writes in flight.                             on the release commit.
+27    Adaptation keeps updating while the CDR         Serious   While the CDR is enabled and LOCKED is clear,      gbk_tb_adapt_cdr_unlocked_s16 (make test): no
+      reacquires after a soft reset or a slip, so               adaptation takes no capture and drops a pending    capture and no write while the CDR is enabled and
+      levels and taps drift on wrong decisions and              write, and skew windows are discarded.             unlocked. make adapt-cdr-hold: 24 windows a width
+      the phase-error windows after relock start                ADAPT_GEAR.ACQ_UPDATES resets to 0, because the    across each phase start, a soft reset and a forced
+      from a worse set.                                         acquisition step moved the DFE tap and tap P+1     loss of lock, worst 1/71.3 UI at 128 symbols and
+                                                                faster than the CDR follows at 128 symbols.        1/124.7 UI at 16. make bringup: worst window 1/69.7
+                                                                                                                   UI at 128 symbols. Long measurements on commit
+                                                                                                                   40fa36a (README, section 4).
 ====  ==============================================  ========  =================================================  ===================================================
