@@ -1218,30 +1218,27 @@ edge. The block keeps 60 % of the period for its own first and last stage.
 The one timing exception is the cut of ``i_rst_n`` before placement, which
 is taken back before clock tree synthesis, when the reset tree exists.
 
-The table below gives the worst path of each group of units with a path
-below +250 ps in the default build at 128 symbols, from ``make synth`` on the
-RTL before the trim outputs were registered. Slack is with an ideal clock.
+The table below gives the worst path ending in each unit with a path below
++250 ps in the default build at 128 symbols, from ``make synth`` on the
+release commit (``make synth-at``). Slack is with an ideal clock. The
+previous release's run had the adaptation engine's path into the coefficient
+bank at -150.7 ps and the CDR at +21.7 ps.
 
 ==================  ==================  =========  ======  =========================================
 From                To                  Slack, ps  Levels  Path
 ==================  ==================  =========  ======  =========================================
-Adaptation          Coefficient bank       -150.7      42  Burst counter to the active set
-CDR                 CDR                     +21.7      37  Judged decision to the slew flag
-Adaptation          Adaptation              +48.9      44  Step sum to the burst total
-Skew calibration    Skew calibration        +60.8      28  Solution group to the running total
-Register file       CDR                    +118.6      33  Loop setting to the frequency register
-APB inputs          Adaptation             +143.8      11  i_psel to the gear magnitude
-MLSE                MLSE                   +233.9      30  Sample register to a block's branch metric
+CDR                 CDR                     +85.3      38  Frequency accumulator through its clamp
+MLSE                MLSE                    +90.4      29  Sample copy to a block's branch metric
 ==================  ==================  =========  ======  =========================================
 
-The worst path ending in each other unit has more than 250 ps: offset and
-gain calibration +267.6 ps, register file +281.3 ps, link monitor +330.9 ps
-and FFE +420.0 ps. Alignment, correction, DFE, symbol output, sequencer and
-the decision delay lines have more than 500 ps. By the layout estimate the
-worst path is +32.3 ps, from the register file's calibration enables through
-the trim selection to ``o_trim_delay``, followed by the coefficient bank's
-MLSE targets into the MLSE trees (+43.0 ps). In the same run the trims,
-``o_pi_code`` and ``o_pready`` were not driven by flip-flops.
+Every other unit has more than 250 ps: register file +277.8 ps, adaptation
++300.3 ps, link monitor +307.0 ps, offset and gain calibration +313.6 ps,
+FFE +351.5 ps and the coefficient bank into the CDR +436.5 ps. By the layout
+estimate the worst path is +69.9 ps. In the no-MLSE build the CDR's lock
+detector (window sum to the slew and settle registers) is the worst path,
++72.1 ps with an ideal clock, and the CDR detector's row sums are the worst
+by the layout estimate, +23.6 ps. Every output bit of every build is driven
+by a flip-flop.
 
 12.2 Layout
 -----------
