@@ -1237,8 +1237,10 @@ FFE +351.5 ps and the coefficient bank into the CDR +436.5 ps. By the layout
 estimate the worst path is +69.9 ps. In the no-MLSE build the CDR's lock
 detector (window sum to the slew and settle registers) is the worst path,
 +72.1 ps with an ideal clock, and the CDR detector's row sums are the worst
-by the layout estimate, +23.6 ps. Every output bit of every build is driven
-by a flip-flop.
+by the layout estimate, +23.6 ps. In the no-monitor build the CDR's frequency
+detector cross product is at -37.5 ps with an ideal clock and the MLSE
+references into the next word's tree at +13.2 ps by the layout estimate.
+Every output bit of every build is driven by a flip-flop.
 
 12.2 Layout
 -----------
