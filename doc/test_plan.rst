@@ -2127,32 +2127,45 @@ Sequencer           1     1       0                   1
 Total               43    43      23                  43
 ==================  ====  ======  ==================  ===========================
 
-Every unit has at least one row that the testbench kills on its own. No row
-is waived. The rows of rounds r3 and r4 are listed below. They have not run
-yet. On the RTL that they were drawn from, the clean baselines of their tests
-failed before any row could be judged: every test at cycle 0 on the PREADY
-check of hard reset, which the testbench did not yet follow, and with that
-check set aside in a scratch copy, on ``o_pi_code`` and on CAL_CTRL reads
-against a model that did not yet follow the RTL.
+Every unit has at least one row that the testbench kills on its own. The
+rows of rounds r3 and r4 are listed below with the tests that kill them. They
+ran with the whole table on the release RTL (``make mutants``, commit
+``d37f0fa``): 54 of the 56 rows are killed and m52 and m54 survive, the two
+waived rows of the table. With the RTL's assertions left out (``make
+mutants-tb``) 52 are killed, because m15 and m16 (register address decode)
+are caught only by the register file's own check of every address. The rows
+whose named test was removed with the blind skew form now name the tests
+that kill them, m14 follows its moved line, and m10 left the table with its
+line.
 
-=====  ================  ======================================  ============================
-Row    Unit              Fault                                   Test
-=====  ================  ======================================  ============================
-m47    CDR               Eye count less the ambiguous symbols    gbk_tb_cdr_acquire_s16
-m48    CDR               Normalizing shift held                  gbk_tb_cdr_acquire_s16
-m49    CDR               Tap multiple 8 taken as 16              gbk_tb_cdr_track_s16
-m50    CDR               Detector term valid held                gbk_tb_cdr_track_s16
-m51    Adaptation        Age counter loaded with 2               gbk_tb_adapt_random_s16_1
-m52    Adaptation        Restart on loss of lock dropped         gbk_tb_adapt_random_s16_1
-m53    Skew              Below-bound flag held at its clear      gbk_tb_cal_skew_extreme_s16
-m54    Skew              Clip counter held at its clear          gbk_tb_cal_skew_extreme_s16
-m55    Offset and gain   Residue pending valids held             gbk_tb_cal_converge_s16
-m56    Offset and gain   Residue pending index held              gbk_tb_cal_converge_s16
-m57    Register file     Configuration select compared unequal   gbk_tb_ownership_s16
-m58    Register file     PREADY held at its clear                gbk_tb_ownership_s16
-m59    Sequencer         Reset condition inverted                gbk_tb_seq_s16
-m60    Sequencer         Acquired flag held                      gbk_tb_seq_s16
-=====  ================  ======================================  ============================
+=====  ================  ======================================  ==================================
+Row    Unit              Fault                                   Test, result
+=====  ================  ======================================  ==================================
+m47    CDR               Eye count less the ambiguous symbols    gbk_tb_cdr_acquire_s16, killed
+m48    CDR               Normalizing shift held                  gbk_tb_cdr_acquire_s16, killed
+m49    CDR               Tap multiple 8 taken as 16              gbk_tb_cdr_track_s16, killed
+m50    CDR               Detector term valid held                gbk_tb_cdr_track_s16, killed
+m51    Adaptation        Age counter loaded with 2               gbk_tb_adapt_random_s16_1, killed
+m52    Adaptation        Restart on loss of lock dropped         gbk_tb_adapt_cdr_unlocked_s16,
+                                                                 survives, waived
+m53    Skew              Below-bound flag held at its clear      gbk_tb_seq_long_run_s16, killed
+m54    Skew              Clip counter held at its clear          gbk_tb_seq_clip_s16, survives,
+                                                                 waived
+m55    Offset and gain   Residue pending valids held             gbk_tb_cal_handback_s16, killed
+m56    Offset and gain   Residue pending index held              gbk_tb_cal_handback_s16, killed
+m57    Register file     Configuration select compared unequal   gbk_tb_regs_s16, killed
+m58    Register file     PREADY held at its clear                gbk_tb_reset_hard, killed
+m59    Sequencer         Reset condition inverted                gbk_tb_seq_s16, killed
+m60    Sequencer         Acquired flag held                      gbk_tb_seq_s16, killed
+=====  ================  ======================================  ==================================
+
+m52 survived gbk_tb_adapt_cdr_unlocked_s16, gbk_tb_adapt_cdr_hold_s16 and
+gbk_tb_cal_skew_lock_loss_s16, because no test loses lock in the middle of a
+burst and then compares the held code after relock. m54 survived
+gbk_tb_seq_clip_s16 and gbk_tb_cal_skew_lock_loss_s16. The clip count
+restarts at every window close, and the first skew window after a hard reset
+cannot be accepted, so its reset value is not seen; this is by reading and
+was not proved by a tool.
 
 Mutant m45 (the carry of a bit-error group subtracted) survived
 ``gbk_tb_mon_prbs_gaps_s16``, in which no word has two bit errors in one
