@@ -225,12 +225,8 @@ static void detector_clock(int in_reset) {
 // -----------------------------------------------------------------------------
 // Loop filter, frequency detector and lock detector
 // -----------------------------------------------------------------------------
-static void acquisition_start(void) {
-  cdr.locked         = 0;
-  cdr.settled        = 0;
-  cdr.slew_left      = 0;
-  cdr.slew_down      = 1;
-  cdr.freq           = 0;
+// Lock detector window from its start
+static void window_restart(void) {
   cdr.window_age     = 0;
   cdr.judged         = 0;
   cdr.bad            = 0;
@@ -238,6 +234,15 @@ static void acquisition_start(void) {
   cdr.window_steps   = 0;
   cdr.mean_limit_sum = 0;
   cdr.limit_sum      = 0;
+}
+
+static void acquisition_start(void) {
+  cdr.locked         = 0;
+  cdr.settled        = 0;
+  cdr.slew_left      = 0;
+  cdr.slew_down      = 1;
+  cdr.freq           = 0;
+  window_restart();
   cdr.mean_a         = 0;
   cdr.mean_d         = 0;
   cdr.mean_e         = 0;
@@ -412,13 +417,7 @@ static void loop_clock(const term_t *word) {
     } else if (sum <= cdr.mean_limit_sum) {
       cdr.settled = 1;
     }
-    cdr.window_age = 0;
-    cdr.judged = 0;
-    cdr.bad = 0;
-    cdr.window_sum = 0;
-    cdr.window_steps = 0;
-    cdr.mean_limit_sum = 0;
-    cdr.limit_sum = 0;
+    window_restart();
   } else {
     cdr.window_age++;
   }
