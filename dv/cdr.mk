@@ -7,6 +7,7 @@
 CDR_DIR   := build/cdr
 CDR_CASE  := dv/tests/cases/chan_20db_coef.txt
 CDR_MODEL := $(wildcard dv/model/gbk_ref*.c) dv/model/gbk_chan.c
+CDR_STUDY := dv/model/gbk_cdr_study.c
 
 # Runs: name, then the options of the sweep program, comma separated. The
 # reset coefficient set is the one in force after reset, the case set is the
@@ -25,7 +26,7 @@ CDR_RUNS := \
 cdr-sweep:
 	@mkdir -p $(CDR_DIR)
 	gcc -std=c99 -D_DEFAULT_SOURCE -O2 -Wall -Idv/model -o $(CDR_DIR)/gbk_cdr_sweep \
-	  dv/model/gbk_cdr_sweep.c $(CDR_MODEL) -lm
+	  dv/model/gbk_cdr_sweep.c $(CDR_STUDY) $(CDR_MODEL) -lm
 	@rc=0; for run in $(CDR_RUNS); do echo $$run; done | xargs -P 2 -I{} sh -c '\
 	  run={}; name=$${run%%:*}; options=$$(echo $${run#*:} | tr "," " "); \
 	  $(CDR_DIR)/gbk_cdr_sweep $$options > $(CDR_DIR)/sweep_$$name.txt' || rc=1; \
@@ -95,7 +96,7 @@ CDR_HOLD_REPORTS := \
 cdr-hold-study:
 	@mkdir -p $(CDR_DIR)
 	gcc -std=c99 -D_DEFAULT_SOURCE -O2 -Wall -Idv/model -o $(CDR_DIR)/gbk_cdr_hold \
-	  dv/model/gbk_cdr_hold.c $(CDR_MODEL) -lm
+	  dv/model/gbk_cdr_hold.c $(CDR_STUDY) $(CDR_MODEL) -lm
 	@for run in $(CDR_HOLD_RUNS) $(CDR_HOLD_REPORTS); do echo $$run; done | \
 	  xargs -P $(CDR_HOLD_JOBS) -I{} sh -c '\
 	  run={}; name=$${run%%:*}; options=$$(echo $${run#*:} | tr "," " "); \

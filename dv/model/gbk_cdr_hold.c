@@ -8,6 +8,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "gbk_cdr_study.h"
 #include "gbk_chan.h"
 #include "gbk_ref.h"
 #include "gbk_ref_cdr.h"
@@ -16,62 +17,40 @@
 // Register map
 #define ADDR_CTRL         0x008
 #define ADDR_COMMIT       0x00C
-#define ADDR_FFE_TAP      0x040
-#define ADDR_FFE_CURSOR   0x070
-#define ADDR_DFE_TAP      0x074
 #define ADDR_LEVELS       0x078
 #define ADDR_THRESH       0x07C
 #define ADDR_MODE         0x084
 #define ADDR_ACT_FFE_TAP  0x0C0
 #define ADDR_ACT_DFE_TAP  0x0F4
 #define ADDR_ACT_LEVELS   0x0F8
-#define ADDR_CDR_CTRL     0x300
-#define ADDR_PI_CODE      0x304
 #define ADDR_ADAPT_CTRL   0x380
 #define ADDR_ADAPT_STATUS 0x38C
-#define CDR_EN            0x1u
 #define MODE_MLSE         0x2u
 #define GROUP_ALL         0x1Fu
 #define GROUP_MODE        0x10u
 #define ADAPT_RUN         0x641u
-#define TAPS              12
-#define WRITES_MAX        8
+#define TAPS              GBK_STUDY_TAPS
 
 // Test conditions, as the top-level hold test sets them
 #define WINDOW            20000
 #define SETTLE            400
-#define LOCK_WINDOW       (4.0 / 64.0)
-#define LOCK_HOLD         256
 #define LOCK_LIMIT        20000
 #define START_OFFSET      0.25
-#define RMS_LIMIT         (1.0 / 64.0)
 
 typedef struct {
-  const char *pulse;
-  const char *case_file;
-  int         symbols;
-  int         has_mlse;
-  double      ppm;
-  int         windows;
-  int         refresh;
-  unsigned    seed;
-  int         trace;
-  int         stopped;
-  int         events;
-  int         writes;
-  unsigned    write_addr[WRITES_MAX];
-  uint32_t    write_data[WRITES_MAX];
+  const char        *pulse;
+  const char        *case_file;
+  int                symbols;
+  int                without_mlse;
+  double             ppm;
+  int                windows;
+  int                refresh;
+  unsigned           seed;
+  int                trace;
+  int                stopped;
+  int                events;
+  gbk_study_writes_t writes;
 } options_t;
-
-typedef struct {
-  int    taps[TAPS];
-  int    cursor;
-  int    dfe;
-  int    levels[4];
-  double amplitude;
-  double noise;
-  double jitter;
-} eq_t;
 
 typedef struct {
   double   sum_square;
@@ -85,8 +64,9 @@ typedef struct {
   long     unlocked;
 } window_t;
 
-static options_t opt;
-static eq_t      eq;
+static options_t      opt;
+static gbk_study_eq_t eq;
+static int            levels[4];
 
 static void usage(void) {
   fprintf(stderr,
@@ -106,38 +86,23 @@ static void usage(void) {
 }
 
 static void parse(int argc, char **argv) {
+  const gbk_study_option_t options[] = {
+      {'n', GBK_STUDY_FLAG, &opt.without_mlse},   {'e', GBK_STUDY_FLAG, &opt.stopped},
+      {'E', GBK_STUDY_FLAG, &opt.events},         {'S', GBK_STUDY_INT, &opt.symbols},
+      {'p', GBK_STUDY_DOUBLE, &opt.ppm},          {'W', GBK_STUDY_INT, &opt.windows},
+      {'C', GBK_STUDY_TEXT, &opt.case_file},      {'f', GBK_STUDY_TEXT, &opt.pulse},
+      {'s', GBK_STUDY_UNSIGNED, &opt.seed},       {'R', GBK_STUDY_INT, &opt.refresh},
+      {'T', GBK_STUDY_INT, &opt.trace},           {'w', GBK_STUDY_WRITE, &opt.writes},
+  };
+
   opt.pulse     = "dv/tests/cases/pulse_20db.txt";
   opt.case_file = "dv/tests/cases/chan_20db_coef.txt";
   opt.symbols   = 128;
-  opt.has_mlse  = 1;
   opt.windows   = 4;
   opt.refresh   = 250;
   opt.seed      = 1;
 
-  for (int i = 1; i < argc; i++) {
-    const char *arg = argv[i];
-    if (!strcmp(arg, "-n")) { opt.has_mlse = 0; continue; }
-    if (!strcmp(arg, "-e")) { opt.stopped = 1; continue; }
-    if (!strcmp(arg, "-E")) { opt.events = 1; continue; }
-    if (arg[0] != '-' || arg[1] == '\0' || arg[2] != '\0' || i + 1 >= argc) usage();
-    switch (arg[1]) {
-      case 'S': opt.symbols = atoi(argv[++i]); break;
-      case 'p': opt.ppm = atof(argv[++i]); break;
-      case 'W': opt.windows = atoi(argv[++i]); break;
-      case 'C': opt.case_file = argv[++i]; break;
-      case 'f': opt.pulse = argv[++i]; break;
-      case 's': opt.seed = (unsigned)strtoul(argv[++i], NULL, 0); break;
-      case 'R': opt.refresh = atoi(argv[++i]); break;
-      case 'T': opt.trace = atoi(argv[++i]); break;
-      case 'w':
-        if (opt.writes == WRITES_MAX || sscanf(argv[++i], "%x=%x", &opt.write_addr[opt.writes],
-                                               &opt.write_data[opt.writes]) != 2)
-          usage();
-        opt.writes++;
-        break;
-      default: usage();
-    }
-  }
+  gbk_study_parse(argc, argv, options, (int)(sizeof options / sizeof options[0]), usage);
   if (opt.symbols < 16 || opt.symbols > 128 || opt.symbols % 16 || opt.windows < 1 ||
       opt.refresh < 1)
     usage();
@@ -146,82 +111,32 @@ static void parse(int argc, char **argv) {
 // -----------------------------------------------------------------------------
 // Case and the optimum phase
 // -----------------------------------------------------------------------------
-static int signed8(uint32_t v) { return (int)(v & 0xFF) - ((v & 0x80) ? 256 : 0); }
-
-static void read_case(const char *path) {
-  FILE *file = fopen(path, "r");
-  char  line[256];
-  if (!file) {
-    fprintf(stderr, "gbk_cdr_hold: cannot open %s\n", path);
-    exit(1);
-  }
-  memset(&eq, 0, sizeof eq);
-  eq.amplitude = GBK_CHAN_DEFAULT_AMPLITUDE;
-  eq.noise     = GBK_CHAN_DEFAULT_NOISE;
-  eq.jitter    = GBK_CHAN_DEFAULT_JITTER;
-  while (fgets(line, sizeof line, file)) {
-    int k, v;
-    double x;
-    if (sscanf(line, "tap %d %d", &k, &v) == 2 && k >= 0 && k < TAPS) eq.taps[k] = v;
-    else if (sscanf(line, "cursor %d", &v) == 1) eq.cursor = v;
-    else if (sscanf(line, "dfe %d", &v) == 1) eq.dfe = v;
-    else if (sscanf(line, "amplitude %lf", &x) == 1) eq.amplitude = x;
-    else if (sscanf(line, "noise %lf", &x) == 1) eq.noise = x;
-    else if (sscanf(line, "jitter %lf", &x) == 1) eq.jitter = x;
-  }
-  fclose(file);
-}
-
-// Equalized response j symbols after the main cursor, in y units per unit
-// of (2d - 3)
-static double response(const eq_t *e, int j, double phase) {
-  double sum = 0.0;
-  for (int k = 0; k < TAPS; k++)
-    sum += e->taps[k] / 64.0 * gbk_chan_pulse((double)(j + e->cursor - k) + phase);
-  return 4.0 * e->amplitude / 3.0 * sum;
-}
-
-static double balance(const eq_t *e, double phase) {
-  return response(e, 1, phase) - e->dfe - response(e, -1, phase);
-}
-
-// Zero of the balance that falls with a later phase, nearest the pulse peak
-static double find_optimum(const eq_t *e) {
-  double best = 2.0;
-  double step = 1.0 / 512.0;
-  for (int point = -256; point < 256; point++) {
-    double low = point * step, high = low + step;
-    if (balance(e, low) > 0.0 && balance(e, high) <= 0.0) {
-      for (int n = 0; n < 40; n++) {
-        double middle = (low + high) / 2.0;
-        if (balance(e, middle) > 0.0) low = middle;
-        else high = middle;
-      }
-      if (fabs(low) < fabs(best)) best = low;
-    }
-  }
-  return best > 1.0 ? 0.0 : best;
+// The case's own amplitude, and no phase shift if the balance has no zero
+static double find_optimum(const gbk_study_eq_t *e) {
+  double phase = 0.0;
+  gbk_study_optimum(e, e->amplitude, &phase);
+  return phase;
 }
 
 // Active taps and DFE tap; returns 1 when any changed
-static int read_active(eq_t *e) {
+static int read_active(gbk_study_eq_t *e) {
   int changed = 0, v;
   for (int k = 0; k < TAPS; k++) {
-    v = signed8(gbk_ref_reg_value(ADDR_ACT_FFE_TAP + 4u * (unsigned)k));
+    v = gbk_study_signed8(gbk_ref_reg_value(ADDR_ACT_FFE_TAP + 4u * (unsigned)k));
     changed |= v != e->taps[k];
     e->taps[k] = v;
   }
-  v = signed8(gbk_ref_reg_value(ADDR_ACT_DFE_TAP));
+  v = gbk_study_signed8(gbk_ref_reg_value(ADDR_ACT_DFE_TAP));
   changed |= v != e->dfe;
   e->dfe = v;
-  for (int i = 0; i < 4; i++) e->levels[i] = signed8(gbk_ref_reg_value(ADDR_ACT_LEVELS) >> (8 * i));
+  for (int i = 0; i < 4; i++) levels[i] = gbk_study_signed8(gbk_ref_reg_value(ADDR_ACT_LEVELS) >> (8 * i));
   return changed;
 }
 
 // Lock point moved by one code of each coefficient, in UI
 static void sensitivities(void) {
-  eq_t   trial = eq;
-  double base = find_optimum(&eq);
+  gbk_study_eq_t trial = eq;
+  double         base  = find_optimum(&eq);
   printf("lock point per code:");
   for (int k = 0; k < TAPS; k++) {
     trial = eq;
@@ -233,25 +148,9 @@ static void sensitivities(void) {
   printf(" dfe %+.4f UI\n", find_optimum(&trial) - base);
 }
 
-static double fold(double phase) { return phase - floor(phase + 0.5); }
-
 // -----------------------------------------------------------------------------
-// Closed loop
+// Window report
 // -----------------------------------------------------------------------------
-static void cycle(int write, unsigned addr, uint32_t data) {
-  int interleaves = opt.symbols / 2;
-  gbk_chan_cycle(gbk_ref_pi_code());
-  for (int n = 0; n < opt.symbols; n++)
-    gbk_ref_set_adc_field(2 * (n % interleaves) + n / interleaves, gbk_chan_code(n));
-  if (write) gbk_ref_apb(1, (int)addr, data, 0xF);
-  gbk_ref_clock(1, 1);
-}
-
-static void idle(unsigned addr, uint32_t data) {
-  gbk_ref_apb(1, (int)addr, data, 0xF);
-  gbk_ref_clock(1, 0);
-}
-
 static void report(const char *name, const window_t *w) {
   double rms   = sqrt(w->sum_square / w->cycles);
   double stale = sqrt(w->stale_square / w->cycles);
@@ -261,7 +160,7 @@ static void report(const char *name, const window_t *w) {
   printf("%-34s rms %.5f UI (1/%.1f)  mean %+.5f  optimum moves %ld, sd %.4f UI  "
          "refreshed every %d: 1/%.1f  slips %ld  unlocked %ld  %s\n",
          name, rms, 1.0 / rms, mean, w->moves, os, opt.refresh, 1.0 / stale, w->slips,
-         w->unlocked, rms < RMS_LIMIT ? "below" : "OVER");
+         w->unlocked, rms < GBK_STUDY_RMS_LIMIT ? "below" : "OVER");
 }
 
 // -----------------------------------------------------------------------------
@@ -276,23 +175,23 @@ static long   slot;
 static int    last_index;
 
 static void step(int write, unsigned addr, uint32_t data) {
-  cycle(write, addr, data);
-  unwrapped += fold(gbk_chan_phase() - last_phase);
+  gbk_study_cycle(opt.symbols, write, addr, data);
+  unwrapped += gbk_study_fold(gbk_chan_phase() - last_phase);
   last_phase = gbk_chan_phase();
   if (read_active(&eq)) optimum = find_optimum(&eq);
 }
 
 static double centre_error(void) { return unwrapped - optimum + ramp * last_index / 2.0; }
 
-// Lock by phase and by LOCKED: the phase within LOCK_WINDOW for LOCK_HOLD
-// cycles, counted from the first of them, and LOCKED read set
+// Lock by phase and by LOCKED: the phase within the lock window for the lock
+// hold, counted from the first of those cycles, and LOCKED read set
 static long relock(void) {
   long inside = -1;
   for (long c = 0; c < LOCK_LIMIT; c++) {
     step(0, 0, 0);
-    if (fabs(fold(centre_error())) > LOCK_WINDOW) inside = -1;
+    if (fabs(gbk_study_fold(centre_error())) > GBK_STUDY_LOCK_WINDOW) inside = -1;
     else if (inside < 0) inside = c;
-    if (inside >= 0 && c - inside + 1 >= LOCK_HOLD && gbk_cdr_locked()) {
+    if (inside >= 0 && c - inside + 1 >= GBK_STUDY_LOCK_HOLD && gbk_cdr_locked()) {
       slot = (long)floor(centre_error() + 0.5);
       return c;
     }
@@ -333,11 +232,11 @@ static int measure(const char *name) {
       printf("trace %-20s %6ld optimum %+.4f error %+.4f code %3d taps %d %d %d %d dfe %d "
              "levels %d %d %d %d status %08x\n",
              name, c, optimum, locked_error + ramp * last_index / 2.0, gbk_ref_pi_code(),
-             eq.taps[2], eq.taps[3], eq.taps[4], eq.taps[5], eq.dfe, eq.levels[0], eq.levels[1],
-             eq.levels[2], eq.levels[3], gbk_ref_reg_value(ADDR_ADAPT_STATUS));
+             eq.taps[2], eq.taps[3], eq.taps[4], eq.taps[5], eq.dfe, levels[0], levels[1],
+             levels[2], levels[3], gbk_ref_reg_value(ADDR_ADAPT_STATUS));
   }
   report(name, &win);
-  return win.slips || win.unlocked || sqrt(win.sum_square / win.cycles) >= RMS_LIMIT;
+  return win.slips || win.unlocked || sqrt(win.sum_square / win.cycles) >= GBK_STUDY_RMS_LIMIT;
 }
 
 int main(int argc, char **argv) {
@@ -352,29 +251,30 @@ int main(int argc, char **argv) {
   last_index  = opt.symbols - 1;
   ramp        = opt.ppm * 1e-6;
   drift       = ramp * opt.symbols;
-  read_case(opt.case_file);
+  gbk_study_read_case("gbk_cdr_hold", opt.case_file, &eq);
   gbk_chan_init(opt.symbols, opt.pulse, opt.seed);
   optimum = stale = find_optimum(&eq);
   printf("CDR hold with adaptation, %d symbols, %+.0f ppm, %s, case optimum %+.4f UI\n",
-         opt.symbols, opt.ppm, opt.has_mlse ? "MLSE on" : "MLSE off", optimum);
+         opt.symbols, opt.ppm, opt.without_mlse ? "MLSE off" : "MLSE on", optimum);
   sensitivities();
 
   // Reset, case set, start code a quarter UI from the optimum
-  gbk_ref_init(opt.symbols, opt.has_mlse, 1);
+  gbk_ref_init(opt.symbols, !opt.without_mlse, 1);
   for (int c = 0; c < 2; c++) gbk_ref_clock(0, 0);
-  for (int k = 0; k < TAPS; k++) idle(ADDR_FFE_TAP + 4u * (unsigned)k, (uint32_t)eq.taps[k] & 0xFF);
-  idle(ADDR_FFE_CURSOR, (uint32_t)eq.cursor);
-  idle(ADDR_DFE_TAP, (uint32_t)eq.dfe & 0xFF);
-  idle(ADDR_LEVELS, 0x6020E0A0u);
-  idle(ADDR_THRESH, 0x4000C0u);
-  idle(ADDR_COMMIT, GROUP_ALL);
+  for (int k = 0; k < TAPS; k++)
+    gbk_study_idle(1, GBK_STUDY_FFE_TAP + 4u * (unsigned)k, (uint32_t)eq.taps[k] & 0xFF);
+  gbk_study_idle(1, GBK_STUDY_FFE_CURSOR, (uint32_t)eq.cursor);
+  gbk_study_idle(1, GBK_STUDY_DFE_TAP, (uint32_t)eq.dfe & 0xFF);
+  gbk_study_idle(1, ADDR_LEVELS, 0x6020E0A0u);
+  gbk_study_idle(1, ADDR_THRESH, 0x4000C0u);
+  gbk_study_idle(1, ADDR_COMMIT, GROUP_ALL);
   code = (int)floor((optimum + START_OFFSET - drift) * 128.0 + 0.5) & 127;
-  idle(ADDR_PI_CODE, (uint32_t)code);
-  idle(0, 0);
+  gbk_study_idle(1, GBK_STUDY_PI_CODE, (uint32_t)code);
+  gbk_study_idle(0, 0, 0);
   gbk_chan_config(eq.amplitude, eq.noise, eq.jitter, opt.ppm, GBK_CHAN_DATA_PRBS31Q, 0);
   for (int k = 0; k < interleaves; k++) gbk_chan_set_error(k, 0.0, 0.0, 0.0);
-  ctrl = gbk_ref_reg_value(ADDR_CDR_CTRL);
-  cycle(1, ADDR_CDR_CTRL, ctrl | CDR_EN);
+  ctrl = gbk_ref_reg_value(GBK_STUDY_CDR_CTRL);
+  gbk_study_cycle(opt.symbols, 1, GBK_STUDY_CDR_CTRL, ctrl | GBK_STUDY_CDR_EN);
   unwrapped = last_phase = gbk_chan_phase();
 
   lock = relock();
@@ -388,12 +288,12 @@ int main(int argc, char **argv) {
   // the settle time
   {
     int steps = SETTLE;
-    if (opt.has_mlse) {
+    if (!opt.without_mlse) {
       step(1, ADDR_MODE, MODE_MLSE);
       step(1, ADDR_COMMIT, GROUP_MODE);
       steps -= 2;
     }
-    for (int w = 0; w < opt.writes; w++, steps--) step(1, opt.write_addr[w], opt.write_data[w]);
+    for (int w = 0; w < opt.writes.count; w++, steps--) step(1, opt.writes.addr[w], opt.writes.data[w]);
     while (steps-- > 1) step(0, 0, 0);
     step(opt.stopped ? 0 : 1, ADDR_ADAPT_CTRL, ADAPT_RUN);
   }
@@ -415,9 +315,9 @@ int main(int argc, char **argv) {
     else fail |= measure(name);
 
     // Half a UI written with the loop off for a few cycles
-    step(1, ADDR_CDR_CTRL, ctrl);
-    step(1, ADDR_PI_CODE, (uint32_t)((gbk_ref_pi_code() + 64) & 127));
-    step(1, ADDR_CDR_CTRL, ctrl | CDR_EN);
+    step(1, GBK_STUDY_CDR_CTRL, ctrl);
+    step(1, GBK_STUDY_PI_CODE, (uint32_t)((gbk_ref_pi_code() + 64) & 127));
+    step(1, GBK_STUDY_CDR_CTRL, ctrl | GBK_STUDY_CDR_EN);
     lock = relock();
     printf("relocked %ld cycles after the loss of lock\n", lock);
     snprintf(name, sizeof name, "after loss of lock at %+.0f ppm", opt.ppm);
@@ -427,8 +327,8 @@ int main(int argc, char **argv) {
 
   printf("taps");
   for (int k = 0; k < TAPS; k++) printf(" %d", eq.taps[k]);
-  printf(", dfe %d, levels %d %d %d %d, ADAPT_STATUS %08x\n", eq.dfe, eq.levels[0], eq.levels[1],
-         eq.levels[2], eq.levels[3], gbk_ref_reg_value(ADDR_ADAPT_STATUS));
+  printf(", dfe %d, levels %d %d %d %d, ADAPT_STATUS %08x\n", eq.dfe, levels[0], levels[1],
+         levels[2], levels[3], gbk_ref_reg_value(ADDR_ADAPT_STATUS));
   printf("RESULT %s\n", fail ? "FAIL" : "PASS");
   return fail;
 }

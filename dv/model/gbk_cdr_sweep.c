@@ -8,28 +8,17 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "gbk_cdr_study.h"
 #include "gbk_chan.h"
 #include "gbk_ref.h"
 #include "gbk_ref_cdr.h"
 #include "gbk_ref_int.h"
 
-#define ADDR_FFE_TAP     0x040
-#define ADDR_FFE_CURSOR  0x070
-#define ADDR_DFE_TAP     0x074
-#define ADDR_CDR_CTRL    0x300
-#define ADDR_PI_CODE     0x304
-#define CDR_EN           0x1u
-#define TAPS             12
+#define TAPS             GBK_STUDY_TAPS
 
-// Targets of the specification
+// Target of the specification
 #define LOCK_BUDGET      4000
-#define RMS_LIMIT        (1.0 / 64.0)
 
-// Lock seen by the channel, as in the top-level tests: the first cycle of a
-// run of LOCK_HOLD cycles whose word-centre phase error stays within
-// LOCK_WINDOW of the optimum
-#define LOCK_WINDOW      (4.0 / 64.0)
-#define LOCK_HOLD        256
 #define TRACK_CYCLES     1024
 #define SETTLE           400
 #define RESET_CYCLES     2
@@ -40,34 +29,24 @@ static const double start_offset[PHASES] = {0.5, -0.4921875, -0.375, 0.375,
                                             -0.125, 0.25, 0.0, -0.25};
 
 typedef struct {
-  const char *pulse;
-  const char *case_file;
-  int         symbols;
-  unsigned    seed;
-  double      amplitude;
-  double      noise;
-  double      jitter;
-  double      skew_ps;
-  int         ppm_min;
-  int         ppm_max;
-  int         ppm_step;
-  int         phase_only;
-  int         verbose;
-  int         trace;
-  int         curve_only;
-  int         measured_zero;
-  int         writes;
-  unsigned    write_addr[8];
-  uint32_t    write_data[8];
+  const char        *pulse;
+  const char        *case_file;
+  int                symbols;
+  unsigned           seed;
+  double             amplitude;
+  double             noise;
+  double             jitter;
+  double             skew_ps;
+  int                ppm_min;
+  int                ppm_max;
+  int                ppm_step;
+  int                phase_only;
+  int                verbose;
+  int                trace;
+  int                curve_only;
+  int                measured_zero;
+  gbk_study_writes_t writes;
 } options_t;
-
-typedef struct {
-  int    taps[TAPS];
-  int    cursor;
-  int    dfe;
-  int    from_case;
-  double optimum;
-} eq_t;
 
 typedef struct {
   double start_error;
@@ -78,9 +57,11 @@ typedef struct {
   long   dropouts;
 } result_t;
 
-static options_t opt;
-static eq_t      eq;
-static double    measured_zero;
+static options_t      opt;
+static gbk_study_eq_t eq;
+static int            from_case;
+static double         optimum;
+static double         measured_zero;
 
 static void usage(void) {
   fprintf(stderr,
@@ -98,6 +79,16 @@ static void usage(void) {
 }
 
 static void parse(int argc, char **argv) {
+  const gbk_study_option_t options[] = {
+      {'v', GBK_STUDY_FLAG, &opt.verbose},     {'T', GBK_STUDY_FLAG, &opt.trace},
+      {'x', GBK_STUDY_FLAG, &opt.curve_only},  {'z', GBK_STUDY_FLAG, &opt.measured_zero},
+      {'S', GBK_STUDY_INT, &opt.symbols},      {'f', GBK_STUDY_TEXT, &opt.pulse},
+      {'C', GBK_STUDY_TEXT, &opt.case_file},   {'s', GBK_STUDY_UNSIGNED, &opt.seed},
+      {'k', GBK_STUDY_DOUBLE, &opt.skew_ps},   {'m', GBK_STUDY_INT, &opt.ppm_min},
+      {'M', GBK_STUDY_INT, &opt.ppm_max},      {'t', GBK_STUDY_INT, &opt.ppm_step},
+      {'p', GBK_STUDY_INT, &opt.phase_only},   {'w', GBK_STUDY_WRITE, &opt.writes},
+  };
+
   opt.pulse      = "dv/tests/cases/pulse_20db.txt";
   opt.case_file  = NULL;
   opt.symbols    = 128;
@@ -111,106 +102,27 @@ static void parse(int argc, char **argv) {
   opt.ppm_step   = 10;
   opt.phase_only = -1;
 
-  for (int i = 1; i < argc; i++) {
-    const char *arg = argv[i];
-    if (!strcmp(arg, "-v")) { opt.verbose = 1; continue; }
-    if (!strcmp(arg, "-T")) { opt.trace = 1; continue; }
-    if (!strcmp(arg, "-x")) { opt.curve_only = 1; continue; }
-    if (!strcmp(arg, "-z")) { opt.measured_zero = 1; continue; }
-    if (arg[0] != '-' || arg[1] == '\0' || arg[2] != '\0' || i + 1 >= argc) usage();
-    switch (arg[1]) {
-      case 'S': opt.symbols = atoi(argv[++i]); break;
-      case 'f': opt.pulse = argv[++i]; break;
-      case 'C': opt.case_file = argv[++i]; break;
-      case 's': opt.seed = (unsigned)strtoul(argv[++i], NULL, 0); break;
-      case 'k': opt.skew_ps = atof(argv[++i]); break;
-      case 'm': opt.ppm_min = atoi(argv[++i]); break;
-      case 'M': opt.ppm_max = atoi(argv[++i]); break;
-      case 't': opt.ppm_step = atoi(argv[++i]); break;
-      case 'p': opt.phase_only = atoi(argv[++i]); break;
-      case 'w':
-        if (opt.writes == 8 || sscanf(argv[++i], "%x=%x", &opt.write_addr[opt.writes],
-                                      &opt.write_data[opt.writes]) != 2)
-          usage();
-        opt.writes++;
-        break;
-      default: usage();
-    }
-  }
+  gbk_study_parse(argc, argv, options, (int)(sizeof options / sizeof options[0]), usage);
   if (opt.symbols < 16 || opt.symbols > 128 || opt.symbols % 16 || opt.ppm_step <= 0) usage();
 }
 
 // -----------------------------------------------------------------------------
-// Coefficients and the optimum phase
+// Coefficients
 // -----------------------------------------------------------------------------
 // Reset coefficient set, as the model's registers read after reset
-static int signed8(uint32_t v) { return (int)(v & 0xFF) - ((v & 0x80) ? 256 : 0); }
-
 static void reset_taps(void) {
   memset(&eq, 0, sizeof eq);
   gbk_ref_init(opt.symbols, 1, 1);
-  for (int k = 0; k < TAPS; k++) eq.taps[k] = signed8(gbk_ref_reg_value(ADDR_FFE_TAP + 4u * (unsigned)k));
-  eq.cursor = (int)(gbk_ref_reg_value(ADDR_FFE_CURSOR) & 15);
-  eq.dfe    = signed8(gbk_ref_reg_value(ADDR_DFE_TAP));
-}
-
-static void read_case(const char *path) {
-  FILE *file = fopen(path, "r");
-  char  line[256];
-  if (!file) {
-    fprintf(stderr, "gbk_cdr_sweep: cannot open %s\n", path);
-    exit(1);
-  }
-  memset(&eq, 0, sizeof eq);
-  eq.from_case = 1;
-  while (fgets(line, sizeof line, file)) {
-    int k, v;
-    if (sscanf(line, "tap %d %d", &k, &v) == 2 && k >= 0 && k < TAPS) eq.taps[k] = v;
-    else if (sscanf(line, "cursor %d", &v) == 1) eq.cursor = v;
-    else if (sscanf(line, "dfe %d", &v) == 1) eq.dfe = v;
-  }
-  fclose(file);
-}
-
-// Equalized response j symbols after the main cursor, in y units
-static double response(int j, double phase) {
-  double sum = 0.0;
   for (int k = 0; k < TAPS; k++)
-    sum += eq.taps[k] / 64.0 * gbk_chan_pulse((double)(j + eq.cursor - k) + phase);
-  return 4.0 * opt.amplitude / 3.0 * sum;
-}
-
-static double balance(double phase) {
-  return response(1, phase) - eq.dfe - response(-1, phase);
-}
-
-// Zero of the Mueller-Muller balance that falls with a later phase, nearest
-// the pulse peak
-static int find_optimum(void) {
-  double best = 2.0;
-  double step = 1.0 / 512.0;
-  for (int point = -256; point < 256; point++) {
-    double low = point * step, high = low + step;
-    if (balance(low) > 0.0 && balance(high) <= 0.0) {
-      for (int n = 0; n < 40; n++) {
-        double middle = (low + high) / 2.0;
-        if (balance(middle) > 0.0) low = middle;
-        else high = middle;
-      }
-      if (fabs(low) < fabs(best)) best = low;
-    }
-  }
-  if (best > 1.0) return 0;
-  eq.optimum = best;
-  return 1;
+    eq.taps[k] = gbk_study_signed8(gbk_ref_reg_value(GBK_STUDY_FFE_TAP + 4u * (unsigned)k));
+  eq.cursor = (int)(gbk_ref_reg_value(GBK_STUDY_FFE_CURSOR) & 15);
+  eq.dfe    = gbk_study_signed8(gbk_ref_reg_value(GBK_STUDY_DFE_TAP));
 }
 
 static int freq_now(void) {
   uint32_t f = gbk_cdr_read(0x30C) & 0xFFFFFFu;
   return f & 0x800000u ? (int)f - (1 << 24) : (int)f;
 }
-
-static double fold(double phase) { return phase - floor(phase + 0.5); }
 
 // -----------------------------------------------------------------------------
 // Closed loop
@@ -222,23 +134,9 @@ static double uniform(void) {
   return ((rng_state >> 11) + 0.5) / 9007199254740992.0;
 }
 
-static void cycle(int write, unsigned addr, uint32_t data) {
-  int interleaves = opt.symbols / 2;
-  gbk_chan_cycle(gbk_ref_pi_code());
-  for (int n = 0; n < opt.symbols; n++)
-    gbk_ref_set_adc_field(2 * (n % interleaves) + n / interleaves, gbk_chan_code(n));
-  if (write) gbk_ref_apb(1, (int)addr, data, 0xF);
-  gbk_ref_clock(1, 1);
-}
-
 // Block after a hard reset with the coefficients in force and the PI code
 // set, then the channel with random skew from its first cycle; returns the
 // mean skew in UI
-static void idle(int write, unsigned addr, uint32_t data) {
-  if (write) gbk_ref_apb(1, (int)addr, data, 0xF);
-  gbk_ref_clock(1, 0);
-}
-
 static double start_link(double ppm, unsigned seed, int code) {
   double mean = 0.0;
   int interleaves = opt.symbols / 2;
@@ -247,15 +145,16 @@ static double start_link(double ppm, unsigned seed, int code) {
   for (int c = 0; c < RESET_CYCLES; c++) gbk_ref_clock(0, 0);
 
   // Case taps take one write each and a commit of every group
-  if (eq.from_case) {
-    for (int k = 0; k < TAPS; k++) idle(1, ADDR_FFE_TAP + 4u * (unsigned)k, (uint32_t)eq.taps[k] & 0xFF);
-    idle(1, ADDR_FFE_CURSOR, (uint32_t)eq.cursor);
-    idle(1, ADDR_DFE_TAP, (uint32_t)eq.dfe & 0xFF);
-    idle(1, 0x00C, 0x1F);
+  if (from_case) {
+    for (int k = 0; k < TAPS; k++)
+      gbk_study_idle(1, GBK_STUDY_FFE_TAP + 4u * (unsigned)k, (uint32_t)eq.taps[k] & 0xFF);
+    gbk_study_idle(1, GBK_STUDY_FFE_CURSOR, (uint32_t)eq.cursor);
+    gbk_study_idle(1, GBK_STUDY_DFE_TAP, (uint32_t)eq.dfe & 0xFF);
+    gbk_study_idle(1, 0x00C, 0x1F);
   }
-  for (int w = 0; w < opt.writes; w++) idle(1, opt.write_addr[w], opt.write_data[w]);
-  idle(1, ADDR_PI_CODE, (uint32_t)code);
-  idle(0, 0, 0);
+  for (int w = 0; w < opt.writes.count; w++) gbk_study_idle(1, opt.writes.addr[w], opt.writes.data[w]);
+  gbk_study_idle(1, GBK_STUDY_PI_CODE, (uint32_t)code);
+  gbk_study_idle(0, 0, 0);
 
   gbk_chan_init(opt.symbols, opt.pulse, seed);
   gbk_chan_config(opt.amplitude, opt.noise, opt.jitter, ppm, GBK_CHAN_DATA_PRBS31Q, 0);
@@ -285,23 +184,23 @@ static int run_start(double ppm, int phase_index, unsigned seed, result_t *res) 
 
   // The channel's first cycle is the enable write, so the start code has
   // one cycle of drift to the first loop cycle
-  code = (int)floor((eq.optimum + start_offset[phase_index] - skew - drift * enable) * 128.0 + 0.5) & 127;
+  code = (int)floor((optimum + start_offset[phase_index] - skew - drift * enable) * 128.0 + 0.5) & 127;
   start_link(ppm, seed, code);
-  ctrl = gbk_ref_reg_value(ADDR_CDR_CTRL) & ~CDR_EN;
-  cycle(1, ADDR_CDR_CTRL, ctrl | CDR_EN);
+  ctrl = gbk_ref_reg_value(GBK_STUDY_CDR_CTRL) & ~GBK_STUDY_CDR_EN;
+  gbk_study_cycle(opt.symbols, 1, GBK_STUDY_CDR_CTRL, ctrl | GBK_STUDY_CDR_EN);
 
   memset(res, 0, sizeof *res);
   res->phase_lock = res->status_lock = -1;
-  end = enable + LOCK_BUDGET + LOCK_HOLD;
+  end = enable + LOCK_BUDGET + GBK_STUDY_LOCK_HOLD;
 
   for (c = enable; c < end; c++) {
     double phase, error;
-    cycle(0, 0, 0);
+    gbk_study_cycle(opt.symbols, 0, 0, 0);
     phase = gbk_chan_phase();
-    unwrapped = c == enable ? phase : unwrapped + fold(phase - last);
+    unwrapped = c == enable ? phase : unwrapped + gbk_study_fold(phase - last);
     last = phase;
-    error = unwrapped + skew - eq.optimum + centre;
-    if (c == enable) res->start_error = fold(error);
+    error = unwrapped + skew - optimum + centre;
+    if (c == enable) res->start_error = gbk_study_fold(error);
 
     if (gbk_cdr_locked()) {
       if (res->status_lock < 0) res->status_lock = c - enable;
@@ -318,9 +217,9 @@ static int run_start(double ppm, int phase_index, unsigned seed, result_t *res) 
     }
 
     if (res->phase_lock < 0) {
-      if (fabs(fold(error)) > LOCK_WINDOW) inside = -1;
+      if (fabs(gbk_study_fold(error)) > GBK_STUDY_LOCK_WINDOW) inside = -1;
       else if (inside < 0) inside = c;
-      if (inside >= 0 && c - inside + 1 >= LOCK_HOLD) {
+      if (inside >= 0 && c - inside + 1 >= GBK_STUDY_LOCK_HOLD) {
         res->phase_lock = inside - enable;
         slot = (long)floor(error + 0.5);
       }
@@ -365,16 +264,16 @@ static int curve_check(void) {
   double skew = start_link(0.0, opt.seed, 0);
 
   for (int i = 0; i < CURVE_POINTS; i++) {
-    double phase = eq.optimum - skew - 0.5 + (double)i / CURVE_POINTS;
+    double phase = optimum - skew - 0.5 + (double)i / CURVE_POINTS;
     int code = (int)floor(phase * 128.0 + 0.5) & 127;
     long long sum = 0;
     long amb = 0, used_words = 0;
-    cycle(1, ADDR_PI_CODE, (uint32_t)code);
-    for (int c = 0; c < 24; c++) cycle(0, 0, 0);
+    gbk_study_cycle(opt.symbols, 1, GBK_STUDY_PI_CODE, (uint32_t)code);
+    for (int c = 0; c < 24; c++) gbk_study_cycle(opt.symbols, 0, 0, 0);
     for (int c = 0; c < words; c++) {
       long long d;
       int a, used;
-      cycle(0, 0, 0);
+      gbk_study_cycle(opt.symbols, 0, 0, 0);
       gbk_cdr_probe(&d, &a, &used);
       if (!used) continue;
       sum += d;
@@ -390,7 +289,7 @@ static int curve_check(void) {
     e_scale += fabs(a_mean[i] - a_all) / CURVE_POINTS;
   }
   printf("detector curve, %d symbols, %s taps, loop open, %d words per point\n", opt.symbols,
-         eq.from_case ? "case" : "reset", words);
+         from_case ? "case" : "reset", words);
   printf("  %-10s %10s %8s %8s\n", "UI", "mean D", "mean A", "E");
   for (int i = 0; i < CURVE_POINTS; i++) {
     int next = (i + 1) % CURVE_POINTS;
@@ -421,7 +320,7 @@ static int curve_check(void) {
       if (d_mean[i] > 0.0 && d_mean[next] <= 0.0) {
         double at = -0.5 + (i + d_mean[i] / (d_mean[i] - d_mean[next])) / CURVE_POINTS;
         double from = -0.5 + (double)best_a / CURVE_POINTS;
-        double gap = fabs(fold(at - from));
+        double gap = fabs(gbk_study_fold(at - from));
         if (gap < fabs(best)) {
           best = gap;
           measured_zero = at;
@@ -449,20 +348,24 @@ int main(int argc, char **argv) {
 
   parse(argc, argv);
   gbk_chan_init(opt.symbols, opt.pulse, opt.seed);
-  if (opt.case_file) read_case(opt.case_file);
-  else reset_taps();
-  if (!find_optimum()) {
+  if (opt.case_file) {
+    gbk_study_read_case("gbk_cdr_sweep", opt.case_file, &eq);
+    from_case = 1;
+  } else {
+    reset_taps();
+  }
+  if (!gbk_study_optimum(&eq, opt.amplitude, &optimum)) {
     fprintf(stderr, "gbk_cdr_sweep: no stable zero of the Mueller-Muller balance\n");
     return 1;
   }
   printf("CDR sweep, %d symbols, optimum phase %+.4f UI, skew +-%.1f ps uniform, uncalibrated\n",
-         opt.symbols, eq.optimum, opt.skew_ps);
+         opt.symbols, optimum, opt.skew_ps);
 
   curve_ok = curve_check();
   if (opt.curve_only) return curve_ok ? 0 : 1;
   if (opt.measured_zero) {
-    eq.optimum += measured_zero;
-    printf("lock judged against the measured zero, %+.4f UI from the pulse peak\n", eq.optimum);
+    optimum += measured_zero;
+    printf("lock judged against the measured zero, %+.4f UI from the pulse peak\n", optimum);
   }
 
   for (int ppm = opt.ppm_min; ppm <= opt.ppm_max; ppm += opt.ppm_step) {
