@@ -330,6 +330,11 @@ dfe_bmc                         The DFE equals a serial-recursion DFE of the sam
 dfe_prove                       The same for every input sequence without bound (k-induction)
 coef_swap                       Every stage of a word uses the active set of the cycle the word
                                 was offered, for every commit sequence (k-induction)
+mon_count                       Every counter, bin and sum of the link monitor takes its old
+                                value plus the word's count, or its maximum where that sum
+                                passes it, and MON_SAT's cause is raised in that case. The
+                                window count stays below 2^15. At 16 symbols per word, the
+                                PRBS checker's smallest width (k-induction)
 ==============================  ==============================================================
 
 3.8 Calibration
@@ -1497,7 +1502,13 @@ gbk_tb_mon_random_s128        S=128                 As above, 3,000 words
 The 48-bit counters cannot be driven to saturation in simulation. At 16
 symbols per word the bit counter grows by 32 a cycle, so it reaches 2^48 - 1
 after about 8.8e12 cycles, and the error counters grow more slowly. Their
-clamp is checked only by the model's code and the RTL's own assertions.
+clamp is proved instead by mon_count of ``make formal`` (section 3.7), which
+covers every update of the three counters, the 64 bins, the window sum and
+MON_MSE from any state, so a value near the maximum needs no run to reach it.
+The proof was checked against eight faults, each applied to a copy of the RTL
+(a counter, bin or window sum that wraps, a clamp one below the maximum, a
+lost saturation cause, CLEAR ignored by the bins, a wrong bit count per word
+and a window one word too long), and proved none of them.
 
 While the checker is synchronized, its sequence is the transmitted one, so
 the errors of an output word against the channel's bits are the checker's.
