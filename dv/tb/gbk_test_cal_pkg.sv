@@ -331,22 +331,25 @@ package gbk_test_cal_pkg;
     // -------------------------------------------------------------------------
     // CDR lock for the skew loop
     // -------------------------------------------------------------------------
-    task lock_cdr(real ppm, int limit, int poll, output bit locked);
+    task wait_locked(string what, int limit, int poll, output bit locked);
       bit [31:0] status;
       longint    start = env.cycle;
       locked = 1'b0;
-      write(ADDR_CDR_CTRL, CDR_ENABLE);
       while (env.cycle - start < limit) begin
         read(ADDR_CDR_STATUS, status);
         if (status[CDR_LOCKED_BIT]) begin
           locked = 1'b1;
-          $display("cal: CDR locked at %.0f ppm after %0d cycles", ppm, env.cycle - start);
+          $display("cal: %s: CDR locked after %0d cycles", what, env.cycle - start);
           return;
         end
         run_cycles(poll);
       end
-      env.log.error($sformatf("CDR_STATUS.LOCKED not set within %0d cycles at %.0f ppm", limit, ppm
-                    ));
+      env.log.error($sformatf("%s: CDR_STATUS.LOCKED not set within %0d cycles", what, limit));
+    endtask
+
+    task lock_cdr(real ppm, int limit, int poll, output bit locked);
+      write(ADDR_CDR_CTRL, CDR_ENABLE);
+      wait_locked($sformatf("%.0f ppm", ppm), limit, poll, locked);
     endtask
   endclass
 
@@ -1373,21 +1376,6 @@ package gbk_test_cal_pkg;
         env.log.error($sformatf("%s: CDR_STATUS %h, LOCKED still set", what, status));
     endtask
 
-    task wait_relock(string what);
-      bit [31:0] status;
-      longint    start = env.cycle;
-      while (env.cycle - start < RELOCK_LIMIT) begin
-        read(ADDR_CDR_STATUS, status);
-        if (status[CDR_LOCKED_BIT]) begin
-          $display("cal: %s: CDR locked again after %0d cycles", what, env.cycle - start);
-          return;
-        end
-        run_cycles(STATUS_POLL);
-      end
-      env.log.error($sformatf(
-                    "%s: CDR_STATUS.LOCKED not set again within %0d cycles", what, RELOCK_LIMIT));
-    endtask
-
     task body();
       bit        loaded;
       bit        locked;
@@ -1408,7 +1396,7 @@ package gbk_test_cal_pkg;
       write(ADDR_CDR_CTRL, CDR_ENABLE);
       expect_unlocked("PI code jump");
       watch_still("PI code jump", 1);
-      wait_relock("PI code jump");
+      wait_locked("relock after the PI code jump", RELOCK_LIMIT, STATUS_POLL, locked);
       wait_move("after the PI code jump");
 
       // Soft reset, which clears the lock and keeps the phase register
@@ -1418,7 +1406,7 @@ package gbk_test_cal_pkg;
       run_cycles($urandom_range(64, 16));
       write(ADDR_CTRL, 32'h0);
       watch_still("soft reset", 2);
-      wait_relock("soft reset");
+      wait_locked("relock after the soft reset", RELOCK_LIMIT, STATUS_POLL, locked);
       wait_move("after the soft reset");
 
       stop_loops();
