@@ -1,5 +1,5 @@
 # =============================================================================
-# formal.mk : formal proofs of the DFE and the coefficient swap
+# formal.mk : formal proofs of make formal
 # =============================================================================
 # Included by the Makefile at the repository root and run from there.
 #   make formal [FORMAL_PROOFS="dfe_eqy dfe_prove"] [FORMAL_TIMEOUT=seconds]
