@@ -124,13 +124,13 @@ Plusarg            Default      Meaning
 +TRACE_FROM/TO     off          Prints ports and predictions over a cycle range
 =================  ===========  ===================================================
 
-Most runs use ``SYMBOLS=16``, which runs about 9,500 cycles per second.
-``SYMBOLS=128`` runs about 700 cycles per second, so fewer and shorter runs
-use it. The whole list takes about one minute on eight cores.
+Most runs use ``SYMBOLS=16``. A word of ``SYMBOLS=128`` costs far more
+simulation time, so fewer and shorter runs use it. ``make test`` took 495 s
+with eight jobs on commit ``c162114``.
 
-The clock recovery and adaptation runs that are too long for ``make test``
-have make targets of their own, outside ``make ci``. They run lists in the
-format of ``dv/tests/tests.txt`` through the same runner and are listed below.
+The runs that are too long for ``make test`` have make targets of their own,
+outside ``make ci``. They run lists in the format of ``dv/tests/tests.txt``
+through the same runner and are listed below.
 
 ======================  ================================  ===========================================
 Target                  List                              Work
@@ -142,10 +142,22 @@ make cdr-lock-hold      ``dv/tests/cdr_lock_hold.txt``    Lock held for 200,000 
 make adapt-cdr-hold     ``dv/tests/adapt_cdr_hold.txt``   Locked CDR through the adaptation phase
                                                           starts, a soft reset and a forced loss of
                                                           lock, at 16 and 128 symbols
+make cal-residual       ``dv/tests/cal_residual.txt``     Calibration residuals 65,536 cycles after
+                                                          calibration starts, at 128 symbols, and
+                                                          the earlier residual and skew measurements
+make bringup            ``dv/tests/bringup.txt``          Bring-up from reset by the sequencer at 128
+                                                          symbols, and the offsets at 16 symbols
+                                                          that ``make test`` leaves out
 ======================  ================================  ===========================================
 
 3. Tests
 ========
+
+``make test`` passed all 134 tests of the list on commit ``c162114``, with
+no listed known issue. Each figure of this section names the make target
+that measured it and the commit at which it was entered in this plan. A
+figure entered before ``c162114`` was measured on RTL older than that commit,
+and it stands until the same run is made again.
 
 3.1 Main path
 -------------
@@ -317,25 +329,56 @@ gbk_dfe_s128                    S=128                   The product width
 3.7 Proofs
 ----------
 
-The proofs of ``make formal`` run at 8 symbols per word and are listed below.
+``make formal`` runs the proofs listed below, each in its own work folder and
+all at once. A proof passes only when its tool exits with 0 and leaves a
+PASS verdict. An undecided proof, an error or a run longer than
+``FORMAL_TIMEOUT`` (600 s) fails the target. Every proof is unbounded except
+dfe_bmc. The RTL is read with ``SYNTHESIS`` defined, so its own assertion
+blocks are left out.
 
-==============================  ==============================================================
-Proof                           Statement
-==============================  ==============================================================
-dfe_eqy                         The DFE's slicers, look-ahead and resolve, with registers
-                                bypassed, equal the serial recursion for every word, set and
-                                carry (combinational equivalence)
-dfe_bmc                         The DFE equals a serial-recursion DFE of the same latency for
-                                every input sequence, both resets included, to 24 cycles
-dfe_prove                       The same for every input sequence without bound (k-induction)
-coef_swap                       Every stage of a word uses the active set of the cycle the word
-                                was offered, for every commit sequence (k-induction)
-mon_count                       Every counter, bin and sum of the link monitor takes its old
-                                value plus the word's count, or its maximum where that sum
-                                passes it, and MON_SAT's cause is raised in that case. The
-                                window count stays below 2^15. At 16 symbols per word, the
-                                PRBS checker's smallest width (k-induction)
-==============================  ==============================================================
+=============  ===================  =============================  ===============================================
+Proof          Build                Method, depth                  Statement
+=============  ===================  =============================  ===============================================
+dfe_eqy        gbk_dfe, S=8         eqy, combinational             The slicers, look-ahead and resolve, with every
+                                    equivalence of the whole word  register opened into a port pair and joined
+                                                                   again, equal the serial recursion of
+                                                                   ``gbk_dfe_word`` for every word, set and carry
+dfe_bmc        gbk_dfe, S=8         SymbiYosys, bounded to 24      ``gbk_dfe`` and the serial-recursion DFE
+                                    cycles                         ``gbk_dfe_serial`` of the same latency give the
+                                                                   same valid and decisions in every cycle after
+                                                                   the first hard reset, for every input sequence,
+                                                                   soft and hard resets and bubbles included
+dfe_prove      gbk_dfe, S=8         SymbiYosys, k-induction,       The same as dfe_bmc without a bound. The two
+                                    depth 8 (closes at 4)          carries are also asserted equal, which gives
+                                                                   the induction its invariant across bubbles
+coef_swap      gbk_coef, S=8,       SymbiYosys, k-induction,       The active set after a cycle is the previous
+               HAS_MLSE=0           depth 14 (closes at 10)        one with the adaptation update's groups and then
+                                                                   the commit's groups applied, so a commit wins
+                                                                   on the groups it names. SET_ID advances by one
+                                                                   in every cycle that applies a commit or an
+                                                                   update. A hard reset gives the reset set and
+                                                                   SET_ID 0. The FFE, DFE and symbol-output delay
+                                                                   lines hand every word the set identifier, taps,
+                                                                   cursor, speculative thresholds, precoder and
+                                                                   MLSE enables of the set active when the word was
+                                                                   offered
+cdr_step       gbk_cdr, S=8         SymbiYosys, k-induction,       In every enabled cycle ``o_pi_code`` moves by at
+                                    depth 4                        most ``max(1, S/16)`` codes (one at this width),
+                                                                   modulo 128, and the first update after an
+                                                                   enable or a soft reset does not move it. PI_CODE
+                                                                   behaves as the register file drives it, and
+                                                                   every other input is free
+adapt_m25      gbk_adapt, S=16,     Yosys equivalence by           ``gbk_adapt`` equals a copy whose nine reads of
+               HAS_MLSE=1           induction (``equiv_induct``)   the age counter ``age_r`` are masked by
+                                                                   ``busy_r``, in every register and output. The
+                                                                   counter has no reset, and this shows that its
+                                                                   start value is never seen (mutant m25)
+mon_count      gbk_mon, S=16, the   SymbiYosys, k-induction,       Every PRBS counter, histogram bin, window sum
+               PRBS checker's       depth 4                        and MON_MSE takes its old value plus the word's
+               smallest width                                      count, or its maximum where that sum passes it,
+                                                                   and MON_SAT's cause is raised in that case. The
+                                                                   window count stays below 2^15
+=============  ===================  =============================  ===============================================
 
 3.8 Calibration
 ---------------
@@ -393,64 +436,66 @@ Plusarg            Default      Meaning
 The calibration tests of ``make test`` are listed below. Without +TARGETS a
 convergence test requires each enabled loop to halve its offset and gain
 residual and to move every trim with a start error above 1 LSB or 2 %
-against that error. These tests never enable the CDR, so with SKEW_EN set
-no skew window is accepted and no delay code may move. They also read
-CAL_CTRL after the enable write and expect bit 3 to read zero.
+against that error. These tests read CAL_CTRL after the enable write and
+expect bit 3 to read zero. All but gbk_tb_cal_skew_dd_p300_short_s16 leave
+the CDR off, so with SKEW_EN set no skew window is accepted and no delay code
+may move.
 
-================================  ======================  ============================================  ======
-Test                              Build                   Content                                       Review
-================================  ======================  ============================================  ======
-gbk_tb_cal_converge_og_s16        S=16                    Offset and gain loops from random offset and  4
-                                                          gain errors without skew, 32,768 cycles
-gbk_tb_cal_gain_extreme_s16       S=16                    Offset and gain loops, gain_extreme pattern   4
-gbk_tb_cal_converge_s128          S=128                   Offset and gain loops, 12,288 cycles,         4
-                                                          windows of 2^10
-gbk_tb_cal_saturate_s16           S=16                    Offset and gain loops, one offset of +-9.5
-                                                          LSB, beyond the trim's reach. The trim ends
-                                                          at the end of its range, OFS_SAT and
-                                                          IRQ_STATUS.CAL_SAT are set, and a W1C write
-                                                          clears CAL_STATUS
-gbk_tb_cal_gear_off_s16           S=16                    Offset and gain loops with GEAR_EN clear,
-                                                          shifts 0 and 2, windows of 2^9 and
-                                                          sub-windows of 2^4
-gbk_tb_cal_skew_dd_unlocked_s16   S=16                    All three loops with CAL_CTRL bit 3 written   24
-                                                          and the CDR off. Bit 3 reads zero, no
-                                                          window is accepted and no delay code moves
-gbk_tb_cal_skew_dd_ppm_p300_s16   S=16                    Sub-ADCs without skew. Offset and gain loops  6, 15
-                                                          first, then the CDR locked at +300 ppm,
-                                                          adaptation with the FFE taps free and all
-                                                          three loops for 2.2 million cycles. The
-                                                          rms skew of the delay codes against
-                                                          interleave 0 stays below 0.2 ps after
-                                                          every update and at the end, and at least
-                                                          one window must be solved
-gbk_tb_cal_skew_dd_ppm_m300_s16   S=16                    As above at -300 ppm                          6, 15
-gbk_tb_cal_long_run_s16           S=16                    Six runs of one level, each starting at 15    14
-                                                          to 95 % of a window (70 % among them) and
-                                                          covering three sub-windows to over two
-                                                          windows. From one sub-window and a guard
-                                                          after its start to its end no trim port
-                                                          moves and every residue reads the same
-gbk_tb_cal_clip_s16               S=16                    One interleave held at code 0 or 63 by an
-                                                          offset of +-100 LSB. Its trims and residues
-                                                          never move, no saturation bit is set, and
-                                                          the others converge in offset and gain
-gbk_tb_cal_reset_soft_s16         S=16                    Four soft resets in calibration, each
-                                                          between window ends. Trims and residues are
-                                                          the same before, during and after, and the
-                                                          loops go on to convergence
-gbk_tb_cal_reset_hard_s16         S=16                    Three hard resets of 1 to 5 cycles in mid
-                                                          calibration with trims away from zero, an
-                                                          APB setup phase in the first cycle after,
-                                                          and the reset values of CAL_CTRL,
-                                                          CAL_WINDOW, CAL_STATUS, every TRIM, RES and
-                                                          trim port
-gbk_tb_cal_ownership_s16          S=16                    TRIM and RES written with random strobes
-                                                          while the loops run, under four enable
-                                                          subsets. Owned fields keep their live value,
-                                                          others land, and TRIM reads equal the trim
-                                                          ports
-================================  ======================  ============================================  ======
+==================================  ======================  ============================================  ======
+Test                                Build                   Content                                       Review
+==================================  ======================  ============================================  ======
+gbk_tb_cal_converge_og_s16          S=16                    Offset and gain loops from random offset and  4
+                                                            gain errors without skew, 32,768 cycles
+gbk_tb_cal_gain_extreme_s16         S=16                    Offset and gain loops, gain_extreme pattern   4
+gbk_tb_cal_converge_s128            S=128                   Offset and gain loops, 12,288 cycles,         4
+                                                            windows of 2^10
+gbk_tb_cal_saturate_s16             S=16                    Offset and gain loops, one offset of +-9.5
+                                                            LSB, beyond the trim's reach. The trim ends
+                                                            at the end of its range, OFS_SAT and
+                                                            IRQ_STATUS.CAL_SAT are set, and a W1C write
+                                                            clears CAL_STATUS
+gbk_tb_cal_gear_off_s16             S=16                    Offset and gain loops with GEAR_EN clear,
+                                                            shifts 0 and 2, windows of 2^9 and
+                                                            sub-windows of 2^4
+gbk_tb_cal_skew_dd_unlocked_s16     S=16                    All three loops with CAL_CTRL bit 3 written   24
+                                                            and the CDR off. Bit 3 reads zero, no
+                                                            window is accepted and no delay code moves
+gbk_tb_cal_skew_dd_p300_short_s16   S=16                    Sub-ADCs without skew, windows of 2^10 and    6, 15
+                                                            sub-windows of 2^6. Offset and gain loops
+                                                            for 32,768 cycles, then the CDR locked at
+                                                            +300 ppm, 2,000 words of adaptation with
+                                                            the FFE taps free (ADAPT_CTRL 0x641), and
+                                                            all three loops for 40,000 cycles. The rms
+                                                            skew of the delay codes on the trim port
+                                                            against interleave 0 stays below 0.2 ps
+                                                            after every update and at the end, and at
+                                                            least one window must be solved
+gbk_tb_cal_long_run_s16             S=16                    Six runs of one level, each starting at 15    14
+                                                            to 95 % of a window (70 % among them) and
+                                                            covering three sub-windows to over two
+                                                            windows. From one sub-window and a guard
+                                                            after its start to its end no trim port
+                                                            moves and every residue reads the same
+gbk_tb_cal_clip_s16                 S=16                    One interleave held at code 0 or 63 by an
+                                                            offset of +-100 LSB. Its trims and residues
+                                                            never move, no saturation bit is set, and
+                                                            the others converge in offset and gain
+gbk_tb_cal_reset_soft_s16           S=16                    Four soft resets in calibration, each
+                                                            between window ends. Trims and residues are
+                                                            the same before, during and after, and the
+                                                            loops go on to convergence
+gbk_tb_cal_reset_hard_s16           S=16                    Three hard resets of 1 to 5 cycles in mid
+                                                            calibration with trims away from zero, an
+                                                            APB setup phase in the first cycle after,
+                                                            and the reset values of CAL_CTRL,
+                                                            CAL_WINDOW, CAL_STATUS, every TRIM, RES and
+                                                            trim port
+gbk_tb_cal_ownership_s16            S=16                    TRIM and RES written with random strobes
+                                                            while the loops run, under four enable
+                                                            subsets. Owned fields keep their live value,
+                                                            others land, and TRIM reads equal the trim
+                                                            ports
+==================================  ======================  ============================================  ======
 
 Every test that checks held values also requires that the loops were seen to
 run, with the offset residual below three quarters of its start, so that it
@@ -467,7 +512,8 @@ The other runs of ``make cal-residual`` are earlier measurements. Each
 enables its loops by CAL_CTRL writes and counts its 65,536 cycles from that
 write, so none of them measures the target as the datasheet states it. The
 two runs of the offset and gain loops alone are listed below with their
-residuals after 65,536 cycles and the start figure in parentheses. They were
+residuals after 65,536 cycles and the start figure in parentheses, as
+entered at commit ``f032ac9``. They were
 taken before the skew gear, the settle test by converged estimates and the
 later calibration pass were introduced, and were bit-exact against the
 model. The runs of the former blind skew form were removed with that form.
@@ -482,11 +528,15 @@ Target                            0.25            0.5
 ================================  ==============  ==============  ==============
 
 The offset and gain loops meet their targets at 64 interleaves, the
-gain_extreme pattern included, when the sub-ADCs have no skew. The two
-tests at +-300 ppm run the skew loop with the CDR locked and adaptation
-running, on sub-ADCs without skew. A window is counted as solved there when
-its update moves a delay code on the trim port, so the count is a lower
-bound. Their figures after 2.2 million cycles are listed below.
+gain_extreme pattern included, when the sub-ADCs have no skew.
+
+Two runs of ``make cal-residual`` repeat gbk_tb_cal_skew_dd_p300_short_s16
+with 2.2 million cycles of the three loops, at +300 ppm
+(gbk_tb_cal_skew_dd_ppm_p300_s16) and at -300 ppm
+(gbk_tb_cal_skew_dd_ppm_m300_s16), with the same checks. A window is counted
+as solved there when its update moves a delay code on the trim port, so the
+count is a lower bound. Their figures are listed below, as entered at
+commit ``f032ac9``. No later figures are recorded.
 
 ================================  ===============  ==============  ==============
 Test                              Solved windows   Worst skew, ps  End skew, ps
@@ -530,9 +580,10 @@ gbk_tb_cal_residual_dd_gain_p300_s128      gain_extreme  +300
 gbk_tb_cal_residual_dd_gain_m300_s128      gain_extreme  -300
 =========================================  ============  =====
 
-Their residuals 65,536 cycles after the switch are listed below, with the
-figure at the start of the run in parentheses. Updates counts the solved
-windows whose update moved a delay code.
+Their residuals 65,536 cycles after the switch, from ``make cal-residual``
+as entered at commit ``35e261e``, are listed below, with the figure at the
+start of the run in parentheses. Updates counts the solved windows whose
+update moved a delay code.
 
 =========================================  ============  ============  ============  =======
 Run                                        Offset, LSB   Gain, %       Skew, ps      Updates
@@ -579,7 +630,7 @@ read set at every one of the 16 polls of each run, made every 4,096 cycles.
 The first update came 4,315 to 5,813 cycles after the switch. On the
 previous release the skew_extreme run of the second set at -300 ppm missed
 the skew target at 0.283 ps, with LOCKED read clear at five polls. Every run
-was bit-exact against the model, on the calibration RTL of this release.
+was bit-exact against the model.
 
 Enables cleared at an update
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -636,8 +687,9 @@ gbk_tb_cal_handback_s128          S=128   As gbk_tb_cal_handback_s16 on four int
                                           0, 63 and two drawn from the seed (+INTERLEAVES=4)
 ================================  ======  ==================================================
 
-The results are listed below. Each figure gives the cases whose clear in
-the update cycle found the field moving, against the cases counted.
+The results of ``make test``, as entered at commit ``f032ac9``, are listed
+below. Each figure gives the cases whose clear in the update cycle found the
+field moving, against the cases counted.
 
 ================================  ======  ======  ======  =======  =======  ==========  ======
 Test                              Offset  Gain    Delay   Offset   Gain     Cycles      Result
@@ -668,7 +720,8 @@ three, the events are the clear of the enable, a hand write, the start of a
 soft reset, a hand write in the soft reset, its end, a hand write and the
 enable set again, 28 events in all, and the loops then run for two windows.
 The test fails unless all 28 events were watched and at least one field
-was written.
+was written. The results of ``make test``, as entered at commit ``f032ac9``,
+are listed below.
 
 ================================  ======  =================================  ========  ======
 Test                              Build   Fields written by hand             Cycles    Result
@@ -691,7 +744,8 @@ the event no delay code may move until the window that lost the lock has
 closed and the next has begun, and after the soft reset until the first
 window after it has closed as well, because the lock must hold from three
 cycles before a window's start. After the CDR locks again the loop must move
-codes within 40,000 cycles.
+codes within 40,000 cycles. The results of ``make test``, as entered at
+commit ``f032ac9``, are listed below.
 
 ================================  ======  ======  ===========================================  ======
 Test                              Build   ppm     Cycles without a move, jump and soft reset   Result
@@ -700,8 +754,8 @@ gbk_tb_cal_skew_lock_loss_s16     S=16    +300    554 and 602                   
 gbk_tb_cal_skew_lock_loss_s128    S=128   -300    601 and 688                                  Pass
 ================================  ======  ======  ===========================================  ======
 
-The skew residual after the first update, and after the first update that
-followed each relock, was 1.23, 0.73 and 0.48 ps rms at 16 symbols and
+In the same runs (entered at commit ``189dced``), the skew residual after
+the first update, and after the first update that followed each relock, was 1.23, 0.73 and 0.48 ps rms at 16 symbols and
 1.10, 0.62 and 0.36 ps rms at 128 symbols, so the loop went on converging
 through both losses of lock.
 
@@ -785,8 +839,8 @@ with a tie and the count that differ from the traceback path.
 A comparison with the traceback path alone is dominated by ties. At alpha
 0.5, about 2e-4 of the symbols have two states with the same least sum, and
 the traceback keeps the other path on half of them, whatever the window
-length. In gbk_tb_mlse_window_a05_n2_s128 (make test), 150 of 1,013,504
-symbols (1.48e-4) differ from the traceback path and none from the
+length. In gbk_tb_mlse_window_a05_n2_s128 (``make test``, entered at commit
+``009dbf7``), 150 of 1,013,504 symbols (1.48e-4) differ from the traceback path and none from the
 full-length decisions, so the traceback path alone would miss 1e-4 there.
 
 The MLSE unit bench ``gbk_mlse_tb`` in ``dv/unit/mlse/`` drives random FFE
@@ -826,7 +880,8 @@ twice the floating-point one, when the windowed decisions differ from the
 fixed-point full-length Viterbi on 1e-4 or more of the symbols, or when its
 traceback misses the least sum. Each run also prints the differing symbols by
 position in the block, the symbols with a tie and the count that differ from
-the traceback path. The figures of ``make mlse-ber`` are given below.
+the traceback path. The figures of ``make mlse-ber``, as entered at commit
+``009dbf7``, are given below.
 
 =============  =========  ==================  =================  ==========  ==================
 Run            SER        Windowed against    Tied symbols       Against     BER ratio to
@@ -841,9 +896,9 @@ pr1_a05_n20    1.03e-3    0 of 10^7           2,128              1,064       0.9
 ``make mlse-window-short`` builds the model with shorter warm-up and
 traceback spans and runs alpha 0.5 at 2.0 LSB over 10^6 symbols, to show
 that the comparison sees truncation. It is a measurement without a pass
-criterion. Spans of 2 symbols give 288 differing symbols (2.9e-4), nearly
-all at positions 0 to 2 and 13 to 15 of the block, spans of 4 give 14, and
-spans of 8 give none.
+criterion. In the run entered at commit ``009dbf7``, spans of 2 symbols give
+288 differing symbols (2.9e-4), nearly all at positions 0 to 2 and 13 to 15
+of the block, spans of 4 give 14, and spans of 8 give none.
 
 3.10 Clock recovery
 -------------------
@@ -1012,7 +1067,8 @@ The limit-write test tells the per-word limit sums of the settle and
 false-lock tests from the product of the limit at the window end and the
 judged count. A model with the product rule fails it in both halves, at
 cycle 575 on a CDR_STATUS read (SETTLED) and at cycle 5460 on ``o_pi_code``
-(a slew), in ``make test TESTS=gbk_tb_cdr_limit_write_s16``.
+(a slew), in ``make test TESTS=gbk_tb_cdr_limit_write_s16`` (entered at
+commit ``e95f1d1``).
 
 The design review rows that these tests cover are listed below. The timing
 of the detector and the loop filter (rows 1 and 11) is shown by synthesis.
@@ -1033,7 +1089,7 @@ Row    Case                                Tests
 =====  ==================================  =================================================
 
 The figures measured by these tests through the runner of ``make test`` are
-listed below.
+listed below. They were entered between commits ``af7d25c`` and ``f43065a``.
 
 =======================================  ====================  ====================================
 Result                                   Figure                Test
@@ -1066,7 +1122,7 @@ window of 20,000 cycles                  12 windows below
 The lock-hold runs (``make cdr-lock-hold``, outside make ci, about eight
 minutes each on a loaded machine) hold the CDR from its lock for 200,000
 cycles at each end of the frequency range, with no adaptation running. Their
-figures are listed below.
+figures, as entered at commit ``dfe94d7``, are listed below.
 
 =================================  ======================  ======================
 Result                             +300 ppm                -300 ppm
@@ -1099,7 +1155,8 @@ The optimum of each run comes from the formula above with the taps of its
 set, read from the model's registers after reset for the reset set. The
 loop-open curve also prints the falling zero of the measured ``D`` nearest
 the fewest ambiguous symbols, which at 128 symbols lies within 0.005 UI of
-the formula's optimum for both sets. The figures are listed below.
+the formula's optimum for both sets. The figures, entered between commits
+``1592b62`` and ``ca33e9f``, are listed below.
 
 ==================================  ==========================  ==========================
 Result                              Case coefficients           Reset coefficients
@@ -1117,12 +1174,6 @@ Curve winding number                -1                          -1
 At 128 symbols per word a word spans 0.038 UI of drift at 300 ppm, and that
 drift alone gives 0.011 UI rms over the symbols of a word, which is most of
 the 1/88 UI figure.
-
-The acquisitions that miss the budget are all at 128 symbols per word: every
-start at -150 ppm, one at -300 ppm and one at +150 ppm. They are listed as
-known issues. The figures were taken in the build without the link monitor,
-because the monitor's own assertion failed in every run of the default build
-when they were taken. The CDR is the same in both builds.
 
 3.11 Adaptation
 ---------------
@@ -1305,7 +1356,8 @@ symbol before it, it is the mean square of ``L[a]`` over the mean square of
 check holds bit-exact, so the model's FFE outputs stand for the design's.
 Apart from the gain of 6 dB and the phase limit of 1/64 UI, the figures are
 reported and are not pass criteria. They are listed below, each from ``make
-test``.
+test`` but for the two rows of ``make adapt-cdr-hold``, and were entered
+between commits ``105efa8`` and ``45e1b7c``.
 
 ==========================================  ===========================  =========================
 Result                                      Figure                       Test
@@ -1351,7 +1403,19 @@ are small and the tracking step moves a coefficient by one fraction LSB per
 unit of sum. The freeze, saturation and commit-offset tests keep every loop
 in acquisition, so that no hold of the tracking gear stands in for an update.
 ``make adapt-cdr-hold`` took 124 s at 16 symbols and 1,310 s at 128 symbols
-of wall time on a shared machine.
+of wall time on a shared machine (commit ``45e1b7c``).
+
+The runs of ``make adapt-cdr-hold`` are listed below. Each runs the test of
+gbk_tb_adapt_cdr_hold_s16 at 0, +300 and -300 ppm with three more windows
+with every loop running (+WINDOWS=3), so that 24 windows are measured, and
+each of them must meet the checks of that test.
+
+================================  ======  ===============================================
+Test                              Build   Content
+================================  ======  ===============================================
+gbk_tb_adapt_cdr_hold_s16_long    S=16    Three offsets, eight windows at each
+gbk_tb_adapt_cdr_hold_s128_long   S=128   As above, at the product width
+================================  ======  ===============================================
 
 The equalization targets are measured by ``make adapt-snr``, outside ``make
 ci``. The measurement program runs the model's cycle interface at 128
@@ -1368,8 +1432,8 @@ the channel's noise of 0.5 LSB rms, and the BER at 1.4 LSB rms, where the
 twin makes more than 100 errors and the CDR keeps its lock. A run fails if
 the CDR reads unlocked in any scored cycle. The target fails if either run
 misses a limit, and the same runs with adaptation stopped (-e) and with the
-PI code held at the twin's code (-o) are reported beside them. The figures
-are listed below.
+PI code held at the twin's code (-o) are reported beside them. The figures,
+as entered at commit ``105efa8``, are listed below.
 
 ==========================  ====================  ====================  ===================
 Run                         Float twin            Adapted model         Result
@@ -1391,7 +1455,7 @@ receivers at the twin's phase. At 1.5 LSB the CDR's reset lock detector lets
 go of the lock, and the loop's frequency search then runs the phase away.
 Without bursts and holds the same program loses 1.05 dB (design document,
 section 7.5). ``make adapt-snr`` runs two programs at a time and took 282 s
-and 595 s of wall time in two runs on a shared machine.
+and 595 s of wall time in two runs on a shared machine (commit ``64efd38``).
 
 3.12 Link monitor
 -----------------
@@ -1505,7 +1569,8 @@ after about 8.8e12 cycles, and the error counters grow more slowly. Their
 clamp is proved instead by mon_count of ``make formal`` (section 3.7), which
 covers every update of the three counters, the 64 bins, the window sum and
 MON_MSE from any state, so a value near the maximum needs no run to reach it.
-The proof was checked against eight faults, each applied to a copy of the RTL
+When the proof was entered (commit ``383754f``), it was run outside ``make
+formal`` against eight faults, each applied to a copy of the RTL
 (a counter, bin or window sum that wraps, a clamp one below the maximum, a
 lost saturation cause, CLEAR ignored by the bins, a wrong bit count per word
 and a window one word too long), and proved none of them.
@@ -1528,7 +1593,7 @@ against LOCKED without the model. A lock window of 128 cycles is far longer
 than the reads.
 
 Two mutants of the model's monitor were run once by hand against these
-tests: reading HIST_SHIFT one cycle late was caught by the random test, and
+tests, outside any make target, before commit ``1f8d326``: reading HIST_SHIFT one cycle late was caught by the random test, and
 a counter pipeline of two cycles instead of three by the PRBS test with 30 %
 bubbles, whose 150 snapshots put word boundaries next to bubbles. Three more
 were run once by hand against gbk_tb_mon_random_s16_1 and
@@ -1759,12 +1824,14 @@ Plusarg             Default      Meaning
 The figures below were measured through the runners of ``make test``,
 ``make cal-residual`` and ``make bringup``, on the calibration RTL with the
 skew window rules and the registered trim outputs, and on the CDR and
-adaptation RTL before their own changes of this release. Every run was
+adaptation RTL before their own changes of this release. They were entered
+between commits ``afcaf00`` and ``6bb510f``. Every run was
 bit-exact against the model, with no symbol, trim code, PI code, interrupt
 or read mismatch.
 
 The residuals of the calibration runs of ``make cal-residual``, 65,536
-cycles after the offset enable, are listed below with the figure at START
+cycles after the offset enable, as entered at commit ``6bb510f``, are listed
+below with the figure at START
 in parentheses. The last column gives the phases that had completed and
 those that had timed out by then. Every run was bit-exact against the
 model, with no symbol, trim code, PI code or read mismatch.
@@ -1797,7 +1864,7 @@ of ``make test`` at 16 symbols and +300 ppm
 ps rms.
 
 The corner runs of review row 23 are listed below with their residuals
-65,536 cycles after the offset enable. Lock gives the first STATUS read that
+65,536 cycles after the offset enable, as entered at commit ``f032ac9``. Lock gives the first STATUS read that
 showed the CDR locked, and Run the span of the corner, both in cycles from
 reset. Move is the first cycle in which a delay code moved, and Skew end the
 first read that showed the sequencer past the skew phase, both counted from
@@ -1815,8 +1882,8 @@ gbk_tb_cal_reset_late_lock_m300_s128  0.046  0.257  0.058  13,694  9,492-12,492 
 Target                                0.25   0.5    0.2
 ====================================  =====  =====  =====  ======  ===============  =====  ========
 
-The phases of the bring-up runs are listed below in cycles, each to within
-12 cycles. Total runs from START to DONE, and Lock is the upper bound on the
+The phases of the bring-up runs, as entered at commit ``50c5dc7``, are listed
+below in cycles, each to within 12 cycles. Total runs from START to DONE, and Lock is the upper bound on the
 cycles from the CDR enable to the first read of STATUS.3 set. Without the
 MLSE the last phase ends at once.
 
@@ -1880,9 +1947,9 @@ loops run at their acquisition steps, and the margin is smallest at +300
 ppm (1/64.8 UI). The windows after the sequence stay between 1/77 and
 1/143 UI at 128 symbols.
 
-The corner tests of ``make test`` pass. In gbk_tb_seq_long_run_s16 the five
-runs of one level last 2,717 to 8,819 cycles, and no trim port, delay code
-or residue moves in them. SKEW_SETTLED read set at the start of each run,
+The corner tests of ``make test`` pass. In gbk_tb_seq_long_run_s16, as
+entered at commit ``50c5dc7``, the five runs of one level last 2,717 to 8,819
+cycles, and no trim port, delay code or residue moves in them. SKEW_SETTLED read set at the start of each run,
 read clear after it and was set again 11,226 to 14,948 cycles after its
 end. In gbk_tb_seq_soft_reset_s16 the soft reset falls in the FFE phase,
 the trims and residues are kept, and the new START completes every phase
@@ -1946,7 +2013,8 @@ The tests that ``make coverage`` leaves out, which ``make test`` still runs,
 are listed in section 6.3 with their reasons.
 
 The figures of the last full run of ``make coverage``, in a clean clone, are
-listed below. That run was made before the last RTL changes of this release
+listed below, as entered at commit ``a6e2995``. That run was made before the
+last RTL changes of this release
 (the blind skew form removed, registered trim outputs, the CDR lock
 qualifier on adaptation), and ``make coverage`` has not run whole since. The
 waivers were moved to the new lines of their constructs after that run, and
@@ -2006,8 +2074,8 @@ to a frequency offset with ``f = -ppm * 1e-6 * S * 2^24`` (section 11.4 of
 the Grosbeak-RXDSP Interface Datasheet).
 
 The cover points are listed below. For each bin the table names one test
-that hit it in the last full run, with the number of tests that hit it in
-parentheses.
+that hit it in the run of ``make coverage`` entered at commit ``1f8d326``,
+with the number of tests that hit it in parentheses.
 
 ================  ============  ============================================  ============================================
 Covergroup        Cover point   Bins                                          Hit by
@@ -2115,7 +2183,8 @@ comparison or the testbench's own checks. ``make mutants-tb`` is not part of
 
 The first failure of a killed row may be an assertion of the RTL or a
 check of the testbench. Rounds 1 and r2 ran whole on the RTL before this
-release's last changes, and their results by unit are listed below.
+release's last changes, and their results by unit, as entered at commit
+``8623660``, are listed below.
 
 ==================  ====  ======  ==================  ===========================
 Unit                Rows  Killed  First failure in    Killed with the RTL's
