@@ -370,15 +370,21 @@ cdr_step       gbk_cdr, S=8         SymbiYosys, k-induction,       In every enab
                                                                    every other input is free
 adapt_m25      gbk_adapt, S=16,     Yosys equivalence by           ``gbk_adapt`` equals a copy whose nine reads of
                HAS_MLSE=1           induction (``equiv_induct``)   the age counter ``age_r`` are masked by
-                                                                   ``busy_r``, in every register and output. The
-                                                                   counter has no reset, and this shows that its
-                                                                   start value is never seen (mutant m25)
+                                                                   ``busy_r``, in every register and output, from
+                                                                   any common state. The counter has no reset, and
+                                                                   this shows that its start value is not seen
+                                                                   after the first cycle that follows a reset
+                                                                   (mutant m25)
 mon_count      gbk_mon, S=16, the   SymbiYosys, k-induction,       Every PRBS counter, histogram bin, window sum
                PRBS checker's       depth 4                        and MON_MSE takes its old value plus the word's
                smallest width                                      count, or its maximum where that sum passes it,
                                                                    and MON_SAT's cause is raised in that case. The
                                                                    window count stays below 2^15
 =============  ===================  =============================  ===============================================
+
+``make formal`` passed all seven proofs on commit ``e4c010f``, whose RTL is
+that of ``c162114``. The run took 240 s of wall time on a shared machine, set
+by adapt_m25.
 
 3.8 Calibration
 ---------------
@@ -1398,7 +1404,7 @@ The channel and MLSE tests run 256 updates of acquisition, the reset value of
 ADAPT_GEAR.ACQ_UPDATES before this release. The reset value is now 0, which
 the CDR needs at 128 symbols, and with the tracking gear alone a pass-through
 set at 16 symbols gains only 0.94 dB of slicer SNR in 20,000 words
-(gbk_tb_adapt_chan_s16 at reset gear), because the block sums at 16 symbols
+(gbk_tb_adapt_chan_s16 at the reset gear, ``make test``, commit ``5cb978e``), because the block sums at 16 symbols
 are small and the tracking step moves a coefficient by one fraction LSB per
 unit of sum. The freeze, saturation and commit-offset tests keep every loop
 in acquisition, so that no hold of the tracking gear stands in for an update.
