@@ -1523,9 +1523,9 @@ gbk_tb_mon_resync_s16         S=16                  Loss of synchronization with
 gbk_tb_mon_sat_s16            S=16                  Code 63 on every field with the top level at
                                                     -128, so that every symbol adds 16129 to the
                                                     window and 16 to bin 15 of level 3. The bin
-                                                    reads 65535 after 4,146 words, MON_SAT is set,
-                                                    and set again after a clear while the bin stays
-                                                    clamped. After CLEAR the window sum, which CLEAR
+                                                    reads 65535 50 words after the 4,096 that fill
+                                                    it, MON_SAT is set, and set again after a clear
+                                                    while the bin stays clamped. After CLEAR the window sum, which CLEAR
                                                     leaves alone, saturates near word 16,644 of a
                                                     window of 2^15. One word after MSE_LOG2 is set
                                                     to 0, MON_MSE reads 0xFFFFFFFF, then 258064
@@ -2378,13 +2378,18 @@ gbk_dfe_s8, gbk_dfe_s128            The DFE bench at 8 and 128 symbols. In Veril
 --------------------------------------
 
 The bring-up from reset by the sequencer is run by the tests of section
-3.14. The bring-up cases that are still not run at the top level are listed
-below.
+3.14. The bring-up cases that are run only in part, or not at all, are
+listed below.
 
 ==================================  ==============================================================
-Case                                Reason
+Case                                State
 ==================================  ==============================================================
-Bring-up from a soft reset, and a   Not written yet
-second START after DONE
+Bring-up from a soft reset          gbk_tb_seq_soft_reset_s16 (section 3.14) places a soft reset
+                                    in the first adaptation phase and checks the new sequence,
+                                    the CDR lock within 4,000 cycles and the kept trims, but it
+                                    counts no traffic after that sequence
+A second START after DONE           gbk_tb_seq_s16 (section 3.13) starts sequences of a few
+                                    phases after DONE. No test repeats a whole bring-up after
+                                    DONE
 Bring-up with the precoder          Not written yet
 ==================================  ==============================================================
