@@ -54,9 +54,9 @@ contents of that cycle (Grosbeak-RXDSP Interface Datasheet, section 2.4).
 The design starts from an unknown state. The environment drives every input
 from time zero and lowers ``i_rst_n`` 1 ps later, so that the PREADY register,
 which the reset clears at once, sees a falling edge in a two-state start. It
-compares nothing before the first rising edge that sees ``i_rst_n`` low. Every run starts ``gbk_top``, and
-``gbk_dfe`` in its own bench, from a random state drawn from the test's seed
-(``RANDOM_START`` of the flow's make include).
+compares nothing before the first rising edge that sees ``i_rst_n`` low. Every
+run starts ``gbk_top``, and ``gbk_dfe`` in its own bench, from a random state
+drawn from the test's seed (``RANDOM_START`` of the flow's make include).
 
 1.3 Checks
 ----------
@@ -153,11 +153,11 @@ make bringup            ``dv/tests/bringup.txt``          Bring-up from reset by
 3. Tests
 ========
 
-``make test`` passed all 134 tests of the list on commit ``c162114``, with
-no listed known issue. Each figure of this section names the make target
-that measured it and the commit at which it was entered in this plan. A
-figure entered before ``c162114`` was measured on RTL older than that commit,
-and it stands until the same run is made again.
+``make test`` passed all 134 tests of the list on commit ``c162114``. Each
+figure of this section names the make target that measured it and the commit
+at which it was entered in this plan. A figure entered before ``c162114`` was
+measured on RTL older than that commit, and it stands until the same run is
+made again.
 
 3.1 Main path
 -------------
@@ -760,10 +760,10 @@ gbk_tb_cal_skew_lock_loss_s16     S=16    +300    554 and 602                   
 gbk_tb_cal_skew_lock_loss_s128    S=128   -300    601 and 688                                  Pass
 ================================  ======  ======  ===========================================  ======
 
-In the same runs (entered at commit ``189dced``), the skew residual after
-the first update, and after the first update that followed each relock, was 1.23, 0.73 and 0.48 ps rms at 16 symbols and
-1.10, 0.62 and 0.36 ps rms at 128 symbols, so the loop went on converging
-through both losses of lock.
+In the same runs (entered at commit ``189dced``), the skew residual after the
+first update, and after the first update that followed each relock, was 1.23,
+0.73 and 0.48 ps rms at 16 symbols and 1.10, 0.62 and 0.36 ps rms at 128
+symbols, so the loop went on converging through both losses of lock.
 
 3.9 MLSE detector
 -----------------
@@ -775,14 +775,15 @@ detector of the datasheet (Grosbeak-RXDSP Interface Datasheet, section 13),
 forming the neighbours' spans with that word's references, so a commit in
 traffic is checked against one set per word.
 
-Most tests drive a 1 + alpha D channel from the channel model. The pulse
-files ``pulse_pr1_a03.txt`` and ``pulse_pr1_a05.txt`` in ``dv/tests/cases/``
-are written by ``gen_pulse_pr1.py`` beside them. The channel has no jitter
-and PI code 0, the data are random, the FFE is a unit main tap, the levels
-are -72, -24, 24 and 72, and ALPHA is 19 or 32. The noise is given in LSB
-rms by ``+NOISE`` and the channel's seed by ``+SEED``, and each test prints
-its symbol error rate against the transmitted symbols. The tests are listed below with the rows
-of the design review (Grosbeak-RXDSP Design Review) that they cover.
+Most tests drive a 1 + alpha D channel from the channel model. The pulse files
+``pulse_pr1_a03.txt`` and ``pulse_pr1_a05.txt`` in ``dv/tests/cases/`` are
+written by ``gen_pulse_pr1.py`` beside them. The channel has no jitter and PI
+code 0, the data are random, the FFE is a unit main tap, the levels are -72,
+-24, 24 and 72, and ALPHA is 19 or 32. The noise is given in LSB rms by
+``+NOISE`` and the channel's seed by ``+SEED``, and each test prints its
+symbol error rate against the transmitted symbols. The tests are listed below
+with the rows of the design review (Grosbeak-RXDSP Design Review) that they
+cover.
 
 ================================  ==================  ============================================  ======
 Test                              Build               Content                                       Review
@@ -842,12 +843,13 @@ windowing was not exercised. It prints the count of differing symbols, the
 error rates of both detectors against the transmitted symbols, the symbols
 with a tie and the count that differ from the traceback path.
 
-A comparison with the traceback path alone is dominated by ties. At alpha
-0.5, about 2e-4 of the symbols have two states with the same least sum, and
-the traceback keeps the other path on half of them, whatever the window
-length. In gbk_tb_mlse_window_a05_n2_s128 (``make test``, entered at commit
-``009dbf7``), 150 of 1,013,504 symbols (1.48e-4) differ from the traceback path and none from the
-full-length decisions, so the traceback path alone would miss 1e-4 there.
+A comparison with the traceback path alone is dominated by ties. At alpha 0.5,
+about 2e-4 of the symbols have two states with the same least sum, and the
+traceback keeps the other path on half of them, whatever the window length. In
+gbk_tb_mlse_window_a05_n2_s128 (``make test``, entered at commit ``009dbf7``),
+150 of 1,013,504 symbols (1.48e-4) differ from the traceback path and none
+from the full-length decisions, so the traceback path alone would miss 1e-4
+there.
 
 The MLSE unit bench ``gbk_mlse_tb`` in ``dv/unit/mlse/`` drives random FFE
 outputs, as channel samples, uniform or at the rails, with references from
@@ -1404,12 +1406,13 @@ The channel and MLSE tests run 256 updates of acquisition, the reset value of
 ADAPT_GEAR.ACQ_UPDATES before this release. The reset value is now 0, which
 the CDR needs at 128 symbols, and with the tracking gear alone a pass-through
 set at 16 symbols gains only 0.94 dB of slicer SNR in 20,000 words
-(gbk_tb_adapt_chan_s16 at the reset gear, ``make test``, commit ``5cb978e``), because the block sums at 16 symbols
-are small and the tracking step moves a coefficient by one fraction LSB per
-unit of sum. The freeze, saturation and commit-offset tests keep every loop
-in acquisition, so that no hold of the tracking gear stands in for an update.
-``make adapt-cdr-hold`` took 124 s at 16 symbols and 1,310 s at 128 symbols
-of wall time on a shared machine (commit ``45e1b7c``).
+(gbk_tb_adapt_chan_s16 at the reset gear, ``make test``, commit ``5cb978e``),
+because the block sums at 16 symbols are small and the tracking step moves a
+coefficient by one fraction LSB per unit of sum. The freeze, saturation and
+commit-offset tests keep every loop in acquisition, so that no hold of the
+tracking gear stands in for an update. ``make adapt-cdr-hold`` took 124 s at
+16 symbols and 1,310 s at 128 symbols of wall time on a shared machine (commit
+``45e1b7c``).
 
 The runs of ``make adapt-cdr-hold`` are listed below. Each runs the test of
 gbk_tb_adapt_cdr_hold_s16 at 0, +300 and -300 ppm with three more windows
@@ -1525,9 +1528,10 @@ gbk_tb_mon_sat_s16            S=16                  Code 63 on every field with 
                                                     window and 16 to bin 15 of level 3. The bin
                                                     reads 65535 50 words after the 4,096 that fill
                                                     it, MON_SAT is set, and set again after a clear
-                                                    while the bin stays clamped. After CLEAR the window sum, which CLEAR
-                                                    leaves alone, saturates near word 16,644 of a
-                                                    window of 2^15. One word after MSE_LOG2 is set
+                                                    while the bin stays clamped. After CLEAR the
+                                                    window sum, which CLEAR leaves alone,
+                                                    saturates near word 16,644 of a window of
+                                                    2^15. One word after MSE_LOG2 is set
                                                     to 0, MON_MSE reads 0xFFFFFFFF, then 258064
 gbk_tb_mon_lol_s16            S=16                  MON_LOL at four times the quiet window sum plus
                                                     a margin, then a burst of 6 LSB rms of noise
@@ -1598,17 +1602,18 @@ counts the read only when both show the same LOCKED, so LOL is checked
 against LOCKED without the model. A lock window of 128 cycles is far longer
 than the reads.
 
-Two mutants of the model's monitor were run once by hand against these
-tests, outside any make target, before commit ``1f8d326``: reading HIST_SHIFT one cycle late was caught by the random test, and
-a counter pipeline of two cycles instead of three by the PRBS test with 30 %
-bubbles, whose 150 snapshots put word boundaries next to bubbles. Three more
-were run once by hand against gbk_tb_mon_random_s16_1 and
-gbk_tb_mon_resync_s16. A model that never loses synchronization and one that
-synchronizes again over its stored sequence instead of the previous received
-word were caught by the random test, and a prediction that loses
-synchronization on the third bad word by the resynchronization test. A model
-that takes a read from the access cycle instead of the setup cycle was caught
-by gbk_tb_seq_s16 and gbk_tb_mon_prbs_s16.
+Two mutants of the model's monitor were run once by hand against these tests,
+outside any make target, as entered at commit ``1f8d326``: reading HIST_SHIFT
+one cycle late was caught by the random test, and a counter pipeline of two
+cycles instead of three by the PRBS test with 30 % bubbles, whose 150
+snapshots put word boundaries next to bubbles. Three more were run once by
+hand against gbk_tb_mon_random_s16_1 and gbk_tb_mon_resync_s16. A model that
+never loses synchronization and one that synchronizes again over its stored
+sequence instead of the previous received word were caught by the random test,
+and a prediction that loses synchronization on the third bad word by the
+resynchronization test. A model that takes a read from the access cycle
+instead of the setup cycle was caught by gbk_tb_seq_s16 and
+gbk_tb_mon_prbs_s16.
 
 3.13 Sequencer
 --------------
@@ -1869,13 +1874,13 @@ of ``make test`` at 16 symbols and +300 ppm
 (gbk_tb_cal_reset_residual_s16_p300) ends at 0.038 LSB, 0.221 % and 0.044
 ps rms.
 
-The corner runs of review row 23 are listed below with their residuals
-65,536 cycles after the offset enable, as entered at commit ``f032ac9``. Lock gives the first STATUS read that
-showed the CDR locked, and Run the span of the corner, both in cycles from
-reset. Move is the first cycle in which a delay code moved, and Skew end the
-first read that showed the sequencer past the skew phase, both counted from
-the later of the run's end and the lock read. Every run was bit-exact against
-the model and passed.
+The corner runs of review row 23 are listed below with their residuals 65,536
+cycles after the offset enable, as entered at commit ``f032ac9``. Lock gives
+the first STATUS read that showed the CDR locked, and Run the span of the
+corner, both in cycles from reset. Move is the first cycle in which a delay
+code moved, and Skew end the first read that showed the sequencer past the
+skew phase, both counted from the later of the run's end and the lock read.
+Every run was bit-exact against the model and passed.
 
 ====================================  =====  =====  =====  ======  ===============  =====  ========
 Run                                   LSB    %      ps     Lock    Run              Move   Skew end
@@ -1889,9 +1894,9 @@ Target                                0.25   0.5    0.2
 ====================================  =====  =====  =====  ======  ===============  =====  ========
 
 The phases of the bring-up runs, as entered at commit ``50c5dc7``, are listed
-below in cycles, each to within 12 cycles. Total runs from START to DONE, and Lock is the upper bound on the
-cycles from the CDR enable to the first read of STATUS.3 set. Without the
-MLSE the last phase ends at once.
+below in cycles, each to within 12 cycles. Total runs from START to DONE, and
+Lock is the upper bound on the cycles from the CDR enable to the first read of
+STATUS.3 set. Without the MLSE the last phase ends at once.
 
 =================  ======  =====  ======  ===  ======  ======  ======  ======  =====
 Run                Offset  Gain   Skew    CDR  FFE     DFE     MLSE    Total   Lock
@@ -1953,17 +1958,17 @@ loops run at their acquisition steps, and the margin is smallest at +300
 ppm (1/64.8 UI). The windows after the sequence stay between 1/77 and
 1/143 UI at 128 symbols.
 
-The corner tests of ``make test`` pass. In gbk_tb_seq_long_run_s16, as
-entered at commit ``50c5dc7``, the five runs of one level last 2,717 to 8,819
-cycles, and no trim port, delay code or residue moves in them. SKEW_SETTLED read set at the start of each run,
-read clear after it and was set again 11,226 to 14,948 cycles after its
-end. In gbk_tb_seq_soft_reset_s16 the soft reset falls in the FFE phase,
-the trims and residues are kept, and the new START completes every phase
-with STATUS.3 read set at most 396 cycles after the CDR enable. In
+The corner tests of ``make test`` pass. In gbk_tb_seq_long_run_s16, as entered
+at commit ``50c5dc7``, the five runs of one level last 2,717 to 8,819 cycles,
+and no trim port, delay code or residue moves in them. SKEW_SETTLED read set
+at the start of each run, read clear after it and was set again 11,226 to
+14,948 cycles after its end. In gbk_tb_seq_soft_reset_s16 the soft reset falls
+in the FFE phase, the trims and residues are kept, and the new START completes
+every phase with STATUS.3 read set at most 396 cycles after the CDR enable. In
 gbk_tb_seq_clip_s16 the other interleaves end at 0.062 LSB and 0.213 % rms
-65,536 cycles after the offset enable. The skew and CDR phases time out
-there, as the datasheet requires, because no window with a heavily clipped
-interleave is accepted (section 10.3).
+65,536 cycles after the offset enable. The skew and CDR phases time out there,
+as the datasheet requires, because no window with a heavily clipped interleave
+is accepted (section 10.3).
 
 4. Coverage
 ===========
