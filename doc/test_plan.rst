@@ -2025,12 +2025,14 @@ are listed in section 6.3 with their reasons.
 
 The figures of the last full run of ``make coverage``, in a clean clone, are
 listed below, as entered at commit ``a6e2995``. That run was made before the
-last RTL changes of this release
-(the blind skew form removed, registered trim outputs, the CDR lock
-qualifier on adaptation), and ``make coverage`` has not run whole since. The
-waivers were moved to the new lines of their constructs after that run, and
-the report was read again with them, with no waiver left stale. The line
-figure before waivers is below the goal and is listed as a known issue.
+last RTL changes of this release (the blind skew form removed, registered
+trim outputs, the CDR lock qualifier on adaptation). The waivers were moved
+to the new lines of their constructs after that run, and the report was read
+again with them, with no waiver left stale. The line figure before waivers is
+below the goal and is listed as a known issue. A later run of ``make ci`` on
+the release RTL failed in ``make coverage``, because
+gbk_tb_cdr_limit_write_s128 failed in Verilator before ``$finish``, and no
+figures of that run are recorded in this plan.
 
 =========  ============  ===============  ====
 Figure     With waivers  Without waivers  Goal
@@ -2041,7 +2043,7 @@ Branches   97.8 %        95.4 %           90 %
 
 Every one of the 79 cover-point bins was hit. That run took 44 minutes with
 other jobs sharing the eight cores. The figures count no data from the four
-tests that failed, all listed known issues. Three of them fail only in
+tests that failed, all listed known issues at the time. Three of them fail only in
 Verilator, which draws its own random stimulus from the seed:
 ``gbk_tb_adapt_freeze_s16`` (alpha did not move in one free phase),
 ``gbk_tb_adapt_holds_s128`` (no hold long enough for the steady-hold check)
