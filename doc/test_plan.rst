@@ -2029,10 +2029,10 @@ last RTL changes of this release (the blind skew form removed, registered
 trim outputs, the CDR lock qualifier on adaptation). The waivers were moved
 to the new lines of their constructs after that run, and the report was read
 again with them, with no waiver left stale. The line figure before waivers is
-below the goal and is listed as a known issue. A later run of ``make ci`` on
-the release RTL failed in ``make coverage``, because
-gbk_tb_cdr_limit_write_s128 failed in Verilator before ``$finish``, and no
-figures of that run are recorded in this plan.
+below the goal and is listed as a known issue. A later run of ``make ci``
+failed in ``make coverage``, because gbk_tb_cdr_limit_write_s128 failed in
+Verilator before ``$finish``, and no figures of that run are recorded in this
+plan.
 
 =========  ============  ===============  ====
 Figure     With waivers  Without waivers  Goal
