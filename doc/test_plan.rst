@@ -536,9 +536,9 @@ Target                            0.25            0.5
 The offset and gain loops meet their targets at 64 interleaves, the
 gain_extreme pattern included, when the sub-ADCs have no skew.
 
-Two runs of ``make cal-residual`` repeat gbk_tb_cal_skew_dd_p300_short_s16
-with 2.2 million cycles of the three loops, at +300 ppm
-(gbk_tb_cal_skew_dd_ppm_p300_s16) and at -300 ppm
+Two runs of ``make cal-residual`` take the test of
+gbk_tb_cal_skew_dd_p300_short_s16 to 2.2 million cycles of the three loops,
+at +300 ppm (gbk_tb_cal_skew_dd_ppm_p300_s16) and at -300 ppm
 (gbk_tb_cal_skew_dd_ppm_m300_s16), with the same checks. A window is counted
 as solved there when its update moves a delay code on the trim port, so the
 count is a lower bound. Their figures are listed below, as entered at
