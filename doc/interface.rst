@@ -146,8 +146,8 @@ Write whose access phase completes in cycle ``t``,  The read returns the written
 then a read of the same register with ``s = t+1``   strobes with the old contents
 Event that changes a status bit at the end of       The read misses it, and the next read returns it
 cycle ``s``
-Hard reset in force in the access phase ``s+1``, or  The access phase is held while ``o_pready`` is low and
-in the setup cycle ``s``                            completes in the second cycle after the reset (section
+Hard reset in force in the access phase ``s+1``,    The access phase is held while ``o_pready`` is low and
+or in the setup cycle ``s``                         completes in the second cycle after the reset (section
                                                     6.1). A read returns the reset value of its register
                                                     (section 8), however long the reset. A write is applied
                                                     to the reset contents
