@@ -27,7 +27,7 @@ Coefficient delay line      gbk_coef_line   Delay of a set field group, reset to
 Offset and gain estimators  gbk_cal_og      Window, sums, update pass, trims and residues (section 5)
 Skew estimator              gbk_cal_skew    Error against neighbour decisions, delay codes (section 8)
 MLSE                        gbk_mlse        Windowed min-plus detector (section 6)
-CDR                         gbk_cdr         Phase detector, loop filter, search and lock (section 9)
+CDR                         gbk_cdr         Phase and frequency detectors, loop, lock (section 9)
 Adaptation                  gbk_adapt       Capture, sign correlation and integrators (section 7)
 Link monitor                gbk_mon         Error statistics and PRBS checker (section 10)
 Sequencer                   gbk_seq         Phase order, timeouts and enables (section 11)
@@ -312,46 +312,22 @@ Skew            At least 9 updates, the first 4 fast        39,764       65,536
 ==============  ==========================================  ===========  ==========
 
 The gain loop sets the window length during the gain phase, because it is
-the lowest stage, and reaches its tracking stage at most about 19,800
-cycles after OFS_EN, after which every window is 4,096 words long. A
-decision-directed window is accepted only when the CDR was locked from
-three cycles before the close before it, so the window that is open when
-lock comes is lost. The
-figures are worst cases for each phase, and the skew loop then has at least
-nine updates: four at a shift of 1, which remove about 0.42 of the error
-each, and five at a shift of 2, which remove about 0.21 each. Together they
-leave about 3 % of a start error of 1.6 ps rms, against interleave 0, or
-0.05 ps. The floor study of section 8.1 puts the tracking floor near
-0.07 ps, so the two add to below 0.1 ps against the target of 0.2 ps.
+the lowest stage, and reaches its tracking stage at most about 19,800 cycles
+after OFS_EN, after which every window is 4,096 words long. A
+decision-directed window is accepted only when the CDR was locked from three
+cycles before the close before it, so the window that is open when lock
+comes is lost. The figures are worst cases for each phase, and the skew loop
+then has at least nine updates: four at a shift of 1, which remove about
+0.42 of the error each, and five at a shift of 2, which remove about 0.21
+each. Together they leave about 3 % of a start error of 1.6 ps rms, against
+interleave 0, or 0.05 ps. The floor study of section 8.1 puts the tracking
+floor near 0.07 ps, so the two add to below 0.1 ps against the target of 0.2
+ps.
 
-The runs below were measured at 128 symbols from reset with every register
-at its reset value and only START written. The phase figures are the phase
-lengths in cycles from ``make bringup``, and the residuals are those of
-``make cal-residual`` at 65,536 cycles after OFS_EN.
-
-==================================  ==============================================
-Run                                 Figures
-==================================  ==============================================
-gbk_tb_bringup_s128_0ppm            Offset 1,821, gain 7,011, skew 21,687 cycles,
-                                    CDR locked within 144 cycles of its enable
-gbk_tb_cal_reset_random_ppm0_s128   Offset 0.058 LSB, gain 0.270 %, skew
-                                    0.050 ps rms, phases 0 to 3 completed
-gbk_tb_cal_reset_random2_ppm0_s128  Offset 0.054 LSB, gain 0.330 %, skew
-                                    0.052 ps rms, phases 0 to 3 completed
-gbk_tb_cal_reset_gain_m300_s128     Offset 0.057 LSB, gain 0.299 %, skew
-                                    0.054 ps rms, phases 0 to 3 completed
-gbk_tb_cal_reset_skew_p300_s128     Offset 0.049 LSB, gain 0.343 %, skew
-                                    1.30 ps rms, skew phase timed out
-==================================  ==============================================
-
-Every run ends with mismatches against the reference model in the PI code,
-because the model still used a gain bound of 128 and so enabled the CDR at
-another cycle, so each counts as failed, and the figures are those of the
-RTL alone. In
-the run at +300 ppm the CDR did not stay locked long enough for a window to
-qualify during the skew phase, and the first skew update came about 57,000
-cycles after OFS_EN, so the skew target was missed there. The budget's
-4,000 cycles for CDR lock were not met in that run.
+The phase lengths of the bring-up runs (``make bringup``) and the residuals
+of the calibration runs 65,536 cycles after OFS_EN (``make cal-residual``),
+both at 128 symbols from reset with only START written, are given in the
+test plan, section 3.14.
 
 The gain loop follows the skew, because a skewed interleave samples a
 different point of the pulse and reads a different mean magnitude. It
@@ -819,22 +795,15 @@ cycles are a lower bound for the calibration test. The taps in force need
 not be adapted, because the intersymbol interference that they leave is
 the same for every interleave and cancels against interleave 0.
 
-An earlier blind form, which correlated the signs of neighbouring corrected
-samples and summed the spacing errors around the ring, is not built. PAM4
-data sampled at the symbol rate is cyclostationary, so the sign agreement of
-two neighbouring samples depends on where each sits on the pulse as well as
-on their spacing. A late sample moves both of its pair agreements the same
-way, and the running sum turns that into an error that grows along the
-64-interleave ring and does not decay at any usable loop gain.
-
 9. CDR
 ======
 
 The CDR is split into a detector (``gbk_cdr_detect``), a loop
-(``gbk_cdr_loop``) and a top (``gbk_cdr``) that selects the PI code and
-packs the status. Widths, gains and the preset order live in
-``gbk_cdr_pkg``. The behaviour is specified in the interface datasheet,
-section 11, and the stages are listed below.
+(``gbk_cdr_loop``), a rotational frequency detector (``gbk_cdr_fd``) and a
+top (``gbk_cdr``) that selects the PI code and packs the status. Widths,
+gains and detector constants live in ``gbk_cdr_pkg``. The behaviour is
+specified in the interface datasheet, section 11, and the stages are listed
+below.
 
 =====  ==================  ===================================================
 Cycle  Module              Work
@@ -851,17 +820,17 @@ Cycle  Module              Work
 9.1 Detector
 ------------
 
-Each symbol's tentative decision is taken by the speculative slicer that
-the plain slice of the previous output selects. Every output is compared
-with all twelve speculative thresholds, and tested against their ambiguity
-bands (section 9.3), beside its plain slice, so the plain slice only steers
-four-way selects of finished results. The plain slice compares ``2y + 1``
-with the sum of the speculative thresholds of slicers 1 and 2, which is the
-same as comparing ``y`` with their midpoint, so the CDR needs neither a copy
-of the slicer group nor the midpoint's add. Cycle 7 ends with the four
-addends of every symbol's term, picked by that symbol's selects, which are
-decoded from its decisions. A select fans out only within its own symbol, and
-cycle 8 holds nothing but the carry-save tree.
+Each symbol's tentative decision is taken by the speculative slicer that the
+plain slice of the previous output selects. Every output is compared with
+all twelve speculative thresholds, and tested against their ambiguity bands
+(interface datasheet, section 11.3), beside its plain slice, so the plain
+slice only steers four-way selects of finished results. The plain slice
+compares ``2y + 1`` with the sum of the speculative thresholds of slicers 1
+and 2, which is the same as comparing ``y`` with their midpoint, so the CDR
+needs neither a copy of the slicer group nor the midpoint's add. Cycle 7
+ends with the four addends of every symbol's term, picked by that symbol's
+selects, which are decoded from its decisions. A select fans out only within
+its own symbol, and cycle 8 holds nothing but the carry-save tree.
 
 The term ``u[n] a[n-1] - u[n-1] a[n]`` is expanded into the sample products
 and a tap part, ``b (a[n-2] a[n] - a[n-1]^2)``. Every product is a sample or
@@ -931,21 +900,21 @@ longest path of the CDR. The means are formed for all eight values of
 MEAN_SHIFT and the setting selects one, so the setting meets only a
 multiplexer.
 
-The lock detector judges windows as before, with the ambiguous test scaled
-per 16 symbols. Each window also sums the judged word sums and the clamped
-proportional steps in saturating 32-bit registers. The first sum steps the
-gear down once the mean word sum is near zero, and the second finds a slip
-after lock. A window that fails with a small mean word sum while the
-frequency detector is armed sits at a false lock point of the detector, where
-the eye is closed, and starts a slew of half a UI, with the sign alternating
-from one slew to the next. The slew
-replaces the proportional term by a full clamped step, so it never exceeds
-the step clamp. The settle and slew tests compare the window sum with two
-limit sums, to which every judged word adds MEAN_LIMIT and LIMIT, so no
-multiplier is left at the window end. The current word's share is taken off
-the window sum beside the limit sum, and the tests with and without the
-current word are formed side by side and selected by the judging compare
-last, because that compare depends on DWELL.
+The lock detector judges one window of DWELL cycles at a time, with the
+ambiguous test scaled per 16 symbols. Each window also sums the judged word
+sums and the clamped proportional steps in saturating 32-bit registers. The
+first sum steps the gear down once the mean word sum is near zero, and the
+second finds a slip after lock. A window that fails with a small mean word
+sum while the frequency detector is armed sits at a false lock point of the
+detector, where the eye is closed, and starts a slew of half a UI, with the
+sign alternating from one slew to the next. The slew replaces the
+proportional term by a full clamped step, so it never exceeds the step
+clamp. The settle and slew tests compare the window sum with two limit sums,
+to which every judged word adds MEAN_LIMIT and LIMIT, so no multiplier is
+left at the window end. The current word's share is taken off the window sum
+beside the limit sum, and the tests with and without the current word are
+formed side by side and selected by the judging compare last, because that
+compare depends on DWELL.
 
 LOCKED is the block's one lock qualifier. The loop clears it on a hard reset,
 on every restart (CDR_CTRL.EN clear or soft reset) and at the end of a window
