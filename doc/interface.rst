@@ -2448,13 +2448,12 @@ Phase  Name      Loops started                             Settled when
 =====  ========  ========================================  ================================
 
 The skew phase enables the CDR on the coefficients in force, which are the
-reset set unless software has committed others, because the
-decision-directed skew form needs CDR lock. The CDR phase confirms lock and
+reset set unless software has committed others, because the skew estimator
+is decision-directed and needs CDR lock. The CDR phase confirms lock and
 waits until the CDR has geared itself to tracking (CDR_STATUS.SETTLED,
-section 11.5).
-A CDR that locked during the skew phase is not restarted. The CDR phase
-enables the CDR itself only when the skew phase is skipped. Phase 6 is
-treated as skipped in a build without the MLSE.
+section 11.5). A CDR that locked during the skew phase is not restarted. The
+CDR phase enables the CDR itself only when the skew phase is skipped. Phase
+6 is treated as skipped in a build without the MLSE.
 
 The adaptation phases clear the freeze bits of their loops, which the
 adaptation then runs from the acquisition gear (section 12). The sequencer
