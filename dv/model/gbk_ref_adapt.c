@@ -252,7 +252,7 @@ void gbk_adapt_reset(void) {
   engine_reset();
 }
 
-// Sums of section 12.2 over symbols 1..S-1 of the captured word
+// Sums of datasheet section 12.2 over symbols 1..S-1 of the captured word
 void gbk_adapt_deliver(const word_t *w, const word_t *prev, const word_t *next, const int *y,
                        const int *r) {
   const coef_set_t *s = &w->set;
