@@ -94,9 +94,8 @@ static double residual(const double *skew, const int *code) {
 static int window_log2(int windows) { return windows < 12 ? 9 + windows / 4 : 12; }
 
 // An ideal CDR cancels the frequency ramp at the middle of each word, so the
-// phase left inside a word is the drift that the estimator
-// must remove. The update arithmetic follows the datasheet, section 10,
-// on floating-point sums.
+// phase left inside a word is the drift that the estimator must remove. The
+// update arithmetic follows the datasheet, section 10, on floating-point sums.
 static void run_loop(const options_t *opt, const gbk_float_eq_t *eq, int offset, unsigned seed,
                      double ppm, int drift_fix, int shift, long cycles,
                      const double *skew, result_t *res) {
