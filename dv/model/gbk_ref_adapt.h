@@ -40,7 +40,7 @@ int gbk_adapt_commit(int commit, int merging);
 uint32_t gbk_adapt_status(void);
 void gbk_adapt_status_clear(uint32_t bits);
 
-// ADAPT_TSTAT read value: loops in a burst in bits 3:0, in a hold in bits 7:4
+// ADAPT_PHASE read value: loops in a burst in bits 3:0, in a hold in bits 7:4
 uint32_t gbk_adapt_track_status(void);
 
 // IRQ_STATUS bits raised at the edge just closed
