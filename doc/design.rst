@@ -1139,8 +1139,8 @@ The calibration phases take the split of section 5.6, which fills the
 phase is part of that split. The CDR phase itself allows the 4,000-cycle
 lock budget and one window of the reset lock DWELL of 128 cycles, which is
 what it needs when the skew phase is skipped. The adaptation phases have no
-budget in the datasheet, and each keeps the former common timeout of 65,536
-cycles. The timeouts are listed below.
+budget in the datasheet, and each has a timeout of 65,536 cycles. The
+timeouts are listed below.
 
 =====  ========  ================  ==========================================
 Phase  Name      Timeout (cycles)  Budget
