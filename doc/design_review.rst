@@ -29,10 +29,10 @@ The faults of the first review are listed in the table below.
 No.   Failing case                                    Severity  Fix                                                Covering test or run
 ====  ==============================================  ========  =================================================  ===================================================
 1     The CDR chose each symbol's slicer by the       Serious   The previous symbol's plain slice selects the      Synthesis timing of the CDR at full width (make
-      previous tentative decision, a 128-deep                   slicer, so no decision depends on another.         synth): the detector input misses by 24 ps and is
-      ripple of over 3 ns. Using the DFE look-ahead                                                                listed. gbk_tb_cdr_latency_s16 and _s128 measure 9
-      instead put the PI code at cycle 12, over the                                                                cycles from a phase step to o_pi_code.
-      limit of 10.
+      previous tentative decision, a 128-deep ripple            slicer, so no decision depends on another.         synth, figures in the README, section 4).
+      of over 3 ns. Using the DFE look-ahead instead                                                               gbk_tb_cdr_latency_s16 and _s128 check the 10-cycle
+      put the PI code at cycle 12, over the limit of                                                               sample-to-PI-code latency.
+      10.
 2     Units loaded the active set when a swap tag     Serious   The active set reaches each unit through a delay   Back-to-back and partial commits in traffic, bit-
       reached them, so a second commit or an                    line matched to its stage, so a set travels with   exact against the model; gbk_tb_adapt_commit_s16
       adaptation update within the 11 to 18 cycles              its word. A set identifier travels alongside.      puts commits in the cycles around adaptation
@@ -52,12 +52,12 @@ No.   Failing case                                    Severity  Fix             
       window let adaptation apply about 256                     captured word against a per-word floor.            during adaptation, every coefficient holds.
       updates before the window's count was known,
       so taps drifted into saturation.
-6     At +300 ppm the PI steps about 0.7 ps at each   Serious   The pair of the last interleave and interleave 0   gbk_tb_cal_skew_dd_ppm_p300_s16 and _m300_s16: zero
-      word boundary. The pair of the last                       is taken only inside a word.                       true skew, CDR locked at +-300 ppm, adaptation
-      interleave and interleave 0 taken across it                                                                  running, worst 0.130 ps rms. make cal-residual:
-      read short, giving a 0.2 ps rms skew ramp.                                                                   from +-2 ps at +-300 ppm and 128 symbols, 0.056 to
-                                                                                                                   0.093 ps rms with SKEW_SHIFT 2 (one run that lost
-                                                                                                                   lock listed).
+6     At +300 ppm the PI steps about 0.7 ps at each   Serious   The pair of the last interleave and interleave 0   gbk_tb_cal_skew_dd_ppm_p300_s16 and _m300_s16 (make
+      word boundary. The pair of the last interleave            is taken only inside a word.                       cal-residual): zero true skew, CDR locked at +-300
+      and interleave 0 taken across it read short,                                                                 ppm, adaptation running, below 0.2 ps rms after
+      giving a 0.2 ps rms skew ramp.                                                                               every update. make cal-residual from +-2 ps at
+                                                                                                                   +-300 ppm and 128 symbols meets the target in every
+                                                                                                                   run (README, section 4).
 7     An MLSE swap at word W made W-1's traceback     Moderate  The warm-up and traceback spans are formed again   gbk_tb_mlse_commit_s16 and _s128: alpha and level
       use W's branch metrics and W's warm-up use                with the word's own references.                    commits during MLSE traffic, bit-exact against a
       W-1's, mixing sets within a word.                                                                            model that applies one set per word.
@@ -66,18 +66,15 @@ No.   Failing case                                    Severity  Fix             
       after 65,536 cycles.                                      before tracking at a shift of 2. The blind form    decision-directed form; make cal-residual gives its
                                                                 is not shipped (row 23).                           residual 65,536 cycles after the sequencer enables
                                                                                                                    the offset loop, from reset at 128 symbols.
-9     An MLSE min-plus level was estimated at 1.8     Moderate  Four-way minimum by six parallel comparisons, and  Synthesis timing of the MLSE at full width (make
-      to 2.5 ns, and the start-vector cycle                     start vectors built up the tree one level per      synth): every stage meets 2409 ps, worst +192 ps.
-      chained two levels.                                       cycle.                                             make pnr lays the MLSE block out alone, where it
-                                                                                                                   misses the slow corner by 30 ps against its port
-                                                                                                                   budgets (listed).
+9     An MLSE min-plus level was estimated at 1.8 to  Moderate  Four-way minimum by six parallel comparisons, and  Synthesis timing of the MLSE at full width (make
+      2.5 ns, and the start-vector cycle chained two            start vectors built up the tree one level per      synth, README, section 4) and the layout of the
+      levels.                                                   cycle.                                             MLSE block alone (make pnr, design document,
+                                                                                                                   section 12.2).
 10    The correction chained an offset subtract and   Moderate  Offset folded into the product as a constant row,  Synthesis timing of the correction at full width
-      a gain multiply in one cycle (about 2.0 ns).              final add in the next cycle.                       (make synth): +601 ps.
+      a gain multiply in one cycle (about 2.0 ns).              final add in the next cycle.                       (make synth).
 11    The CDR loop filter chained an add, a clamp     Moderate  Phase sum and clamped alternatives formed in       Synthesis timing of the CDR at full width (make
-      and a second add in one cycle (about 2.2 ns).             parallel, then selected.                           synth): the loop filter meets, and the CDR's worst
-                                                                                                                   path, the detector input, misses by 24 ps (listed).
-                                                                                                                   The PI step proof (make formal) and its assertion
-                                                                                                                   in every simulation.
+      and a second add in one cycle (about 2.2 ns).             parallel, then selected.                           synth, README, section 4). The PI step proof (make
+                                                                                                                   formal) and its assertion in every simulation.
 ====  ==============================================  ========  =================================================  ===================================================
 
 The review also recomputed and found sound: the latency of 11 cycles without
@@ -96,18 +93,15 @@ is a rule of the specification.
 No.   Failing case                                    Severity  Fix                                                Covering test or run
 ====  ==============================================  ========  =================================================  ===================================================
 12    With the CDR locked and adaptation running,     Serious   Tap P-1 is frozen by default while the CDR is      gbk_tb_adapt_freeze_s16 checks the FRZ_PRE1 rule.
-      LMS retunes the taps to cancel the ISI that               enabled (ADAPT_CTRL.FRZ_PRE1), and the detector    With bursts and holds (Interface Datasheet,
-      the Mueller-Muller detector steers by, so a               subtracts the DFE tap's contribution               section 12.5), gbk_tb_cdr_adapt_phase_hold (FFE and
-      noise-driven phase shift is never restored.               (CDR_CTRL.DFE_SUB).                                DFE adapting, 16 symbols) keeps all 12 windows
-                                                                                                                   below 1/64 UI rms (worst 1/82 UI).
+      LMS retunes the taps to cancel the ISI that               enabled (ADAPT_CTRL.FRZ_PRE1), and the detector    With bursts and holds (Interface Datasheet, section
+      the Mueller-Muller detector steers by, so a               subtracts the DFE tap's contribution               12.5), gbk_tb_cdr_adapt_phase_hold (FFE and DFE
+      noise-driven phase shift is never restored.               (CDR_CTRL.DFE_SUB).                                adapting, 16 symbols) keeps all 12 windows below
+                                                                                                                   1/64 UI rms (worst 1/82 UI).
                                                                                                                    gbk_tb_adapt_cdr_hold_s16 adds level and alpha
                                                                                                                    adaptation with the MLSE on: worst 1/76 UI, the
-                                                                                                                   lock never lost. At 128 symbols (make
-                                                                                                                   adapt-cdr-hold) the first window at +-300 ppm,
-                                                                                                                   which holds the acquisition gear, reaches 1/57 and
-                                                                                                                   1/54 UI, and the later windows stay between 1/68
-                                                                                                                   and 1/236 UI with no loss of lock; listed. With
-                                                                                                                   ACQ_UPDATES at 0 that first window is 1/70 UI.
+                                                                                                                   lock never lost. At 128 symbols make adapt-cdr-hold
+                                                                                                                   keeps every window below 1/64 UI with the reset
+                                                                                                                   settings (row 27).
 13    From 300 ppm with the frequency accumulator     Serious   A frequency search with a lock detector and a      make cdr-sweep (model in closed loop, every 10 ppm,
       at zero, the 13-cycle loop delay and the                  dwell. The first build stepped through presets     eight phases, +-2 ps skew): 488 of 488 starts lock
       1 UI detector range make a proportional loop              and left gaps at 128 symbols; the rotational       within 4,000 cycles at 16 and at 128 symbols, with
@@ -119,17 +113,17 @@ No.   Failing case                                    Severity  Fix             
       passes a half-count floor, and its 6 LSB mean             falls below the sub-window floor (CAL_WINDOW,      start at several points inside a window leave every
       moves every offset by 0.75 LSB.                           CAL_FLOOR).                                        trim and residue unchanged.
 15    Decision-directed skew at 300 ppm reads the     Serious   The estimate of interleave k has k/S of the CDR's  gbk_tb_cal_skew_dd_ppm_p300_s16 and _m300_s16 (zero
-      CDR's phase drift inside a word as a skew                 average phase step per word removed before it      true skew, no ramp, worst 0.130 ps rms at 16
-      ramp of 0.206 ps rms.                                     steers the delay code.                             symbols); make cal-residual from +-2 ps at +-300
-                                                                                                                   ppm and 128 symbols, 0.056 to 0.093 ps with
-                                                                                                                   SKEW_SHIFT 2; make skew-floor shows the drift
-                                                                                                                   removal is needed at +-300 ppm (0.26 ps without it,
-                                                                                                                   0.11 ps with it).
+      CDR's phase drift inside a word as a skew ramp            average phase step per word removed before it      true skew, no ramp, below 0.2 ps rms after every
+      of 0.206 ps rms.                                          steers the delay code.                             update at 16 symbols); make cal-residual from +-2
+                                                                                                                   ps at +-300 ppm and 128 symbols meets the target in
+                                                                                                                   every run; make skew-floor shows the drift removal
+                                                                                                                   is needed at +-300 ppm (0.26 ps without it, 0.11 ps
+                                                                                                                   with it).
 16    Absolute-error branch metrics raise the MLSE    Serious   Squared-error branch metrics, sized before the     gbk_tb_mlse_window_a03_s128, _a05_s128 and
       error rate about fourfold over squared error,             tree is synthesized, and squared error in the      _a05_n2_s128 against the full-length detector with
-      and the full-length check with the same                   floating-point MLSE reference.                     the same tie rule: 0 symbols differ; make mlse-ber
-      metric hides it.                                                                                             (10^7 symbols a run, 0 differ, BER within 1.18
-                                                                                                                   times the floating-point MLSE).
+      and the full-length check with the same metric            floating-point MLSE reference.                     the same tie rule: 0 symbols differ; make mlse-ber
+      hides it.                                                                                                    (10^7 symbols a run, figures in the README, section
+                                                                                                                   4).
 17    With 20 invalid words at 300 ppm, a held        Serious   For a bubble the detector term is zero and the     gbk_tb_cdr_events_s16: 20 invalid words while
       phase register lets the sampling phase move               frequency accumulator holds, but its value is      locked at 300 ppm, six times, no symbol slip.
       0.77 UI, and the loop relocks one symbol                  still added to the phase register.
@@ -149,28 +143,25 @@ specification.
 No.   Failing case                                    Severity  Fix                                                Covering test or run
 ====  ==============================================  ========  =================================================  ===================================================
 18    Bring-up from reset: the FFE, DFE and MLSE      Serious   Each loop drops to its tracking step after a       Bring-up from reset values with START only (make
-      phases ran at the acquisition step and ended              programmable count of updates and reports          test, make bringup): at 16 symbols every phase
-      when few updates changed a code. Sign-sign                settled from a measure of the loop after the       settles within its timeout in all nine runs, the
-      LMS keeps changing codes at any step, so                  drop, never from codes standing still.             no-MLSE and no-monitor builds included. At 128
-      every phase timed out and the loops stayed                                                                   symbols the FFE phase times out in all seven runs
-      at their acquisition steps.                                                                                  (listed). The CDR locks within 1,680 cycles of its
-                                                                                                                   enable, and no run counts a symbol error in words
-                                                                                                                   clear of bubbles.
+      phases ran at the acquisition step and ended              programmable count of updates and reports settled  test, make bringup): at 16 symbols every phase
+      when few updates changed a code. Sign-sign LMS            from a measure of the loop after the drop, never   settles within its timeout in all nine runs, the
+      keeps changing codes at any step, so every                from codes standing still.                         no-MLSE and no-monitor builds included. At 128
+      phase timed out and the loops stayed at their                                                                symbols every phase completes within its timeout in
+      acquisition steps.                                                                                           all seven runs (README, section 4), and no run
+                                                                                                                   counts a symbol error in words clear of bubbles.
 19    A coefficient whose optimum lies between two    Serious   A tracking mode chosen on the fixed-point model:   make adapt-snr with the reset gear, bursts and
       codes toggles between them with a duty cycle              see the adaptation section of the design           holds, and the CDR loop closed through the scored
-      that encodes the optimum, at any step and                 document.                                          10^7 symbols: slicer SNR 0.28 dB below the
-      with any hysteresis, which cost about 0.7 dB                                                                 floating-point twin and BER 0.86 times the twin's
-      of slicer SNR and moves the CDR's lock point.                                                                (1.39 times with the PI code held at the twin's
-                                                                                                                   code), against 0.5 dB and 2; 1.05 dB without bursts
-                                                                                                                   and holds. gbk_tb_adapt_holds_s16 and _s128 check
-                                                                                                                   the bursts and holds word by word against the
-                                                                                                                   model.
+      that encodes the optimum, at any step and with            document.                                          10^7 symbols meets both bounds (README, section 4),
+      any hysteresis, which cost about 0.7 dB of                                                                   where tracking without bursts and holds lost 1.05
+      slicer SNR and moves the CDR's lock point.                                                                   dB (design document, section 7.5).
+                                                                                                                   gbk_tb_adapt_holds_s16 and _s128 check the bursts
+                                                                                                                   and holds word by word against the model.
 20    Decision-directed skew started after CDR lock   Serious   The skew phase enables the CDR with the reset      make cal-residual: residuals 65,536 cycles after
       and FFE adaptation reached 0.2 ps 30,000 to               taps and runs the decision-directed loop, which    the sequencer enables the offset loop, from reset
-      45,000 cycles later, so counted from                      needs CDR lock only. The reset gain is the fast    at 128 symbols and 0 and +-300 ppm. Eleven of
-      calibration start it missed at 65,536 cycles,             starting gain, and the calibration phases are      twelve runs meet all three targets (skew 0.051 to
-      and at the reset gain it missed even then.                budgeted in cycles.                                0.075 ps); one at 0 ppm misses gain at 0.527 %
-      With the FFE phase skipped it never started.                                                                 (listed).
+      45,000 cycles later, so counted from                      needs CDR lock only. The reset gain is the fast    at 128 symbols and 0 and +-300 ppm. Every run meets
+      calibration start it missed at 65,536 cycles,             starting gain, and the calibration phases are      all three targets (README, section 4).
+      and at the reset gain it missed even then.                budgeted in cycles.
+      With the FFE phase skipped it never started.
 21    A rotational frequency detector at -210 ppm     Serious   The product is normalized by running means of      make cdr-sweep over +-300 ppm every 10 ppm from
       and 128 symbols: the size of the D-E cross                the magnitudes of D and E, acquisition gains are   eight phases at 128 and 16 symbols: with the
       product depends on taps, levels and channel,              kept until the windowed mean of D is near zero,    case's coefficients every start locks within
