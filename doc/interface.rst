@@ -146,8 +146,8 @@ Write whose access phase completes in cycle ``t``,  The read returns the written
 then a read of the same register with ``s = t+1``   strobes with the old contents
 Event that changes a status bit at the end of       The read misses it, and the next read returns it
 cycle ``s``
-Hard reset in force in the access phase ``s+1``, or  The access phase is held while ``o_pready`` is low and
-in the setup cycle ``s``                            completes in the second cycle after the reset (section
+Hard reset in force in the access phase ``s+1``,    The access phase is held while ``o_pready`` is low and
+or in the setup cycle ``s``                         completes in the second cycle after the reset (section
                                                     6.1). A read returns the reset value of its register
                                                     (section 8), however long the reset. A write is applied
                                                     to the reset contents
@@ -2448,13 +2448,12 @@ Phase  Name      Loops started                             Settled when
 =====  ========  ========================================  ================================
 
 The skew phase enables the CDR on the coefficients in force, which are the
-reset set unless software has committed others, because the
-decision-directed skew form needs CDR lock. The CDR phase confirms lock and
+reset set unless software has committed others, because the skew estimator
+is decision-directed and needs CDR lock. The CDR phase confirms lock and
 waits until the CDR has geared itself to tracking (CDR_STATUS.SETTLED,
-section 11.5).
-A CDR that locked during the skew phase is not restarted. The CDR phase
-enables the CDR itself only when the skew phase is skipped. Phase 6 is
-treated as skipped in a build without the MLSE.
+section 11.5). A CDR that locked during the skew phase is not restarted. The
+CDR phase enables the CDR itself only when the skew phase is skipped. Phase
+6 is treated as skipped in a build without the MLSE.
 
 The adaptation phases clear the freeze bits of their loops, which the
 adaptation then runs from the acquisition gear (section 12). The sequencer
