@@ -522,7 +522,7 @@ residuals after 65,536 cycles and the start figure in parentheses, as
 entered at commit ``f032ac9``. They were
 taken before the skew gear, the settle test by converged estimates and the
 later calibration pass were introduced, and were bit-exact against the
-model. The runs of the former blind skew form were removed with that form.
+model.
 
 ================================  ==============  ==============  ==============
 Run                               Offset, LSB     Gain, %         Start errors
