@@ -694,6 +694,196 @@ package gbk_test_adapt_pkg;
   endclass
 
   // ===========================================================================
+  // Loss of CDR lock in the write cycle of an update, with the loops in their
+  // bursts and holds
+  // ===========================================================================
+  class gbk_adapt_lock_loss_test extends gbk_adapt_test;
+    localparam bit [31:0] CDR_RUN = CDR_CTRL_RESET | 32'h1;
+    localparam bit [31:0] BURST_SHORT = 32'h0000_2222;
+    localparam bit [31:0] HOLD_SHORT = 32'h0000_3333;
+    localparam bit [31:0] PHASE_BURST_MASK = 32'h0000_000F;
+    localparam bit [31:0] PHASE_HOLD_MASK = 32'h0000_00F0;
+    localparam int POLL = 32;
+    localparam int LOCK_WATCHDOG = 20000;
+    localparam int MARGIN = 14;
+
+    // Loss events by where the re-enable landed against the update cycle U
+    int lost_early;
+    int lost_write;
+    int lost_other;
+    int write_in_burst;
+    int write_in_hold;
+
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    task wait_locked(string what);
+      bit     [31:0] status;
+      longint        deadline = env.cycle + LOCK_WATCHDOG;
+      do begin
+        env.wait_cycles(POLL);
+        read(ADDR_CDR_STATUS, status);
+      end while (!status[0] && env.cycle < deadline);
+      check(status[0], $sformatf(
+            "%s: CDR_STATUS.LOCKED not read 1 within %0d cycles", what, LOCK_WATCHDOG));
+    endtask
+
+    // The CDR is disabled a few cycles before the update cycle U of the
+    // capture in flight and enabled again by a write that completes in cycle
+    // U + offset. The cycle after that write has CDR_CTRL.EN set and LOCKED
+    // clear. With a jump the PI code is moved by half a UI while the loop is
+    // off, so the relock is a real reacquisition.
+    task lose_lock(int offset, bit jump, bit [31:0] wanted);
+      bit          [31:0] phase_before;
+      bit          [31:0] phase_after;
+      bit          [31:0] status_before;
+      bit          [31:0] status_after;
+      bit          [31:0] code;
+      bit          [31:0] loops;
+      bit                 slverr;
+      longint             update;
+      longint             target;
+      longint             deadline = env.cycle + LOCK_WATCHDOG;
+      int                 landed;
+      gbk_apb_item        enable;
+
+      env.apb.wait_all();
+      read(ADDR_PI_CODE, code);
+
+      // A capture with at least MARGIN cycles left before its U, so that the
+      // reads and writes below fit in its flight, and a loop in the wanted
+      // phase
+      do begin
+        wait_in_flight();
+        update = longint'(gbk_ref_adapt_update_cycle());
+        if (update - env.cycle >= MARGIN) begin
+          env.apb.read(PHASE_ADDR, phase_before, slverr, 0);
+          if ((phase_before & wanted) != 0) break;
+        end
+        while (env.cycle <= update) @(negedge env.lane.clk);
+      end while (env.cycle < deadline);
+      check((phase_before & wanted) != 0, $sformatf(
+            "no capture in flight early enough with a loop in ADAPT_PHASE %h", wanted));
+
+      env.apb.read(ADDR_ADAPT_STATUS, status_before, slverr, 0);
+      status_before &= UPDATES_MASK;
+      write(ADDR_CDR_CTRL, CDR_CTRL_RESET, 4'hF, 0);
+      if (jump) write(ADDR_PI_CODE, (code + 64) & 32'h7F, 4'hF, 0);
+      target = update + offset;
+      while (env.cycle < target - 2) @(negedge env.lane.clk);
+      enable = env.apb.post(1'b1, ADDR_CDR_CTRL, CDR_RUN, 4'hF, 0);
+      env.apb.wait_done(enable);
+      landed = int'(enable.done_cycle - update);
+
+      // While LOCKED is clear no capture is taken or completed, so the
+      // phases and UPDATES stand still until the relock
+      env.wait_cycles(4);
+      read(PHASE_ADDR, phase_after);
+      read_field(ADDR_ADAPT_STATUS, UPDATES_MASK, status_after);
+      loops = (phase_before & PHASE_BURST_MASK) | (phase_before & PHASE_HOLD_MASK) >> 4;
+
+      if (landed < 0) begin
+        // EN set and LOCKED clear inside the flight abandons the capture
+        lost_early++;
+        check(status_after == status_before, $sformatf(
+              "capture abandoned at U%0d: UPDATES moved from %0d to %0d",
+              landed,
+              status_before,
+              status_after
+              ));
+        check(phase_after[7:0] == phase_before[7:0], $sformatf(
+              "capture abandoned at U%0d: ADAPT_PHASE moved from %h to %h",
+              landed,
+              phase_before[7:0],
+              phase_after[7:0]
+              ));
+      end else if (landed == 0 && status_after == status_before + 1 && loops != 0) begin
+        // The update reached U and its write cycle U+1 met the unlocked CDR:
+        // every loop in a burst or a hold starts a new burst
+        lost_write++;
+        if ((phase_before & PHASE_BURST_MASK) != 0) write_in_burst++;
+        if ((phase_before & PHASE_HOLD_MASK) != 0) write_in_hold++;
+        check((phase_after & PHASE_HOLD_MASK) == 0, $sformatf(
+              "write cycle unlocked: a loop still in a hold, ADAPT_PHASE %h before, %h after",
+              phase_before[7:0],
+              phase_after[7:0]
+              ));
+        check((phase_after & loops) == loops, $sformatf(
+              "write cycle unlocked: a loop left its bursts, ADAPT_PHASE %h before, %h after",
+              phase_before[7:0],
+              phase_after[7:0]
+              ));
+      end else begin
+        lost_other++;
+      end
+      $display("adapt: loss of lock %0s at U%0s%0d, ADAPT_PHASE %h to %h, UPDATES %0d to %0d",
+               jump ? "with a PI jump" : "by a CDR disable", landed < 0 ? "" : "+", landed,
+               phase_before[7:0], phase_after[7:0], status_before, status_after);
+
+      // Relock, with the active set read against the model on the way
+      begin
+        bit     [31:0] status;
+        longint        deadline = env.cycle + LOCK_WATCHDOG;
+        do begin
+          read_active();
+          post_read(PHASE_ADDR);
+          read(ADDR_CDR_STATUS, status);
+        end while (!status[0] && env.cycle < deadline);
+        check(status[0], $sformatf(
+              "CDR_STATUS.LOCKED not read 1 within %0d cycles of the loss", LOCK_WATCHDOG));
+      end
+    endtask
+
+    task body();
+      int events = 24;
+      int after;
+
+      void'($value$plusargs("EVENTS=%d", events));
+      start_channel(0);
+      program_set(case_set(0), 5'h1F);
+      write(ADDR_CDR_CTRL, CDR_RUN);
+      wait_locked("first lock");
+
+      // Every loop tracks from its first update, with bursts of four
+      // updates and holds of eight
+      write(BURST_ADDR, BURST_SHORT);
+      write(HOLD_ADDR, HOLD_SHORT);
+      write(HOLDS_ADDR, HOLDS_RESET);
+      write(ADDR_ADAPT_GEAR, ADAPT_GEAR_RESET);
+      set_adapt(ctrl_word(4, FRZ_DEFAULT), ADAPT_STEP_RESET, (cfg.symbols - 1) / 3);
+      run_words(200);
+
+      // Offsets from U-1 to U+1, each with and without the jump, first in
+      // a hold and then in a burst
+      for (int event_index = 0; event_index < events; event_index++) begin
+        lose_lock(event_index % 3 - 1, event_index % 6 >= 3,
+                  event_index % 12 >= 6 ? PHASE_BURST_MASK : PHASE_HOLD_MASK);
+
+        // Bursts cut short or restarted show in the held codes that follow
+        after = 40 + $urandom_range(120);
+        for (int read_index = 0; read_index < 4; read_index++) begin
+          run_words(after / 4);
+          read_active();
+          post_read(PHASE_ADDR);
+          post_read(ADDR_ADAPT_STATUS);
+        end
+        env.apb.wait_all();
+      end
+
+      $display(
+          "adapt: losses of lock: %0d inside the flight, %0d in the write cycle (%0d in a burst, %0d in a hold), %0d other",
+          lost_early, lost_write, write_in_burst, write_in_hold, lost_other);
+      $display("adapt: model %0d updates, %0d bursts ended with held values", gbk_ref_adapt_count(
+               COUNT_UPDATES), gbk_ref_adapt_count(COUNT_HELD));
+      check(write_in_burst > 0, "no loss of lock met the write cycle of an update inside a burst");
+      check(write_in_hold > 0, "no loss of lock met the write cycle of an update inside a hold");
+      check(lost_early > 0, "no loss of lock met a capture in flight");
+      check(gbk_ref_adapt_count(COUNT_HELD) > 0, "no burst ended with held values");
+    endtask
+  endclass
+
+  // ===========================================================================
   // Long run of one level while adaptation runs (review row 5)
   // ===========================================================================
   class gbk_adapt_long_run_test extends gbk_adapt_test;
@@ -1592,6 +1782,7 @@ package gbk_test_adapt_pkg;
     gbk_adapt_commit_test         commit;
     gbk_adapt_commit_offsets_test commit_offsets;
     gbk_adapt_cdr_unlocked_test   cdr_unlocked;
+    gbk_adapt_lock_loss_test      lock_loss;
     gbk_adapt_long_run_test       long_run;
     gbk_adapt_freeze_test         freeze;
     gbk_adapt_saturate_test       saturate;
@@ -1617,6 +1808,10 @@ package gbk_test_adapt_pkg;
       "adapt_cdr_unlocked": begin
         cdr_unlocked = new(env);
         return cdr_unlocked;
+      end
+      "adapt_lock_loss": begin
+        lock_loss = new(env);
+        return lock_loss;
       end
       "adapt_long_run": begin
         long_run = new(env);
