@@ -1189,6 +1189,27 @@ gbk_tb_adapt_cdr_unlocked_s16     S=16                Adaptation with the CDR di
                                                       adaptation with the CDR disabled again. In each
                                                       phase with the CDR disabled or locked, UPDATES
                                                       must advance and some coefficient must move
+gbk_tb_adapt_lock_loss_s16        S=16                CDR locked with the case set, every loop in       27
+                                                      tracking from its first update with bursts of 4
+                                                      updates and holds of 8. Each of 24 losses of
+                                                      lock is placed against the update cycle U of a
+                                                      capture in flight: the CDR is disabled a few
+                                                      cycles before U, half a UI is written to PI_CODE
+                                                      in half of them, and the write that enables it
+                                                      again completes in cycle U-1, U or U+1, with a
+                                                      loop in a hold in the first six of every twelve
+                                                      and in a burst in the others. After a re-enable
+                                                      in U-1 the capture is abandoned, so UPDATES and
+                                                      ADAPT_PHASE must not move. After one in U that
+                                                      follows a counted update, the write cycle U+1
+                                                      meets the unlocked CDR, so no loop may read as
+                                                      in a hold and every loop that was in a burst or
+                                                      a hold must read as in a burst. Such a loss must
+                                                      be seen at least once in a burst and once in a
+                                                      hold. The active set and ADAPT_PHASE are read
+                                                      against the model through each relock and for 40
+                                                      to 160 words after it
+gbk_tb_adapt_lock_loss_s128       S=128               As above                                          27
 gbk_tb_adapt_long_run_s16         S=16                Eight runs of one level of 400 words each (ADC    5
                                                       codes 2, 26, 38 and 61, with one code of dither)
                                                       during adaptation with ADAPT_FLOOR at 4. Every
@@ -1287,10 +1308,18 @@ gbk_tb_adapt_cdr_hold_s128        S=128               As above at -300 ppm alone
                                                       widths, are make adapt-cdr-hold
 ================================  ==================  ================================================  ======
 
-Four plusargs belong to these tests: +MLSE sets MODE.MLSE_EN in the channel
+Five plusargs belong to these tests: +MLSE sets MODE.MLSE_EN in the channel
 test, +NO_CDR leaves out the freeze phase with the CDR on, +WINDOWS sets the
 windows with every loop running after the alpha start in the locked runs (1
-by default), and +PPM=<ppm> runs those at one frequency offset alone.
+by default), +PPM=<ppm> runs those at one frequency offset alone, and the
+number of losses of lock in the lock-loss tests is set by +EVENTS (24 by
+default).
+
+The lock-loss tests clear LOCKED with a CDR disable, because that is the one
+cause whose cycle can be set from the registers. A loss by a failing lock
+window or a slip is not placed in a write cycle by any test, since the cycle
+in which the window ends is not seen at the registers. The datasheet states
+the restart on LOCKED in the write cycle, whatever cleared it.
 
 The slicer SNR of the channel tests is taken from the model's FFE outputs,
 the levels and DFE tap of each word's own set, and the transmitted levels.
