@@ -1189,10 +1189,11 @@ gbk_tb_adapt_cdr_unlocked_s16     S=16                Adaptation with the CDR di
                                                       adaptation with the CDR disabled again. In each
                                                       phase with the CDR disabled or locked, UPDATES
                                                       must advance and some coefficient must move
-gbk_tb_adapt_lock_loss_s16        S=16                CDR locked with the case set, every loop in       27
-                                                      tracking from its first update with bursts of 4
-                                                      updates and holds of 8. Each of 24 losses of
-                                                      lock is placed against the update cycle U of a
+gbk_tb_adapt_lock_loss_s16        S=16                CDR locked with the case set and lock windows of  27
+                                                      131 cycles, every loop in tracking from its
+                                                      first update with bursts of 4 updates and holds
+                                                      of 8. First 24 losses of lock by a CDR disable,
+                                                      each placed against the update cycle U of a
                                                       capture in flight: the CDR is disabled a few
                                                       cycles before U, half a UI is written to PI_CODE
                                                       in half of them, and the write that enables it
@@ -1206,10 +1207,18 @@ gbk_tb_adapt_lock_loss_s16        S=16                CDR locked with the case s
                                                       in a hold and every loop that was in a burst or
                                                       a hold must read as in a burst. Such a loss must
                                                       be seen at least once in a burst and once in a
-                                                      hold. The active set and ADAPT_PHASE are read
-                                                      against the model through each relock and for 40
-                                                      to 160 words after it
-gbk_tb_adapt_lock_loss_s128       S=128               As above                                          27
+                                                      hold. Then 8 losses by a failing lock window
+                                                      with the CDR enabled throughout. The window that
+                                                      ends in the update cycle of a capture is found
+                                                      ahead and made to fail by a lock limit of zero
+                                                      over its last 40 cycles. LOCKED must read 1
+                                                      before its end and 0 after it, and at least one
+                                                      such loss must meet the write cycle, with the
+                                                      same outcome. The active set and ADAPT_PHASE are
+                                                      read against the model through each relock and
+                                                      for 40 to 160 words after it
+gbk_tb_adapt_lock_loss_s128       S=128               As above with 12 losses by a CDR disable and 6    27
+                                                      by a failing window
 gbk_tb_adapt_long_run_s16         S=16                Eight runs of one level of 400 words each (ADC    5
                                                       codes 2, 26, 38 and 61, with one code of dither)
                                                       during adaptation with ADAPT_FLOOR at 4. Every
@@ -1308,18 +1317,20 @@ gbk_tb_adapt_cdr_hold_s128        S=128               As above at -300 ppm alone
                                                       widths, are make adapt-cdr-hold
 ================================  ==================  ================================================  ======
 
-Five plusargs belong to these tests: +MLSE sets MODE.MLSE_EN in the channel
+Six plusargs belong to these tests: +MLSE sets MODE.MLSE_EN in the channel
 test, +NO_CDR leaves out the freeze phase with the CDR on, +WINDOWS sets the
 windows with every loop running after the alpha start in the locked runs (1
-by default), +PPM=<ppm> runs those at one frequency offset alone, and the
-number of losses of lock in the lock-loss tests is set by +EVENTS (24 by
-default).
+by default), +PPM=<ppm> runs those at one frequency offset alone, and in the
+lock-loss tests +EVENTS and +WINDOW_EVENTS set the number of losses of lock
+by a CDR disable and by a failing window (24 and 8 by default).
 
-The lock-loss tests clear LOCKED with a CDR disable, because that is the one
-cause whose cycle can be set from the registers. A loss by a failing lock
-window or a slip is not placed in a write cycle by any test, since the cycle
-in which the window ends is not seen at the registers. The datasheet states
-the restart on LOCKED in the write cycle, whatever cleared it.
+The lock-loss tests place the lock windows by the window rule of the
+datasheet (section 11.5), counted from the cycle in which the write that set
+CDR_CTRL.EN completed. The update cycle of the capture in flight is taken from
+the model, and with no bubbles the later ones follow it every ``D`` cycles
+(section 12.1). The window length of 131 cycles is prime, so the window ends
+meet every residue of the capture period at both widths. A loss of lock by a
+slip or a frequency step is not placed in a write cycle by any test.
 
 The slicer SNR of the channel tests is taken from the model's FFE outputs,
 the levels and DFE tap of each word's own set, and the transmitted levels.

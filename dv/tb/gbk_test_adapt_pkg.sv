@@ -707,12 +707,28 @@ package gbk_test_adapt_pkg;
     localparam int LOCK_WATCHDOG = 20000;
     localparam int MARGIN = 14;
 
+    // Lock windows of a prime length, so that window ends meet every
+    // residue of the capture period
+    localparam bit [31:0] CDR_LOCK_RUN = 32'h02FF_0083;
+    localparam bit [31:0] CDR_LOCK_FAIL = 32'h0200_0083;
+    localparam int DWELL = 131;
+    localparam int LEAD = 40;
+
     // Loss events by where the re-enable landed against the update cycle U
     int lost_early;
     int lost_write;
     int lost_other;
     int write_in_burst;
     int write_in_hold;
+
+    // Loss events by a failing window aimed at U
+    int window_write;
+    int window_other;
+    int window_in_burst;
+    int window_in_hold;
+
+    // Cycle in which the last CDR_CTRL write that set EN completed
+    longint enable_cycle;
 
     function new(gbk_env env);
       super.new(env);
@@ -727,6 +743,34 @@ package gbk_test_adapt_pkg;
       end while (!status[0] && env.cycle < deadline);
       check(status[0], $sformatf(
             "%s: CDR_STATUS.LOCKED not read 1 within %0d cycles", what, LOCK_WATCHDOG));
+    endtask
+
+    // Every loop that was in a burst or a hold must read as in a new burst
+    task check_restart(bit [31:0] phase_before, bit [31:0] phase_after);
+      bit [31:0] loops = (phase_before & PHASE_BURST_MASK) | (phase_before & PHASE_HOLD_MASK) >> 4;
+      check((phase_after & PHASE_HOLD_MASK) == 0, $sformatf(
+            "write cycle unlocked: a loop still in a hold, ADAPT_PHASE %h before, %h after",
+            phase_before[7:0],
+            phase_after[7:0]
+            ));
+      check((phase_after & loops) == loops, $sformatf(
+            "write cycle unlocked: a loop left its bursts, ADAPT_PHASE %h before, %h after",
+            phase_before[7:0],
+            phase_after[7:0]
+            ));
+    endtask
+
+    // Relock, with the active set read against the model on the way
+    task relock();
+      bit     [31:0] status;
+      longint        deadline = env.cycle + LOCK_WATCHDOG;
+      do begin
+        read_active();
+        post_read(PHASE_ADDR);
+        read(ADDR_CDR_STATUS, status);
+      end while (!status[0] && env.cycle < deadline);
+      check(status[0], $sformatf(
+            "CDR_STATUS.LOCKED not read 1 within %0d cycles of the loss", LOCK_WATCHDOG));
     endtask
 
     // The CDR is disabled a few cycles before the update cycle U of the
@@ -775,6 +819,7 @@ package gbk_test_adapt_pkg;
       enable = env.apb.post(1'b1, ADDR_CDR_CTRL, CDR_RUN, 4'hF, 0);
       env.apb.wait_done(enable);
       landed = int'(enable.done_cycle - update);
+      enable_cycle = enable.done_cycle;
 
       // While LOCKED is clear no capture is taken or completed, so the
       // phases and UPDATES stand still until the relock
@@ -804,16 +849,7 @@ package gbk_test_adapt_pkg;
         lost_write++;
         if ((phase_before & PHASE_BURST_MASK) != 0) write_in_burst++;
         if ((phase_before & PHASE_HOLD_MASK) != 0) write_in_hold++;
-        check((phase_after & PHASE_HOLD_MASK) == 0, $sformatf(
-              "write cycle unlocked: a loop still in a hold, ADAPT_PHASE %h before, %h after",
-              phase_before[7:0],
-              phase_after[7:0]
-              ));
-        check((phase_after & loops) == loops, $sformatf(
-              "write cycle unlocked: a loop left its bursts, ADAPT_PHASE %h before, %h after",
-              phase_before[7:0],
-              phase_after[7:0]
-              ));
+        check_restart(phase_before, phase_after);
       end else begin
         lost_other++;
       end
@@ -821,28 +857,103 @@ package gbk_test_adapt_pkg;
                jump ? "with a PI jump" : "by a CDR disable", landed < 0 ? "" : "+", landed,
                phase_before[7:0], phase_after[7:0], status_before, status_after);
 
-      // Relock, with the active set read against the model on the way
-      begin
-        bit     [31:0] status;
-        longint        deadline = env.cycle + LOCK_WATCHDOG;
-        do begin
-          read_active();
-          post_read(PHASE_ADDR);
-          read(ADDR_CDR_STATUS, status);
-        end while (!status[0] && env.cycle < deadline);
-        check(status[0], $sformatf(
-              "CDR_STATUS.LOCKED not read 1 within %0d cycles of the loss", LOCK_WATCHDOG));
+      relock();
+    endtask
+
+    // With CDR_CTRL.EN set since the write that completed in cycle e, lock
+    // windows end in cycles e + k * DWELL. Captures follow each other every
+    // D cycles, so the capture whose U is a window end is found ahead, and
+    // that window is made to fail by a lock limit of zero over its last
+    // LEAD cycles. LOCKED clears at the end of U and the write cycle U+1
+    // meets the unlocked CDR.
+    task lose_lock_window();
+      bit     [31:0] phase_before;
+      bit     [31:0] phase_after;
+      bit     [31:0] status_before;
+      bit     [31:0] status_after;
+      bit     [31:0] lock_before;
+      bit     [31:0] lock_after;
+      bit     [31:0] loops;
+      bit            slverr;
+      bit            aimed;
+      longint        update;
+      longint        target;
+      int            process = cfg.latency + cfg.symbols / 16 + 1;
+      int            steps;
+
+      env.apb.wait_all();
+      wait_in_flight();
+      update = longint'(gbk_ref_adapt_update_cycle());
+      target = update;
+      while (((target - enable_cycle) % DWELL != 0 || target - env.cycle < LEAD) && steps <= DWELL + 4
+             ) begin
+        target += process;
+        steps++;
       end
+      check(steps <= DWELL + 4, "no window end found among the next update cycles");
+      while (env.cycle < target - LEAD) @(negedge env.lane.clk);
+      write(ADDR_CDR_LOCK, CDR_LOCK_FAIL, 4'hF, 0);
+
+      // Inside the flight of the capture aimed at
+      while (env.cycle < target - process + 2) @(negedge env.lane.clk);
+      aimed = gbk_ref_adapt_in_flight() && longint'(gbk_ref_adapt_update_cycle()) == target;
+      env.apb.read(PHASE_ADDR, phase_before, slverr, 0);
+      env.apb.read(ADDR_ADAPT_STATUS, status_before, slverr, 0);
+      env.apb.read(ADDR_CDR_STATUS, lock_before, slverr, 0);
+      status_before &= UPDATES_MASK;
+      check(env.cycle < target, "reads before the aimed window end ran past it");
+
+      // Limit back once the window has ended
+      while (env.cycle < target + 2) @(negedge env.lane.clk);
+      write(ADDR_CDR_LOCK, CDR_LOCK_RUN, 4'hF, 0);
+      read(PHASE_ADDR, phase_after);
+      read_field(ADDR_ADAPT_STATUS, UPDATES_MASK, status_after);
+      read(ADDR_CDR_STATUS, lock_after);
+      loops = (phase_before & PHASE_BURST_MASK) | (phase_before & PHASE_HOLD_MASK) >> 4;
+      check(lock_before[0], "CDR_STATUS.LOCKED read 0 before the window end aimed at");
+      check(!lock_after[0], "CDR_STATUS.LOCKED read 1 after the failing window");
+
+      if (aimed && lock_before[0] && !lock_after[0] && status_after == status_before + 1 &&
+          loops != 0) begin
+        window_write++;
+        if ((phase_before & PHASE_BURST_MASK) != 0) window_in_burst++;
+        if ((phase_before & PHASE_HOLD_MASK) != 0) window_in_hold++;
+        check_restart(phase_before, phase_after);
+      end else begin
+        window_other++;
+      end
+      $display(
+          "adapt: loss of lock by a failing window at cycle %0d, U %0d, ADAPT_PHASE %h to %h, UPDATES %0d to %0d",
+          target, aimed ? target : -1, phase_before[7:0], phase_after[7:0], status_before,
+          status_after);
+      relock();
+    endtask
+
+    // Bursts cut short or restarted show in the held codes that follow
+    task read_after();
+      int after = 40 + $urandom_range(120);
+      for (int read_index = 0; read_index < 4; read_index++) begin
+        run_words(after / 4);
+        read_active();
+        post_read(PHASE_ADDR);
+        post_read(ADDR_ADAPT_STATUS);
+      end
+      env.apb.wait_all();
     endtask
 
     task body();
-      int events = 24;
-      int after;
+      int          events = 24;
+      int          windows = 8;
+      gbk_apb_item enable;
 
       void'($value$plusargs("EVENTS=%d", events));
+      void'($value$plusargs("WINDOW_EVENTS=%d", windows));
       start_channel(0);
       program_set(case_set(0), 5'h1F);
-      write(ADDR_CDR_CTRL, CDR_RUN);
+      write(ADDR_CDR_LOCK, CDR_LOCK_RUN);
+      enable = env.apb.post(1'b1, ADDR_CDR_CTRL, CDR_RUN);
+      env.apb.wait_done(enable);
+      enable_cycle = enable.done_cycle;
       wait_locked("first lock");
 
       // Every loop tracks from its first update, with bursts of four
@@ -859,16 +970,18 @@ package gbk_test_adapt_pkg;
       for (int event_index = 0; event_index < events; event_index++) begin
         lose_lock(event_index % 3 - 1, event_index % 6 >= 3,
                   event_index % 12 >= 6 ? PHASE_BURST_MASK : PHASE_HOLD_MASK);
+        read_after();
+      end
 
-        // Bursts cut short or restarted show in the held codes that follow
-        after = 40 + $urandom_range(120);
-        for (int read_index = 0; read_index < 4; read_index++) begin
-          run_words(after / 4);
-          read_active();
-          post_read(PHASE_ADDR);
-          post_read(ADDR_ADAPT_STATUS);
-        end
-        env.apb.wait_all();
+      // Failing windows with the CDR enabled throughout. A while at a
+      // capture spacing of 32 cycles moves the captures against the window
+      // ends, so each loss falls at a different point of the bursts.
+      for (int event_index = 0; event_index < windows; event_index++) begin
+        write(ADDR_ADAPT_CTRL, ctrl_word(5, FRZ_DEFAULT));
+        run_words($urandom_range(8, 4 * DWELL));
+        write(ADDR_ADAPT_CTRL, ctrl_word(4, FRZ_DEFAULT));
+        lose_lock_window();
+        read_after();
       end
 
       $display(
@@ -876,9 +989,18 @@ package gbk_test_adapt_pkg;
           lost_early, lost_write, write_in_burst, write_in_hold, lost_other);
       $display("adapt: model %0d updates, %0d bursts ended with held values", gbk_ref_adapt_count(
                COUNT_UPDATES), gbk_ref_adapt_count(COUNT_HELD));
-      check(write_in_burst > 0, "no loss of lock met the write cycle of an update inside a burst");
-      check(write_in_hold > 0, "no loss of lock met the write cycle of an update inside a hold");
-      check(lost_early > 0, "no loss of lock met a capture in flight");
+      $display(
+          "adapt: failing windows: %0d in the write cycle (%0d in a burst, %0d in a hold), %0d other",
+          window_write, window_in_burst, window_in_hold, window_other);
+      check(events + windows > 0, "no loss of lock was asked for");
+      if (windows > 0)
+        check(window_write > 0, "no failing window ended in the update cycle of a capture");
+      if (events > 0) begin
+        check(write_in_burst > 0,
+              "no loss of lock met the write cycle of an update inside a burst");
+        check(write_in_hold > 0, "no loss of lock met the write cycle of an update inside a hold");
+        check(lost_early > 0, "no loss of lock met a capture in flight");
+      end
       check(gbk_ref_adapt_count(COUNT_HELD) > 0, "no burst ended with held values");
     endtask
   endclass
