@@ -42,6 +42,12 @@ module gbk_ffe
   localparam int HIGH_ROWS = ROWS - LOW_ROWS;
   localparam int PARTS = 3;
 
+  // A code bit selects nine row bits in every symbol, over a thousand loads
+  // at 128 symbols, and its buffer tree sat at the head of the product cycle.
+  // Each group of CODE_GROUP symbols therefore reads its own copy of the
+  // codes and of the constant row.
+  localparam int CODE_GROUP = 8;
+  localparam int CODE_COPIES = (SYMBOLS + CODE_GROUP - 1) / CODE_GROUP;
 
   typedef logic [ACC_BITS-1:0] acc_t;
   typedef acc_t [PARTS-1:0] parts_t;
@@ -58,10 +64,8 @@ module gbk_ffe
   logic                        stage4_valid_r;
   sample_t     [     SPAN-1:0] stage4_tail_r;
   sample_t     [   WINDOW-1:0] stage4_window_r;
-  booth_code_t [ FFE_TAPS-1:0] stage4_code_r;
   logic        [     SPAN-1:0] stage4_ahead_r;
   booth_code_t [     SPAN-1:0] stage4_ahead_code_r;
-  acc_t                        stage4_constant_r;
 
   sample_t     [   STREAM-1:0] stream;
   logic        [POSITIONS-1:0] cursor_hot;
@@ -82,16 +86,30 @@ module gbk_ffe
     end
   end
 
+  // The window shifts in binary steps of the cursor, and only the boundary
+  // slots decode it. Each window select drives over a thousand bits, and the
+  // boundary codes sat behind that buffer tree when they shared a decoder.
+  sample_t [CURSOR_BITS:0][STREAM-1:0] shifted;
+  logic                                cursor_over;
+
   always_comb begin
-    for (int j = 0; j < WINDOW; j++) begin
-      window_nxt[j] = '0;
-      for (int p = 0; p < POSITIONS; p++) begin
-        if (j + p < STREAM) begin
-          window_nxt[j] |= cursor_hot[p] ? stream[j+p] : '0;
+    shifted[0] = stream;
+    for (int b = 0; b < CURSOR_BITS; b++) begin
+      for (int j = 0; j < STREAM; j++) begin
+        if (!i_set.cursor[b]) begin
+          shifted[b+1][j] = shifted[b][j];
+        end else if (j + (1 << b) < STREAM) begin
+          shifted[b+1][j] = shifted[b][j+(1<<b)];
+        end else begin
+          shifted[b+1][j] = '0;
         end
       end
     end
   end
+
+  // A cursor past CURSOR_MAX leaves the window empty
+  assign cursor_over = i_set.cursor > cursor_t'(CURSOR_MAX);
+  assign window_nxt  = cursor_over ? '0 : shifted[CURSOR_BITS][WINDOW-1:0];
 
   // Taps and the constant row of the word
   always_comb begin
@@ -124,10 +142,19 @@ module gbk_ffe
   always_ff @(posedge i_clk) begin
     stage4_tail_r       <= i_sample[SYMBOLS-1-:SPAN];
     stage4_window_r     <= window_nxt;
-    stage4_code_r       <= code_nxt;
     stage4_ahead_r      <= ahead_nxt;
     stage4_ahead_code_r <= ahead_code_nxt;
-    stage4_constant_r   <= constant_nxt;
+  end
+
+  // Tap and constant copies. keep stops synthesis from merging them again.
+  (* keep *) booth_code_t [CODE_COPIES-1:0][FFE_TAPS-1:0] stage4_code_r;
+  (* keep *) acc_t [CODE_COPIES-1:0] stage4_constant_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < CODE_COPIES; c++) begin
+      stage4_code_r[c]     <= code_nxt;
+      stage4_constant_r[c] <= constant_nxt;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -150,7 +177,7 @@ module gbk_ffe
 
     always_comb begin
       for (int k = 0; k < FFE_TAPS; k++) begin
-        code[k]    = stage4_code_r[k];
+        code[k]    = stage4_code_r[n/CODE_GROUP][k];
         operand[k] = stage4_window_r[n+SPAN-k];
         if (n + SPAN - k >= SYMBOLS) begin
           if (stage4_ahead_r[SYMBOLS-1-n+k]) begin
@@ -167,7 +194,7 @@ module gbk_ffe
           row[k*BOOTH_DIGITS+i] = acc_t'(booth_row(code[k][i], operand[k])) << (2 * i);
         end
       end
-      row[ROWS-1] = stage4_constant_r;
+      row[ROWS-1] = stage4_constant_r[n/CODE_GROUP];
     end
 
     gbk_csa_tree #(
@@ -305,7 +332,7 @@ module gbk_ffe
 
   always_comb begin
     for (int k = 0; k < FFE_TAPS; k++) begin
-      tap_match[k] = booth_value(stage4_code_r[k]) == int'(set_prev_r.tap[k]);
+      tap_match[k] = booth_value(stage4_code_r[0][k]) == int'(set_prev_r.tap[k]);
     end
   end
 
@@ -355,6 +382,11 @@ module gbk_ffe
 
   a_tap_code :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &tap_match);
+
+  a_code_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stage4_code_r == {CODE_COPIES{stage4_code_r[0]}}
+        && stage4_constant_r == {CODE_COPIES{stage4_constant_r[0]}});
 
   a_ahead_code :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &ahead_match);
