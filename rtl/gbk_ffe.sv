@@ -89,27 +89,21 @@ module gbk_ffe
   // The window shifts in binary steps of the cursor, and only the boundary
   // slots decode it. Each window select drives over a thousand bits, and the
   // boundary codes sat behind that buffer tree when they shared a decoder.
-  sample_t [CURSOR_BITS:0][STREAM-1:0] shifted;
-  logic                                cursor_over;
+  sample_t [STREAM-1:0] shifted;
+  logic                 cursor_over;
 
   always_comb begin
-    shifted[0] = stream;
+    shifted = stream;
     for (int b = 0; b < CURSOR_BITS; b++) begin
-      for (int j = 0; j < STREAM; j++) begin
-        if (!i_set.cursor[b]) begin
-          shifted[b+1][j] = shifted[b][j];
-        end else if (j + (1 << b) < STREAM) begin
-          shifted[b+1][j] = shifted[b][j+(1<<b)];
-        end else begin
-          shifted[b+1][j] = '0;
-        end
+      if (i_set.cursor[b]) begin
+        shifted = shifted >> (SAMPLE_BITS << b);
       end
     end
   end
 
   // A cursor past CURSOR_MAX leaves the window empty
   assign cursor_over = i_set.cursor > cursor_t'(CURSOR_MAX);
-  assign window_nxt  = cursor_over ? '0 : shifted[CURSOR_BITS][WINDOW-1:0];
+  assign window_nxt  = cursor_over ? '0 : shifted[WINDOW-1:0];
 
   // Taps and the constant row of the word
   always_comb begin
