@@ -140,6 +140,14 @@ module gbk_ffe
     stage4_ahead_code_r <= ahead_code_nxt;
   end
 
+  // Each boundary slot flag gates the operands of its slots and selects their
+  // codes, some two hundred loads, so the code select reads a copy.
+  (* keep *) logic [SPAN-1:0] stage4_select_r;
+
+  always_ff @(posedge i_clk) begin
+    stage4_select_r <= ahead_nxt;
+  end
+
   // Tap and constant copies. keep stops synthesis from merging them again.
   (* keep *) booth_code_t [CODE_COPIES-1:0][FFE_TAPS-1:0] stage4_code_r;
   (* keep *) acc_t [CODE_COPIES-1:0] stage4_constant_r;
@@ -174,7 +182,7 @@ module gbk_ffe
         code[k]    = stage4_code_r[n/CODE_GROUP][k];
         operand[k] = stage4_window_r[n+SPAN-k];
         if (n + SPAN - k >= SYMBOLS) begin
-          if (stage4_ahead_r[SYMBOLS-1-n+k]) begin
+          if (stage4_select_r[SYMBOLS-1-n+k]) begin
             code[k] = stage4_ahead_code_r[SYMBOLS-1-n+k];
           end
           operand[k] |= stage4_ahead_r[SYMBOLS-1-n+k] ? i_sample[k] : '0;
@@ -381,6 +389,9 @@ module gbk_ffe
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     stage4_code_r == {CODE_COPIES{stage4_code_r[0]}}
         && stage4_constant_r == {CODE_COPIES{stage4_constant_r[0]}});
+
+  a_select_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage4_select_r == stage4_ahead_r);
 
   a_ahead_code :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &ahead_match);
