@@ -1242,6 +1242,18 @@ detector cross product is at -37.5 ps with an ideal clock and the MLSE
 references into the next word's tree at +13.2 ps by the layout estimate.
 Every output bit of every build is driven by a flip-flop.
 
+The default build's +69.9 ps by the layout estimate ran from the FFE's tap
+codes, one register that fed every symbol, into the stage 5 partial sums.
+Each group of eight symbols now reads its own copy of the codes and of the
+constant row, the boundary slots select their codes from a copy of their
+flags, and the window is shifted in binary steps of the cursor, so that the
+cursor decode drives the boundary codes alone. The figures above were taken
+before that change. ``make synth SYNTH_BUILDS=no_mlse`` on commit ``9c8b6a2``
+gives the FFE's worst path in at +433.4 ps with an ideal clock (slot flag
+copy to the stage 5 partial sums) and its worst path out at +271.0 ps (FFE
+output into the CDR detector). The register paths that the layout estimate
+lists in that run (+55.7 ps to +74.1 ps) are all in the CDR.
+
 12.2 Layout
 -----------
 
