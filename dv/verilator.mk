@@ -22,8 +22,9 @@ VLT_SOURCES := $(wildcard rtl/*.sv rtl/*.f dv/tb/* dv/unit/*/* dv/model/*.c dv/m
 # Build and run options
 # -----------------------------------------------------------------------------
 VLT_FLAGS     := --cc --exe --main --timing --assert --timescale 1ps/1ps -Wno-fatal \
-                 --x-initial unique --x-assign unique --coverage-line --coverage-user \
-                 --verilate-jobs $(VLT_JOBS)
+                 --x-initial unique --x-assign unique --coverage-line --coverage-user
+# The thread count is passed apart from these, so that a change of
+# VLT_JOBS rebuilds nothing.
 # -O1, not Verilator's -Os, halves the C++ build of the 128-symbol
 # configuration. -O0 halves it again but runs the tests ten times slower.
 VLT_CXX       := OPT_FAST=-O1
@@ -193,8 +194,9 @@ $(VLT_DIR)/$(1)/Vtb: $(VLT_DIR)/flags $(VLT_DIR)/tb.vlt $(VLT_SOURCES)
 	@rm -rf $(VLT_DIR)/$(1) && mkdir -p $(VLT_DIR)/$(1)
 	@touch $(VLT_DIR)/$(1)/started
 	@echo "vlt: building $(1)"
-	@if verilator $(VLT_FLAGS) $(VLT_DIR)/tb.vlt --top-module $($(1).top) -f $($(1).filelist) \
-	      $($(1).flags) --Mdir $(VLT_DIR)/$(1) -o Vtb > $(VLT_DIR)/$(1)/build.log 2>&1 && \
+	@if verilator $(VLT_FLAGS) --verilate-jobs $(VLT_JOBS) $(VLT_DIR)/tb.vlt \
+	      --top-module $($(1).top) -f $($(1).filelist) $($(1).flags) --Mdir $(VLT_DIR)/$(1) \
+	      -o Vtb > $(VLT_DIR)/$(1)/build.log 2>&1 && \
 	    $(MAKE) --no-print-directory -C $(VLT_DIR)/$(1) -f V$($(1).top).mk $(VLT_CXX) \
 	      >> $(VLT_DIR)/$(1)/build.log 2>&1; then \
 	  touch -r $(VLT_DIR)/$(1)/started $$@; \
@@ -212,7 +214,12 @@ $(foreach build,$(VLT_BUILDS),$(eval $(call vlt_build,$(build))))
 # -----------------------------------------------------------------------------
 .PHONY: vlt-build vlt-test coverage
 
-vlt-build: $(foreach build,$(VLT_BUILDS),$(VLT_DIR)/$(build)/Vtb)
+# The 128-symbol builds start first, because each spends over four minutes
+# in Verilator on one core before its C++ compile can start
+VLT_ORDER := $(foreach build,$(VLT_BUILDS),$(if $(findstring SYMBOLS128,$(build)),$(build))) \
+             $(foreach build,$(VLT_BUILDS),$(if $(findstring SYMBOLS128,$(build)),,$(build)))
+
+vlt-build: $(foreach build,$(VLT_ORDER),$(VLT_DIR)/$(build)/Vtb)
 
 # Builds with every job, then the tests through the runner of `make test`
 vlt-test: $(VLT_DIR)/run.sh
@@ -227,6 +234,8 @@ coverage:
 	@rm -rf $(VLT_DIR)/coverage && mkdir -p $(VLT_DIR)/coverage
 	@rm -f $(VLT_DIR)/run/*.dat $(VLT_DIR)/run/*.log
 	@rc=0; start=$$(date +%s); \
+	$(MAKE) --no-print-directory -f $(VLT_MK) -j$(VLT_JOBS) vlt-build TESTS=; \
+	echo "coverage: builds took $$(( $$(date +%s) - start )) s with $(VLT_JOBS) jobs"; \
 	$(MAKE) --no-print-directory -f $(VLT_MK) vlt-test TESTS= || rc=1; \
 	for build in $(VLT_COVER); do \
 	  [ -x $(VLT_DIR)/$$build/Vtb ] || { echo "coverage: FAILED, no build of $$build"; rc=1; }; \
