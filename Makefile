@@ -12,29 +12,28 @@ include $(wildcard dv/*.mk formal/formal.mk)
 .PHONY: ci clean link
 
 # lint, elab, test, mutants, formal and coverage; all run, and any failure
-# fails ci. The proofs and the Verilator builds of coverage start at once in
-# the background, because lint, elab and the proofs' long single solvers
-# leave cores idle; coverage waits for its builds. Each stage's wall-clock
+# fails ci. The proofs and the whole of coverage (its Verilator builds, then
+# its tests) run in the background from the start on every core, beside the
+# other stages. The builds are the longest chain, and with half the cores
+# they left four idle once the mutants were done. Each stage's wall-clock
 # time goes to build/ci/times.txt.
-# Half the cores for the background builds, since the stages run beside them
-CI_DIR        := build/ci
-CI_BUILD_JOBS ?= $(shell echo $$(( ($(NPROC) + 1) / 2 )))
+CI_DIR := build/ci
 ci:
 	@mkdir -p $(CI_DIR); rm -f $(CI_DIR)/times.txt $(CI_DIR)/*.rc; rc=0; ci_start=$$(date +%s); \
 	( start=$$(date +%s); \
-	  $(MAKE) --no-print-directory -f dv/verilator.mk -j$(CI_BUILD_JOBS) vlt-build TESTS= \
-	    > $(CI_DIR)/vlt-build.log 2>&1; \
-	  echo "vlt-build $$(( $$(date +%s) - start )) s (background)" >> $(CI_DIR)/times.txt ) & build_pid=$$!; \
+	  $(MAKE) --no-print-directory coverage VLT_JOBS=$(NPROC) > $(CI_DIR)/coverage.log 2>&1; \
+	  echo $$? > $(CI_DIR)/coverage.rc; \
+	  echo "coverage $$(( $$(date +%s) - start )) s (background)" >> $(CI_DIR)/times.txt ) & coverage_pid=$$!; \
 	( start=$$(date +%s); \
 	  $(MAKE) --no-print-directory formal > $(CI_DIR)/formal.log 2>&1; echo $$? > $(CI_DIR)/formal.rc; \
 	  echo "formal $$(( $$(date +%s) - start )) s (background)" >> $(CI_DIR)/times.txt ) & formal_pid=$$!; \
 	for t in lint elab test mutants formal coverage; do \
 	  echo "==== make $$t"; start=$$(date +%s); \
 	  case $$t in \
-	    formal) wait $$formal_pid; cat $(CI_DIR)/formal.log; \
-	            [ "$$(cat $(CI_DIR)/formal.rc 2>/dev/null)" = 0 ] || { echo "==== make formal FAILED"; rc=1; };; \
-	    coverage) wait $$build_pid; \
-	              $(MAKE) --no-print-directory coverage || { echo "==== make coverage FAILED"; rc=1; };; \
+	    formal|coverage) \
+	      if [ $$t = formal ]; then wait $$formal_pid; else wait $$coverage_pid; fi; \
+	      cat $(CI_DIR)/$$t.log; \
+	      [ "$$(cat $(CI_DIR)/$$t.rc 2>/dev/null)" = 0 ] || { echo "==== make $$t FAILED"; rc=1; };; \
 	    *) $(MAKE) --no-print-directory $$t || { echo "==== make $$t FAILED"; rc=1; };; \
 	  esac; \
 	  echo "$$t $$(( $$(date +%s) - start )) s" >> $(CI_DIR)/times.txt; \
