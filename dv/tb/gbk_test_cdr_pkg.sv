@@ -1111,7 +1111,11 @@ package gbk_test_cdr_pkg;
       end
 
       // LIMIT opened for a short stretch while the detector is armed and
-      // every other word fails, so only the false-lock test can move the phase
+      // every other word fails, so only the false-lock test can move the phase.
+      // Each false-lock slew moves the phase by half a UI on purpose, and the
+      // loop can then settle on the next symbol, so the slip check of the
+      // phase tracker stops here. The model comparison checks every slew.
+      slot_valid = 1'b0;
       for (int trial = 0; trial < TRIALS; trial++) begin
         write(ADDR_CDR_LOCK, 32'(DWELL));
         relock();
