@@ -964,7 +964,11 @@ gbk_tb_cdr_limit_write_s16      S=16                    Locked at 0 ppm with DWE
                                                         for 2 or 3 cycles. CDR_STATUS and
                                                         CDR_PHASE are read every few cycles, and
                                                         SETTLED must read set after at least one
-                                                        trial
+                                                        trial. The slip check stops before the
+                                                        second set of trials, because each
+                                                        false-lock slew moves the phase by half a
+                                                        UI and the loop can then settle on the
+                                                        next symbol
 gbk_tb_cdr_limit_write_s128     S=128                   As above, at the product width
 gbk_tb_cdr_pi_enable_s16        S=16                    Eight starts by the sequencer with phases 0
                                                         to 2 and 4 to 6 skipped and a CDR phase
@@ -2183,55 +2187,61 @@ words. That test kills it, and kills it with the RTL's assertions left out.
 ``.ci/run`` installs what the run needs, checks the tools with ``make
 check-tools`` and runs ``make ci``. The stages of ``make ci`` run in the
 order of the table below. Each stage runs even when an earlier one failed,
-and any failure fails the run. The Verilator builds of ``make coverage``
-start in the background as soon as ``make ci`` starts, because lint, the
-elaboration check and the proofs leave cores idle, and ``make coverage``
-waits for them before it runs its tests. Each stage's time is written to
-``build/ci/times.txt``. The test runner logs the wall-clock and processor
-time of every run, and starts the longest runs first, so that no long run
-starts last and sets the length of the stage.
+and any failure fails the run. The proofs and the whole of ``make coverage``
+start in the background as soon as ``make ci`` starts, and the formal and
+coverage stages wait for them. ``make coverage`` builds its Verilator models
+on every core, the 128-symbol builds first, and then runs its tests on every
+core, beside lint, the elaboration check, the tests and the mutants. Each
+stage's time is written to ``build/ci/times.txt``, and ``make coverage``
+prints the time of its builds. The test runner logs the wall-clock and
+processor time of every run, and starts the longest runs first, so that no
+long run starts last and sets the length of the stage.
 
-The stages are listed below with the time that each took when it was last
-measured, with other jobs sharing the eight cores, and an estimate for an
-idle machine of eight cores. The estimate divides the processor time of a
-stage by the cores that it can use, and adds the longest single run where
-that run is longer.
+The stage times of the last CI run of ``make ci`` before this arrangement
+are listed below. In that run the Verilator builds ran in the background on
+half the cores, and the coverage tests waited for the mutants.
 
-===============  ================================  ===============================  ==========
-Stage            Work                              Last measured                    Estimate
-===============  ================================  ===============================  ==========
-Set-up           ``apt-get update``, Python        not timed                        2 min
-                 packages, ``make check-tools``
-lint             Verilator and slang on four       16-symbol build alone 5 min      3 min
+===============  ================================  ===========================
+Stage            Work                              Last CI run of make ci
+===============  ================================  ===========================
+lint             Verilator and slang on four       181 s
                  builds, side by side
-elab             Synthesis tool's checks on four   30 s (12 s processor)            1 min
+elab             Synthesis tool's checks on four   3 s
                  builds, side by side
-formal           Six proofs side by side, in the   254 s (106 s processor)          2 min,
-                 background from the start                                          beside lint
-test             The tests of                      11.4 min (49 min processor)      7 min
-                 ``dv/tests/tests.txt``, eight at
-                 a time, longest first
-mutants          Every row of the table and one    15 s processor a run             4 min
+test             The tests of                      549 s
+                 ``dv/tests/tests.txt``
+mutants          Every row of the table and one    335 s
                  baseline run of each named test
-coverage         Verilator builds in the           44 min for builds and tests      12 min
-                 background from the start, then   in the last release              after test
-                 the tests of section 6.3
-Total                                                                               29 min
-===============  ================================  ===============================  ==========
+formal           Six proofs side by side           71 s, in the background
+coverage         Verilator builds, then the        Builds 1,941 s in the
+                 tests of section 6.3              background, tests 244 s
+                                                   after them
+Total                                              2,185 s
+===============  ================================  ===========================
 
-The figures were measured on this release's RTL as follows. ``make lint``
-finished the 16-symbol build in 5 minutes and was stopped before the
-128-symbol builds, which take about 2.5 minutes each on an idle machine.
-``make elab`` and ``make formal`` ran whole. The ``make test`` figure is of
-the full list before the two runs of section 6.2 moved out. The ``make
-mutants`` figure is the mean of 62 runs of ``make mutants-tb``. The
-coverage estimate is the least certain. It takes the Verilator builds to
-finish within the 17 minutes of the stages before, on half the cores, and the
-tests in Verilator to take twice their processor time in the simulator.
-``make coverage`` could not be run whole on this release's RTL, because with
-the load of the machine at the time its first top-level build compiled 15 of
-352 files in 12 minutes. A full run on an idle machine will settle the
-estimate, and its report names the tests that add no point of their own.
+The builds were the longest chain of that run. The stages before coverage
+were done after 1,068 s, and the builds then ran alone on four of the eight
+cores for 873 s. With the builds on every core from the start and the
+coverage tests started as soon as the builds are done, the run is bounded by
+the processor time of all stages on eight cores and by the longest build
+and its tests. ``make ci`` has not been run with this arrangement, so its
+total is not measured.
+
+The Verilator builds of the top-level testbench are listed below as
+``make vlt-test`` ran them on a machine shared with other jobs (a load of 25
+to 50 on eight cores). Verilator itself runs on one core for most of its
+time. The files of code that runs once (the coverage points and the random
+initial values) are compiled without optimisation, yet a 4.6 MB file of that
+kind took as long as one of the optimised files of the same size, about 18 s.
+
+=======================  =============  ==============  =======================
+Build                    Verilator      C++ output      Whole build
+=======================  =============  ==============  =======================
+128 symbols, MLSE,       264 s          200 MB in 530   2,088 s processor,
+monitor                                 files           51 min with 4 jobs
+16 symbols, MLSE,        37 s           52 MB in 386    not timed
+monitor                                 files
+=======================  =============  ==============  =======================
 
 6.2 Runs outside make ci
 ------------------------
@@ -2275,10 +2285,11 @@ listed below.
 ==================================  ============================================================
 Test                                Reason
 ==================================  ============================================================
-gbk_tb_adapt_cdr_hold_s128          Runs up to 400,000 cycles at 128 symbols, longer in Verilator
-                                    than the rest of the run. It is a listed known issue, and a
-                                    failing test leaves no data, so it added nothing to the last
-                                    full run. ``gbk_tb_adapt_cdr_hold_s16`` runs in its place.
+gbk_tb_adapt_cdr_hold_s128          A long run at 128 symbols, with a watchdog of 200,000 cycles.
+                                    It was left out while it was a listed known issue, when a
+                                    failing test left no data, and whether it adds a point has
+                                    not been measured since. ``gbk_tb_adapt_cdr_hold_s16`` runs
+                                    in its place.
 gbk_dfe_s8, gbk_dfe_s128            The DFE bench at 8 and 128 symbols. In Verilator runs of the
                                     three DFE bench tests on this release's RTL, each reached the
                                     same 33 points of 33, so the bench at 16 symbols reaches every
