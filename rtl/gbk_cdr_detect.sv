@@ -24,9 +24,6 @@ module gbk_cdr_detect
   localparam int SPAN = SYMBOLS + HISTORY;
   localparam int COUNT_BITS = $clog2(SYMBOLS + 1);
   localparam int TERM_LIMIT = 3072;
-  localparam int ADDENDS = 4;
-  localparam int FIRST_OUTPUT = HISTORY - 1;
-  localparam int TRIPLE_BITS = SAMPLE_BITS + 2;
 
   logic clear;
 
@@ -59,13 +56,17 @@ module gbk_cdr_detect
   typedef logic signed [MID_BITS:0] plain_sum_t;
   typedef logic signed [MID_BITS-1:0] bound_t;
 
+  // The tap part b (a[n-2] a[n] - a[n-1]^2) takes one of these multiples of
+  // b, or zero
+  localparam int TAP_WEIGHTS = 9;
+  localparam int TAP_WEIGHT[TAP_WEIGHTS] = '{2, 8, -2, -4, -6, -8, -10, -12, -18};
+
   typedef struct packed {
     thresh_t [LEVELS-1:0][THRESHOLDS-1:0] thresh;
     bound_t [LEVELS-1:0][THRESHOLDS-1:0]  near_low;
     bound_t [LEVELS-1:0][THRESHOLDS-1:0]  near_high;
     plain_sum_t [THRESHOLDS-1:0]          plain_sum;
-    term_t                                tap;
-    term_t                                tap_negative;
+    term_t [TAP_WEIGHTS-1:0]              tap_multiple;
   } prepared_t;
 
   function automatic prepared_t prepare(thresh_t [LEVELS-1:0][THRESHOLDS-1:0] spec_thresh,
@@ -81,8 +82,9 @@ module gbk_cdr_detect
     for (int i = 0; i < THRESHOLDS; i++) begin
       prepared.plain_sum[i] = plain_sum_t'(spec_thresh[1][i]) + plain_sum_t'(spec_thresh[2][i]);
     end
-    prepared.tap          = term_t'(dfe_tap);
-    prepared.tap_negative = -term_t'(dfe_tap);
+    for (int i = 0; i < TAP_WEIGHTS; i++) begin
+      prepared.tap_multiple[i] = term_t'(TAP_WEIGHT[i]) * term_t'(dfe_tap);
+    end
     return prepared;
   endfunction
 
@@ -164,171 +166,98 @@ module gbk_cdr_detect
     end
   end
 
-  // The tap part b (a[n-2] a[n] - a[n-1]^2) takes the values 0, 2b, 8b, -2b,
-  // -4b, -6b, -8b, -10b, -12b and -18b, each the sum of two rows from the
-  // short lists below. Every row is b or -b shifted, so the tap reaches the
-  // symbols after one negation instead of the adds of 3b and 9b.
-  localparam int ROW_X_CHOICES = 6;
-  localparam int ROW_Y_CHOICES = 2;
-
-  typedef enum int {
-    X_PLUS_2,
-    X_MINUS_2,
-    X_MINUS_4,
-    X_PLUS_8,
-    X_MINUS_8,
-    X_MINUS_16
-  } row_x_t;
-
-  typedef enum int {
-    Y_MINUS_2,
-    Y_MINUS_4
-  } row_y_t;
-
-  term_t [ROW_X_CHOICES-1:0] row_x_multiple;
-  term_t [ROW_Y_CHOICES-1:0] row_y_multiple;
-
-  always_comb begin
-    term_t tap;
-    term_t tap_negative;
-    tap                        = i_dfe_sub ? prepared_r.tap : '0;
-    tap_negative               = i_dfe_sub ? prepared_r.tap_negative : '0;
-    row_x_multiple[X_PLUS_2]   = tap <<< 1;
-    row_x_multiple[X_MINUS_2]  = tap_negative <<< 1;
-    row_x_multiple[X_MINUS_4]  = tap_negative <<< 2;
-    row_x_multiple[X_PLUS_8]   = tap <<< 3;
-    row_x_multiple[X_MINUS_8]  = tap_negative <<< 3;
-    row_x_multiple[X_MINUS_16] = tap_negative <<< 4;
-    row_y_multiple[Y_MINUS_2]  = tap_negative <<< 1;
-    row_y_multiple[Y_MINUS_4]  = tap_negative <<< 2;
-  end
-
-  typedef logic signed [TRIPLE_BITS-1:0] triple_t;
-
-  typedef struct packed {
-    logic                     first_outer;
-    logic                     first_negative;
-    logic                     second_outer;
-    logic                     second_negative;
-    logic [ROW_X_CHOICES-1:0] row_x;
-    logic [ROW_Y_CHOICES-1:0] row_y;
-  } select_t;
-
-  // The product a[n-2] a[n] is negative when the signs differ, and its
-  // magnitude is 1, 3 or 9 for zero, one or two outer levels. a[n-1]^2 is 1
-  // or 9.
-  function automatic select_t decode(dec_t earlier, dec_t previous, dec_t current);
-    select_t       select;
-    logic    [1:0] outer_count;
-    logic          negative;
-    select.first_outer     = is_outer(previous);
-    select.first_negative  = !previous[1];
-    select.second_outer    = is_outer(current);
-    select.second_negative = current[1];
-    negative               = earlier[1] ^ current[1];
-    outer_count            = 2'(is_outer(earlier)) + 2'(is_outer(current));
-    select.row_x           = '0;
-    select.row_y           = '0;
-    case ({
-      is_outer(previous), negative, outer_count
-    })
-      4'b0_1_00: select.row_x[X_MINUS_2] = 1'b1;
-      4'b0_0_01: select.row_x[X_PLUS_2] = 1'b1;
-      4'b0_1_01: select.row_x[X_MINUS_4] = 1'b1;
-      4'b0_0_10: select.row_x[X_PLUS_8] = 1'b1;
-      4'b0_1_10: begin
-        select.row_x[X_MINUS_8] = 1'b1;
-        select.row_y[Y_MINUS_2] = 1'b1;
-      end
-      4'b1_0_00: select.row_x[X_MINUS_8] = 1'b1;
-      4'b1_1_00: begin
-        select.row_x[X_MINUS_8] = 1'b1;
-        select.row_y[Y_MINUS_2] = 1'b1;
-      end
-      4'b1_0_01: begin
-        select.row_x[X_MINUS_4] = 1'b1;
-        select.row_y[Y_MINUS_2] = 1'b1;
-      end
-      4'b1_1_01: begin
-        select.row_x[X_MINUS_8] = 1'b1;
-        select.row_y[Y_MINUS_4] = 1'b1;
-      end
-      4'b1_1_10: begin
-        select.row_x[X_MINUS_16] = 1'b1;
-        select.row_y[Y_MINUS_2]  = 1'b1;
-      end
-      default:   ;
-    endcase
-    return select;
+  // Decisions as levels -3, -1, +1 and +3
+  function automatic level_t level_of(dec_t decision);
+    return level_t'({~decision[1], decision[0], 1'b1});
   endfunction
 
-  select_t [SYMBOLS-1:0] symbol_select;
+  // The word sum of y[n] a[n-1] - y[n-1] a[n] is taken sample by sample as
+  // y[m] (a[m-1] - a[m+1]) for m = 0 to S-2, with y[S-1] a[S-2] and
+  // -y[-1] a[0] at the ends, so every sample gives one row instead of two.
+  // A row picks the sample's multiple for its weight, negatives included, and
+  // needs no correction.
+  localparam int WEIGHT_BITS = 6;
+  localparam int SAMPLE_WEIGHTS = 10;
+  localparam int SAMPLE_WEIGHT[SAMPLE_WEIGHTS] = '{1, 2, 3, 4, 6, -1, -2, -3, -4, -6};
 
-  always_comb begin
-    for (int n = 0; n < SYMBOLS; n++) begin
-      symbol_select[n] =
-          decode(tentative[n+HISTORY-2], tentative[n+HISTORY-1], tentative[n+HISTORY]);
-    end
-  end
+  typedef logic signed [WEIGHT_BITS-1:0] weight_t;
 
-  // u[n] a[n-1] - u[n-1] a[n] with u[n] = y[n] - b a[n-1], expanded into
-  // y[n] a[n-1] - y[n-1] a[n] + b a[n-2] a[n] - b a[n-1]^2. The tap products
-  // are picked from the multiples. A sample product is y or 3y, inverted
-  // bitwise when it is negative, and the ones that the inversions leave out
-  // are added once for the word (below).
-  function automatic term_t sample_product(sample_t y, triple_t triple, logic outer,
-                                           logic negative);
-    term_t magnitude;
-    magnitude = outer ? term_t'(triple) : term_t'(y);
-    return negative ? ~magnitude : magnitude;
+  function automatic term_t [SAMPLE_WEIGHTS-1:0] sample_multiples(sample_t y);
+    term_t [SAMPLE_WEIGHTS-1:0] multiple;
+    term_t                      one;
+    term_t                      three;
+    one         = term_t'(y);
+    three       = one + (one <<< 1);
+    multiple[0] = one;
+    multiple[1] = one <<< 1;
+    multiple[2] = three;
+    multiple[3] = one <<< 2;
+    multiple[4] = three <<< 1;
+    for (int i = 0; i < 5; i++) multiple[5+i] = -multiple[i];
+    return multiple;
   endfunction
 
-  function automatic term_t pick(logic [ROW_X_CHOICES-1:0] choice,
-                                 term_t [ROW_X_CHOICES-1:0] multiple);
+  function automatic weight_t sample_weight(dec_t earlier, dec_t later);
+    return weight_t'(level_of(earlier)) - weight_t'(level_of(later));
+  endfunction
+
+  function automatic weight_t tap_weight(dec_t earlier, dec_t previous, dec_t current);
+    return weight_t'(level_of(earlier)) * weight_t'(level_of(current)) -
+        weight_t'(level_of(previous)) * weight_t'(level_of(previous));
+  endfunction
+
+  function automatic term_t weigh_sample(weight_t weight, term_t [SAMPLE_WEIGHTS-1:0] multiple);
     term_t row;
     row = '0;
-    for (int i = 0; i < ROW_X_CHOICES; i++) begin
-      row |= {TERM_BITS{choice[i]}} & multiple[i];
+    for (int i = 0; i < SAMPLE_WEIGHTS; i++) begin
+      row |= {TERM_BITS{weight == weight_t'(SAMPLE_WEIGHT[i])}} & multiple[i];
     end
     return row;
   endfunction
 
-  // The addends are picked at the end of cycle 7 and registered, so that
-  // cycle 8 holds nothing but the carry-save tree. Each select then fans out
-  // inside its own symbol in cycle 7, where the decisions leave time for it.
-  triple_t [SPAN-1:FIRST_OUTPUT]              span_triple;
-  term_t   [        SYMBOLS-1:0][ADDENDS-1:0] addend_nxt;
+  function automatic term_t weigh_tap(weight_t weight, term_t [TAP_WEIGHTS-1:0] multiple);
+    term_t row;
+    row = '0;
+    for (int i = 0; i < TAP_WEIGHTS; i++) begin
+      row |= {TERM_BITS{weight == weight_t'(TAP_WEIGHT[i])}} & multiple[i];
+    end
+    return row;
+  endfunction
+
+  // Rows 0 to S-1 are the tap parts of the symbols, rows S to 2S the samples
+  // y[-1] to y[S-1]
+  localparam int ADDENDS = 2 * SYMBOLS + 1;
+
+  term_t [SPAN-1:HISTORY-1][SAMPLE_WEIGHTS-1:0] sample_multiple;
+  term_t [     ADDENDS-1:0]                     addend_nxt;
 
   always_comb begin
-    for (int k = FIRST_OUTPUT; k < SPAN; k++) begin
-      span_triple[k] = triple_t'(span[k]) + (triple_t'(span[k]) <<< 1);
+    for (int k = HISTORY - 1; k < SPAN; k++) begin
+      sample_multiple[k] = sample_multiples(span[k]);
     end
     for (int n = 0; n < SYMBOLS; n++) begin
       automatic int k = n + HISTORY;
-      addend_nxt[n][0] = sample_product(span[k], span_triple[k], symbol_select[n].first_outer,
-                                        symbol_select[n].first_negative);
-      addend_nxt[n][1] = sample_product(span[k-1], span_triple[k-1], symbol_select[n].second_outer,
-                                        symbol_select[n].second_negative);
-      addend_nxt[n][2] = pick(symbol_select[n].row_x, row_x_multiple);
-      addend_nxt[n][3] =
-          ({TERM_BITS{symbol_select[n].row_y[Y_MINUS_2]}} & row_y_multiple[Y_MINUS_2])
-          | ({TERM_BITS{symbol_select[n].row_y[Y_MINUS_4]}} & row_y_multiple[Y_MINUS_4]);
+      addend_nxt[n] = i_dfe_sub ? weigh_tap(
+          tap_weight(tentative[k-2], tentative[k-1], tentative[k]), prepared_r.tap_multiple) : '0;
     end
+    addend_nxt[SYMBOLS] =
+        weigh_sample(-weight_t'(level_of(tentative[HISTORY])), sample_multiple[HISTORY-1]);
+    for (int m = 0; m < SYMBOLS - 1; m++) begin
+      automatic int k = m + HISTORY;
+      addend_nxt[SYMBOLS+1+m] =
+          weigh_sample(sample_weight(tentative[k-1], tentative[k+1]), sample_multiple[k]);
+    end
+    addend_nxt[ADDENDS-1] =
+        weigh_sample(weight_t'(level_of(tentative[SPAN-2])), sample_multiple[SPAN-1]);
   end
 
-  term_t [SYMBOLS-1:0][ADDENDS-1:0] addend_r;
-  logic  [SYMBOLS-1:0]              first_negative_r;
-  logic  [SYMBOLS-1:0]              second_negative_r;
-  logic  [SYMBOLS-1:0]              ambiguous_r;
-  logic                             term_valid_r;
+  term_t [ADDENDS-1:0] addend_r;
+  logic  [SYMBOLS-1:0] ambiguous_r;
+  logic                term_valid_r;
 
   always_ff @(posedge i_clk) begin
     addend_r    <= addend_nxt;
     ambiguous_r <= ambiguous_nxt;
-    for (int n = 0; n < SYMBOLS; n++) begin
-      first_negative_r[n]  <= symbol_select[n].first_negative;
-      second_negative_r[n] <= symbol_select[n].second_negative;
-    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -342,52 +271,90 @@ module gbk_cdr_detect
   // ---------------------------------------------------------------------------
   // Cycle 8: sum over the word
   // ---------------------------------------------------------------------------
-  // The first sample product of symbol n is negative when d[n-1] < 2 and the
-  // second when d[n] >= 2, so the ones left out by the inversions add up to
-  // S - d[-1][1] + d[S-1][1] over the word, where d[-1][1] is the inverse of
-  // the first symbol's first sign.
-  detect_t inverted_ones;
+  // All rows go through one carry-save tree down to SUM_ROWS rows, which the
+  // loop completes in cycle 9. One tree to SUM_ROWS rows is a level or two
+  // shallower than separate trees to two rows each. The word sum fits the
+  // width, so the rows add modulo 2^20 to the exact sum.
+  function automatic int rows_after(int rows);
+    return 2 * (rows / 3) + rows % 3;
+  endfunction
 
-  always_comb begin
-    case ({
-      first_negative_r[0], second_negative_r[SYMBOLS-1]
-    })
-      2'b00:   inverted_ones = detect_t'(SYMBOLS - 1);
-      2'b11:   inverted_ones = detect_t'(SYMBOLS + 1);
-      default: inverted_ones = detect_t'(SYMBOLS);
-    endcase
+  function automatic int tree_levels(int rows);
+    int count;
+    count = 0;
+    while (rows > SUM_ROWS) begin
+      rows = rows_after(rows);
+      count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int level_rows(int tree_level);
+    int rows;
+    rows = ADDENDS;
+    for (int l = 0; l < tree_level; l++) rows = rows_after(rows);
+    return rows;
+  endfunction
+
+  function automatic int level_base(int tree_level);
+    int base;
+    int rows;
+    base = 0;
+    rows = ADDENDS;
+    for (int l = 0; l < tree_level; l++) begin
+      base += rows;
+      rows = rows_after(rows);
+    end
+    return base;
+  endfunction
+
+  localparam int TREE_LEVELS = tree_levels(ADDENDS);
+  localparam int LAST_ROWS = level_rows(TREE_LEVELS);
+  localparam int NODES = level_base(TREE_LEVELS) + LAST_ROWS;
+
+  detect_t [NODES-1:0] node;
+
+  for (genvar r = 0; r < ADDENDS; r++) begin : g_leaf
+    assign node[r] = detect_t'(addend_r[r]);
   end
 
-  // The word sum leaves as SUM_ROWS carry-save rows, one pair from each
-  // group of symbols, and the loop completes it in cycle 9, which has the time
-  // for the last compressors and the add. The word sum fits the width, so the
-  // rows add modulo 2^20 to the exact sum.
-  localparam int SUM_GROUPS = SUM_ROWS / 2;
-  localparam int GROUP_ROWS = SYMBOLS * ADDENDS / SUM_GROUPS;
+  // The carry's top bit would leave the word and is not formed
+  for (genvar l = 0; l < TREE_LEVELS; l++) begin : g_level
+    localparam int IN_BASE = level_base(l);
+    localparam int IN_ROWS = level_rows(l);
+    localparam int OUT_BASE = level_base(l + 1);
+    localparam int GROUPS = IN_ROWS / 3;
+
+    for (genvar g = 0; g < GROUPS; g++) begin : g_group
+      detect_t a;
+      detect_t b;
+      detect_t c;
+
+      assign a = node[IN_BASE+3*g];
+      assign b = node[IN_BASE+3*g+1];
+      assign c = node[IN_BASE+3*g+2];
+      assign node[OUT_BASE+2*g] = a ^ b ^ c;
+      assign node[OUT_BASE+2*g+1] = {
+        (a[DETECT_BITS-2:0] & b[DETECT_BITS-2:0])
+            | (a[DETECT_BITS-2:0] & c[DETECT_BITS-2:0])
+            | (b[DETECT_BITS-2:0] & c[DETECT_BITS-2:0]),
+        1'b0
+      };
+    end
+
+    for (genvar r = 3 * GROUPS; r < IN_ROWS; r++) begin : g_pass
+      assign node[OUT_BASE+2*GROUPS+r-3*GROUPS] = node[IN_BASE+r];
+    end
+  end
 
   sum_rows_t sum_rows_nxt;
 
-  for (genvar group = 0; group < SUM_GROUPS; group++) begin : g_group
-    localparam int ROWS = group == 0 ? GROUP_ROWS + 1 : GROUP_ROWS;
-
-    detect_t [ROWS-1:0] row;
-
-    for (genvar k = 0; k < GROUP_ROWS; k++) begin : g_row
-      assign row[k] = detect_t'(addend_r[(group*GROUP_ROWS+k)/ADDENDS][(group*GROUP_ROWS+k)%ADDENDS]);
+  for (genvar r = 0; r < SUM_ROWS; r++) begin : g_out
+    if (r < LAST_ROWS) begin : g_row
+      assign sum_rows_nxt[r] = node[level_base(TREE_LEVELS)+r];
+    end else begin : g_zero
+      assign sum_rows_nxt[r] = '0;
     end
-
-    if (group == 0) begin : g_ones
-      assign row[GROUP_ROWS] = inverted_ones;
-    end
-
-    gbk_csa_tree #(
-        .ROWS (ROWS),
-        .WIDTH(DETECT_BITS)
-    ) u_tree (
-        .i_row  (row),
-        .o_sum  (sum_rows_nxt[2*group]),
-        .o_carry(sum_rows_nxt[2*group+1])
-    );
   end
 
   sum_rows_t                  sum_rows_r;
@@ -427,23 +394,78 @@ module gbk_cdr_detect
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // Each term is its four addends and the ones of its inverted products
-  function automatic logic terms_in_range(term_t [SYMBOLS-1:0][ADDENDS-1:0] addends,
-                                          logic [SYMBOLS-1:0] first_negative,
-                                          logic [SYMBOLS-1:0] second_negative);
+  // The word as it stands before the regrouping, symbol by symbol
+  sample_t [SPAN-1:0] check_span_r;
+  dec_t    [SPAN-1:0] check_tentative_r;
+  int                 check_tap_r;
+  detect_t            check_addend_sum_r;
+
+  function automatic int symbol_term(sample_t [SPAN-1:0] y, dec_t [SPAN-1:0] decision, int tap,
+                                     int k);
+    int earlier;
+    int previous;
+    int current;
+    earlier  = 2 * int'(decision[k-2]) - 3;
+    previous = 2 * int'(decision[k-1]) - 3;
+    current  = 2 * int'(decision[k]) - 3;
+    return int'(y[k]) * previous - int'(y[k-1]) * current
+        + tap * (earlier * current - previous * previous);
+  endfunction
+
+  function automatic logic terms_in_range(sample_t [SPAN-1:0] y, dec_t [SPAN-1:0] decision,
+                                          int tap);
     int term;
     for (int n = 0; n < SYMBOLS; n++) begin
-      term = int'(first_negative[n]) + int'(second_negative[n]);
-      for (int i = 0; i < ADDENDS; i++) term += int'(addends[n][i]);
+      term = symbol_term(y, decision, tap, n + HISTORY);
       if (term > TERM_LIMIT || term < -TERM_LIMIT) return 1'b0;
     end
     return 1'b1;
   endfunction
 
+  function automatic detect_t word_sum(sample_t [SPAN-1:0] y, dec_t [SPAN-1:0] decision, int tap);
+    int sum;
+    sum = 0;
+    for (int n = 0; n < SYMBOLS; n++) sum += symbol_term(y, decision, tap, n + HISTORY);
+    return detect_t'(sum);
+  endfunction
+
+  function automatic detect_t addend_sum(term_t [ADDENDS-1:0] addends);
+    detect_t sum;
+    sum = '0;
+    for (int r = 0; r < ADDENDS; r++) sum += detect_t'(addends[r]);
+    return sum;
+  endfunction
+
+  function automatic detect_t rows_sum(sum_rows_t rows);
+    detect_t sum;
+    sum = '0;
+    for (int r = 0; r < SUM_ROWS; r++) sum += rows[r];
+    return sum;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    check_span_r       <= span;
+    check_tentative_r  <= tentative;
+    check_tap_r        <= i_dfe_sub ? int'(i_set.dfe_tap) : 0;
+    check_addend_sum_r <= addend_sum(addend_r);
+  end
+
   a_term_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) term_valid_r |-> terms_in_range(
-      addend_r, first_negative_r, second_negative_r
+      check_span_r, check_tentative_r, check_tap_r
   ));
+
+  a_regrouped_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) term_valid_r |-> addend_sum(
+      addend_r
+  ) == word_sum(
+      check_span_r, check_tentative_r, check_tap_r
+  ));
+
+  a_tree_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sum_valid_r |-> rows_sum(
+      sum_rows_r
+  ) == check_addend_sum_r);
 
   // The prepared thresholds belong to the set that travels with the word
   a_prepared_set :
