@@ -56,13 +56,17 @@ module gbk_cdr_fd
   normal_t                     sum_previous_r;
   normal_t                     spread_previous_r;
 
-  function automatic logic [4:0] leading_one(logic [SUM_MEAN_BITS-1:0] value);
-    logic [4:0] position;
-    position = '0;
-    for (int bit_index = 0; bit_index < SUM_MEAN_BITS; bit_index++) begin
-      if (value[bit_index]) position = 5'(bit_index);
+  // Position of the leading one as a one-hot word, zero taking position 0
+  function automatic logic [SUM_MEAN_BITS-1:0] leading_hot(logic [SUM_MEAN_BITS-1:0] value);
+    logic [SUM_MEAN_BITS-1:0] hot;
+    logic                     above;
+    above = 1'b0;
+    for (int bit_index = SUM_MEAN_BITS - 1; bit_index > 0; bit_index--) begin
+      hot[bit_index] = value[bit_index] && !above;
+      above |= value[bit_index];
     end
-    return position;
+    hot[0] = !above;
+    return hot;
   endfunction
 
   function automatic normal_t clamp_normal(logic signed [SCALED_SUM_BITS-1:0] value);
@@ -74,60 +78,90 @@ module gbk_cdr_fd
   // Eye metric: the block's ambiguous count against its running mean. It is
   // formed a cycle ahead from the next cycle's count and mean and registered,
   // so that the cross product starts from a register.
-  logic signed [         EYE_BITS:0] spread_r;
+  logic signed [       EYE_BITS:0] spread_r;
 
-  logic signed [SCALED_SUM_BITS-1:0] sum_scaled;
-  logic signed [  SCALED_EYE_BITS:0] spread_scaled;
-  normal_t                           sum_normal;
-  normal_t                           spread_normal;
+  // The leading-one positions of the means are kept one-hot in registers
+  // beside them. Each position has its own shifted and clamped value, and the
+  // register picks one, so no shifter or compare stands ahead of the products.
+  logic        [SUM_MEAN_BITS-1:0] sum_shift_r;
+  logic        [     EYE_BITS-1:0] spread_shift_r;
 
-  // The leading-one positions of the means are kept in registers beside them
-  logic        [                4:0] sum_shift_r;
-  logic        [                4:0] spread_shift_r;
+  normal_t     [SUM_MEAN_BITS-1:0] sum_normal_at;
+  normal_t     [     EYE_BITS-1:0] spread_normal_at;
+  normal_t                         sum_normal;
+  normal_t                         spread_normal;
 
-  assign sum_scaled = (SCALED_SUM_BITS'(block_sum) <<< 4) >>> sum_shift_r;
-  assign spread_scaled = ((SCALED_EYE_BITS + 1)'(spread_r) <<< 4) >>> spread_shift_r;
-  assign sum_normal = clamp_normal(sum_scaled);
-  assign spread_normal = clamp_normal(SCALED_SUM_BITS'(spread_scaled));
+  always_comb begin
+    for (int shift = 0; shift < SUM_MEAN_BITS; shift++) begin
+      sum_normal_at[shift] = clamp_normal((SCALED_SUM_BITS'(block_sum) <<< 4) >>> shift);
+    end
+    for (int shift = 0; shift < EYE_BITS; shift++) begin
+      spread_normal_at[shift] =
+          clamp_normal(SCALED_SUM_BITS'(((SCALED_EYE_BITS + 1)'(spread_r) <<< 4) >>> shift));
+    end
+    sum_normal = '0;
+    for (int shift = 0; shift < SUM_MEAN_BITS; shift++) begin
+      sum_normal |= {NORMAL_BITS{sum_shift_r[shift]}} & sum_normal_at[shift];
+    end
+    spread_normal = '0;
+    for (int shift = 0; shift < EYE_BITS; shift++) begin
+      spread_normal |= {NORMAL_BITS{spread_shift_r[shift]}} & spread_normal_at[shift];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Cross product and running means
   // ---------------------------------------------------------------------------
-  // Each product is formed from the low bits of the scaled value beside the
-  // product of the clamp, and the clamp's compare selects among them, so the
-  // compare runs beside the multiplier instead of ahead of it.
-  function automatic cross_t clamped_product(logic signed [SCALED_SUM_BITS-1:0] value,
-                                             normal_t factor);
-    cross_t product;
-    cross_t limit;
-    product = cross_t'(normal_t'(value)) * cross_t'(factor);
-    limit   = cross_t'(NORMAL_MAX) * cross_t'(factor);
-    if (value > SCALED_SUM_BITS'(NORMAL_MAX)) return limit;
-    if (value < -SCALED_SUM_BITS'(NORMAL_MAX)) return -limit;
-    return product;
-  endfunction
-
   cross_t cross_product;
 
-  assign cross_product = previous_good_r && block_good ? clamped_product(
-      SCALED_SUM_BITS'(spread_scaled), sum_previous_r
-  ) - clamped_product(
-      sum_scaled, spread_previous_r
-  ) : '0;
+  assign cross_product = previous_good_r && block_good ?
+      cross_t'(sum_previous_r) * cross_t'(spread_normal)
+      - cross_t'(sum_normal) * cross_t'(spread_previous_r) : '0;
 
   // Each mean moves by a floor of part of its distance to the input, so it
   // stays within the input's range and needs no saturation.
   logic signed [  SUM_MEAN_BITS:0] sum_distance;
   logic signed [       EYE_BITS:0] eye_distance;
   logic signed [     EYE_BITS+1:0] spread_distance;
-  logic        [SUM_MEAN_BITS-1:0] sum_magnitude;
-  logic        [     EYE_BITS-1:0] spread_magnitude;
 
-  assign sum_magnitude    = SUM_MEAN_BITS'(block_sum < 0 ? -block_sum : block_sum);
-  assign spread_magnitude = EYE_BITS'(spread_r < 0 ? -spread_r : spread_r);
-  assign sum_distance     = $signed({1'b0, sum_magnitude}) - $signed({1'b0, sum_mean_r});
-  assign eye_distance     = spread_r;
-  assign spread_distance  = $signed({2'b0, spread_magnitude}) - $signed({2'b0, spread_mean_r});
+  // The distance of a magnitude from its mean is formed for either sign and
+  // selected by it, so the negation does not stand ahead of the subtract. A
+  // magnitude keeps only the mean's width W, so for a negative value it is
+  // 2^W minus the low W bits, or 0 when those are all zero.
+  logic        [SUM_MEAN_BITS-1:0] sum_low;
+  logic signed [SUM_MEAN_BITS+1:0] sum_above;
+  logic signed [SUM_MEAN_BITS+1:0] sum_below;
+  logic        [     EYE_BITS-1:0] spread_low;
+  logic signed [     EYE_BITS+1:0] spread_above;
+  logic signed [     EYE_BITS+1:0] spread_below;
+
+  assign sum_low = SUM_MEAN_BITS'(block_sum);
+  assign sum_above = $signed({2'b0, sum_low}) - $signed({2'b0, sum_mean_r});
+  assign sum_below = sum_low == '0 ? -$signed(
+      {2'b0, sum_mean_r}
+  ) : $signed(
+      {2'b01, SUM_MEAN_BITS'(0)}
+  ) - $signed(
+      {2'b0, sum_low}
+  ) - $signed(
+      {2'b0, sum_mean_r}
+  );
+  assign sum_distance = (SUM_MEAN_BITS + 1)'(block_sum < 0 ? sum_below : sum_above);
+
+  assign spread_low = EYE_BITS'(spread_r);
+  assign spread_above = $signed({2'b0, spread_low}) - $signed({2'b0, spread_mean_r});
+  assign spread_below = spread_low == '0 ? -$signed(
+      {2'b0, spread_mean_r}
+  ) : $signed(
+      {2'b01, EYE_BITS'(0)}
+  ) - $signed(
+      {2'b0, spread_low}
+  ) - $signed(
+      {2'b0, spread_mean_r}
+  );
+  assign spread_distance = spread_r < 0 ? spread_below : spread_above;
+
+  assign eye_distance = spread_r;
 
   // The means are formed for every MEAN_SHIFT and the setting selects one, so
   // it meets only a multiplexer on its way to the registers.
@@ -200,8 +234,8 @@ module gbk_cdr_fd
       sum_mean_r        <= '0;
       eye_mean_r        <= '0;
       spread_mean_r     <= '0;
-      sum_shift_r       <= '0;
-      spread_shift_r    <= '0;
+      sum_shift_r       <= SUM_MEAN_BITS'(1);
+      spread_shift_r    <= EYE_BITS'(1);
       sum_previous_r    <= '0;
       spread_previous_r <= '0;
       cross_r           <= '0;
@@ -216,8 +250,8 @@ module gbk_cdr_fd
         sum_mean_r        <= sum_mean_next;
         eye_mean_r        <= eye_mean_next;
         spread_mean_r     <= spread_mean_next;
-        sum_shift_r       <= leading_one(sum_mean_next);
-        spread_shift_r    <= leading_one(SUM_MEAN_BITS'(spread_mean_next));
+        sum_shift_r       <= leading_hot(sum_mean_next);
+        spread_shift_r    <= EYE_BITS'(leading_hot(SUM_MEAN_BITS'(spread_mean_next)));
         sum_previous_r    <= sum_normal;
         spread_previous_r <= spread_normal;
       end
@@ -247,18 +281,30 @@ module gbk_cdr_fd
       {1'b0, eye_mean_r}
   ));
 
+  function automatic int leading_one(logic [SUM_MEAN_BITS-1:0] value);
+    int position;
+    position = 0;
+    for (int bit_index = 0; bit_index < SUM_MEAN_BITS; bit_index++) begin
+      if (value[bit_index]) position = bit_index;
+    end
+    return position;
+  endfunction
+
   a_shifts_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sum_shift_r == leading_one(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sum_shift_r == SUM_MEAN_BITS'(1) << leading_one(
       sum_mean_r
-  ) && spread_shift_r == leading_one(
+  ) && spread_shift_r == EYE_BITS'(1) << leading_one(
       SUM_MEAN_BITS'(spread_mean_r)
   ));
 
-  a_cross_clamped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cross_product == (
-      previous_good_r && block_good
-      ? cross_t'(sum_previous_r) * cross_t'(spread_normal)
-        - cross_t'(sum_normal) * cross_t'(spread_previous_r) : '0));
+  a_normals_picked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sum_normal == clamp_normal(
+      (SCALED_SUM_BITS'(block_sum) <<< 4) >>> leading_one(sum_mean_r)
+  ) && spread_normal == clamp_normal(
+      SCALED_SUM_BITS'(((SCALED_EYE_BITS + 1)'(spread_r) <<< 4) >>> leading_one(
+          SUM_MEAN_BITS'(spread_mean_r)))
+  ));
 
   a_cross_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cross_r <= cross_t'(CROSS_MAX)
