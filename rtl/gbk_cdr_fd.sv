@@ -119,49 +119,17 @@ module gbk_cdr_fd
       - cross_t'(sum_normal) * cross_t'(spread_previous_r) : '0;
 
   // Each mean moves by a floor of part of its distance to the input, so it
-  // stays within the input's range and needs no saturation.
-  logic signed [  SUM_MEAN_BITS:0] sum_distance;
+  // stays within the input's range and needs no saturation. The floor of
+  // (x - m) / 2^s is taken as (x >> s) - (m >> s), less one where the low s
+  // bits of x are below those of m, so each new mean is one add of four terms
+  // instead of a subtract and an add in series.
+  logic        [SUM_MEAN_BITS-1:0] sum_magnitude;
+  logic        [     EYE_BITS-1:0] spread_magnitude;
   logic signed [       EYE_BITS:0] eye_distance;
-  logic signed [     EYE_BITS+1:0] spread_distance;
 
-  // The distance of a magnitude from its mean is formed for either sign and
-  // selected by it, so the negation does not stand ahead of the subtract. A
-  // magnitude keeps only the mean's width W, so for a negative value it is
-  // 2^W minus the low W bits, or 0 when those are all zero.
-  logic        [SUM_MEAN_BITS-1:0] sum_low;
-  logic signed [SUM_MEAN_BITS+1:0] sum_above;
-  logic signed [SUM_MEAN_BITS+1:0] sum_below;
-  logic        [     EYE_BITS-1:0] spread_low;
-  logic signed [     EYE_BITS+1:0] spread_above;
-  logic signed [     EYE_BITS+1:0] spread_below;
-
-  assign sum_low = SUM_MEAN_BITS'(block_sum);
-  assign sum_above = $signed({2'b0, sum_low}) - $signed({2'b0, sum_mean_r});
-  assign sum_below = sum_low == '0 ? -$signed(
-      {2'b0, sum_mean_r}
-  ) : $signed(
-      {2'b01, SUM_MEAN_BITS'(0)}
-  ) - $signed(
-      {2'b0, sum_low}
-  ) - $signed(
-      {2'b0, sum_mean_r}
-  );
-  assign sum_distance = (SUM_MEAN_BITS + 1)'(block_sum < 0 ? sum_below : sum_above);
-
-  assign spread_low = EYE_BITS'(spread_r);
-  assign spread_above = $signed({2'b0, spread_low}) - $signed({2'b0, spread_mean_r});
-  assign spread_below = spread_low == '0 ? -$signed(
-      {2'b0, spread_mean_r}
-  ) : $signed(
-      {2'b01, EYE_BITS'(0)}
-  ) - $signed(
-      {2'b0, spread_low}
-  ) - $signed(
-      {2'b0, spread_mean_r}
-  );
-  assign spread_distance = spread_r < 0 ? spread_below : spread_above;
-
-  assign eye_distance = spread_r;
+  assign sum_magnitude    = SUM_MEAN_BITS'(block_sum < 0 ? -block_sum : block_sum);
+  assign spread_magnitude = EYE_BITS'(spread_r < 0 ? -spread_r : spread_r);
+  assign eye_distance     = spread_r;
 
   // The means are formed for every MEAN_SHIFT and the setting selects one, so
   // it meets only a multiplexer on its way to the registers.
@@ -173,11 +141,14 @@ module gbk_cdr_fd
 
   always_comb begin
     for (int shift = 0; shift < MEAN_SHIFTS; shift++) begin
-      sum_mean_by_shift[shift] =
-          SUM_MEAN_BITS'($signed({1'b0, sum_mean_r}) + (sum_distance >>> shift));
+      automatic logic [SUM_MEAN_BITS-1:0] sum_low_mask = SUM_MEAN_BITS'((1 << shift) - 1);
+      automatic logic [EYE_BITS-1:0] spread_low_mask = EYE_BITS'((1 << shift) - 1);
+      sum_mean_by_shift[shift] = sum_mean_r + (sum_magnitude >> shift) + ~(sum_mean_r >> shift)
+          + SUM_MEAN_BITS'((sum_magnitude & sum_low_mask) >= (sum_mean_r & sum_low_mask));
       eye_mean_by_shift[shift] = EYE_BITS'($signed({1'b0, eye_mean_r}) + (eye_distance >>> shift));
-      spread_mean_by_shift[shift] =
-          EYE_BITS'($signed({2'b0, spread_mean_r}) + (spread_distance >>> shift));
+      spread_mean_by_shift[shift] = spread_mean_r + (spread_magnitude >> shift)
+          + ~(spread_mean_r >> shift)
+          + EYE_BITS'((spread_magnitude & spread_low_mask) >= (spread_mean_r & spread_low_mask));
     end
   end
 
