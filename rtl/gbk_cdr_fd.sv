@@ -110,13 +110,73 @@ module gbk_cdr_fd
   end
 
   // ---------------------------------------------------------------------------
+  // Adders
+  // ---------------------------------------------------------------------------
+  // The cross product, the magnitudes and the new means are added with a
+  // parallel prefix carry network. Synthesis builds a plain add here as a
+  // ripple chain, which missed the clock behind the products and ahead of the
+  // leading-one detection.
+  localparam int ADD_BITS = SUM_MEAN_BITS + 1;
+
+  typedef logic [ADD_BITS-1:0] add_t;
+
+  function automatic add_t prefix_add(add_t a, add_t b, logic carry_in);
+    add_t generate_bits;
+    add_t propagate_bits;
+    generate_bits    = a & b;
+    propagate_bits   = a ^ b;
+    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
+    for (int span = 1; span < ADD_BITS; span *= 2) begin
+      generate_bits  = generate_bits | (propagate_bits & (generate_bits << span));
+      propagate_bits = propagate_bits & (propagate_bits << span);
+    end
+    return a ^ b ^ {generate_bits[ADD_BITS-2:0], carry_in};
+  endfunction
+
+  function automatic add_t add_three(add_t a, add_t b, add_t c, logic carry_in);
+    return prefix_add(a ^ b ^ c, ((a & b) | (a & c) | (b & c)) << 1, carry_in);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Cross product and running means
   // ---------------------------------------------------------------------------
-  cross_t cross_product;
+  // The two products are one carry-save sum of partial products. The rows
+  // of the first product's sign bit and of the second product are negated by
+  // inverting them, and the ones this leaves out form one more row.
+  localparam int CROSS_ROWS = 2 * NORMAL_BITS + 1;
 
-  assign cross_product = previous_good_r && block_good ?
-      cross_t'(sum_previous_r) * cross_t'(spread_normal)
-      - cross_t'(sum_normal) * cross_t'(spread_previous_r) : '0;
+  function automatic cross_t [CROSS_ROWS-1:0] cross_rows(normal_t a, normal_t b, normal_t c,
+                                                         normal_t d);
+    cross_t [CROSS_ROWS-1:0] row;
+    for (int i = 0; i < NORMAL_BITS - 1; i++) begin
+      row[i]             = b[i] ? cross_t'(a) << i : '0;
+      row[NORMAL_BITS+i] = d[i] ? ~cross_t'(c) << i : '0;
+    end
+    row[NORMAL_BITS-1]   = b[NORMAL_BITS-1] ? ~cross_t'(a) << (NORMAL_BITS - 1) : '0;
+    row[2*NORMAL_BITS-1] = d[NORMAL_BITS-1] ? cross_t'(c) << (NORMAL_BITS - 1) : '0;
+    row[2*NORMAL_BITS]   = cross_t'({b[NORMAL_BITS-1], d[NORMAL_BITS-2:0]});
+    return row;
+  endfunction
+
+  cross_t [CROSS_ROWS-1:0] cross_row;
+  cross_t                  cross_sum;
+  cross_t                  cross_carry;
+  cross_t                  cross_product;
+
+  assign cross_row = cross_rows(sum_previous_r, spread_normal, sum_normal, spread_previous_r);
+
+  gbk_csa_tree #(
+      .ROWS (CROSS_ROWS),
+      .WIDTH(CROSS_BITS)
+  ) u_cross_tree (
+      .i_row  (cross_row),
+      .o_sum  (cross_sum),
+      .o_carry(cross_carry)
+  );
+
+  assign cross_product = previous_good_r && block_good ? cross_t'(prefix_add(
+      add_t'(cross_sum), add_t'(cross_carry), 1'b0
+  )) : '0;
 
   // Each mean moves by a floor of part of its distance to the input, so it
   // stays within the input's range and needs no saturation. The floor of
@@ -127,9 +187,13 @@ module gbk_cdr_fd
   logic        [     EYE_BITS-1:0] spread_magnitude;
   logic signed [       EYE_BITS:0] eye_distance;
 
-  assign sum_magnitude    = SUM_MEAN_BITS'(block_sum < 0 ? -block_sum : block_sum);
-  assign spread_magnitude = EYE_BITS'(spread_r < 0 ? -spread_r : spread_r);
-  assign eye_distance     = spread_r;
+  assign sum_magnitude = SUM_MEAN_BITS'(prefix_add(
+      add_t'(block_sum < 0 ? ~block_sum : block_sum), '0, block_sum < 0
+  ));
+  assign spread_magnitude = EYE_BITS'(prefix_add(
+      add_t'(spread_r < 0 ? ~spread_r : spread_r), '0, spread_r < 0
+  ));
+  assign eye_distance = spread_r;
 
   // The means are formed for every MEAN_SHIFT and the setting selects one, so
   // it meets only a multiplexer on its way to the registers.
@@ -143,12 +207,19 @@ module gbk_cdr_fd
     for (int shift = 0; shift < MEAN_SHIFTS; shift++) begin
       automatic logic [SUM_MEAN_BITS-1:0] sum_low_mask = SUM_MEAN_BITS'((1 << shift) - 1);
       automatic logic [EYE_BITS-1:0] spread_low_mask = EYE_BITS'((1 << shift) - 1);
-      sum_mean_by_shift[shift] = sum_mean_r + (sum_magnitude >> shift) + ~(sum_mean_r >> shift)
-          + SUM_MEAN_BITS'((sum_magnitude & sum_low_mask) >= (sum_mean_r & sum_low_mask));
+      sum_mean_by_shift[shift] = SUM_MEAN_BITS'(add_three(
+        add_t'(sum_mean_r),
+        add_t'(sum_magnitude >> shift),
+        add_t'(~(sum_mean_r >> shift)),
+        (sum_magnitude & sum_low_mask) >= (sum_mean_r & sum_low_mask)
+      ));
       eye_mean_by_shift[shift] = EYE_BITS'($signed({1'b0, eye_mean_r}) + (eye_distance >>> shift));
-      spread_mean_by_shift[shift] = spread_mean_r + (spread_magnitude >> shift)
-          + ~(spread_mean_r >> shift)
-          + EYE_BITS'((spread_magnitude & spread_low_mask) >= (spread_mean_r & spread_low_mask));
+      spread_mean_by_shift[shift] = EYE_BITS'(add_three(
+        add_t'(spread_mean_r),
+        add_t'(spread_magnitude >> shift),
+        add_t'(~(spread_mean_r >> shift)),
+        (spread_magnitude & spread_low_mask) >= (spread_mean_r & spread_low_mask)
+      ));
     end
   end
 
@@ -276,6 +347,12 @@ module gbk_cdr_fd
       SCALED_SUM_BITS'(((SCALED_EYE_BITS + 1)'(spread_r) <<< 4) >>> leading_one(
           SUM_MEAN_BITS'(spread_mean_r)))
   ));
+
+  a_cross_product :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cross_product == (
+      previous_good_r && block_good
+      ? cross_t'(sum_previous_r) * cross_t'(spread_normal)
+        - cross_t'(sum_normal) * cross_t'(spread_previous_r) : '0));
 
   a_cross_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cross_r <= cross_t'(CROSS_MAX)
