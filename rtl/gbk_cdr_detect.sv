@@ -323,9 +323,9 @@ module gbk_cdr_detect
     localparam int IN_BASE = level_base(l);
     localparam int IN_ROWS = level_rows(l);
     localparam int OUT_BASE = level_base(l + 1);
-    localparam int GROUPS = IN_ROWS / 3;
+    localparam int COMPRESSORS = IN_ROWS / 3;
 
-    for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    for (genvar g = 0; g < COMPRESSORS; g++) begin : g_group
       detect_t a;
       detect_t b;
       detect_t c;
@@ -342,8 +342,8 @@ module gbk_cdr_detect
       };
     end
 
-    for (genvar r = 3 * GROUPS; r < IN_ROWS; r++) begin : g_pass
-      assign node[OUT_BASE+2*GROUPS+r-3*GROUPS] = node[IN_BASE+r];
+    for (genvar r = 3 * COMPRESSORS; r < IN_ROWS; r++) begin : g_pass
+      assign node[OUT_BASE+2*COMPRESSORS+r-3*COMPRESSORS] = node[IN_BASE+r];
     end
   end
 

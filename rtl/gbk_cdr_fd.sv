@@ -22,7 +22,6 @@ module gbk_cdr_fd
   localparam int WORD_SHIFT = word_shift(SYMBOLS);
   localparam int BLOCK_BITS = WORD_SHIFT > 0 ? WORD_SHIFT : 1;
   localparam int SCALED_SUM_BITS = DETECT_BITS + 4;
-  localparam int SCALED_EYE_BITS = EYE_BITS + 4;
 
   // ---------------------------------------------------------------------------
   // Block sums
@@ -96,8 +95,7 @@ module gbk_cdr_fd
       sum_normal_at[shift] = clamp_normal((SCALED_SUM_BITS'(block_sum) <<< 4) >>> shift);
     end
     for (int shift = 0; shift < EYE_BITS; shift++) begin
-      spread_normal_at[shift] =
-          clamp_normal(SCALED_SUM_BITS'(((SCALED_EYE_BITS + 1)'(spread_r) <<< 4) >>> shift));
+      spread_normal_at[shift] = clamp_normal((SCALED_SUM_BITS'(spread_r) <<< 4) >>> shift);
     end
     sum_normal = '0;
     for (int shift = 0; shift < SUM_MEAN_BITS; shift++) begin
@@ -185,14 +183,14 @@ module gbk_cdr_fd
   // instead of a subtract and an add in series.
   logic        [SUM_MEAN_BITS-1:0] sum_magnitude;
   logic        [     EYE_BITS-1:0] spread_magnitude;
+  logic signed [       EYE_BITS:0] spread_ones;
   logic signed [       EYE_BITS:0] eye_distance;
 
   assign sum_magnitude = SUM_MEAN_BITS'(prefix_add(
       add_t'(block_sum < 0 ? ~block_sum : block_sum), '0, block_sum < 0
   ));
-  assign spread_magnitude = EYE_BITS'(prefix_add(
-      add_t'(spread_r < 0 ? ~spread_r : spread_r), '0, spread_r < 0
-  ));
+  assign spread_ones = spread_r < 0 ? ~spread_r : spread_r;
+  assign spread_magnitude = EYE_BITS'(prefix_add(add_t'(spread_ones), '0, spread_r < 0));
   assign eye_distance = spread_r;
 
   // The means are formed for every MEAN_SHIFT and the setting selects one, so
@@ -209,15 +207,15 @@ module gbk_cdr_fd
       automatic logic [EYE_BITS-1:0] spread_low_mask = EYE_BITS'((1 << shift) - 1);
       sum_mean_by_shift[shift] = SUM_MEAN_BITS'(add_three(
         add_t'(sum_mean_r),
-        add_t'(sum_magnitude >> shift),
-        add_t'(~(sum_mean_r >> shift)),
+        add_t'(sum_magnitude) >> shift,
+        ~(add_t'(sum_mean_r) >> shift),
         (sum_magnitude & sum_low_mask) >= (sum_mean_r & sum_low_mask)
       ));
       eye_mean_by_shift[shift] = EYE_BITS'($signed({1'b0, eye_mean_r}) + (eye_distance >>> shift));
       spread_mean_by_shift[shift] = EYE_BITS'(add_three(
         add_t'(spread_mean_r),
-        add_t'(spread_magnitude >> shift),
-        add_t'(~(spread_mean_r >> shift)),
+        add_t'(spread_magnitude) >> shift,
+        ~(add_t'(spread_mean_r) >> shift),
         (spread_magnitude & spread_low_mask) >= (spread_mean_r & spread_low_mask)
       ));
     end
@@ -344,8 +342,7 @@ module gbk_cdr_fd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sum_normal == clamp_normal(
       (SCALED_SUM_BITS'(block_sum) <<< 4) >>> leading_one(sum_mean_r)
   ) && spread_normal == clamp_normal(
-      SCALED_SUM_BITS'(((SCALED_EYE_BITS + 1)'(spread_r) <<< 4) >>> leading_one(
-          SUM_MEAN_BITS'(spread_mean_r)))
+      (SCALED_SUM_BITS'(spread_r) <<< 4) >>> leading_one(SUM_MEAN_BITS'(spread_mean_r))
   ));
 
   a_cross_product :
