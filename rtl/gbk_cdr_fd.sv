@@ -22,7 +22,6 @@ module gbk_cdr_fd
   localparam int WORD_SHIFT = word_shift(SYMBOLS);
   localparam int BLOCK_BITS = WORD_SHIFT > 0 ? WORD_SHIFT : 1;
   localparam int SCALED_SUM_BITS = DETECT_BITS + 4;
-  localparam int SCALED_EYE_BITS = EYE_BITS + 4;
 
   // ---------------------------------------------------------------------------
   // Block sums
@@ -56,13 +55,17 @@ module gbk_cdr_fd
   normal_t                     sum_previous_r;
   normal_t                     spread_previous_r;
 
-  function automatic logic [4:0] leading_one(logic [SUM_MEAN_BITS-1:0] value);
-    logic [4:0] position;
-    position = '0;
-    for (int bit_index = 0; bit_index < SUM_MEAN_BITS; bit_index++) begin
-      if (value[bit_index]) position = 5'(bit_index);
+  // Position of the leading one as a one-hot word, zero taking position 0
+  function automatic logic [SUM_MEAN_BITS-1:0] leading_hot(logic [SUM_MEAN_BITS-1:0] value);
+    logic [SUM_MEAN_BITS-1:0] hot;
+    logic                     above;
+    above = 1'b0;
+    for (int bit_index = SUM_MEAN_BITS - 1; bit_index > 0; bit_index--) begin
+      hot[bit_index] = value[bit_index] && !above;
+      above |= value[bit_index];
     end
-    return position;
+    hot[0] = !above;
+    return hot;
   endfunction
 
   function automatic normal_t clamp_normal(logic signed [SCALED_SUM_BITS-1:0] value);
@@ -74,60 +77,121 @@ module gbk_cdr_fd
   // Eye metric: the block's ambiguous count against its running mean. It is
   // formed a cycle ahead from the next cycle's count and mean and registered,
   // so that the cross product starts from a register.
-  logic signed [         EYE_BITS:0] spread_r;
+  logic signed [       EYE_BITS:0] spread_r;
 
-  logic signed [SCALED_SUM_BITS-1:0] sum_scaled;
-  logic signed [  SCALED_EYE_BITS:0] spread_scaled;
-  normal_t                           sum_normal;
-  normal_t                           spread_normal;
+  // The leading-one positions of the means are kept one-hot in registers
+  // beside them. Each position has its own shifted and clamped value, and the
+  // register picks one, so no shifter or compare stands ahead of the products.
+  logic        [SUM_MEAN_BITS-1:0] sum_shift_r;
+  logic        [     EYE_BITS-1:0] spread_shift_r;
 
-  // The leading-one positions of the means are kept in registers beside them
-  logic        [                4:0] sum_shift_r;
-  logic        [                4:0] spread_shift_r;
+  normal_t     [SUM_MEAN_BITS-1:0] sum_normal_at;
+  normal_t     [     EYE_BITS-1:0] spread_normal_at;
+  normal_t                         sum_normal;
+  normal_t                         spread_normal;
 
-  assign sum_scaled = (SCALED_SUM_BITS'(block_sum) <<< 4) >>> sum_shift_r;
-  assign spread_scaled = ((SCALED_EYE_BITS + 1)'(spread_r) <<< 4) >>> spread_shift_r;
-  assign sum_normal = clamp_normal(sum_scaled);
-  assign spread_normal = clamp_normal(SCALED_SUM_BITS'(spread_scaled));
+  always_comb begin
+    for (int shift = 0; shift < SUM_MEAN_BITS; shift++) begin
+      sum_normal_at[shift] = clamp_normal((SCALED_SUM_BITS'(block_sum) <<< 4) >>> shift);
+    end
+    for (int shift = 0; shift < EYE_BITS; shift++) begin
+      spread_normal_at[shift] = clamp_normal((SCALED_SUM_BITS'(spread_r) <<< 4) >>> shift);
+    end
+    sum_normal = '0;
+    for (int shift = 0; shift < SUM_MEAN_BITS; shift++) begin
+      sum_normal |= {NORMAL_BITS{sum_shift_r[shift]}} & sum_normal_at[shift];
+    end
+    spread_normal = '0;
+    for (int shift = 0; shift < EYE_BITS; shift++) begin
+      spread_normal |= {NORMAL_BITS{spread_shift_r[shift]}} & spread_normal_at[shift];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Adders
+  // ---------------------------------------------------------------------------
+  // The cross product, the magnitudes and the new means are added with a
+  // parallel prefix carry network. Synthesis builds a plain add here as a
+  // ripple chain, which missed the clock behind the products and ahead of the
+  // leading-one detection.
+  localparam int ADD_BITS = SUM_MEAN_BITS + 1;
+
+  typedef logic [ADD_BITS-1:0] add_t;
+
+  function automatic add_t prefix_add(add_t a, add_t b, logic carry_in);
+    add_t generate_bits;
+    add_t propagate_bits;
+    generate_bits    = a & b;
+    propagate_bits   = a ^ b;
+    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
+    for (int span = 1; span < ADD_BITS; span *= 2) begin
+      generate_bits  = generate_bits | (propagate_bits & (generate_bits << span));
+      propagate_bits = propagate_bits & (propagate_bits << span);
+    end
+    return a ^ b ^ {generate_bits[ADD_BITS-2:0], carry_in};
+  endfunction
+
+  function automatic add_t add_three(add_t a, add_t b, add_t c, logic carry_in);
+    return prefix_add(a ^ b ^ c, ((a & b) | (a & c) | (b & c)) << 1, carry_in);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Cross product and running means
   // ---------------------------------------------------------------------------
-  // Each product is formed from the low bits of the scaled value beside the
-  // product of the clamp, and the clamp's compare selects among them, so the
-  // compare runs beside the multiplier instead of ahead of it.
-  function automatic cross_t clamped_product(logic signed [SCALED_SUM_BITS-1:0] value,
-                                             normal_t factor);
-    cross_t product;
-    cross_t limit;
-    product = cross_t'(normal_t'(value)) * cross_t'(factor);
-    limit   = cross_t'(NORMAL_MAX) * cross_t'(factor);
-    if (value > SCALED_SUM_BITS'(NORMAL_MAX)) return limit;
-    if (value < -SCALED_SUM_BITS'(NORMAL_MAX)) return -limit;
-    return product;
+  // The two products are one carry-save sum of partial products. The rows
+  // of the first product's sign bit and of the second product are negated by
+  // inverting them, and the ones this leaves out form one more row.
+  localparam int CROSS_ROWS = 2 * NORMAL_BITS + 1;
+
+  function automatic cross_t [CROSS_ROWS-1:0] cross_rows(normal_t a, normal_t b, normal_t c,
+                                                         normal_t d);
+    cross_t [CROSS_ROWS-1:0] row;
+    for (int i = 0; i < NORMAL_BITS - 1; i++) begin
+      row[i]             = b[i] ? cross_t'(a) << i : '0;
+      row[NORMAL_BITS+i] = d[i] ? ~cross_t'(c) << i : '0;
+    end
+    row[NORMAL_BITS-1]   = b[NORMAL_BITS-1] ? ~cross_t'(a) << (NORMAL_BITS - 1) : '0;
+    row[2*NORMAL_BITS-1] = d[NORMAL_BITS-1] ? cross_t'(c) << (NORMAL_BITS - 1) : '0;
+    row[2*NORMAL_BITS]   = cross_t'({b[NORMAL_BITS-1], d[NORMAL_BITS-2:0]});
+    return row;
   endfunction
 
-  cross_t cross_product;
+  cross_t [CROSS_ROWS-1:0] cross_row;
+  cross_t                  cross_sum;
+  cross_t                  cross_carry;
+  cross_t                  cross_product;
 
-  assign cross_product = previous_good_r && block_good ? clamped_product(
-      SCALED_SUM_BITS'(spread_scaled), sum_previous_r
-  ) - clamped_product(
-      sum_scaled, spread_previous_r
-  ) : '0;
+  assign cross_row = cross_rows(sum_previous_r, spread_normal, sum_normal, spread_previous_r);
+
+  gbk_csa_tree #(
+      .ROWS (CROSS_ROWS),
+      .WIDTH(CROSS_BITS)
+  ) u_cross_tree (
+      .i_row  (cross_row),
+      .o_sum  (cross_sum),
+      .o_carry(cross_carry)
+  );
+
+  assign cross_product = previous_good_r && block_good ? cross_t'(prefix_add(
+      add_t'(cross_sum), add_t'(cross_carry), 1'b0
+  )) : '0;
 
   // Each mean moves by a floor of part of its distance to the input, so it
-  // stays within the input's range and needs no saturation.
-  logic signed [  SUM_MEAN_BITS:0] sum_distance;
-  logic signed [       EYE_BITS:0] eye_distance;
-  logic signed [     EYE_BITS+1:0] spread_distance;
+  // stays within the input's range and needs no saturation. The floor of
+  // (x - m) / 2^s is taken as (x >> s) - (m >> s), less one where the low s
+  // bits of x are below those of m, so each new mean is one add of four terms
+  // instead of a subtract and an add in series.
   logic        [SUM_MEAN_BITS-1:0] sum_magnitude;
   logic        [     EYE_BITS-1:0] spread_magnitude;
+  logic signed [       EYE_BITS:0] spread_ones;
+  logic signed [       EYE_BITS:0] eye_distance;
 
-  assign sum_magnitude    = SUM_MEAN_BITS'(block_sum < 0 ? -block_sum : block_sum);
-  assign spread_magnitude = EYE_BITS'(spread_r < 0 ? -spread_r : spread_r);
-  assign sum_distance     = $signed({1'b0, sum_magnitude}) - $signed({1'b0, sum_mean_r});
-  assign eye_distance     = spread_r;
-  assign spread_distance  = $signed({2'b0, spread_magnitude}) - $signed({2'b0, spread_mean_r});
+  assign sum_magnitude = SUM_MEAN_BITS'(prefix_add(
+      add_t'(block_sum < 0 ? ~block_sum : block_sum), '0, block_sum < 0
+  ));
+  assign spread_ones = spread_r < 0 ? ~spread_r : spread_r;
+  assign spread_magnitude = EYE_BITS'(prefix_add(add_t'(spread_ones), '0, spread_r < 0));
+  assign eye_distance = spread_r;
 
   // The means are formed for every MEAN_SHIFT and the setting selects one, so
   // it meets only a multiplexer on its way to the registers.
@@ -139,11 +203,21 @@ module gbk_cdr_fd
 
   always_comb begin
     for (int shift = 0; shift < MEAN_SHIFTS; shift++) begin
-      sum_mean_by_shift[shift] =
-          SUM_MEAN_BITS'($signed({1'b0, sum_mean_r}) + (sum_distance >>> shift));
+      automatic logic [SUM_MEAN_BITS-1:0] sum_low_mask = SUM_MEAN_BITS'((1 << shift) - 1);
+      automatic logic [EYE_BITS-1:0] spread_low_mask = EYE_BITS'((1 << shift) - 1);
+      sum_mean_by_shift[shift] = SUM_MEAN_BITS'(add_three(
+        add_t'(sum_mean_r),
+        add_t'(sum_magnitude) >> shift,
+        ~(add_t'(sum_mean_r) >> shift),
+        (sum_magnitude & sum_low_mask) >= (sum_mean_r & sum_low_mask)
+      ));
       eye_mean_by_shift[shift] = EYE_BITS'($signed({1'b0, eye_mean_r}) + (eye_distance >>> shift));
-      spread_mean_by_shift[shift] =
-          EYE_BITS'($signed({2'b0, spread_mean_r}) + (spread_distance >>> shift));
+      spread_mean_by_shift[shift] = EYE_BITS'(add_three(
+        add_t'(spread_mean_r),
+        add_t'(spread_magnitude) >> shift,
+        ~(add_t'(spread_mean_r) >> shift),
+        (spread_magnitude & spread_low_mask) >= (spread_mean_r & spread_low_mask)
+      ));
     end
   end
 
@@ -200,8 +274,8 @@ module gbk_cdr_fd
       sum_mean_r        <= '0;
       eye_mean_r        <= '0;
       spread_mean_r     <= '0;
-      sum_shift_r       <= '0;
-      spread_shift_r    <= '0;
+      sum_shift_r       <= SUM_MEAN_BITS'(1);
+      spread_shift_r    <= EYE_BITS'(1);
       sum_previous_r    <= '0;
       spread_previous_r <= '0;
       cross_r           <= '0;
@@ -216,8 +290,8 @@ module gbk_cdr_fd
         sum_mean_r        <= sum_mean_next;
         eye_mean_r        <= eye_mean_next;
         spread_mean_r     <= spread_mean_next;
-        sum_shift_r       <= leading_one(sum_mean_next);
-        spread_shift_r    <= leading_one(SUM_MEAN_BITS'(spread_mean_next));
+        sum_shift_r       <= leading_hot(sum_mean_next);
+        spread_shift_r    <= EYE_BITS'(leading_hot(SUM_MEAN_BITS'(spread_mean_next)));
         sum_previous_r    <= sum_normal;
         spread_previous_r <= spread_normal;
       end
@@ -247,14 +321,31 @@ module gbk_cdr_fd
       {1'b0, eye_mean_r}
   ));
 
+  function automatic int leading_one(logic [SUM_MEAN_BITS-1:0] value);
+    int position;
+    position = 0;
+    for (int bit_index = 0; bit_index < SUM_MEAN_BITS; bit_index++) begin
+      if (value[bit_index]) position = bit_index;
+    end
+    return position;
+  endfunction
+
   a_shifts_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sum_shift_r == leading_one(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sum_shift_r == SUM_MEAN_BITS'(1) << leading_one(
       sum_mean_r
-  ) && spread_shift_r == leading_one(
+  ) && spread_shift_r == EYE_BITS'(1) << leading_one(
       SUM_MEAN_BITS'(spread_mean_r)
   ));
 
-  a_cross_clamped :
+  a_normals_picked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sum_normal == clamp_normal(
+      (SCALED_SUM_BITS'(block_sum) <<< 4) >>> leading_one(sum_mean_r)
+  ) && spread_normal == clamp_normal(
+      (SCALED_SUM_BITS'(spread_r) <<< 4) >>> leading_one(SUM_MEAN_BITS'(spread_mean_r))
+  ));
+
+  a_cross_product :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cross_product == (
       previous_good_r && block_good
       ? cross_t'(sum_previous_r) * cross_t'(spread_normal)
