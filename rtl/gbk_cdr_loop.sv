@@ -28,8 +28,9 @@ module gbk_cdr_loop
   localparam int SYMBOLS_LOG2 = $clog2(SYMBOLS);
   localparam step_t STEP_LIMIT = step_t'(step_codes(SYMBOLS)) <<< CODE_LSB;
   localparam step_t PROPORTIONAL_LIMIT = STEP_LIMIT <<< 1;
+  localparam fast_t CLAMP_ABOVE = -fast_t'(STEP_LIMIT) - fast_t'(1);
+  localparam fast_t CLAMP_BELOW = fast_t'(STEP_LIMIT);
   localparam int PROPORTIONAL_BITS = CODE_LSB + $clog2(2 * step_codes(SYMBOLS) + 1) + 1;
-  localparam int SUM_BITS = (PROPORTIONAL_BITS > CDR_FREQ_BITS ? PROPORTIONAL_BITS : CDR_FREQ_BITS) + 2;
   localparam int MAGNITUDE_BITS = DETECT_BITS - 1;
   localparam int SLEW_CYCLES = SLEW_CODES / step_codes(SYMBOLS);
   localparam int SLEW_BITS = $clog2(SLEW_CYCLES + 1);
@@ -126,6 +127,20 @@ module gbk_cdr_loop
     end
   end
 
+  // The same term held to the step clamp feeds the window's step sum, so the
+  // slip test of cycle 10 starts from a register
+  proportional_t proportional_clamped_nxt;
+
+  always_comb begin
+    if (proportional_shifted > STEP_LIMIT) begin
+      proportional_clamped_nxt = proportional_t'(STEP_LIMIT);
+    end else if (proportional_shifted < -STEP_LIMIT) begin
+      proportional_clamped_nxt = proportional_t'(-STEP_LIMIT);
+    end else begin
+      proportional_clamped_nxt = proportional_t'(proportional_shifted);
+    end
+  end
+
   logic       [MAGNITUDE_BITS-1:0] magnitude_nxt;
   ambiguous_t                      ambiguous_nxt;
 
@@ -135,25 +150,28 @@ module gbk_cdr_loop
   logic                               used_r;
   detect_t                            detect_r;
   proportional_t                      proportional_r;
+  proportional_t                      proportional_clamped_r;
   step_t                              integral_r;
   logic          [MAGNITUDE_BITS-1:0] magnitude_r;
   ambiguous_t                         ambiguous_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      used_r         <= 1'b0;
-      detect_r       <= '0;
-      proportional_r <= '0;
-      integral_r     <= '0;
-      magnitude_r    <= '0;
-      ambiguous_r    <= '0;
+      used_r                 <= 1'b0;
+      detect_r               <= '0;
+      proportional_r         <= '0;
+      proportional_clamped_r <= '0;
+      integral_r             <= '0;
+      magnitude_r            <= '0;
+      ambiguous_r            <= '0;
     end else begin
-      used_r         <= used;
-      detect_r       <= detect;
-      proportional_r <= proportional_nxt;
-      integral_r     <= step_t'(scaled) >>> ki;
-      magnitude_r    <= magnitude_nxt;
-      ambiguous_r    <= ambiguous_nxt;
+      used_r                 <= used;
+      detect_r               <= detect;
+      proportional_r         <= proportional_nxt;
+      proportional_clamped_r <= proportional_clamped_nxt;
+      integral_r             <= step_t'(scaled) >>> ki;
+      magnitude_r            <= magnitude_nxt;
+      ambiguous_r            <= ambiguous_nxt;
     end
   end
 
@@ -161,29 +179,28 @@ module gbk_cdr_loop
   // Cycle 10: phase step
   // ---------------------------------------------------------------------------
   // The sum and both clamped alternatives are formed side by side and then
-  // selected, to keep an add, a clamp and a second add out of one cycle.
-  typedef logic signed [SUM_BITS-1:0] sum_t;
-
-  sum_t   above;
-  sum_t   below;
-  phase_t phase_free;
+  // selected, to keep an add, a clamp and a second add out of one cycle. The
+  // clamp tests are the signs of P + f against -(C + 1) and +C.
+  fast_t  step_above;
+  fast_t  step_below;
+  fast_t  phase_free;
   phase_t phase_up;
   phase_t phase_down;
   phase_t phase_tracked;
 
-  assign above      = sum_t'(proportional_r) + sum_t'(freq_r) - sum_t'(STEP_LIMIT);
-  assign below      = sum_t'(proportional_r) + sum_t'(freq_r) + sum_t'(STEP_LIMIT);
-  assign phase_free = phase_r + phase_t'(proportional_r) + phase_t'(freq_r);
+  assign step_above = add3(fast_t'(proportional_r), fast_t'(freq_r), CLAMP_ABOVE);
+  assign step_below = add3(fast_t'(proportional_r), fast_t'(freq_r), CLAMP_BELOW);
+  assign phase_free = add3(fast_t'(phase_r), fast_t'(proportional_r), fast_t'(freq_r));
   assign phase_up   = phase_r + phase_t'(STEP_LIMIT);
   assign phase_down = phase_r - phase_t'(STEP_LIMIT);
 
   always_comb begin
-    if (above > 0) begin
+    if (!step_above[FAST_BITS-1]) begin
       phase_tracked = phase_up;
-    end else if (below < 0) begin
+    end else if (step_below[FAST_BITS-1]) begin
       phase_tracked = phase_down;
     end else begin
-      phase_tracked = phase_free;
+      phase_tracked = phase_t'(phase_free);
     end
   end
 
@@ -192,26 +209,26 @@ module gbk_cdr_loop
   // leaving the step clamp. Its step is formed beside the tracking step and
   // selected last.
   step_t  slew_step;
-  step_t  slew_above;
-  step_t  slew_below;
-  phase_t phase_slewed_free;
+  fast_t  slew_above;
+  fast_t  slew_below;
+  fast_t  phase_slewed_free;
   phase_t phase_slewed;
   phase_t phase_step;
   logic   slewing;
 
   assign slewing           = slew_r != '0;
   assign slew_step         = slew_up_r ? STEP_LIMIT : -STEP_LIMIT;
-  assign slew_above        = step_t'(freq_r) + slew_step - STEP_LIMIT;
-  assign slew_below        = step_t'(freq_r) + slew_step + STEP_LIMIT;
-  assign phase_slewed_free = phase_r + phase_t'(freq_r) + phase_t'(slew_step);
+  assign slew_above        = add3(fast_t'(freq_r), fast_t'(slew_step), CLAMP_ABOVE);
+  assign slew_below        = add3(fast_t'(freq_r), fast_t'(slew_step), CLAMP_BELOW);
+  assign phase_slewed_free = add3(fast_t'(phase_r), fast_t'(freq_r), fast_t'(slew_step));
 
   always_comb begin
-    if (slew_above > 0) begin
+    if (!slew_above[FAST_BITS-1]) begin
       phase_slewed = phase_up;
-    end else if (slew_below < 0) begin
+    end else if (slew_below[FAST_BITS-1]) begin
       phase_slewed = phase_down;
     end else begin
-      phase_slewed = phase_slewed_free;
+      phase_slewed = phase_t'(phase_slewed_free);
     end
   end
 
@@ -237,45 +254,39 @@ module gbk_cdr_loop
   );
 
   // The accumulator is held to the step clamp, because a larger value only
-  // slips at the clamp while the detector drives it further away
-  function automatic freq_t clamp_freq(step_t sum);
-    if (sum > STEP_LIMIT) return freq_t'(STEP_LIMIT);
-    if (sum < -STEP_LIMIT) return freq_t'(-STEP_LIMIT);
-    return freq_t'(sum);
-  endfunction
-
-  function automatic logic outside_clamp(step_t sum);
-    return sum > STEP_LIMIT || sum < -STEP_LIMIT;
-  endfunction
-
-  // The sum with the detector term is formed and clamped for every FD_SHIFT,
-  // and FD_SHIFT then FD_EN select last, so the settings meet only
-  // multiplexers. Each sum is one three-input add rather than two adds in a
-  // row. Both shifts of the detector term are floors, so they are taken as
-  // one.
-  localparam int FD_SHIFTS = 2 ** $bits(i_cfg.fd_shift);
-
-  step_t freq_plain;
-  freq_t freq_driven_by_shift[FD_SHIFTS];
-  logic clamped_driven_by_shift[FD_SHIFTS];
+  // slips at the clamp while the detector drives it further away. The sum is
+  // formed beside its two clamp tests, which are the signs of the same rows
+  // against -(C + 1) and +C, so that no compare waits on the sum. Both shifts
+  // of the detector term are floors, so they are taken as one.
+  step_t fd_term;
+  fast_t freq_driven;
+  fast_t freq_free;
+  fast_t freq_above;
+  fast_t freq_below;
+  logic  freq_high;
+  logic  freq_low;
   freq_t freq_integrated;
-  logic freq_clamped;
+  logic  freq_clamped;
 
-  assign freq_plain = step_t'(freq_r) + integral_r;
+  assign fd_term     = step_t'((FD_BITS'(cross_product) <<< GAIN_BITS) >>> (i_cfg.fd_shift + WORD_SHIFT));
+  assign freq_driven = armed ? fast_t'(fd_term) : '0;
+  assign freq_free = add3(fast_t'(freq_r), fast_t'(integral_r), freq_driven);
+  assign freq_above = add4(fast_t'(freq_r), fast_t'(integral_r), freq_driven, CLAMP_ABOVE);
+  assign freq_below = add4(fast_t'(freq_r), fast_t'(integral_r), freq_driven, CLAMP_BELOW);
+  assign freq_high = !freq_above[FAST_BITS-1];
+  assign freq_low = freq_below[FAST_BITS-1];
 
   always_comb begin
-    logic signed [FD_BITS-1:0] fd_shifted;
-    step_t                     freq_driven;
-    for (int shift = 0; shift < FD_SHIFTS; shift++) begin
-      fd_shifted = (FD_BITS'(cross_product) <<< GAIN_BITS) >>> (shift + WORD_SHIFT);
-      freq_driven = step_t'(freq_r) + integral_r + step_t'(fd_shifted);
-      freq_driven_by_shift[shift] = clamp_freq(freq_driven);
-      clamped_driven_by_shift[shift] = outside_clamp(freq_driven);
+    if (freq_high) begin
+      freq_integrated = freq_t'(STEP_LIMIT);
+    end else if (freq_low) begin
+      freq_integrated = freq_t'(-STEP_LIMIT);
+    end else begin
+      freq_integrated = freq_t'(freq_free);
     end
   end
 
-  assign freq_integrated = armed ? freq_driven_by_shift[i_cfg.fd_shift] : clamp_freq(freq_plain);
-  assign freq_clamped = armed ? clamped_driven_by_shift[i_cfg.fd_shift] : outside_clamp(freq_plain);
+  assign freq_clamped = freq_high || freq_low;
 
   // ---------------------------------------------------------------------------
   // Cycle 10: lock detector windows
@@ -332,38 +343,30 @@ module gbk_cdr_loop
   // ---------------------------------------------------------------------------
   // Cycle 10: window sums, settle and slip tests
   // ---------------------------------------------------------------------------
+  // The exact sum fits FAST_BITS, so it overflows the window sum exactly when
+  // its bits from the window sum's sign up are not all equal
+  localparam int OVERFLOW_BITS = FAST_BITS - WINDOW_SUM_BITS + 1;
+
   function automatic window_sum_t add_saturated(window_sum_t sum, window_sum_t addend,
                                                 output logic saturated);
-    logic signed [WINDOW_SUM_BITS:0] total;
-    total = (WINDOW_SUM_BITS + 1)'(sum) + (WINDOW_SUM_BITS + 1)'(addend);
-    saturated = total > (WINDOW_SUM_BITS + 1)'(WINDOW_SUM_MAX) || total < (WINDOW_SUM_BITS + 1)'(WINDOW_SUM_MIN);
-    if (total > (WINDOW_SUM_BITS + 1)'(WINDOW_SUM_MAX)) return WINDOW_SUM_MAX;
-    if (total < (WINDOW_SUM_BITS + 1)'(WINDOW_SUM_MIN)) return WINDOW_SUM_MIN;
+    fast_t                     total;
+    logic  [OVERFLOW_BITS-1:0] top;
+    total = prefix_add(fast_t'(sum), fast_t'(addend));
+    top = total[FAST_BITS-1:WINDOW_SUM_BITS-1];
+    saturated = top != '0 && top != '1;
+    if (saturated) return total[FAST_BITS-1] ? WINDOW_SUM_MIN : WINDOW_SUM_MAX;
     return window_sum_t'(total);
   endfunction
 
-  step_t                         proportional;
-  step_t                         proportional_step;
-  window_sum_t                   sum_total;
-  window_sum_t                   steps_total;
-  logic                          sum_clamped;
-  logic                          steps_clamped;
-  logic        [SETTLE_BITS-1:0] steps_magnitude;
-  logic                          slip;
-  window_sum_t                   sum_added;
-  logic                          sum_added_clamped;
+  step_t       proportional_step;
+  window_sum_t sum_total;
+  window_sum_t steps_total;
+  logic        sum_clamped;
+  logic        steps_clamped;
+  window_sum_t sum_added;
+  logic        sum_added_clamped;
 
-  assign proportional = slewing ? slew_step : step_t'(proportional_r);
-
-  always_comb begin
-    if (proportional > STEP_LIMIT) begin
-      proportional_step = STEP_LIMIT;
-    end else if (proportional < -STEP_LIMIT) begin
-      proportional_step = -STEP_LIMIT;
-    end else begin
-      proportional_step = proportional;
-    end
-  end
+  assign proportional_step = slewing ? slew_step : step_t'(proportional_clamped_r);
 
   always_comb begin
     sum_added   = add_saturated(sum_r, window_sum_t'(detect_r), sum_added_clamped);
@@ -373,20 +376,33 @@ module gbk_cdr_loop
   assign sum_total   = judged ? sum_added : sum_r;
   assign sum_clamped = judged && sum_added_clamped;
 
+  // Slip test
+  // |STEPS'| >= SLIP * 2^16 is taken on the unsaturated sum, which gives the
+  // same answer because the threshold lies far inside the saturation range.
+  // The tests for the slew step and for the proportional step are formed side
+  // by side and selected last.
+  function automatic logic beyond(window_sum_t steps, step_t step, fast_t threshold);
+    fast_t above;
+    fast_t below;
+    above = add4(fast_t'(steps), fast_t'(step), ~threshold, fast_t'(1));
+    below = add4(fast_t'(steps), fast_t'(step), threshold, -fast_t'(1));
+    return !above[FAST_BITS-1] || below[FAST_BITS-1];
+  endfunction
+
+  fast_t slip_threshold;
+  logic  slip_slewed;
+  logic  slip_tracked;
+  logic  slip;
+
+  assign slip_threshold = fast_t'(i_cfg.slip) <<< SLIP_LSB;
+  assign slip_slewed    = beyond(steps_r, slew_step, slip_threshold);
+  assign slip_tracked   = beyond(steps_r, step_t'(proportional_clamped_r), slip_threshold);
+  assign slip           = locked_r && (slewing ? slip_slewed : slip_tracked);
+
   // Every judged word adds MEAN_LIMIT and LIMIT of its own cycle to the
   // window's settle and false-lock limits, so no multiplier meets the window
-  // end. The word's own share is taken off the sum beside the limit, and
-  // |SUM'| - share <= limit is made as two signed bounds, so the sum meets no
-  // negation. The tests with and without this cycle's word are selected by
-  // the judging compare last, because that compare waits on DWELL.
-  localparam int BOUND_BITS = SETTLE_BITS + 2;
-
-  typedef logic signed [BOUND_BITS-1:0] bound_t;
+  // end.
   typedef logic [SETTLE_BITS-1:0] allowance_t;
-
-  function automatic logic bounded(bound_t sum, bound_t share, allowance_t bound);
-    return sum - share <= bound_t'(bound) && -sum - share <= bound_t'(bound);
-  endfunction
 
   logic       counted;
   allowance_t settle_limit_r;
@@ -418,7 +434,41 @@ module gbk_cdr_loop
     end
   end
 
-  bound_t sum_judged;
+  // Settle and false-lock tests
+  // |SUM'| <= limit + share for a judged word is tested on the exact sum
+  // sum_r + D as two signed bounds, and on both saturation values, beside
+  // the add, and the overflow of the add selects last. The tests with and
+  // without this cycle's word are selected by the judging compare, because
+  // that compare waits on DWELL.
+  localparam int BOUND_BITS = SETTLE_BITS + 2;
+
+  typedef logic signed [BOUND_BITS-1:0] bound_t;
+
+  localparam bound_t SUM_MAX_BOUND = bound_t'(WINDOW_SUM_MAX);
+  localparam bound_t SUM_MIN_BOUND = bound_t'(WINDOW_SUM_MIN);
+
+  function automatic logic bounded(bound_t sum, bound_t share, allowance_t limit_sum);
+    return sum - share <= bound_t'(limit_sum) && -sum - share <= bound_t'(limit_sum);
+  endfunction
+
+  // The sums are negative exactly when sum_r + D - share - limit <= 0, when
+  // -(sum_r + D) - share - limit <= 0, when the add overflows upwards and
+  // when it overflows downwards.
+  function automatic logic bounded_added(window_sum_t sum, detect_t addend, bound_t share,
+                                         allowance_t limit_sum);
+    fast_t high;
+    fast_t low;
+    fast_t over;
+    fast_t under;
+    high  = add5(fast_t'(sum), fast_t'(addend), ~fast_t'(share), ~fast_t'(limit_sum), fast_t'(1));
+    low   = add5(~fast_t'(sum), ~fast_t'(addend), ~fast_t'(share), ~fast_t'(limit_sum), fast_t'(3));
+    over  = add3(fast_t'(sum), fast_t'(addend), -fast_t'(WINDOW_SUM_MAX) - fast_t'(1));
+    under = add3(fast_t'(sum), fast_t'(addend), -fast_t'(WINDOW_SUM_MIN));
+    if (!over[FAST_BITS-1]) return bounded(SUM_MAX_BOUND, share, limit_sum);
+    if (under[FAST_BITS-1]) return bounded(SUM_MIN_BOUND, share, limit_sum);
+    return high[FAST_BITS-1] && low[FAST_BITS-1];
+  endfunction
+
   bound_t mean_share;
   bound_t limit_share;
   logic   settle_judged;
@@ -428,19 +478,14 @@ module gbk_cdr_loop
   logic   settle;
   logic   false_lock;
 
-  assign steps_magnitude = steps_total < 0 ? -SETTLE_BITS'(steps_total) : SETTLE_BITS'(steps_total);
-  assign slip = locked_r && steps_magnitude >= (SETTLE_BITS'(i_cfg.slip) << SLIP_LSB);
-
-  // Settle and false-lock tests
-  assign sum_judged = bound_t'(sum_added);
-  assign mean_share = &judged_r ? '0 : bound_t'(i_cfg.mean_limit);
-  assign limit_share = &judged_r ? '0 : bound_t'(limit);
-  assign settle_judged = bounded(sum_judged, mean_share, settle_limit_r);
-  assign settle_held = bounded(bound_t'(sum_r), '0, settle_limit_r);
-  assign false_judged = bounded(sum_judged, limit_share, false_limit_r);
-  assign false_held = bounded(bound_t'(sum_r), '0, false_limit_r);
-  assign settle = judged ? settle_judged : settle_held;
-  assign false_lock = judged ? false_judged : false_held;
+  assign mean_share    = &judged_r ? '0 : bound_t'(i_cfg.mean_limit);
+  assign limit_share   = &judged_r ? '0 : bound_t'(limit);
+  assign settle_judged = bounded_added(sum_r, detect_r, mean_share, settle_limit_r);
+  assign settle_held   = bounded(bound_t'(sum_r), '0, settle_limit_r);
+  assign false_judged  = bounded_added(sum_r, detect_r, limit_share, false_limit_r);
+  assign false_held    = bounded(bound_t'(sum_r), '0, false_limit_r);
+  assign settle        = judged ? settle_judged : settle_held;
+  assign false_lock    = judged ? false_judged : false_held;
 
   // ---------------------------------------------------------------------------
   // State

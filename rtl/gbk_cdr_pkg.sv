@@ -76,6 +76,62 @@ package gbk_cdr_pkg;
   localparam window_sum_t WINDOW_SUM_MAX = window_sum_t'(32'h7FFF_FFFF);
   localparam window_sum_t WINDOW_SUM_MIN = window_sum_t'(32'h8000_0000);
 
+  // ---------------------------------------------------------------------------
+  // Sums of the last loop cycle
+  // ---------------------------------------------------------------------------
+  // The clamp and window-end tests are sums of a few rows whose sign or low
+  // bits are wanted. They are written as carry-save steps and a parallel
+  // prefix carry network, because synthesis builds plain adds there as ripple
+  // chains that miss the clock. Every row is sign-extended to FAST_BITS, wide
+  // enough that no sum of the loop overflows.
+  localparam int FAST_BITS = 36;
+
+  typedef logic signed [FAST_BITS-1:0] fast_t;
+
+  typedef struct packed {
+    fast_t sum;
+    fast_t carry;
+  } fast_pair_t;
+
+  function automatic fast_pair_t compress(fast_t a, fast_t b, fast_t c);
+    compress.sum   = a ^ b ^ c;
+    compress.carry = ((a & b) | (a & c) | (b & c)) << 1;
+  endfunction
+
+  // Kogge-Stone carries
+  function automatic fast_t prefix_add(fast_t a, fast_t b);
+    fast_t generate_bits;
+    fast_t propagate_bits;
+    generate_bits  = a & b;
+    propagate_bits = a ^ b;
+    for (int span = 1; span < FAST_BITS; span *= 2) begin
+      generate_bits  = generate_bits | (propagate_bits & (generate_bits << span));
+      propagate_bits = propagate_bits & (propagate_bits << span);
+    end
+    return a ^ b ^ (generate_bits << 1);
+  endfunction
+
+  function automatic fast_t add3(fast_t a, fast_t b, fast_t c);
+    fast_pair_t rows;
+    rows = compress(a, b, c);
+    return prefix_add(rows.sum, rows.carry);
+  endfunction
+
+  function automatic fast_t add4(fast_t a, fast_t b, fast_t c, fast_t d);
+    fast_pair_t rows;
+    rows = compress(a, b, c);
+    rows = compress(rows.sum, rows.carry, d);
+    return prefix_add(rows.sum, rows.carry);
+  endfunction
+
+  function automatic fast_t add5(fast_t a, fast_t b, fast_t c, fast_t d, fast_t e);
+    fast_pair_t rows;
+    rows = compress(a, b, c);
+    rows = compress(rows.sum, rows.carry, d);
+    rows = compress(rows.sum, rows.carry, e);
+    return prefix_add(rows.sum, rows.carry);
+  endfunction
+
   // Largest W with symbols * 2^W <= 128, so sums read alike at every width
   function automatic int word_shift(int symbols);
     int shift;
