@@ -30,7 +30,7 @@ module gbk_mlse
   // Cycles after the input cycle 6
   localparam int DETECT_STAGES = 11;
   localparam int START_STAGE = 6;
-  localparam int SAMPLE_STAGE = 8;
+  localparam int SAMPLE_STAGE = 7;
 
   logic clear;
 

@@ -21,7 +21,7 @@ module gbk_mlse_block
     input p4_mat_t [ SEGMENT_QUADS-1:0] i_p4,
     input p2_mat_t [ SEGMENT_PAIRS-1:0] i_p2,
 
-    // Samples and references for the last level, cycle 14
+    // Samples and references for the last level, cycle 13
     input sample_t    [MLSE_BLOCK-1:0] i_y,
     input ref_table_t                  i_target,
 
@@ -47,12 +47,24 @@ module gbk_mlse_block
   end
 
   // ---------------------------------------------------------------------------
-  // Level 2, span 4
+  // Level 2, span 4, and the error magnitudes for level 4
   // ---------------------------------------------------------------------------
-  vec_t [4:0] fwd_l2_r;
-  vec_t [4:1] bwd_l2_r;
+  // The branch metrics are formed a second time from the held samples,
+  // because holding the matrices from cycle 7 would cost far more flops.
+  // The magnitudes are registered a cycle ahead of their squares, so the
+  // subtract and the squarer never share a cycle.
+  vec_t     [           4:0] fwd_l2_r;
+  vec_t     [           4:1] bwd_l2_r;
+  mag_mat_t [MLSE_BLOCK-1:0] mag_r;
 
   always_ff @(posedge i_clk) begin
+    for (int n = 0; n < MLSE_BLOCK; n++) begin
+      for (int i = 0; i < LEVELS; i++) begin
+        for (int j = 0; j < LEVELS; j++) begin
+          mag_r[n][i][j] <= error_magnitude(i_y[n], i_target[j][i]);
+        end
+      end
+    end
     fwd_l2_r[0] <= fwd_l1_r[0];
     fwd_l2_r[1] <= vec_mat(fwd_l1_r[0], widen_p4(i_p4[0]));
     fwd_l2_r[2] <= fwd_l1_r[1];
@@ -65,10 +77,8 @@ module gbk_mlse_block
   end
 
   // ---------------------------------------------------------------------------
-  // Level 3, span 2, and the branch metrics again for level 4
+  // Level 3, span 2, and the branch metrics for level 4
   // ---------------------------------------------------------------------------
-  // The branch metrics are formed a second time from the held samples,
-  // because holding the matrices from cycle 7 would cost far more flops.
   vec_t    [           8:0] fwd_l3_r;
   vec_t    [           8:1] bwd_l3_r;
   bm_mat_t [MLSE_BLOCK-1:0] bm_r;
@@ -82,7 +92,11 @@ module gbk_mlse_block
     end
     fwd_l3_r[8] <= fwd_l2_r[4];
     for (int n = 0; n < MLSE_BLOCK; n++) begin
-      bm_r[n] <= narrow_bm(branch_metrics(i_y[n], i_target));
+      for (int i = 0; i < LEVELS; i++) begin
+        for (int j = 0; j < LEVELS; j++) begin
+          bm_r[n][i][j] <= square(mag_r[n][i][j]);
+        end
+      end
     end
   end
 

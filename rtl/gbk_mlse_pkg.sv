@@ -50,6 +50,7 @@ package gbk_mlse_pkg;
   typedef mlse_ref_t [LEVELS-1:0][LEVELS-1:0] ref_table_t;
   typedef logic signed [ERR_BITS-1:0] err_t;
   typedef logic [MAG_BITS-1:0] mag_t;
+  typedef mag_t [LEVELS-1:0][LEVELS-1:0] mag_mat_t;
 
   // ---------------------------------------------------------------------------
   // Four-way minimum by six parallel comparisons
