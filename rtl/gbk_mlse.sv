@@ -39,16 +39,18 @@ module gbk_mlse
   // ---------------------------------------------------------------------------
   // Reference copies, cycle 6
   // ---------------------------------------------------------------------------
-  // Each segment tree, and the previous word's segment, reads a copy of its
+  // Each segment tree, and each neighbour word's segment, reads a copy of its
   // own, loaded from the set one cycle ahead of the samples. One register
   // reading every symbol of the word missed timing on its wires, so the
   // copies carry keep to stop synthesis from joining them again.
   localparam int PREV_COPY = BLOCKS;
+  localparam int NEXT_COPY = BLOCKS + 1;
+  localparam int COPIES = BLOCKS + 2;
 
-  (* keep *) ref_table_t [BLOCKS:0] target_copy_r;
+  (* keep *) ref_table_t [COPIES-1:0] target_copy_r;
 
   always_ff @(posedge i_clk) begin
-    for (int b = 0; b <= BLOCKS; b++) begin
+    for (int b = 0; b < COPIES; b++) begin
       target_copy_r[b] <= i_set.target;
     end
   end
@@ -95,6 +97,24 @@ module gbk_mlse
   assign o_valid = valid_r[DETECT_STAGES-1];
 
   // ---------------------------------------------------------------------------
+  // References for the next word's segment, cycle 7
+  // ---------------------------------------------------------------------------
+  // The end vector's row minimum reads a copy of its own, to keep the fan-out
+  // of the segment's copy off that path. Its bounds are formed a cycle ahead
+  // of the samples.
+  (* keep *)
+  ref_table_t next_target_r;
+  (* keep *)
+  ref_table_t end_target_r;
+  row_split_t end_split_r;
+
+  always_ff @(posedge i_clk) begin
+    next_target_r <= target_copy_r[NEXT_COPY];
+    end_target_r  <= target_copy_r[NEXT_COPY];
+    end_split_r   <= row_split(target_copy_r[NEXT_COPY]);
+  end
+
+  // ---------------------------------------------------------------------------
   // Samples and references held for the last level
   // ---------------------------------------------------------------------------
   sample_t    [SAMPLE_STAGE-1:0][SYMBOLS-1:0] y_r;
@@ -115,26 +135,29 @@ module gbk_mlse
   // Own segments take their branch metrics in cycle 7. The previous word's
   // segment is formed in the same cycle with this word's references, and the
   // next word's first segment in cycle 8, when it reaches the input.
-  mat_t    [MLSE_BLOCK-1:0]                     prev_bm;
-  mat_t    [MLSE_BLOCK-1:0]                     next_bm;
-  vec_t                                         next_end;
-  mat_t    [    BLOCKS-1:0][    MLSE_BLOCK-1:0] own_bm;
+  mat_t     [MLSE_BLOCK-1:0]                     prev_bm;
+  mat_t     [MLSE_BLOCK-1:0]                     next_bm;
+  mag_vec_t                                      next_end;
+  mat_t     [    BLOCKS-1:0][    MLSE_BLOCK-1:0] own_bm;
 
-  vec_t                                         prev_fwd_start;
-  vec_t                                         next_bwd_start;
-  vec_t    [    BLOCKS-1:0]                     own_fwd_start;
-  vec_t    [    BLOCKS-1:0]                     own_bwd_start;
-  p2_mat_t [    BLOCKS-1:0][ SEGMENT_PAIRS-1:0] own_p2;
-  p4_mat_t [    BLOCKS-1:0][ SEGMENT_QUADS-1:0] own_p4;
-  p8_mat_t [    BLOCKS-1:0][SEGMENT_OCTETS-1:0] own_p8;
-  p8_mat_t [    BLOCKS-1:0]                     own_p8_late;
+  vec_t                                          prev_fwd_start;
+  vec_t                                          next_bwd_start;
+  vec_t     [    BLOCKS-1:0]                     own_fwd_start;
+  vec_t     [    BLOCKS-1:0]                     own_bwd_start;
+  p2_mat_t  [    BLOCKS-1:0][ SEGMENT_PAIRS-1:0] own_p2;
+  p4_mat_t  [    BLOCKS-1:0][ SEGMENT_QUADS-1:0] own_p4;
+  p8_mat_t  [    BLOCKS-1:0][SEGMENT_OCTETS-1:0] own_p8;
+  p8_mat_t  [    BLOCKS-1:0]                     own_p8_late;
 
   always_comb begin
     for (int n = 0; n < MLSE_BLOCK; n++) begin
       prev_bm[n] = branch_metrics(history_r[n], target_copy_r[PREV_COPY]);
-      next_bm[n] = branch_metrics(i_y[n], target_r[0]);
     end
-    next_end = branch_row_min(i_y[MLSE_BLOCK-1], target_r[0]);
+    for (int n = 0; n < MLSE_BLOCK; n++) begin
+      next_bm[n] = branch_metrics(i_y[n], next_target_r);
+    end
+    next_end = row_min_pick(error_magnitudes(i_y[MLSE_BLOCK-1], end_target_r), i_y[MLSE_BLOCK-1],
+                            end_split_r);
     for (int b = 0; b < BLOCKS; b++) begin
       for (int n = 0; n < MLSE_BLOCK; n++) begin
         own_bm[b][n] = branch_metrics(i_y[MLSE_BLOCK*b+n], target_copy_r[b]);
@@ -307,8 +330,23 @@ module gbk_mlse
   a_segment_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r >= 1 |-> copies_match(
       target_copy_r[BLOCKS-1:0], check_target_r
-  ) && target_copy_r[PREV_COPY] == check_target_r)
+  ) && target_copy_r[PREV_COPY] == check_target_r && target_copy_r[NEXT_COPY] == check_target_r)
   else $error("segment references differ from set %0d", check_set_id_r);
+
+  a_next_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r >= 2 |-> next_target_r == $past(
+      check_target_r
+  ) && end_target_r == $past(
+      check_target_r
+  ));
+
+  a_next_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r >= 2 && i_valid |-> squares(
+      next_end
+  ) == branch_row_min(
+      i_y[MLSE_BLOCK-1], end_target_r
+  ))
+  else $error("end vector %h differs from the row minimum", next_end);
 
   a_no_x_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_valid));

@@ -25,6 +25,9 @@ package gbk_mlse_pkg;
   localparam int VECTOR_MAX = 2 * MLSE_BLOCK * BM_MAX;
   localparam int SUM_MAX = 3 * MLSE_BLOCK * BM_MAX;
 
+  // Pairs of the four levels, in the order of the six comparisons
+  localparam int LEVEL_PAIRS = LEVELS * (LEVELS - 1) / 2;
+
   localparam int SEGMENT_PAIRS = MLSE_BLOCK / 2;
   localparam int SEGMENT_QUADS = MLSE_BLOCK / 4;
   localparam int SEGMENT_OCTETS = MLSE_BLOCK / 8;
@@ -50,26 +53,35 @@ package gbk_mlse_pkg;
   typedef mlse_ref_t [LEVELS-1:0][LEVELS-1:0] ref_table_t;
   typedef logic signed [ERR_BITS-1:0] err_t;
   typedef logic [MAG_BITS-1:0] mag_t;
+  typedef mag_t [LEVELS-1:0] mag_vec_t;
   typedef mag_t [LEVELS-1:0][LEVELS-1:0] mag_mat_t;
+
+  // Sample value at which the nearer of two references changes, per previous
+  // level and pair of current levels
+  typedef logic signed [SAMPLE_BITS:0] bound_t;
+  typedef struct packed {
+    bound_t [LEVELS-1:0][LEVEL_PAIRS-1:0] bound;
+    logic [LEVELS-1:0][LEVEL_PAIRS-1:0]   first_below;
+  } row_split_t;
 
   // ---------------------------------------------------------------------------
   // Four-way minimum by six parallel comparisons
   // ---------------------------------------------------------------------------
-  // One-hot pick of the first least entry
-  function automatic logic [LEVELS-1:0] pick_least(sum_t a, sum_t b, sum_t c, sum_t d);
+  // One-hot pick from the six "not after" flags ab, ac, ad, bc, bd and cd
+  function automatic logic [LEVELS-1:0] pick_first(logic [LEVEL_PAIRS-1:0] order);
     logic ab;
     logic ac;
     logic ad;
     logic bc;
     logic bd;
     logic cd;
-    ab = a <= b;
-    ac = a <= c;
-    ad = a <= d;
-    bc = b <= c;
-    bd = b <= d;
-    cd = c <= d;
+    {cd, bd, bc, ad, ac, ab} = order;
     return {!ad && !bd && !cd, !ac && !bc && cd, !ab && bc && bd, ab && ac && ad};
+  endfunction
+
+  // One-hot pick of the first least entry
+  function automatic logic [LEVELS-1:0] pick_least(sum_t a, sum_t b, sum_t c, sum_t d);
+    return pick_first({c <= d, b <= d, b <= c, a <= d, a <= c, a <= b});
   endfunction
 
   function automatic metric_t min4(vec_t v);
@@ -117,6 +129,24 @@ package gbk_mlse_pkg;
     return bm_entry_t'(magnitude) * bm_entry_t'(magnitude);
   endfunction
 
+  function automatic mag_mat_t error_magnitudes(sample_t y, ref_table_t target);
+    mag_mat_t magnitude;
+    for (int i = 0; i < LEVELS; i++) begin
+      for (int j = 0; j < LEVELS; j++) begin
+        magnitude[i][j] = error_magnitude(y, target[j][i]);
+      end
+    end
+    return magnitude;
+  endfunction
+
+  function automatic vec_t squares(mag_vec_t magnitude);
+    vec_t square_vec;
+    for (int k = 0; k < LEVELS; k++) begin
+      square_vec[k] = metric_t'(square(magnitude[k]));
+    end
+    return square_vec;
+  endfunction
+
   function automatic mat_t branch_metrics(sample_t y, ref_table_t target);
     mat_t bm;
     for (int i = 0; i < LEVELS; i++) begin
@@ -127,8 +157,7 @@ package gbk_mlse_pkg;
     return bm;
   endfunction
 
-  // Least branch metric out of each previous level. The magnitudes are
-  // compared before squaring, so the minimum fits in the branch metric cycle.
+  // Least branch metric out of each previous level, the reference form
   function automatic vec_t branch_row_min(sample_t y, ref_table_t target);
     vec_t              row;
     mag_t [LEVELS-1:0] magnitude;
@@ -145,6 +174,65 @@ package gbk_mlse_pkg;
         least |= {MAG_BITS{pick[j]}} & magnitude[j];
       end
       row[i] = metric_t'(square(least));
+    end
+    return row;
+  endfunction
+
+  // Of two references with values a < b, the sample y is nearer to a, or
+  // tied, exactly when 2y <= a + b. The bounds are formed from the references
+  // a cycle ahead, so the row minimum needs only a sample compare beside the
+  // branch metrics. Equal references always pick the first, which keeps every
+  // tie in index order and the pick one-hot.
+  function automatic row_split_t row_split(ref_table_t target);
+    row_split_t split;
+    int         pair;
+    int         first;
+    int         second;
+    int         bound;
+    for (int i = 0; i < LEVELS; i++) begin
+      pair = 0;
+      for (int a = 0; a < LEVELS - 1; a++) begin
+        for (int b = a + 1; b < LEVELS; b++) begin
+          first  = int'(target[a][i]);
+          second = int'(target[b][i]);
+          if (second > first) begin
+            bound = ((first + second) >>> 1) + 1;
+            split.first_below[i][pair] = 1'b1;
+          end else if (second < first) begin
+            bound = (first + second + 1) >>> 1;
+            split.first_below[i][pair] = 1'b0;
+          end else begin
+            bound = int'(SAMPLE_MIN);
+            split.first_below[i][pair] = 1'b0;
+          end
+          if (bound < int'(SAMPLE_MIN)) begin
+            bound = int'(SAMPLE_MIN);
+          end else if (bound > int'(SAMPLE_MAX) + 1) begin
+            bound = int'(SAMPLE_MAX) + 1;
+          end
+          split.bound[i][pair] = bound_t'(bound);
+          pair++;
+        end
+      end
+    end
+    return split;
+  endfunction
+
+  // Least error magnitude out of each previous level, picked by the sample's
+  // side of each bound
+  function automatic mag_vec_t row_min_pick(mag_mat_t magnitude, sample_t y, row_split_t split);
+    mag_vec_t                   row;
+    logic     [LEVEL_PAIRS-1:0] order;
+    logic     [     LEVELS-1:0] pick;
+    for (int i = 0; i < LEVELS; i++) begin
+      for (int k = 0; k < LEVEL_PAIRS; k++) begin
+        order[k] = (bound_t'(y) >= split.bound[i][k]) ^ split.first_below[i][k];
+      end
+      pick   = pick_first(order);
+      row[i] = '0;
+      for (int j = 0; j < LEVELS; j++) begin
+        row[i] |= {MAG_BITS{pick[j]}} & magnitude[i][j];
+      end
     end
     return row;
   endfunction

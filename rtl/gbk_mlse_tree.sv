@@ -13,9 +13,9 @@ module gbk_mlse_tree
     input logic i_soft_rst,
 
     // Branch metrics of the segment, registered here in cycle c
-    input logic                  i_valid,
-    input mat_t [MLSE_BLOCK-1:0] i_bm,
-    input vec_t                  i_end,
+    input logic                      i_valid,
+    input mat_t     [MLSE_BLOCK-1:0] i_bm,
+    input mag_vec_t                  i_end,
 
     // Products held for the down-sweep
     output p2_mat_t [ SEGMENT_PAIRS-1:0] o_p2,
@@ -106,11 +106,13 @@ module gbk_mlse_tree
   if (END_GIVEN) begin : g_end_given
     // The last symbol's row minimum comes with the branch metrics, so the
     // vector is ready in cycle c+4, one cycle ahead of the products' chain.
-    vec_t end_r;
+    // It arrives as error magnitudes and is squared in front of the first
+    // step, so that cycle c ends the row minimum with one select.
+    mag_vec_t end_r;
 
     always_ff @(posedge i_clk) begin
       end_r        <= i_end;
-      bwd_span2_r  <= mat_vec(widen_bm(bm_r[MLSE_BLOCK-2]), end_r);
+      bwd_span2_r  <= mat_vec(widen_bm(bm_r[MLSE_BLOCK-2]), squares(end_r));
       bwd_span4_r  <= mat_vec(widen_p2(p2_r[0][SEGMENT_PAIRS-2]), bwd_span2_r);
       bwd_span8_r  <= mat_vec(widen_p4(p4_r[0][SEGMENT_QUADS-2]), bwd_span4_r);
       bwd_span16_r <= mat_vec(widen_p8(p8_r[0][0]), bwd_span8_r);
