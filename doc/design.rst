@@ -399,9 +399,15 @@ registered in cycle 16 and the decisions in cycle 17.
 
 The next word reaches the detector one cycle after the word itself, so its
 segment's branch metrics are registered in cycle 8. Its last symbol's row
-minimum is taken on the error magnitudes before they are squared, in the same
-cycle as the branch metrics, which brings its backward start vector to cycle
-12 with the others.
+minimum is registered in the same cycle, which brings its backward start
+vector to cycle 12 with the others. Of two references ``a`` and ``b`` with
+``a < b``, the sample ``y`` is nearer to ``a`` (or tied) exactly when
+``2y <= a + b``, so the bounds of each pair are registered from the
+references in cycle 7, as the next word's samples arrive. The row minimum is then one select of
+the symbol's error magnitudes by the sample's side of each bound. Equal
+references always select the lower index, which keeps the select one-hot on
+every tie. The selected magnitudes are squared in cycle 9, in front of the
+add of the first backward step.
 
 6.2 Stages
 ----------
@@ -420,8 +426,8 @@ Cycle      Work
 11         Start vectors over span 8
 12         Start vectors over span 16, gated by the neighbour words' valid
 13         Down-sweep level 1 (span 8)
-14         Down-sweep level 2 (span 4)
-15         Down-sweep level 3 (span 2). Branch metrics formed again
+14         Down-sweep level 2 (span 4). Error magnitudes formed again
+15         Down-sweep level 3 (span 2). Squares of those magnitudes
 16         Down-sweep level 4 (single symbols)
 17         Sum of forward and backward vectors, least level, decision register
 =========  ===================================================================
@@ -429,8 +435,8 @@ Cycle      Work
 Products are held from the cycle they are formed to the level that reads
 them: span 2 for six cycles, span 4 for four and span 8 for two or three. The
 single-symbol matrices would need eight cycles of 224 bits per symbol, so the
-samples (8 bits per symbol) and the references are held instead, and the
-branch metrics are formed a second time in cycle 15.
+samples (8 bits per symbol) and the references are held to cycle 13 instead,
+and the branch metrics are formed a second time over two cycles.
 
 6.3 Metric widths
 -----------------
@@ -471,6 +477,9 @@ Register                   Cycle   Readers
 =========================  ======  =====================================================
 ``target_copy_r[b]``       6       Branch metrics of segment ``b``, 16 symbols
 ``target_copy_r[S/16]``    6       Previous word's segment, and the reference delay line
+``target_copy_r[S/16+1]``  6       The two copies below, and the end vector's bounds
+``next_target_r``          7       Branch metrics of the next word's segment
+``end_target_r``           7       Error magnitudes of the next word's last symbol
 ``y_mlse_r`` (FFE)         6       The detector only, never the DFE, CDR or delay lines
 =========================  ======  =====================================================
 
@@ -483,14 +492,40 @@ equal values. Assertions in ``gbk_mlse`` check each reference copy against
 the set it was loaded from, and one in ``gbk_ffe`` checks the sample copy
 against the main output.
 
-The second branch metrics of cycle 15 still read the one reference register
-at the end of the delay line. Kept copies of it, one for each block, were
+The second branch metrics still read the one reference register at the end
+of the delay line, in cycle 13. Kept copies of it, one for each block, were
 tried in a synthesis of the detector alone and left those paths with less
 slack, not more.
 
-The deepest logic is the next word's last row minimum in cycle 8, which
-chains the error, its clamp, a four-way minimum and the square. The held
-products over spans 2 and 4 make up about half of the detector's registers.
+The deepest logic is the branch metric cycle of each segment, which chains
+the error, its clamp and the square. The blocks split the same work over
+cycles 14 and 15, and the next word's last row minimum stops at the clamp
+and one select, so neither adds to it. The block magnitudes take 1,792
+registers a block (7 bits for each of 256 branch metrics), of which holding
+the samples one cycle less returns 128. The held products over spans 2 and 4
+make up about half of the detector's registers.
+
+The table below gives the detector's worst paths in ``make synth`` of the
+no-monitor build, on the RTL of commit ``25942e6``. An ideal-clock figure
+above 500 ps means the path is not listed in ``endpoints_listed.txt``. The
+layout estimate reports only the four worst paths of each kept module, so it
+gives a figure for the detector's worst path and for the block's.
+
+=============================================  ===========  ===============
+Path                                           Ideal (ps)   Estimate (ps)
+=============================================  ===========  ===============
+Own segments' branch metrics (``bm_r``)        +368.3       +14.1
+Previous word's branch metrics                 +252.7       not reported
+Next word's end vector (``end_r``)             above +500   not reported
+Next word's first backward step, with squares  +305.2       not reported
+Block down-sweep, level 2                      +286.7       +203.3
+Block branch metrics, magnitudes and squares   above +500   not reported
+=============================================  ===========  ===============
+
+The own segments' branch metrics are now the detector's worst path by the
+layout estimate. Their launching registers start about 385 ps late in the
+estimate's clock tree, and the error, clamp and square fill the rest of the
+cycle.
 
 7. Adaptation
 =============
