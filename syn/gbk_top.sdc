@@ -42,24 +42,34 @@ set DATA_IN [delete_from_list [all_inputs -no_clocks] [get_ports i_rst_n]]
 set_input_delay -clock i_clk -max [expr {$IN_MAX_SHARE * $PERIOD}] $DATA_IN
 set_input_delay -clock i_clk -min $IN_MIN $DATA_IN
 
-# Inputs driven straight by registers of the same unit. When the MLSE block
-# is laid out as its own top, its products i_p2, i_p4, i_p8 and i_p8_late
-# come from output registers of the MLSE tree beside it, not from a
-# neighbouring block, so their budget is that register's clock-to-q (about
-# 135 ps at the slow corner) and a short wire, 10% of the period. At the top
-# level no port has these names and nothing changes.
-set REG_IN_MAX_SHARE 0.10
-set REG_IN [get_ports -quiet {i_p2* i_p4* i_p8*}]
-if {[llength $REG_IN] > 0} {
-  set_input_delay -clock i_clk -max [expr {$REG_IN_MAX_SHARE * $PERIOD}] $REG_IN
-}
-
 # Data outputs: every output (at the top level the trims, PI code, PCS
 # symbols, APB response and interrupt).
 set DATA_OUT [all_outputs]
 set_output_delay -clock i_clk -max [expr {$OUT_MAX_SHARE * $PERIOD}] $DATA_OUT
 set_output_delay -clock i_clk -min $OUT_MIN $DATA_OUT
 
+# Ports next to flip-flops. A unit laid out as its own top reads the file
+# named by GBK_PORT_BUDGET, which pnr/port_budget.py derives from the
+# elaborated block: REG_IN holds the inputs that a flip-flop of the block
+# drives through wires alone, and REG_OUT the outputs that only data pins of
+# flip-flops without enable or synchronous reset read. Outside the unit such
+# a path holds a clock-to-q (about 135 ps at the slow corner, with the
+# inverter after the QN-only flops) or a setup time, and a wire, so it gets
+# 10% of the period. Whole-block synthesis and layout do not set the
+# variable, and their port delays stay as above.
+set REG_MAX_SHARE 0.10
+set REG_IN  {}
+set REG_OUT {}
+if {[info exists ::env(GBK_PORT_BUDGET)]} {
+  source $::env(GBK_PORT_BUDGET)
+}
+if {[llength $REG_IN] > 0} {
+  set_input_delay -clock i_clk -max [expr {$REG_MAX_SHARE * $PERIOD}] [get_ports $REG_IN]
+}
+if {[llength $REG_OUT] > 0} {
+  set_output_delay -clock i_clk -max [expr {$REG_MAX_SHARE * $PERIOD}] [get_ports $REG_OUT]
+}
+
 # Timing exceptions, each with its reason.
-# Reason: i_rst_n is an unbuffered synchronous reset; before placement only data pins are timed, its tree is built and timed in layout.
+# Reason: i_rst_n is unbuffered before placement, so only data pins are timed; its tree, the synchronous resets and the recovery and removal of the one asynchronous clear (PREADY) are timed in layout from clock tree synthesis on.
 set_false_path -from [get_ports i_rst_n]

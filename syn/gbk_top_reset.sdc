@@ -3,7 +3,9 @@
 # =============================================================================
 # Read on top of gbk_top.sdc before clock tree synthesis. Placement has
 # buffered i_rst_n by then, so the cut of gbk_top.sdc is taken back and the
-# reset gets the same port budget as the data inputs.
+# reset gets the same port budget as the data inputs. From here on the
+# synchronous resets are timed as data, and the asynchronous clear of PREADY
+# by its recovery and removal checks.
 
 set PERIOD       [get_property [get_clocks i_clk] period]
 set IN_MAX_SHARE 0.40
