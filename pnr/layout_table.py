@@ -94,6 +94,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--pnr", default="build/pnr")
     parser.add_argument("--out", default="build/pnr/layout_table.rst")
+    parser.add_argument("--state", default="build/pnr/rtl/state.txt")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
@@ -113,6 +114,13 @@ def main():
         ])
 
     text = table(rows)
+    state = pathlib.Path(args.state)
+    if state.is_file():
+        lines = state.read_text().splitlines()
+        changed = len(lines) - 2
+        source = "as committed" if changed == 0 else f"with {changed} files changed"
+        text = (f"make pnr on commit {lines[1][:12]}, rtl/ {source}, "
+                f"started {lines[0]}.\n\n" + text)
     pathlib.Path(args.out).write_text(text)
     sys.stdout.write(text)
 
