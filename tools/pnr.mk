@@ -18,12 +18,12 @@ PNR_LAYOUT ?= units
 PNR_UNIT   ?=
 
 # Main path and the units beside it. The MLSE is taken as its trees and its
-# block, which hold most of its cells and take longest; one tree leads, so
-# that with PNR_JOBS=2 it runs beside the small units. gbk_mlse around them
-# (branch metrics), the delay lines and the wiring of gbk_top are laid out in
-# no unit. PNR_JOBS units run at once, each on NPROC threads.
-PNR_UNITS := mlse_tree align corr ffe dfe symout cal_og cal_skew cdr adapt mon regs coef seq \
-             mlse_tree_end mlse_block
+# block, which hold most of its cells. gbk_mlse around them (branch metrics),
+# the delay lines and the wiring of gbk_top are laid out in no unit. PNR_JOBS
+# units run at once, each on NPROC threads, beside the whole-block synthesis,
+# and they start longest first so that two lanes end close together.
+PNR_UNITS := mlse_tree mlse_tree_end adapt cal_skew cdr ffe mlse_block cal_og regs seq \
+             mon corr align coef dfe symout
 PNR_JOBS  ?= 1
 
 # Module and parameters of each unit; PARAMS_ names the build parameters it takes.
@@ -73,6 +73,12 @@ PNR_TIMEOUT  ?= 3600
 PNR_SOURCES  := build/pnr/rtl
 PNR_FILELIST ?= $(FILELIST)
 
+# Port budgets of each unit, derived from the elaborated block by
+# pnr/port_budget.py and read by the SDC through GBK_PORT_BUDGET
+PNR_BUDGETS     := build/pnr/budgets
+PNR_BUDGET_FILE := $(if $(PNR_UNIT),$(abspath $(PNR_BUDGETS))/$(PNR_UNIT).tcl)
+PNR_BUDGET_ENV  := $(if $(PNR_BUDGET_FILE),env GBK_PORT_BUDGET=$(PNR_BUDGET_FILE))
+
 # The cell models of dv/gl/gl_cells.f are found through $FLOW_HOME
 export FLOW_HOME
 
@@ -83,8 +89,10 @@ PNR_GL_DEFINES  := -D GBK_GL_SYMBOLS=$(PNR_SYMBOLS) -D GBK_GL_HAS_MLSE=$(PNR_HAS
 # -----------------------------------------------------------------------------
 # Synthesis: gatesyn, as `make synth`, with the stages that guide eqcheck
 # -----------------------------------------------------------------------------
-PNR_GATESYN := gatesyn --top $(PNR_TOP) $(PNR_GENERICS) $(addprefix --lib ,$(SYNTH_LIBS)) \
+PNR_GATESYN := $(PNR_BUDGET_ENV) \
+               gatesyn --top $(PNR_TOP) $(PNR_GENERICS) $(addprefix --lib ,$(SYNTH_LIBS)) \
                $(foreach p,$(SYNTH_DONT_USE),--dont-use '$(p)') --sdc $(SDC) \
+               $(if $(PNR_BUDGET_FILE),--sdc-dir $(abspath $(PNR_BUDGETS))) \
                --same-polarity --reset i_rst_n --threads $(NPROC) \
                --stages $(PNR_STAGES) --removed $(PNR)/synth/removed.txt \
                --stat $(PNR)/synth/cells.txt -o $(PNR_NETLIST) -f $(PNR_FILELIST)
@@ -95,12 +103,31 @@ PNR_GATESYN := gatesyn --top $(PNR_TOP) $(PNR_GENERICS) $(addprefix --lib ,$(SYN
 # 1_2_yosys.v and .sdc are put in place by hand and given to make as old
 # (-o), so the flow starts from gatesyn's netlist and never runs Yosys.
 LAYPNR_EXE := $(shell command -v laypnr)
-PNR_ORFS := make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
+PNR_ORFS := $(PNR_BUDGET_ENV) make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
             DESIGN_NAME=$(PNR_TOP) DESIGN_NICKNAME=$(PNR_NAME) \
             WORK_HOME=$(PNR_WORK) FLOW_HOME=$(FLOW_HOME) \
             OPENROAD_EXE=$(LAYPNR_EXE) NUM_CORES=$(NPROC) \
             SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) \
             -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
+
+# -----------------------------------------------------------------------------
+# Port budgets: gatesyn's elaborated references of the block and its units
+# -----------------------------------------------------------------------------
+# The block is elaborated with every unit's module as a black box, so that the
+# wiring and logic of gbk_top and gbk_mlse between the units stays visible,
+# and each unit on its own with its layout parameters. pnr/port_budget.py
+# reads both and fails on a unit that it cannot match.
+PNR_UNIT_MODULE = $(or $(PNR_MODULE_$(1)),gbk_$(1))
+PNR_BOXES       := $(sort $(foreach u,$(PNR_UNITS),$(call PNR_UNIT_MODULE,$(u))))
+PNR_TOP_GENERICS := $(foreach p,$(PNR_PARAMS_),-G $(p)=$(PNR_$(p)))
+PNR_BUDGET_TOP  := gatesyn ref --top $(TOP) $(PNR_TOP_GENERICS) --blackbox "$(PNR_BOXES)" \
+                   --json $(PNR_BUDGETS)/top.json -o $(PNR_BUDGETS)/top.v -f $(PNR_FILELIST)
+PNR_BUDGET_REF  := gatesyn ref --top $(PNR_TOP) $(PNR_GENERICS) \
+                   --json $(PNR_BUDGETS)/$(PNR_UNIT).json -o $(PNR_BUDGETS)/$(PNR_UNIT).v -f $(PNR_FILELIST)
+PNR_BUDGET_UNITS := $(foreach u,$(PNR_UNITS),$(u)=$(call PNR_UNIT_MODULE,$(u)):$(PNR_BUDGETS)/$(u).json$(if \
+                    $(PNR_FIXED_$(u)),:$(subst $(space),$(comma),$(strip $(PNR_FIXED_$(u))))))
+comma := ,
+space := $(subst ,, )
 
 # -----------------------------------------------------------------------------
 # Equivalence: eqcheck of the routed netlist against the RTL
@@ -148,7 +175,8 @@ PNR_GL_RESET := $(PNR_GL_SIM) -f dv/gl/gl_reset.f $(PNR_GL)/$(TOP)_netlist.v --t
 # $(PNR)/steps.txt, in place of the line of an earlier run; pnr-check then
 # reads the results, and any step that did not run leaves a result missing,
 # which fails.
-.PHONY: pnr pnr-units pnr-unit pnr-synth pnr-layout pnr-eqcheck pnr-gl pnr-check
+.PHONY: pnr pnr-all pnr-whole pnr-units pnr-unit pnr-budgets pnr-budget-ref pnr-synth pnr-layout \
+        pnr-eqcheck pnr-gl pnr-check
 
 PNR_MAKE := $(MAKE) --no-print-directory PNR_FILELIST=$(PNR_SOURCES)/gbk.f
 
@@ -170,28 +198,53 @@ pnr:
 	sed 's|^rtl/|$(PNR_SOURCES)/|' $(FILELIST) > $(PNR_SOURCES)/gbk.f && \
 	{ date -u '+%F %T UTC'; git log -1 --format='%H'; git status --short rtl; } > $(PNR_SOURCES)/state.txt
 	@echo "pnr: $(TOP) at $(PNR_SYMBOLS) symbols, laid out $(if $(filter whole,$(PNR_LAYOUT)),whole,unit by unit: $(PNR_UNITS))"
-	@$(PNR_MAKE) pnr-synth; synth=$$?; \
+	@start=$$(date +%s); \
 	if [ "$(PNR_LAYOUT)" = whole ]; then \
-	  [ $$synth = 0 ] && $(PNR_MAKE) pnr-layout && $(PNR_MAKE) pnr-eqcheck; \
+	  $(PNR_MAKE) pnr-synth && $(PNR_MAKE) pnr-layout && $(PNR_MAKE) pnr-eqcheck; \
+	  $(PNR_MAKE) pnr-gl; \
 	else \
-	  $(PNR_MAKE) -j$(PNR_JOBS) pnr-units; \
+	  $(PNR_MAKE) pnr-budgets && $(PNR_MAKE) -j$(PNR_JOBS) pnr-all; \
 	fi; \
-	[ $$synth = 0 ] && $(PNR_MAKE) pnr-gl; \
+	echo "run $$? $$(( $$(date +%s) - start ))" >> $(PNR)/steps.txt; \
 	$(PNR_MAKE) pnr-check
+
+# The whole-block synthesis and its gate-level benches run as one more job
+# beside the units, after the first, which takes longest.
+pnr-all: $(firstword $(addprefix pnr-unit-,$(PNR_UNITS))) pnr-whole \
+         $(wordlist 2,$(words $(PNR_UNITS)),$(addprefix pnr-unit-,$(PNR_UNITS)))
+pnr-whole:
+	-@$(MAKE) --no-print-directory pnr-synth && $(MAKE) --no-print-directory pnr-gl
 
 # Every unit; one that fails leaves the others to run.
 pnr-units: $(addprefix pnr-unit-,$(PNR_UNITS))
 pnr-unit-%:
 	-@$(MAKE) --no-print-directory pnr-unit PNR_UNIT=$*
 
-# One unit, from synthesis to its own check: make pnr-unit PNR_UNIT=<unit>
+# One unit, from synthesis to its own check: make pnr-unit PNR_UNIT=<unit>.
+# Its port budget comes from an earlier pnr-budgets, or is derived first.
 pnr-unit:
 	@[ -n "$(filter $(PNR_UNIT),$(PNR_UNITS))" ] || { echo "pnr-unit: PNR_UNIT is one of $(PNR_UNITS)"; exit 1; }
+	@[ -f $(PNR_BUDGET_FILE) ] || $(MAKE) --no-print-directory pnr-budgets PNR_UNIT=
 	@rm -rf $(PNR) && mkdir -p $(PNR)/synth && : > $(PNR)/steps.txt
 	@echo "pnr: unit $(PNR_UNIT), $(PNR_TOP) $(PNR_GENERICS)"
-	@$(MAKE) --no-print-directory pnr-synth && $(MAKE) --no-print-directory pnr-layout && \
-	$(MAKE) --no-print-directory pnr-eqcheck; \
+	@[ -f $(PNR_BUDGET_FILE) ] && $(MAKE) --no-print-directory pnr-synth && \
+	$(MAKE) --no-print-directory pnr-layout && $(MAKE) --no-print-directory pnr-eqcheck; \
 	$(MAKE) --no-print-directory pnr-check
+
+# Port budgets of every unit in $(PNR_BUDGETS)
+pnr-budgets:
+	@rm -rf $(PNR_BUDGETS) && mkdir -p $(PNR_BUDGETS)
+	@for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-budget-ref PNR_UNIT=$$unit || exit 1; \
+	done
+	@$(PNR_BUDGET_TOP) > $(PNR_BUDGETS)/top.log 2>&1 || { echo "pnr: budgets FAILED ($(PNR_BUDGETS)/top.log)"; exit 1; }
+	@$(PYTHON) pnr/port_budget.py --top $(PNR_BUDGETS)/top.json --boxes $(PNR_BUDGETS)/top.v.boxes \
+	  --top-name $(TOP) --out $(PNR_BUDGETS) $(PNR_BUDGET_UNITS) > $(PNR_BUDGETS)/budgets.log 2>&1; \
+	rc=$$?; grep -E '^(unit|  total)|port_budget' $(PNR_BUDGETS)/budgets.log; \
+	echo "pnr: budgets exit $$rc ($(PNR_BUDGETS)/report.txt)"; exit $$rc
+pnr-budget-ref:
+	@$(PNR_BUDGET_REF) > $(PNR_BUDGETS)/$(PNR_UNIT).log 2>&1 || \
+	  { echo "pnr: reference of $(PNR_UNIT) FAILED ($(PNR_BUDGETS)/$(PNR_UNIT).log)"; exit 1; }
 
 # A clock that the synthesis estimate misses is left to the layout, whose own
 # slack decides, so that a unit's layout figures are there to read.
@@ -250,6 +303,11 @@ pnr-check:
 	num() { [[ "$$1" =~ ^-?[0-9]+(\.[0-9]+)?([eE][-+]?[0-9]+)?$$ ]]; }; \
 	\
 	note design "$(PNR_TOP) $(strip $(PNR_GENERICS))"; \
+	if [ -n "$(PNR_UNIT)" ]; then \
+	  budget=$$(sed -n 's/^# next to flip-flops: //p' $(PNR_BUDGET_FILE) 2>/dev/null); \
+	  if [ -n "$$budget" ]; then note port_budget "10 % for $$budget, 40 % for the rest"; \
+	  else bad port_budget "no port budget ($(PNR_BUDGET_FILE))"; fi; \
+	fi; \
 	est=$$(sed -n 's/.*\[FLOW-040\].*; \(the clock .*\), by an estimate.*/\1/p' $(PNR)/synth/gatesyn.log 2>/dev/null | tail -n 1); \
 	[ -n "$$est" ] && note synth_estimate "$$est"; \
 	note layout "$(if $(PNR_UNIT),unit $(PNR_UNIT),$(if $(filter whole,$(PNR_LAYOUT)),whole,unit by unit: $(PNR_UNITS)))"; \
@@ -295,9 +353,17 @@ pnr-check:
 	for k in "input min $$ins" "input max $$ins" "output min $$outs" "output max $$outs"; do \
 	  set -- $$k; \
 	  got=$$(grep -E "^set_$${1}_delay .* -$$2 " $$sdc 2>/dev/null | sed 's/.*get_ports {\(.*\)}\].*/\1/' | sort -u | wc -l); \
-	  if [ "$$3" = 0 ] || [ "$$got" != "$$3" ]; then ports_ok=0; bad port_delays "$$got of $$3 $$1 ports with a -$$2 delay"; fi; \
+	  if [ "$${3:-0}" = 0 ] || [ "$$got" != "$${3:-0}" ]; then ports_ok=0; bad port_delays "$$got of $${3:-0} $$1 ports with a -$$2 delay"; fi; \
 	done; \
 	[ $$ports_ok = 1 ] && note port_delays "$$ins inputs and $$outs outputs, each with -min and -max"; \
+	\
+	read pins tied timed recovery removal < <(sed -n 's/^async_pins \([0-9]*\) tied \([0-9]*\) timed \([0-9]*\) recovery_slack \(\S*\) removal_slack \(\S*\)$$/\1 \2 \3 \4 \5/p' $$corners 2>/dev/null); \
+	if ! num "$${pins:-x}"; then bad async_pins "no recovery and removal line in $$corners"; \
+	elif [ $$(( pins - tied )) != "$$timed" ]; then bad async_pins "$$timed of $$(( pins - tied )) set and clear pins timed"; \
+	elif [ "$$timed" = 0 ]; then note async_pins "none ($$tied tied off)"; \
+	elif awk -v a=$$recovery -v b=$$removal 'BEGIN{exit !(a < 0 || b < 0)}'; then \
+	  bad async_pins "recovery $$recovery ps, removal $$removal ps"; \
+	else note async_pins "$$timed timed ($$tied tied off), recovery $$recovery ps, removal $$removal ps"; fi; \
 	\
 	eq=$$(grep -E '^eqcheck ' $(PNR)/steps.txt | awk '{print $$2}'); \
 	if [ "$$eq" = 0 ]; then note equivalence "equivalent (exit 0), routed netlist against RTL"; \
@@ -328,6 +394,6 @@ pnr-check:
 	echo "---- pnr summary ($$s) ----"; cat $$s; \
 	if [ -n "$(PNR_CHECK_UNITS)" ]; then \
 	  echo "---- layout table ($(PNR)/layout_table.rst) ----"; \
-	  $(PYTHON) pnr/layout_table.py --pnr $(PNR) --out $(PNR)/layout_table.rst $(PNR_UNITS) || fail=1; \
+	  $(PYTHON) pnr/layout_table.py --pnr $(PNR) --state $(PNR_SOURCES)/state.txt --out $(PNR)/layout_table.rst $(PNR_UNITS) || fail=1; \
 	fi; \
 	if [ $$fail = 0 ]; then echo "pnr: all checks pass"; else echo "pnr: FAILED"; fi; exit $$fail
