@@ -183,14 +183,14 @@ module gbk_cdr_loop
   // clamp tests are the signs of P + f against -(C + 1) and +C.
   fast_t  step_above;
   fast_t  step_below;
-  fast_t  phase_free;
+  phase_t phase_free;
   phase_t phase_up;
   phase_t phase_down;
   phase_t phase_tracked;
 
   assign step_above = add3(fast_t'(proportional_r), fast_t'(freq_r), CLAMP_ABOVE);
   assign step_below = add3(fast_t'(proportional_r), fast_t'(freq_r), CLAMP_BELOW);
-  assign phase_free = add3(fast_t'(phase_r), fast_t'(proportional_r), fast_t'(freq_r));
+  assign phase_free = phase_t'(add3(fast_t'(phase_r), fast_t'(proportional_r), fast_t'(freq_r)));
   assign phase_up   = phase_r + phase_t'(STEP_LIMIT);
   assign phase_down = phase_r - phase_t'(STEP_LIMIT);
 
@@ -200,7 +200,7 @@ module gbk_cdr_loop
     end else if (step_below[FAST_BITS-1]) begin
       phase_tracked = phase_down;
     end else begin
-      phase_tracked = phase_t'(phase_free);
+      phase_tracked = phase_free;
     end
   end
 
@@ -211,7 +211,7 @@ module gbk_cdr_loop
   step_t  slew_step;
   fast_t  slew_above;
   fast_t  slew_below;
-  fast_t  phase_slewed_free;
+  phase_t phase_slewed_free;
   phase_t phase_slewed;
   phase_t phase_step;
   logic   slewing;
@@ -220,7 +220,7 @@ module gbk_cdr_loop
   assign slew_step         = slew_up_r ? STEP_LIMIT : -STEP_LIMIT;
   assign slew_above        = add3(fast_t'(freq_r), fast_t'(slew_step), CLAMP_ABOVE);
   assign slew_below        = add3(fast_t'(freq_r), fast_t'(slew_step), CLAMP_BELOW);
-  assign phase_slewed_free = add3(fast_t'(phase_r), fast_t'(freq_r), fast_t'(slew_step));
+  assign phase_slewed_free = phase_t'(add3(fast_t'(phase_r), fast_t'(freq_r), fast_t'(slew_step)));
 
   always_comb begin
     if (!slew_above[FAST_BITS-1]) begin
@@ -228,7 +228,7 @@ module gbk_cdr_loop
     end else if (slew_below[FAST_BITS-1]) begin
       phase_slewed = phase_down;
     end else begin
-      phase_slewed = phase_t'(phase_slewed_free);
+      phase_slewed = phase_slewed_free;
     end
   end
 
@@ -256,21 +256,20 @@ module gbk_cdr_loop
   // The accumulator is held to the step clamp, because a larger value only
   // slips at the clamp while the detector drives it further away. The sum is
   // formed beside its two clamp tests, which are the signs of the same rows
-  // against -(C + 1) and +C, so that no compare waits on the sum. Both shifts
-  // of the detector term are floors, so they are taken as one.
-  step_t fd_term;
+  // against -(C + 1) and +C, so that no compare waits on the sum.
+  logic signed [FD_BITS-1:0] fd_term;
   fast_t freq_driven;
-  fast_t freq_free;
+  freq_t freq_free;
   fast_t freq_above;
   fast_t freq_below;
-  logic  freq_high;
-  logic  freq_low;
+  logic freq_high;
+  logic freq_low;
   freq_t freq_integrated;
-  logic  freq_clamped;
+  logic freq_clamped;
 
-  assign fd_term     = step_t'((FD_BITS'(cross_product) <<< GAIN_BITS) >>> (i_cfg.fd_shift + WORD_SHIFT));
+  assign fd_term = ((FD_BITS'(cross_product) <<< GAIN_BITS) >>> i_cfg.fd_shift) >>> WORD_SHIFT;
   assign freq_driven = armed ? fast_t'(fd_term) : '0;
-  assign freq_free = add3(fast_t'(freq_r), fast_t'(integral_r), freq_driven);
+  assign freq_free = freq_t'(add3(fast_t'(freq_r), fast_t'(integral_r), freq_driven));
   assign freq_above = add4(fast_t'(freq_r), fast_t'(integral_r), freq_driven, CLAMP_ABOVE);
   assign freq_below = add4(fast_t'(freq_r), fast_t'(integral_r), freq_driven, CLAMP_BELOW);
   assign freq_high = !freq_above[FAST_BITS-1];
@@ -282,7 +281,7 @@ module gbk_cdr_loop
     end else if (freq_low) begin
       freq_integrated = freq_t'(-STEP_LIMIT);
     end else begin
-      freq_integrated = freq_t'(freq_free);
+      freq_integrated = freq_free;
     end
   end
 
@@ -358,22 +357,30 @@ module gbk_cdr_loop
     return window_sum_t'(total);
   endfunction
 
-  step_t       proportional_step;
   window_sum_t sum_total;
   window_sum_t steps_total;
   logic        sum_clamped;
   logic        steps_clamped;
   window_sum_t sum_added;
   logic        sum_added_clamped;
+  window_sum_t steps_slewed;
+  logic        steps_slewed_clamped;
+  window_sum_t steps_tracked;
+  logic        steps_tracked_clamped;
 
-  assign proportional_step = slewing ? slew_step : step_t'(proportional_clamped_r);
-
+  // The step sum is formed for the slew step and for the proportional term,
+  // and the slew state selects last
   always_comb begin
-    sum_added   = add_saturated(sum_r, window_sum_t'(detect_r), sum_added_clamped);
-    steps_total = add_saturated(steps_r, window_sum_t'(proportional_step), steps_clamped);
+    sum_added = add_saturated(sum_r, window_sum_t'(detect_r), sum_added_clamped);
+    steps_slewed = add_saturated(steps_r, window_sum_t'(slew_step), steps_slewed_clamped);
+    steps_tracked =
+        add_saturated(steps_r, window_sum_t'(proportional_clamped_r), steps_tracked_clamped);
   end
 
-  assign sum_total   = judged ? sum_added : sum_r;
+  assign steps_total = slewing ? steps_slewed : steps_tracked;
+  assign steps_clamped = slewing ? steps_slewed_clamped : steps_tracked_clamped;
+
+  assign sum_total = judged ? sum_added : sum_r;
   assign sum_clamped = judged && sum_added_clamped;
 
   // Slip test
