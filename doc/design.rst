@@ -844,8 +844,8 @@ below.
 Cycle  Module              Work
 =====  ==================  ===================================================
 7      gbk_cdr_detect      Plain slices, tentative decisions, ambiguous
-                           symbols and the four addends of every term
-8      gbk_cdr_detect      Carry-save sum of the addends over the word
+                           symbols and the rows of the word sum
+8      gbk_cdr_detect      Carry-save tree from the rows to eight rows
 9      gbk_cdr_loop        Gear, gain shifts of the proportional and
                            integral terms, magnitude of the word sum
 10     gbk_cdr_loop        Phase step, frequency accumulator, lock detector
@@ -855,33 +855,33 @@ Cycle  Module              Work
 9.1 Detector
 ------------
 
-Each symbol's tentative decision is taken by the speculative slicer that the
-plain slice of the previous output selects. Every output is compared with
-all twelve speculative thresholds, and tested against their ambiguity bands
-(interface datasheet, section 11.3), beside its plain slice, so the plain
-slice only steers four-way selects of finished results. The plain slice
-compares ``2y + 1`` with the sum of the speculative thresholds of slicers 1
-and 2, which is the same as comparing ``y`` with their midpoint, so the CDR
-needs neither a copy of the slicer group nor the midpoint's add. Cycle 7
-ends with the four addends of every symbol's term, picked by that symbol's
-selects, which are decoded from its decisions. A select fans out only within
-its own symbol, and cycle 8 holds nothing but the carry-save tree.
+Each symbol's tentative decision is taken by the speculative slicer that
+the plain slice of the previous output selects. Every output is compared
+with all twelve speculative thresholds, and tested against their ambiguity
+bands (interface datasheet, section 11.3), beside its plain slice, so the plain slice only steers
+four-way selects of finished results. The plain slice compares ``2y + 1``
+with the sum of the speculative thresholds of slicers 1 and 2, which is the
+same as comparing ``y`` with their midpoint, so the CDR needs neither a copy
+of the slicer group nor the midpoint's add. Cycle 7 ends with the rows of
+the word sum, each picked by selects decoded from two or three decisions, and
+cycle 8 holds nothing but the carry-save tree.
 
 The term ``u[n] a[n-1] - u[n-1] a[n]`` is expanded into the sample products
-and a tap part, ``b (a[n-2] a[n] - a[n-1]^2)``. Every product is a sample or
-the DFE tap times a constant from a small set. The selects pick four addends
-per symbol: ``y`` or ``3y`` for each sample product, inverted bitwise where
-the product is negative, and two tap rows. The tap part takes only the
-values 0, 2b, 8b, -2b, -4b, -6b, -8b, -10b, -12b and -18b, and each is the
-sum of one row from 2b, -2b, -4b, 8b, -8b and -16b and one from -2b and -4b
-(either may be zero). Every row is ``b`` or ``-b`` shifted, so the tap
-reaches the symbols through one negation and no adder. The ones that the
-inversions leave out add up to ``S - d[-1][1] + d[S-1][1]`` over the word
-and enter as one more row. All rows of the word are reduced to eight
-carry-save rows at the 20-bit width of the word sum, and the loop adds them
-in cycle 9. The detector carries the last three outputs of the previous
-valid word and slices them again with the current word's set, so a word
-boundary needs no stored decisions.
+and a tap part, ``b (a[n-2] a[n] - a[n-1]^2)``. Over the word the sample
+products are collected sample by sample, so ``y[m]`` enters once with the
+weight ``a[m-1] - a[m+1]`` for m from 0 to S-2, and the ends add
+``y[S-1] a[S-2]`` and ``-y[-1] a[0]``. A weight is 0, 2, 4 or 6 in either
+sign inside the word and 1 or 3 in either sign at the ends. Each sample's
+multiples, negatives included, are formed in cycle 7 beside the slicers, so a
+sample row is a select and needs no correction for an inversion. The tap part
+takes only the values 0, 2b, 8b, -2b, -4b, -6b, -8b, -10b, -12b and -18b. The
+nine nonzero multiples are prepared a cycle ahead with the thresholds, and
+each symbol's tap row is a select among them. A word therefore has 2S + 1
+rows (257 at 128 symbols), and one carry-save tree reduces them to eight rows
+at the 20-bit width of the word sum, which the loop adds in cycle 9. The
+detector carries the last three outputs of the previous valid word and
+slices them again with the current word's set, so a word boundary needs no
+stored decisions.
 
 9.2 Loop filter
 ---------------
@@ -896,20 +896,20 @@ narrows.
 The proportional term is held to twice the step clamp when it is
 registered. That changes neither the step nor the window's step sum, because
 ``|f|`` never exceeds the clamp, and it keeps the sign tests of the phase
-update to 26 bits at 128 symbols.
+update narrow.
 
 The clamp is applied without chaining an add, a clamp and a second add. The
-sums ``P + f - C`` and ``P + f + C`` and the free phase ``phi + P + f`` are
-formed side by side from three-input adds, while ``phi + C`` and
+sums ``P + f - C - 1`` and ``P + f + C`` and the free phase ``phi + P + f``
+are formed side by side from three-input adds, while ``phi + C`` and
 ``phi - C`` need only a constant. The signs of the first two select one of
 the three phases. The proportional and integral shifts are barrel shifts of
 the scaled sum by four-bit amounts, and they are registered in a stage of
 their own, so the gear and the shift amounts never reach the phase adders in
 the same cycle. The clamp stays in the cycle of the phase update and takes
 the frequency accumulator of that cycle, so the step bound holds whatever the
-registered terms contain. The accumulator's next value is clamped both with
-and without the frequency detector term, and the armed state (FD_EN and
-LOCKED) selects one of the two results. The term registers are loaded with zero whenever
+registered terms contain. The armed state (FD_EN and LOCKED) gates the
+frequency detector term ahead of the accumulator's one sum, which is clamped
+in the same way as the phase step. The term registers are loaded with zero whenever
 the loop restarts, so the first update after an enable or a soft reset adds
 only the cleared accumulator.
 
@@ -1042,22 +1042,59 @@ register and the wire.
 The detector's first cycle (cycle 7) does not add the slicer set. The
 coefficient bank also gives out the input of its DFE set register, and the
 detector registers from it the threshold sums of the plain slice, the near
-bounds (each threshold minus and plus MARGIN) and both signs of the tap. That
-register is loaded in the same edge as the bank's own, so it holds the
-prepared form of the word's own set, and the assertion ``a_prepared_set``
-compares it with the set on ``i_set`` in every cycle. DFE_SUB still gates the
-tap in cycle 7, because a register write reaches the detector in the cycle
-after it completes.
+bounds (each threshold minus and plus MARGIN) and the nine nonzero multiples
+of the tap. That register is loaded in the same edge as the bank's own, so it
+holds the prepared form of the word's own set, and the assertion
+``a_prepared_set`` compares it with the set on ``i_set`` in every cycle.
+DFE_SUB still gates the tap rows in cycle 7, because a register write reaches
+the detector in the cycle after it completes.
 
-The frequency accumulator adds the detector term shifted by FD_SHIFT. The
-sum (one three-input add) and its clamp are formed for all 16 shifts, and
-FD_SHIFT and then FD_EN select last, so the settings meet only multiplexers
-ahead of the register.
-In the frequency detector the clamp of each factor of the cross product runs
-beside the multiplier. Each product is formed from the low bits of the
-scaled value and from the clamp limit, and the clamp compare selects between
-them (assertion ``a_cross_clamped``). None of these changes moves a result
-by a cycle or a bit.
+The detector's second cycle (cycle 8) is a single carry-save tree from all
+2S + 1 rows of the word straight to the eight rows that the loop takes. At
+128 symbols that is nine levels of 3:2 compressors, where the earlier four
+trees of 129 rows to two rows each took eleven. The full-adder cells of the
+library drive their wire load slowly, so the depth of this tree, not its
+width, sets the layout estimate of the cycle. The assertion
+``a_regrouped_sum`` compares the sum of the rows with the term of section 9.1
+summed symbol by symbol, and ``a_tree_sum`` compares the sum of the eight
+rows with the rows they came from.
+
+In the loop's last cycle every clamp and bound test is formed beside the sum
+that it guards, as the sign of the same rows with the bound added. The
+frequency accumulator shifts the detector term by FD_SHIFT and gates it by
+the armed state first, then adds its three rows once, and the clamp tests
+add ``-C - 1`` and ``C`` to the same rows. At the window end the slip test
+takes the unsaturated step sum against ``SLIP * 2^16`` and its negative,
+once for the slew step and once for the proportional term, and the slew
+state selects last. The threshold lies far inside the saturation range, so
+the unsaturated sum gives the same answer. For this the proportional term
+held to the step clamp is registered in cycle 9 beside the term held to
+twice the clamp. The settle and false-lock tests take ``SUM + D`` against
+the window's limit sum and the word's own share as two signed bounds, and
+the overflow of ``SUM + D`` selects between these and the tests of the two
+saturation values.
+
+These sums are written as 3:2 carry-save steps and a Kogge-Stone carry
+network (``gbk_cdr_pkg``), because synthesis built the plain adds of the loop
+as ripple chains of full adders that missed the clock. The window sums
+themselves are added the same way before they saturate.
+
+In the frequency detector the leading-one positions of the two means are
+registered one-hot. Each position has its own shifted and clamped block
+value, formed in parallel from the block sums, and the one-hot register picks
+one with an AND-OR, so the 8-bit products start without a shifter or a
+compare ahead of them (assertion ``a_normals_picked`` compares the pick with
+the shift and clamp of the binary position). The two products are summed as
+partial-product rows in one carry-save tree, with the subtracted product and
+the sign rows taken by inversion and their ones collected in one more row
+(assertion ``a_cross_product``). Each running mean moves by the floor of its
+distance over ``2^s``, which is taken as ``(x >> s) - (m >> s)`` less a borrow
+of the low ``s`` bits, so the new mean is one add of four terms ahead of the
+leading-one detection instead of a subtract and an add in series. The final
+adds of the cross product, the magnitudes and the means are written as
+parallel prefix carry networks, because synthesis builds a plain add as a
+ripple chain of full-adder cells. None of these changes moves a result by a
+cycle or a bit.
 
 The slack of the CDR's worst endpoints in ``make synth SYNTH_BUILDS=no_mlse``
 (128 symbols, ideal clock) is listed below. The lock detector's window end
