@@ -77,12 +77,12 @@ PRDATA and PSLVERR          Reference model, every cycle outside hard reset, so
 o_pready                    Low in every cycle of hard reset and in the first cycle
                             after it, high in every other cycle
 Word identity               The model's output word was offered exactly LATENCY
-                            cycles earlier (11, or 18 with the MLSE slot)
+                            cycles before (11, or 18 with the MLSE slot)
 Words delivered             Count of delivered words equals the count predicted from
                             the offered words and the resets
 Slices of the input         With a unit main tap, no DFE tap, level midpoints and no
                             precoder, each symbol is the Gray code of the slice of
-                            the sample offered LATENCY cycles earlier
+                            the sample offered LATENCY cycles before
 Datasheet values            Reset values, unmapped addresses, clamped fields and
                             read-only registers, in the register test
 Watchdog                    The test fails after a bounded number of cycles
@@ -92,7 +92,7 @@ The latency checker follows CTRL.SOFT_RESET from the APB writes it observes
 and ``i_rst_n`` from the port, so it does not rely on the design or the model
 for the reset windows. Assertions in the top check that ``o_sym_data`` is zero
 while ``o_sym_valid`` is low, that an output word had a valid input word
-LATENCY cycles earlier, and the PREADY rules. Assertions in the APB interface
+LATENCY cycles before, and the PREADY rules. Assertions in the APB interface
 check the requester's own protocol.
 
 A test passes when it prints ``TEST PASSED: <name> checks=<n>`` with a
@@ -125,39 +125,45 @@ Plusarg            Default      Meaning
 =================  ===========  ===================================================
 
 Most runs use ``SYMBOLS=16``. A word of ``SYMBOLS=128`` costs far more
-simulation time, so fewer and shorter runs use it. ``make test`` took 495 s
-with eight jobs on commit ``c162114``.
+simulation time, so fewer and shorter runs use it.
 
 The runs that are too long for ``make test`` have make targets of their own,
-outside ``make ci``. They run lists in the format of ``dv/tests/tests.txt``
-through the same runner and are listed below.
+outside ``make ci`` (section 6.2). They run lists in the format of
+``dv/tests/tests.txt`` through the same runner, every run of a list goes
+ahead, and a target fails if any of its runs fails. The lists are given in
+the table below.
 
 ======================  ================================  ===========================================
-Target                  List                              Work
+Target                  List                              Runs
 ======================  ================================  ===========================================
-make cdr-acquire        ``dv/tests/cdr_acquire.txt``      The 128-symbol acquisitions beyond those in
-                                                          ``make test``
+make cdr-acquire        ``dv/tests/cdr_acquire.txt``      The acquisitions at 128 symbols beyond
+                                                          those of ``make test`` (section 3.10)
 make cdr-lock-hold      ``dv/tests/cdr_lock_hold.txt``    Lock held for 200,000 cycles at +300 and
-                                                          -300 ppm, 128 symbols, CDR_STATUS polled
+                                                          -300 ppm, 128 symbols (section 3.10)
 make adapt-cdr-hold     ``dv/tests/adapt_cdr_hold.txt``   Locked CDR through the adaptation phase
                                                           starts, a soft reset and a forced loss of
-                                                          lock, at 16 and 128 symbols
-make cal-residual       ``dv/tests/cal_residual.txt``     Calibration residuals 65,536 cycles after
-                                                          calibration starts, at 128 symbols, and
-                                                          the earlier residual and skew measurements
+                                                          lock, at 16 and 128 symbols (section 3.11)
+make cal-residual       ``dv/tests/cal_residual.txt``     Calibration residuals at 128 symbols, from
+                                                          reset by the sequencer (section 3.14) and
+                                                          with the loops enabled by hand, and the
+                                                          decision-directed skew over 2.2 million
+                                                          cycles at 16 symbols (section 3.8)
 make bringup            ``dv/tests/bringup.txt``          Bring-up from reset by the sequencer at 128
                                                           symbols, and the offsets at 16 symbols
-                                                          that ``make test`` leaves out
+                                                          that ``make test`` leaves out (section 3.14)
 ======================  ================================  ===========================================
+
+This plan states what each test and run checks and what it must meet to
+pass. The measured figures are given in the README, section 4, each with the
+make target and the commit of its run.
 
 3. Tests
 ========
 
-``make test`` passed all 134 tests of the list on commit ``c162114``. Each
-figure of this section names the make target that measured it and the commit
-at which it was entered in this plan. A figure entered before ``c162114`` was
-measured on RTL older than that commit, and it stands until the same run is
-made again.
+Every test below passes by the rule of section 1.3, and in addition only if
+it meets the criteria given for it here. A figure that a test prints beside
+its criteria is reported and is not a pass criterion unless this plan says
+so.
 
 3.1 Main path
 -------------
@@ -285,7 +291,6 @@ Setup phase in the first cycle after    The next cycle         Contents kept by 
 a soft reset                                                   reset
 ======================================  =====================  ==============================
 
-
 3.5 Random
 ----------
 
@@ -329,62 +334,82 @@ gbk_dfe_s128                    S=128                   The product width
 3.7 Proofs
 ----------
 
-``make formal`` runs the proofs listed below, each in its own work folder and
-all at once. A proof passes only when its tool exits with 0 and leaves a
-PASS verdict. An undecided proof, an error or a run longer than
+``make formal`` runs the proofs of ``FORMAL_PROOFS``, each in its own work
+folder and all at once, and prints one line per proof. A proof passes only
+when its tool exits with 0 and leaves a PASS verdict in its work folder. An
+undecided proof, an error, a missing verdict or a run longer than
 ``FORMAL_TIMEOUT`` (600 s) fails the target. Every proof is unbounded except
 dfe_bmc. The RTL is read with ``SYNTHESIS`` defined, so its own assertion
-blocks are left out.
+blocks are left out. The proofs are listed in the table below.
 
-=============  ===================  =============================  ===============================================
-Proof          Build                Method, depth                  Statement
-=============  ===================  =============================  ===============================================
-dfe_eqy        gbk_dfe, S=8         eqy, combinational             The slicers, look-ahead and resolve, with every
-                                    equivalence of the whole word  register opened into a port pair and joined
-                                                                   again, equal the serial recursion of
-                                                                   ``gbk_dfe_word`` for every word, set and carry
-dfe_bmc        gbk_dfe, S=8         SymbiYosys, bounded to 24      ``gbk_dfe`` and the serial-recursion DFE
-                                    cycles                         ``gbk_dfe_serial`` of the same latency give the
-                                                                   same valid and decisions in every cycle after
-                                                                   the first hard reset, for every input sequence,
-                                                                   soft and hard resets and bubbles included
-dfe_prove      gbk_dfe, S=8         SymbiYosys, k-induction,       The same as dfe_bmc without a bound. The two
-                                    depth 8 (closes at 4)          carries are also asserted equal, which gives
-                                                                   the induction its invariant across bubbles
-coef_swap      gbk_coef, S=8,       SymbiYosys, k-induction,       The active set after a cycle is the previous
-               HAS_MLSE=0           depth 14 (closes at 10)        one with the adaptation update's groups and then
-                                                                   the commit's groups applied, so a commit wins
-                                                                   on the groups it names. SET_ID advances by one
-                                                                   in every cycle that applies a commit or an
-                                                                   update. A hard reset gives the reset set and
-                                                                   SET_ID 0. The FFE, DFE and symbol-output delay
-                                                                   lines hand every word the set identifier, taps,
-                                                                   cursor, speculative thresholds, precoder and
-                                                                   MLSE enables of the set active when the word was
-                                                                   offered
-cdr_step       gbk_cdr, S=8         SymbiYosys, k-induction,       In every enabled cycle ``o_pi_code`` moves by at
-                                    depth 4                        most ``max(1, S/16)`` codes (one at this width),
-                                                                   modulo 128, and the first update after an
-                                                                   enable or a soft reset does not move it. PI_CODE
-                                                                   behaves as the register file drives it, and
-                                                                   every other input is free
-adapt_m25      gbk_adapt, S=16,     Yosys equivalence by           ``gbk_adapt`` equals a copy whose nine reads of
-               HAS_MLSE=1           induction (``equiv_induct``)   the age counter ``age_r`` are masked by
-                                                                   ``busy_r``, in every register and output, from
-                                                                   any common state. The counter has no reset, and
-                                                                   this shows that its start value is not seen
-                                                                   after the first cycle that follows a reset
-                                                                   (mutant m25)
-mon_count      gbk_mon, S=16, the   SymbiYosys, k-induction,       Every PRBS counter, histogram bin, window sum
-               PRBS checker's       depth 4                        and MON_MSE takes its old value plus the word's
-               smallest width                                      count, or its maximum where that sum passes it,
-                                                                   and MON_SAT's cause is raised in that case. The
-                                                                   window count stays below 2^15
-=============  ===================  =============================  ===============================================
+===========  ===================  ===================  ====================  ==========================================
+Proof        Unit, build          Engine               Bound or induction    Statement
+===========  ===================  ===================  ====================  ==========================================
+coef_swap    gbk_coef, S=8,       SymbiYosys, smtbmc   k-induction, depth    The active set after a cycle is the
+             HAS_MLSE=0           with Yices           14, closes at 10      previous one with the adaptation update's
+                                                                             groups and then the commit's groups
+                                                                             applied, so a commit wins on the groups
+                                                                             it names. SET_ID advances by one in every
+                                                                             cycle that applies a commit or an update.
+                                                                             A hard reset gives the reset set and
+                                                                             SET_ID 0. The FFE, DFE and symbol-output
+                                                                             delay lines hand every word the set
+                                                                             identifier, taps, cursor, speculative
+                                                                             thresholds, precoder and MLSE enables of
+                                                                             the set active when the word was offered
+dfe_eqy      gbk_dfe, S=8         eqy, SAT strategy    Combinational, the    The slicers, look-ahead and resolve, with
+                                                       whole word as one     every register opened into a port pair
+                                                       partition             and joined again, equal the serial
+                                                                             recursion of ``gbk_dfe_word`` for every
+                                                                             word, set and carry
+dfe_bmc      gbk_dfe, S=8         SymbiYosys, smtbmc   Bounded, 24 cycles    ``gbk_dfe`` and the serial-recursion DFE
+                                  with Yices                                 ``gbk_dfe_serial`` of the same latency
+                                                                             give the same valid and decisions in
+                                                                             every cycle after the first hard reset,
+                                                                             for every input sequence, soft and hard
+                                                                             resets and bubbles included
+dfe_prove    gbk_dfe, S=8         SymbiYosys, smtbmc   k-induction, depth    The same as dfe_bmc without a bound. The
+                                  with Yices           8, closes at 4        two carries are also asserted equal,
+                                                                             which gives the induction its invariant
+                                                                             across bubbles
+cdr_step     gbk_cdr, S=8         SymbiYosys, smtbmc   k-induction, depth    In every enabled cycle ``o_pi_code``
+                                  with Yices           4, one-step           moves by at most ``max(1, S/16)`` codes
+                                                       inductive             (one at this width), modulo 128, and the
+                                                                             first update after an enable or a soft
+                                                                             reset does not move it. PI_CODE behaves
+                                                                             as the register file drives it, and
+                                                                             every other input is free
+adapt_m25    gbk_adapt, S=16,     Yosys equivalence    Induction             ``gbk_adapt`` equals a copy whose nine
+             HAS_MLSE=1           (``equiv_simple``,   (unbounded), from     reads of the age counter ``age_r`` are
+                                  ``equiv_induct``)    any common state      masked by ``busy_r``, in every register
+                                                                             and output. The counter has no reset, and
+                                                                             the proof shows that its start value is
+                                                                             not seen after the first cycle that
+                                                                             follows a reset (mutant m25, section 5)
+mon_count    gbk_mon, S=16, the   SymbiYosys, smtbmc   k-induction, depth 4  Every PRBS counter, histogram bin, window
+             PRBS checker's       with Yices                                 sum and MON_MSE takes its old value plus
+             smallest width                                                  the word's count, or its maximum where
+                                                                             that sum passes it, and MON_SAT's cause
+                                                                             is raised in that case. The window count
+                                                                             stays below 2^15
+skew_m54     gbk_cal_skew, S=8    SymbiYosys, smtbmc   k-induction, depth    Two copies of ``gbk_cal_skew``, the
+                                  with Boolector       3, one-step           original and one whose clip unit carries
+                                                       inductive             mutant m54 (the clip count held in hard
+                                                                             reset), on the same free inputs with a
+                                                                             hard reset in the first cycle: every
+                                                                             output is equal in every cycle, every
+                                                                             register is equal but the clip counts and
+                                                                             the heavy flags, and ``locked_all_r`` is
+                                                                             clear wherever those differ, so no window
+                                                                             is accepted on a held count
+===========  ===================  ===================  ====================  ==========================================
 
-``make formal`` passed all seven proofs on commit ``e4c010f``, whose RTL is
-that of ``c162114``. The run took 240 s of wall time on a shared machine, set
-by adapt_m25.
+The scripts of adapt_m25 and skew_m54 stop with an error, which fails the
+proof, when the RTL no longer matches what they were written for: a count
+of reads of ``age_r`` other than nine, or a line of row m54 that no longer
+reads as in the mutant table. The register list of skew_m54 is taken from
+the RTL at each run, so a register added to ``gbk_cal_skew`` is checked
+without a change to the proof.
 
 3.8 Calibration
 ---------------
@@ -393,10 +418,10 @@ The calibration tests drive the channel model with the 20 dB pulse, the
 coefficient case of the channel test and a static error per sub-ADC, and let
 the block's own trim outputs act on the channel model four cycles later. The
 reference model carries the window, the offset and gain estimators and the
-skew estimator of the interface datasheet, sections 9 and 10, so the
-per-cycle trim check and the symbol check of section 1.3 compare every trim
-code and, through the corrected samples, every residue with the model. The
-scoreboard also compares every TRIM, RES and CAL_STATUS read.
+skew estimator of the Grosbeak-RXDSP Interface Datasheet, sections 9 and 10,
+so the per-cycle trim check and the symbol check of section 1.3 compare
+every trim code and, through the corrected samples, every residue with the
+model. The scoreboard also compares every TRIM, RES and CAL_STATUS read.
 
 The residuals are computed in the test from the errors given to the channel
 model, the trim codes on the ports and the residues read over APB, and owe
@@ -414,7 +439,8 @@ Skew       Skew error + 0.15 ps x delay trim, against interleave 0, in ps
 =========  ================================================================
 
 The start errors are drawn uniformly within +-6 LSB, +-6 % and +-2 ps. Two
-patterns of review row 4 replace them in part: interleave 0 at +2 ps and
+patterns of the design review (Grosbeak-RXDSP Design Review, row 4)
+replace them in part: interleave 0 at +2 ps and
 another at -2 ps (skew_extreme), and one interleave at -6 % with every other
 at +6 % (gain_extreme). The calibration plusargs are listed below. Valid gaps
 start in 2 % of the cycles unless +GAP_PCT says otherwise.
@@ -508,53 +534,44 @@ run, with the offset residual below three quarters of its start, so that it
 cannot pass on loops that never moved.
 
 The calibration target is checked by the runs of ``make cal-residual``
-(``dv/tests/cal_residual.txt``) named ``gbk_tb_cal_reset_*``. They bring the
-block up from reset with the sequencer, every register at its reset value,
-at 128 symbols and 0 and +-300 ppm, and take the residuals 65,536 cycles
-after the sequencer enables the offset loop. They are described with the
-bring-up tests in section 3.14, which also gives their figures.
+named ``gbk_tb_cal_reset_*``. They bring the block up from reset with the
+sequencer, every register at its reset value, at 128 symbols and 0 and
++-300 ppm, and take the residuals 65,536 cycles after the sequencer enables
+the offset loop. They are described with the bring-up tests in section
+3.14.
 
-The other runs of ``make cal-residual`` are earlier measurements. Each
-enables its loops by CAL_CTRL writes and counts its 65,536 cycles from that
-write, so none of them measures the target as the datasheet states it. The
-two runs of the offset and gain loops alone are listed below with their
-residuals after 65,536 cycles and the start figure in parentheses, as
-entered at commit ``f032ac9``. They were
-taken before the skew gear, the settle test by converged estimates and the
-later calibration pass were introduced, and were bit-exact against the
-model.
+The other runs of ``make cal-residual`` enable their loops by CAL_CTRL
+writes and count their cycles from that write, so none of them measures the
+target as the datasheet states it. Each measures one loop or one condition
+that bring-up does not isolate. The two runs of the offset and gain loops
+alone, with +TARGETS, are listed below. Each passes only when the offset and
+gain residuals are below 0.25 LSB and 0.5 % rms 65,536 cycles after the
+enable.
 
-================================  ==============  ==============  ==============
-Run                               Offset, LSB     Gain, %         Start errors
-================================  ==============  ==============  ==============
-gbk_tb_cal_residual_og_s128       0.053 (2.97)    0.205 (3.33)    Random, no skew
-gbk_tb_cal_residual_gain_og_s128  0.049 (3.12)    0.207 (1.41)    gain_extreme, no
-                                                                  skew
-Target                            0.25            0.5
-================================  ==============  ==============  ==============
+================================  ======  ============================================
+Run                               Build   Content
+================================  ======  ============================================
+gbk_tb_cal_residual_og_s128       S=128   Offset and gain loops from random offset
+                                          and gain errors, sub-ADCs without skew
+gbk_tb_cal_residual_gain_og_s128  S=128   As above from the gain_extreme pattern
+================================  ======  ============================================
 
-The offset and gain loops meet their targets at 64 interleaves, the
-gain_extreme pattern included, when the sub-ADCs have no skew.
+Two runs take the test of gbk_tb_cal_skew_dd_p300_short_s16 to 2.2 million
+cycles of the three loops, at +300 and at -300 ppm, with the same checks. The
+rms skew of the delay codes against interleave 0 must stay below 0.2 ps
+after every update and at the end, and at least one window must be solved.
+A window is counted as solved there when its update moves a delay code on
+the trim port, so the count is a lower bound. The offset and gain residuals
+are printed and are not checked in these runs. The runs are listed below.
 
-Two runs of ``make cal-residual`` take the test of
-gbk_tb_cal_skew_dd_p300_short_s16 to 2.2 million cycles of the three loops,
-at +300 ppm (gbk_tb_cal_skew_dd_ppm_p300_s16) and at -300 ppm
-(gbk_tb_cal_skew_dd_ppm_m300_s16), with the same checks. A window is counted
-as solved there when its update moves a delay code on the trim port, so the
-count is a lower bound. Their figures are listed below, as entered at
-commit ``f032ac9``. No later figures are recorded.
-
-================================  ===============  ==============  ==============
-Test                              Solved windows   Worst skew, ps  End skew, ps
-================================  ===============  ==============  ==============
-gbk_tb_cal_skew_dd_ppm_p300_s16   1355             0.140           0.000
-gbk_tb_cal_skew_dd_ppm_m300_s16   1261             0.140           0.000
-Target                                             0.2             0.2
-================================  ===============  ==============  ==============
-
-Both pass, bit-exact against the model. The gain residual, which is not
-checked there, ends at 0.51 % rms at +300 ppm, above its target, and at
-0.49 % at -300 ppm.
+================================  ======  ============================================
+Run                               Build   Content
+================================  ======  ============================================
+gbk_tb_cal_skew_dd_ppm_p300_s16   S=16    Sub-ADCs without skew, CDR locked at +300
+                                          ppm, FFE adapting, 2.2 million cycles of
+                                          the three loops
+gbk_tb_cal_skew_dd_ppm_m300_s16   S=16    As above at -300 ppm
+================================  ======  ============================================
 
 The skew residual runs of ``make cal-residual`` start from the random,
 skew_extreme and gain_extreme patterns, each at 0, +300 and -300 ppm. The
@@ -566,77 +583,41 @@ main cursor and tap P-1 (ADAPT_CTRL 0x641, ADAPT_STEP 0x2222, ADAPT_FLOOR
 63), and runs for 2,000 words. The switch is the CAL_CTRL write that sets
 SKEW_EN while OFS_EN and GAIN_EN stay set. The 65,536 cycles are counted
 from the cycle in which that write completes, so the offset and gain loops
-have run for about 36,000 to 39,000 cycles more by the end. CAL_WINDOW keeps
-its reset value, so every window after the switch holds 4,096 words. A run
-passes only when the offset, gain and skew residuals are all below their
-targets, and it also fails when no delay code moves after the switch. The
-runs are listed below.
-
-=========================================  ============  =====
-Run                                        Pattern       ppm
-=========================================  ============  =====
-gbk_tb_cal_residual_dd_random_ppm0_s128    random        0
-gbk_tb_cal_residual_dd_random_p300_s128    random        +300
-gbk_tb_cal_residual_dd_random_m300_s128    random        -300
-gbk_tb_cal_residual_dd_skew_ppm0_s128      skew_extreme  0
-gbk_tb_cal_residual_dd_skew_p300_s128      skew_extreme  +300
-gbk_tb_cal_residual_dd_skew_m300_s128      skew_extreme  -300
-gbk_tb_cal_residual_dd_gain_ppm0_s128      gain_extreme  0
-gbk_tb_cal_residual_dd_gain_p300_s128      gain_extreme  +300
-gbk_tb_cal_residual_dd_gain_m300_s128      gain_extreme  -300
-=========================================  ============  =====
-
-Their residuals 65,536 cycles after the switch, from ``make cal-residual``
-as entered at commit ``35e261e``, are listed below, with the figure at the
-start of the run in parentheses. Updates counts the solved windows whose
-update moved a delay code.
-
-=========================================  ============  ============  ============  =======
-Run                                        Offset, LSB   Gain, %       Skew, ps      Updates
-=========================================  ============  ============  ============  =======
-gbk_tb_cal_residual_dd_random_ppm0_s128    0.069 (3.22)  0.327 (3.13)  0.063 (1.09)  14
-gbk_tb_cal_residual_dd_random_p300_s128    0.062 (3.48)  0.262 (3.48)  0.061 (1.75)  14
-gbk_tb_cal_residual_dd_random_m300_s128    0.064 (3.65)  0.260 (3.60)  0.058 (1.19)  14
-gbk_tb_cal_residual_dd_skew_ppm0_s128      0.067 (3.72)  0.341 (3.58)  0.055 (2.36)  14
-gbk_tb_cal_residual_dd_skew_p300_s128      0.062 (3.32)  0.280 (3.62)  0.061 (2.49)  14
-gbk_tb_cal_residual_dd_skew_m300_s128      0.064 (3.61)  0.247 (3.37)  0.061 (2.14)  14
-gbk_tb_cal_residual_dd_gain_ppm0_s128      0.068 (3.58)  0.351 (1.41)  0.063 (1.52)  14
-gbk_tb_cal_residual_dd_gain_p300_s128      0.062 (3.47)  0.258 (1.41)  0.067 (1.07)  14
-gbk_tb_cal_residual_dd_gain_m300_s128      0.067 (3.31)  0.324 (1.41)  0.062 (1.24)  14
-Target                                     0.25          0.5           0.2
-=========================================  ============  ============  ============  =======
+have run for the lock and the adaptation stretch longer by the end.
+CAL_WINDOW keeps its reset value, so every window after the switch holds
+4,096 words. A run passes only when the offset, gain and skew residuals are
+all below 0.25 LSB, 0.5 % and 0.2 ps rms, and it fails when no delay code
+moves after the switch.
 
 A second set of the nine runs writes SKEW_SHIFT 2 into CAL_GAIN just before
 the switch, as software would, and leaves the offset and gain shifts at 3.
-The value 2 was chosen from exploratory runs on seeds 313, 315 and 317 of
-the first set at the former reset SKEW_SHIFT of 3 (random at -300 ppm,
-skew_extreme at +300 ppm and gain_extreme at 0 ppm). The reset value is now
-2, so the two sets differ only in their seeds, 311 to 319 and 321 to 329,
-and the second played no part in that choice. Its residuals are listed
-below in the same way.
+SKEW_SHIFT resets to 2, so the two sets differ in their seeds only. Runs of
+the first set were used in choosing that reset value (seeds 313, 315 and
+317 chose it), and the second set, on seeds 321 to 329, played no part in
+the choice. The eighteen runs are listed below.
 
-=============================================  ============  ============  ============  =======
-Run                                            Offset, LSB   Gain, %       Skew, ps      Updates
-=============================================  ============  ============  ============  =======
-gbk_tb_cal_residual_ddshift2_random_ppm0_s128  0.065 (3.54)  0.309 (3.34)  0.054 (1.92)  14
-gbk_tb_cal_residual_ddshift2_random_p300_s128  0.066 (3.47)  0.284 (3.44)  0.073 (1.77)  14
-gbk_tb_cal_residual_ddshift2_random_m300_s128  0.064 (3.22)  0.270 (3.29)  0.053 (1.03)  14
-gbk_tb_cal_residual_ddshift2_skew_ppm0_s128    0.062 (3.68)  0.355 (3.18)  0.050 (2.43)  14
-gbk_tb_cal_residual_ddshift2_skew_p300_s128    0.066 (3.61)  0.229 (3.39)  0.053 (2.56)  14
-gbk_tb_cal_residual_ddshift2_skew_m300_s128    0.064 (3.60)  0.270 (3.59)  0.063 (2.20)  14
-gbk_tb_cal_residual_ddshift2_gain_ppm0_s128    0.064 (3.21)  0.342 (1.41)  0.048 (2.07)  14
-gbk_tb_cal_residual_ddshift2_gain_p300_s128    0.062 (3.41)  0.263 (1.41)  0.076 (1.11)  15
-gbk_tb_cal_residual_ddshift2_gain_m300_s128    0.068 (3.64)  0.301 (1.41)  0.057 (1.19)  14
-Target                                         0.25          0.5           0.2
-=============================================  ============  ============  ============  =======
-
-All eighteen runs meet the three targets, with offset 0.062 to 0.069 LSB,
-gain 0.229 to 0.355 % and skew 0.048 to 0.076 ps rms, and CDR_STATUS.LOCKED
-read set at every one of the 16 polls of each run, made every 4,096 cycles.
-The first update came 4,315 to 5,813 cycles after the switch. On the
-previous release the skew_extreme run of the second set at -300 ppm missed
-the skew target at 0.283 ps, with LOCKED read clear at five polls. Every run
-was bit-exact against the model.
+=============================================  ============  =====  ====
+Run                                            Pattern       ppm    Seed
+=============================================  ============  =====  ====
+gbk_tb_cal_residual_dd_random_ppm0_s128        random        0      311
+gbk_tb_cal_residual_dd_random_p300_s128        random        +300   312
+gbk_tb_cal_residual_dd_random_m300_s128        random        -300   313
+gbk_tb_cal_residual_dd_skew_ppm0_s128          skew_extreme  0      314
+gbk_tb_cal_residual_dd_skew_p300_s128          skew_extreme  +300   315
+gbk_tb_cal_residual_dd_skew_m300_s128          skew_extreme  -300   316
+gbk_tb_cal_residual_dd_gain_ppm0_s128          gain_extreme  0      317
+gbk_tb_cal_residual_dd_gain_p300_s128          gain_extreme  +300   318
+gbk_tb_cal_residual_dd_gain_m300_s128          gain_extreme  -300   319
+gbk_tb_cal_residual_ddshift2_random_ppm0_s128  random        0      321
+gbk_tb_cal_residual_ddshift2_random_p300_s128  random        +300   322
+gbk_tb_cal_residual_ddshift2_random_m300_s128  random        -300   323
+gbk_tb_cal_residual_ddshift2_skew_ppm0_s128    skew_extreme  0      324
+gbk_tb_cal_residual_ddshift2_skew_p300_s128    skew_extreme  +300   325
+gbk_tb_cal_residual_ddshift2_skew_m300_s128    skew_extreme  -300   326
+gbk_tb_cal_residual_ddshift2_gain_ppm0_s128    gain_extreme  0      327
+gbk_tb_cal_residual_ddshift2_gain_p300_s128    gain_extreme  +300   328
+gbk_tb_cal_residual_ddshift2_gain_m300_s128    gain_extreme  -300   329
+=============================================  ============  =====  ====
 
 Enables cleared at an update
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -646,12 +627,12 @@ update, where the register file must keep a value that the loop wrote in its
 last enabled cycle (Grosbeak-RXDSP Interface Datasheet, sections 3.3, 9.6,
 9.8 and 10.6). They start from random errors with windows of 256 words,
 sub-windows of 16 words and GEAR_EN clear, so that every window has the same
-length. The test follows the window rules of section 9.1 from the words it
-offers and the CAL_CTRL writes on the bus, and offers every word valid near
-the end of a window, so that it knows the close cycle ``e`` about forty
-cycles ahead. The trim ports may move only in cycles ``e+7+k`` and ``e+9``
-and in the cycle after a TRIM write, which checks the tracked windows
-against the design.
+length. The test follows the window rules of the Interface Datasheet,
+section 9.1, from the words it offers and the CAL_CTRL writes on the bus,
+and offers every word valid near the end of a window, so that it knows the
+close cycle ``e`` about forty cycles ahead. The trim ports may move only in
+cycles ``e+7+k`` and ``e+9`` and in the cycle after a TRIM write, which
+checks the tracked windows against the design.
 
 Each case places the access phase of a CAL_CTRL write that clears one enable,
 or every enable of the run, in the update cycle of interleave ``k``, one cycle
@@ -693,77 +674,57 @@ gbk_tb_cal_handback_s128          S=128   As gbk_tb_cal_handback_s16 on four int
                                           0, 63 and two drawn from the seed (+INTERLEAVES=4)
 ================================  ======  ==================================================
 
-The results of ``make test``, as entered at commit ``f032ac9``, are listed
-below. Each figure gives the cases whose clear in the update cycle found the
-field moving, against the cases counted.
-
-================================  ======  ======  ======  =======  =======  ==========  ======
-Test                              Offset  Gain    Delay   Offset   Gain     Cycles      Result
-                                  trim    trim    code    residue  residue
-================================  ======  ======  ======  =======  =======  ==========  ======
-gbk_tb_cal_handback_s16           6/8     5/8     2/2     7/8      8/8      58,461      Pass
-gbk_tb_cal_handback_og_s16        7/8     8/8     none    7/8      7/8      44,306      Pass
-gbk_tb_cal_handback_s128          4/4     3/4     2/2     4/4      4/4      54,356      Pass
-================================  ======  ======  ======  =======  =======  ==========  ======
-
-No field moved in any case whose clear came one cycle before its update,
-and no trim port moved outside an update cycle or the cycle after a TRIM
-write.
-
 Trim outputs held through hand-overs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The trim hold tests check review row 25 with a rule of their own, besides
-the scoreboard. The offset, gain and skew loops run with windows of 1,024
-words and GEAR_EN clear, and the CDR is locked at 0 ppm so that the skew loop
-moves its codes. Each event is placed by the model's window position in a
-stretch with no window end, so no update is due, and from four cycles before
-the event to 48 cycles after it every trim port must hold. A hand write of
-TRIM[k] may change only the fields that its strobes select and that no
-enabled loop owns, of interleave ``k`` alone, from the cycle after its access
-phase and to the written value. For each of OFS_EN, GAIN_EN, SKEW_EN and all
-three, the events are the clear of the enable, a hand write, the start of a
-soft reset, a hand write in the soft reset, its end, a hand write and the
-enable set again, 28 events in all, and the loops then run for two windows.
-The test fails unless all 28 events were watched and at least one field
-was written. The results of ``make test``, as entered at commit ``f032ac9``,
-are listed below.
+The trim hold tests answer row 25 of the design review (Grosbeak-RXDSP
+Design Review, section 5) with a rule of their own, besides the scoreboard.
+The offset, gain and skew loops run with windows of 1,024 words and GEAR_EN
+clear, and the CDR is locked at 0 ppm so that the skew loop moves its codes.
+Each event is placed by the model's window position in a stretch with no
+window end, so no update is due, and from four cycles before the event to 48
+cycles after it every trim port must hold. A hand write of TRIM[k] may
+change only the fields that its strobes select and that no enabled loop
+owns, of interleave ``k`` alone, from the cycle after its access phase and
+to the written value. For each of OFS_EN, GAIN_EN, SKEW_EN and all three,
+the events are the clear of the enable, a hand write, the start of a soft
+reset, a hand write in the soft reset, its end, a hand write and the enable
+set again, 28 events in all, and the loops then run for two windows. The
+test fails unless all 28 events were watched and at least one field was
+written. The tests are listed below.
 
-================================  ======  =================================  ========  ======
-Test                              Build   Fields written by hand             Cycles    Result
-================================  ======  =================================  ========  ======
-gbk_tb_cal_trim_hold_s16          S=16    11                                 20,162    Pass
-gbk_tb_cal_trim_hold_s128         S=128   12                                 23,700    Pass
-================================  ======  =================================  ========  ======
+================================  ======  ==================================================
+Test                              Build   Content
+================================  ======  ==================================================
+gbk_tb_cal_trim_hold_s16          S=16    The 28 events above, every interleave
+gbk_tb_cal_trim_hold_s128         S=128   As above, 64 interleaves
+================================  ======  ==================================================
 
 Lock lost in a skew window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The lock loss tests check review row 24. The offset and gain loops run for
-32,768 cycles from random errors, the CDR locks at +PPM, adaptation runs for
-2,000 words and the skew loop is then enabled, and the test waits for its
-first update that moves a delay code. At half of a window, placed by the
-model's window position, the lock is taken away, first by a PI code jump of
-40 codes made with CDR_CTRL.EN clear for a few cycles, then by a soft reset
-of 16 to 64 cycles. CDR_STATUS.LOCKED must read clear right after each. From
-the event no delay code may move until the window that lost the lock has
-closed and the next has begun, and after the soft reset until the first
-window after it has closed as well, because the lock must hold from three
-cycles before a window's start. After the CDR locks again the loop must move
-codes within 40,000 cycles. The results of ``make test``, as entered at
-commit ``f032ac9``, are listed below.
+The lock loss tests answer row 24 of the design review. The offset and gain
+loops run for 32,768 cycles from random errors, the CDR locks at +PPM,
+adaptation runs for 2,000 words and the skew loop is then enabled, and the
+test waits for its first update that moves a delay code. At half of a
+window, placed by the model's window position, the lock is taken away,
+first by a PI code jump of 40 codes made with CDR_CTRL.EN clear for a few
+cycles, then by a soft reset of 16 to 64 cycles. CDR_STATUS.LOCKED must read
+clear right after each. From the event no delay code may move until the
+window that lost the lock has closed and the next has begun, and after the
+soft reset until the first window after it has closed as well, because the
+lock must hold from three cycles before a window's start. The CDR must lock
+again within 20,000 cycles, and the loop must then move codes within 40,000
+cycles. Both events must be watched to their end. The tests are listed
+below.
 
-================================  ======  ======  ===========================================  ======
-Test                              Build   ppm     Cycles without a move, jump and soft reset   Result
-================================  ======  ======  ===========================================  ======
-gbk_tb_cal_skew_lock_loss_s16     S=16    +300    554 and 602                                  Pass
-gbk_tb_cal_skew_lock_loss_s128    S=128   -300    601 and 688                                  Pass
-================================  ======  ======  ===========================================  ======
-
-In the same runs (entered at commit ``189dced``), the skew residual after the
-first update, and after the first update that followed each relock, was 1.23,
-0.73 and 0.48 ps rms at 16 symbols and 1.10, 0.62 and 0.36 ps rms at 128
-symbols, so the loop went on converging through both losses of lock.
+================================  ======  ======  ===========================================
+Test                              Build   ppm     Content
+================================  ======  ======  ===========================================
+gbk_tb_cal_skew_lock_loss_s16     S=16    +300    PI code jump and soft reset in a skew
+                                                  window, as above
+gbk_tb_cal_skew_lock_loss_s128    S=128   -300    As above, at the product width
+================================  ======  ======  ===========================================
 
 3.9 MLSE detector
 -----------------
@@ -830,26 +791,26 @@ gbk_tb_mlse_reset_soft_s128       S=128               Soft reset, at the product
 The window tests (``+WINDOW``) also take every output word's symbols, as
 level indices, and the model's FFE outputs of that word, run the model's
 full-length Viterbi over the whole run, and compare. The full-length Viterbi
-is the full-length detector of the datasheet, section 13.3. It uses the same
-references and the same clamped squared-error metrics, keeps every forward
-metric and survivor, and decides each symbol by a backward pass with the tie
-rule of the windowed detector. The traceback from the best end state is kept
-beside the decisions, and its state must reach the least sum at every symbol,
-which checks the backward pass against an ordinary Viterbi. A window test
-fails when 1e-4 or more of the symbols differ, when fewer than 1e6 symbols
-were compared, when the output stream has a gap, when the traceback misses
-the least sum anywhere, or when the full-length Viterbi made no error, so that
-windowing was not exercised. It prints the count of differing symbols, the
-error rates of both detectors against the transmitted symbols, the symbols
-with a tie and the count that differ from the traceback path.
+is the full-length detector of the Interface Datasheet, section 13.3. It
+uses the same references and the same clamped squared-error metrics, keeps
+every forward metric and survivor, and decides each symbol by a backward
+pass with the tie rule of the windowed detector. The traceback from the best
+end state is kept beside the decisions, and its state must reach the least
+sum at every symbol, which checks the backward pass against an ordinary
+Viterbi. A window test fails when 1e-4 or more of the symbols differ, when
+fewer than 1e6 symbols were compared, when the output stream has a gap, when
+the traceback misses the least sum anywhere, or when the full-length Viterbi
+made no error, so that windowing was not exercised. It prints the count of
+differing symbols, the error rates of both detectors against the transmitted
+symbols, the symbols with a tie and the count that differ from the traceback
+path.
 
-A comparison with the traceback path alone is dominated by ties. At alpha 0.5,
-about 2e-4 of the symbols have two states with the same least sum, and the
-traceback keeps the other path on half of them, whatever the window length. In
-gbk_tb_mlse_window_a05_n2_s128 (``make test``, entered at commit ``009dbf7``),
-150 of 1,013,504 symbols (1.48e-4) differ from the traceback path and none
-from the full-length decisions, so the traceback path alone would miss 1e-4
-there.
+A comparison with the traceback path alone is dominated by ties. At alpha 0.5
+a symbol with two states at the same least sum is common, and the traceback
+keeps the other path on half of them, whatever the window length, so the
+traceback path alone would fail the limit of 1e-4 on a correct detector.
+The window tests therefore compare with the full-length decisions and only
+print the count that differs from the traceback path.
 
 The MLSE unit bench ``gbk_mlse_tb`` in ``dv/unit/mlse/`` drives random FFE
 outputs, as channel samples, uniform or at the rails, with references from
@@ -888,36 +849,33 @@ twice the floating-point one, when the windowed decisions differ from the
 fixed-point full-length Viterbi on 1e-4 or more of the symbols, or when its
 traceback misses the least sum. Each run also prints the differing symbols by
 position in the block, the symbols with a tie and the count that differ from
-the traceback path. The figures of ``make mlse-ber``, as entered at commit
-``009dbf7``, are given below.
+the traceback path. The run lists are given in the table below.
 
-=============  =========  ==================  =================  ==========  ==================
-Run            SER        Windowed against    Tied symbols       Against     BER ratio to
-                          full length                            traceback   floating point
-=============  =========  ==================  =================  ==========  ==================
-20db           3.33e-5    0 of 10^7           0                  0           1.177
-pr1_a03_n20    1.58e-3    0 of 10^7           28                 8           1.011
-pr1_a05_n18    2.47e-4    0 of 10^7           630                315         0.995
-pr1_a05_n20    1.03e-3    0 of 10^7           2,128              1,064       0.995
-=============  =========  ==================  =================  ==========  ==================
+=============  ==================================================================
+Run            Channel
+=============  ==================================================================
+20db           20 dB channel, MMSE taps of the floating-point twin, 1.6 LSB rms
+pr1_a03_n20    1 + 0.3 D, unit main tap, 2.0 LSB rms
+pr1_a05_n18    1 + 0.5 D, unit main tap, 1.8 LSB rms
+pr1_a05_n20    1 + 0.5 D, unit main tap, 2.0 LSB rms
+=============  ==================================================================
 
-``make mlse-window-short`` builds the model with shorter warm-up and
-traceback spans and runs alpha 0.5 at 2.0 LSB over 10^6 symbols, to show
-that the comparison sees truncation. It is a measurement without a pass
-criterion. In the run entered at commit ``009dbf7``, spans of 2 symbols give
-288 differing symbols (2.9e-4), nearly all at positions 0 to 2 and 13 to 15
-of the block, spans of 4 give 14, and spans of 8 give none.
+``make mlse-window-short`` builds the model with warm-up and traceback spans
+of 2, 4 and 8 symbols and runs alpha 0.5 at 2.0 LSB over 10^6 symbols, to
+show that the comparison sees truncation. It is a measurement without a pass
+criterion, and its exit status is not checked.
 
 3.10 Clock recovery
 -------------------
 
 The clock recovery tests run the channel model with the 20 dB pulse and the
 coefficients of the channel test, and the channel samples each word at the
-phase that ``o_pi_code`` set PI_LATENCY cycles earlier. The reference model
-carries the CDR of the interface datasheet, section 11, so the per-cycle
-check of ``o_pi_code`` and every read of PI_CODE, CDR_PHASE, CDR_FREQ,
-CDR_STATUS and STATUS are compared with it. Each test also measures the
-sampling phase in the channel, independently of the model and the design.
+phase that ``o_pi_code`` set PI_LATENCY cycles before. The reference model
+carries the CDR of the Grosbeak-RXDSP Interface Datasheet, section 11, so
+the per-cycle check of ``o_pi_code`` and every read of PI_CODE, CDR_PHASE,
+CDR_FREQ, CDR_STATUS and STATUS are compared with it. Each test also
+measures the sampling phase in the channel, independently of the model and
+the design.
 
 The optimum sampling phase is computed by the test in floating point from the
 pulse file and the case's taps. With pulse ``p``, amplitude ``A`` in LSB, taps
@@ -984,9 +942,8 @@ gbk_tb_cdr_acquire_s16          S=16                    80 acquisitions: eight s
                                                         cycles without a slip
 gbk_tb_cdr_acquire_s128_1       S=128                   The 24 of those acquisitions at -150 and
                                                         +300 ppm and at the drawn offset
-gbk_tb_cdr_acquire_s128_2       S=128                   make cdr-acquire (outside make ci, two
-                                                        runs of about three minutes): the 32 at 0,
-                                                        +-75 and +150 ppm
+gbk_tb_cdr_acquire_s128_2       S=128                   make cdr-acquire (outside make ci): the
+                                                        32 at 0, +-75 and +150 ppm
 gbk_tb_cdr_acquire_s128_3       S=128                   make cdr-acquire: the 24 at +-210 and
                                                         -300 ppm
 gbk_tb_cdr_track_s16            S=16                    Locked at 0, +300 and -300 ppm for 20,000
@@ -1075,13 +1032,6 @@ Plusarg                 Default      Meaning
 +PPM=<ppm>              both ends    Frequency offset of the lock-hold run
 ======================  ===========  ===================================================
 
-The limit-write test tells the per-word limit sums of the settle and
-false-lock tests from the product of the limit at the window end and the
-judged count. A model with the product rule fails it in both halves, at
-cycle 575 on a CDR_STATUS read (SETTLED) and at cycle 5460 on ``o_pi_code``
-(a slew), in ``make test TESTS=gbk_tb_cdr_limit_write_s16`` (entered at
-commit ``e95f1d1``).
-
 The design review rows that these tests cover are listed below. The timing
 of the detector and the loop filter (rows 1 and 11) is shown by synthesis.
 
@@ -1100,53 +1050,10 @@ Row    Case                                Tests
        slip
 =====  ==================================  =================================================
 
-The figures measured by these tests through the runner of ``make test`` are
-listed below. They were entered between commits ``af7d25c`` and ``f43065a``.
-
-=======================================  ====================  ====================================
-Result                                   Figure                Test
-=======================================  ====================  ====================================
-Sample-to-PI-code latency                10 cycles, limit 10   gbk_tb_cdr_latency_s16, _s128
-Rms phase error, locked, 0 ppm           1/298 UI (S=16),      gbk_tb_cdr_track_s16, _s128
-                                         1/525 UI (S=128)
-Rms phase error, locked, +300 ppm        1/283 UI (S=16),      gbk_tb_cdr_track_s16, _s128
-                                         1/88 UI (S=128)
-Rms phase error, locked, -300 ppm        1/273 UI (S=16),      gbk_tb_cdr_track_s16, _s128
-                                         1/88 UI (S=128)
-PI code wraps at +-300 ppm               96 in 20,000 cycles   gbk_tb_cdr_track_s16, _s128
-                                         (S=16), 307 in 8,000
-                                         cycles (S=128)
-Acquisitions locked within 4,000         80 of 80 (S=16),      gbk_tb_cdr_acquire_s16, _s128_1,
-cycles                                   80 of 80 (S=128)      make cdr-acquire
-Longest lock among those in time         2,240 cycles (S=16),  gbk_tb_cdr_acquire_s16, _s128_1,
-                                         1,566 cycles (S=128)  make cdr-acquire
-Relock after soft reset at -150 ppm      129 cycles (S=16),    gbk_tb_cdr_events_s16, _s128
-                                         365 cycles (S=128)
-Relock after hard reset at -150 ppm      74 cycles (S=16),     gbk_tb_cdr_events_s16, _s128
-                                         214 cycles (S=128)
-Slips after 20 invalid words at          0 in 6 runs at each   gbk_tb_cdr_events_s16, _s128
-+-300 ppm                                width
-Rms phase error with adaptation, worst   1/232 UI (S=16), all  gbk_tb_cdr_adapt_phase_hold
-window of 20,000 cycles                  12 windows below
-                                         1/64 UI
-=======================================  ====================  ====================================
-
-The lock-hold runs (``make cdr-lock-hold``, outside make ci, about eight
-minutes each on a loaded machine) hold the CDR from its lock for 200,000
-cycles at each end of the frequency range, with no adaptation running. Their
-figures, as entered at commit ``dfe94d7``, are listed below.
-
-=================================  ======================  ======================
-Result                             +300 ppm                -300 ppm
-=================================  ======================  ======================
-Lock after the loop enable         698 cycles              1,399 cycles
-Polls of CDR_STATUS with LOCKED    0 of 771                0 of 771
-clear
-Rms phase error over 200,000       1/88.1 UI               1/88.1 UI
-cycles from the lock
-Slips, PI step clamp violations    0, 0                    0, 0
-Symbol errors against the channel  0 in 2.56e7             0 in 2.56e7
-=================================  ======================  ======================
+The lock-hold runs of ``make cdr-lock-hold`` hold the CDR from its lock for
+200,000 cycles at each end of the frequency range, with no adaptation
+running. Each passes only when every poll of CDR_STATUS reads LOCKED set,
+no slip occurs and the rms phase error of the whole run stays below 1/64 UI.
 
 The acquisition sweep (``make cdr-sweep``, outside make ci) runs the CDR of
 the reference model in closed loop with the channel model, with no RTL, over
@@ -1166,26 +1073,11 @@ the curve does not wind once.
 The optimum of each run comes from the formula above with the taps of its
 set, read from the model's registers after reset for the reset set. The
 loop-open curve also prints the falling zero of the measured ``D`` nearest
-the fewest ambiguous symbols, which at 128 symbols lies within 0.005 UI of
-the formula's optimum for both sets. The figures, entered between commits
-``1592b62`` and ``ca33e9f``, are listed below.
-
-==================================  ==========================  ==========================
-Result                              Case coefficients           Reset coefficients
-==================================  ==========================  ==========================
-Starts locked in 4,000 cycles       488 of 488 (S=16),          488 of 488 (S=16),
-                                    488 of 488 (S=128), the     488 of 488 (S=128)
-                                    same without skew
-Longest lock                        1,919 cycles (S=16),        2,687 cycles (S=16),
-                                    2,631 cycles (S=128)        2,687 cycles (S=128)
-Worst rms error after lock          1/66 UI (S=16),             1/70 UI (S=16),
-                                    1/77 UI (S=128)             1/77 UI (S=128)
-Curve winding number                -1                          -1
-==================================  ==========================  ==========================
+the fewest ambiguous symbols, as a check of the formula.
 
 At 128 symbols per word a word spans 0.038 UI of drift at 300 ppm, and that
-drift alone gives 0.011 UI rms over the symbols of a word, which is most of
-the 1/88 UI figure.
+drift alone gives 0.011 UI rms over the symbols of a word, which the rms
+error of every locked run at +-300 ppm includes.
 
 3.11 Adaptation
 ---------------
@@ -1193,15 +1085,15 @@ the 1/88 UI figure.
 The adaptation tests run the channel model with the 20 dB pulse and the PI
 code of the channel test, without calibration, except where the table below
 says otherwise. The reference model carries the adaptation engine of the
-interface datasheet, section 12: the capture rule, the block sums, the update
-with its hidden fractions, its write one cycle after it is formed, the
-commit window, the drops in the write cycle, the CDR lock qualifier, SET_ID
-and ADAPT_STATUS. The
-symbol check of section 1.3 therefore compares the design's adapted
-coefficients with the model's on every word, and the scoreboard compares
-every read of the ACT registers, SET_ID, ADAPT_STATUS and IRQ_STATUS, and
-``o_irq`` in every cycle. Each test also checks its own property from
-register reads, without the model. The tests are listed below.
+Grosbeak-RXDSP Interface Datasheet, section 12: the capture rule, the block
+sums, the update with its hidden fractions, its write one cycle after it is
+formed, the commit window, the drops in the write cycle, the CDR lock
+qualifier, SET_ID and ADAPT_STATUS. The symbol check of section 1.3
+therefore compares the design's adapted coefficients with the model's on
+every word, and the scoreboard compares every read of the ACT registers,
+SET_ID, ADAPT_STATUS and IRQ_STATUS, and ``o_irq`` in every cycle. Each test
+also checks its own property from register reads, without the model. The
+tests are listed below.
 
 ================================  ==================  ================================================  ======
 Test                              Build               Content                                           Review
@@ -1393,12 +1285,13 @@ lock-loss tests +EVENTS and +WINDOW_EVENTS set the number of losses of lock
 by a CDR disable and by a failing window (24 and 8 by default).
 
 The lock-loss tests place the lock windows by the window rule of the
-datasheet (section 11.5), counted from the cycle in which the write that set
-CDR_CTRL.EN completed. The update cycle of the capture in flight is taken from
-the model, and with no bubbles the later ones follow it every ``D`` cycles
-(section 12.1). The window length of 131 cycles is prime, so the window ends
-meet every residue of the capture period at both widths. A loss of lock by a
-slip or a frequency step is not placed in a write cycle by any test.
+Interface Datasheet (section 11.5), counted from the cycle in which the
+write that set CDR_CTRL.EN completed. The update cycle of the capture in
+flight is taken from the model, and with no bubbles the later ones follow it
+every ``D`` cycles (Interface Datasheet, section 12.1). The window length of
+131 cycles is prime, so the window ends meet every residue of the capture
+period at both widths. A loss of lock by a slip or a frequency step is not
+placed in a write cycle by any test.
 
 The slicer SNR of the channel tests is taken from the model's FFE outputs,
 the levels and DFE tap of each word's own set, and the transmitted levels.
@@ -1406,57 +1299,18 @@ With ``a`` and ``a'`` the transmitted level indices of a symbol and of the
 symbol before it, it is the mean square of ``L[a]`` over the mean square of
 ``y - b (2a' - 3) - L[a]``. Symbol 0 of each word is left out. The symbol
 check holds bit-exact, so the model's FFE outputs stand for the design's.
-Apart from the gain of 6 dB and the phase limit of 1/64 UI, the figures are
-reported and are not pass criteria. They are listed below, each from ``make
-test`` but for the two rows of ``make adapt-cdr-hold``, and were entered
-between commits ``105efa8`` and ``45e1b7c``.
+The gain of 6 dB of the channel tests and the phase limit of 1/64 UI of the
+locked runs are pass criteria. The other SNR and error-rate figures are
+reported only.
 
-==========================================  ===========================  =========================
-Result                                      Figure                       Test
-==========================================  ===========================  =========================
-Slicer SNR, pass-through set, S=16          8.85 dB                      gbk_tb_adapt_chan_s16
-Slicer SNR, adapted, S=16, second half of   19.54 dB, 0 symbol errors    gbk_tb_adapt_chan_s16
-20,000 words                                in 160,912
-Slicer SNR, adapted, S=128, second half of  21.65 dB, 1 symbol error in  gbk_tb_adapt_chan_s128
-4,000 words                                 262,528
-Slicer SNR, 1 + 0.5 D channel, MLSE on      5.66 dB at reset, 16.50 dB   gbk_tb_adapt_mlse_s16
-                                            adapted, SER 7.4e-5
-Commits at every offset from three cycles   27 offsets (S=16) and 34     gbk_tb_adapt_commit_offsets_s16, _s128
-before a capture to four after its update   (S=128), each hit 3 times,
-                                            72 and 93 reads of the
-                                            committed DFE tap, all
-                                            equal
-CDR enabled and unlocked for 60,000 cycles  877 polls, LOCKED clear in   gbk_tb_adapt_cdr_unlocked_s16
-                                            each, no coefficient or
-                                            SET_ID moved, captures held
-                                            back in 60,099 cycles
-Rms phase error, locked, phase starts,      worst 1/149 UI over 15       gbk_tb_adapt_cdr_hold_s16
-soft reset and loss of lock, S=16           windows, no loss of lock
-Rms phase error, locked, FFE and DFE        worst 1/232 UI over 12       gbk_tb_cdr_adapt_phase_hold
-adapting, S=16                              windows
-Rms phase error, locked, phase starts,      worst 1/79 UI over 5         gbk_tb_adapt_cdr_hold_s128
-soft reset and loss of lock, S=128,         windows, after the soft
--300 ppm                                    reset, no loss of lock
-Same, 0 and +-300 ppm, three more windows   worst 1/79.3 UI over 24      make adapt-cdr-hold
-with every loop running, S=128              windows, after the soft
-                                            reset at -300 ppm; 1/81.7
-                                            to 1/282 in the others
-Same, S=16                                  worst 1/138 UI over 24       make adapt-cdr-hold
-                                            windows, at the alpha start
-                                            at -300 ppm
-==========================================  ===========================  =========================
-
-The channel and MLSE tests run 256 updates of acquisition, the reset value of
-ADAPT_GEAR.ACQ_UPDATES before this release. The reset value is now 0, which
-the CDR needs at 128 symbols, and with the tracking gear alone a pass-through
-set at 16 symbols gains only 0.94 dB of slicer SNR in 20,000 words
-(gbk_tb_adapt_chan_s16 at the reset gear, ``make test``, commit ``5cb978e``),
-because the block sums at 16 symbols are small and the tracking step moves a
-coefficient by one fraction LSB per unit of sum. The freeze, saturation and
-commit-offset tests keep every loop in acquisition, so that no hold of the
-tracking gear stands in for an update. ``make adapt-cdr-hold`` took 124 s at
-16 symbols and 1,310 s at 128 symbols of wall time on a shared machine (commit
-``45e1b7c``).
+The channel and MLSE tests write ADAPT_GEAR.ACQ_UPDATES to 256, so that
+their loops acquire before they track. With the reset value of 0 every loop
+tracks from its first update, and at 16 symbols the block sums are small and
+the tracking step moves a coefficient by one fraction LSB per unit of sum,
+so a pass-through set gains too little in 20,000 words for the test to
+judge the loops. The freeze, saturation and commit-offset tests keep every
+loop in acquisition, so that no hold of the tracking gear stands in for an
+update.
 
 The runs of ``make adapt-cdr-hold`` are listed below. Each runs the test of
 gbk_tb_adapt_cdr_hold_s16 at 0, +300 and -300 ppm with three more windows
@@ -1482,45 +1336,36 @@ closed (CDR_CTRL 0xA40F) and steers the channel's sampling phase for the rest
 of the run. Both receivers are then scored on the same 10^7 symbols with
 adaptation running, bursts and holds included. The slicer SNR is measured at
 the channel's noise of 0.5 LSB rms, and the BER at 1.4 LSB rms, where the
-twin makes more than 100 errors and the CDR keeps its lock. A run fails if
-the CDR reads unlocked in any scored cycle. The target fails if either run
-misses a limit, and the same runs with adaptation stopped (-e) and with the
-PI code held at the twin's code (-o) are reported beside them. The figures,
-as entered at commit ``105efa8``, are listed below.
+CDR keeps its lock. At 1.5 LSB the CDR's reset lock detector lets go of the
+lock. The criteria are listed below.
 
-==========================  ====================  ====================  ===================
-Run                         Float twin            Adapted model         Result
-==========================  ====================  ====================  ===================
-Slicer SNR, adapting        26.46 dB              26.18 dB              Gap 0.28 dB, passes
-Slicer SNR, stopped         26.46 dB              26.25 dB              Gap 0.21 dB, passes
-Slicer SNR, PI code held    26.49 dB              26.19 dB              Gap 0.30 dB, passes
-BER at 1.4 LSB, adapting    1.32e-5 (264)         1.14e-5 (227)         Ratio 0.86, passes
-BER at 1.4 LSB, stopped     1.37e-5 (273)         1.13e-5 (225)         Ratio 0.82, passes
-BER at 1.4 LSB, PI code     7.25e-6 (145)         1.01e-5 (201)         Ratio 1.39, passes
-held
-==========================  ====================  ====================  ===================
+==========================  ==============================================================
+Run                         Pass criterion
+==========================  ==============================================================
+Slicer SNR, adapting        The adapted model's slicer SNR is at most 0.5 dB below the
+                            twin's
+BER, adapting               The adapted model's bit error ratio is at most twice the
+                            twin's, and the twin makes at least 100 symbol errors
+Both                        At least 10^7 symbols scored, and the CDR reads locked in
+                            every scored cycle
+==========================  ==============================================================
 
-With the loop closed the CDR settles a code or two from the twin's code (115
-to 118 at 0.5 LSB, 116 to 123 at 1.4 LSB), and the twin's taps, fixed for its
-own code, then lose more than the adapted ones, which is why the adapted model
-beats the twin on BER there. The runs with the PI code held compare both
-receivers at the twin's phase. At 1.5 LSB the CDR's reset lock detector lets
-go of the lock, and the loop's frequency search then runs the phase away.
-Without bursts and holds the same program loses 1.05 dB (design document,
-section 7.5). ``make adapt-snr`` runs two programs at a time and took 282 s
-and 595 s of wall time in two runs on a shared machine (commit ``64efd38``).
+The same runs with adaptation stopped (-e) and with the PI code held at the
+twin's code (-o) are reported beside them and do not decide the target. The
+program without bursts and holds is the tracking study of the
+Grosbeak-RXDSP Microarchitecture, section 7.5.
 
 3.12 Link monitor
 -----------------
 
-The reference model carries the link monitor of the interface datasheet,
-section 14: the error of every symbol from the DFE decisions, the histograms,
-the MSE window, loss of lock, the PRBS31Q checker with its three-cycle counter
-pipeline and its loss of synchronization, the snapshot and CLEAR one cycle
-after their write, and the three interrupt causes. The scoreboard
-therefore compares every read of MON_CTRL, MON_MSE, MON_STATUS, the counter
-snapshot and the 64 bins, STATUS.4 and IRQ_STATUS, and ``o_irq`` in every
-cycle. Each test also checks its own property without the model.
+The reference model carries the link monitor of the Grosbeak-RXDSP Interface
+Datasheet, section 14: the error of every symbol from the DFE decisions, the
+histograms, the MSE window, loss of lock, the PRBS31Q checker with its
+three-cycle counter pipeline and its loss of synchronization, the snapshot
+and CLEAR one cycle after their write, and the three interrupt causes. The
+scoreboard therefore compares every read of MON_CTRL, MON_MSE, MON_STATUS,
+the counter snapshot and the 64 bins, STATUS.4 and IRQ_STATUS, and ``o_irq``
+in every cycle. Each test also checks its own property without the model.
 
 The PRBS tests count bits, bit errors and symbol errors of every output word
 against the transmitted bits of the channel model, in the testbench. A
@@ -1623,11 +1468,6 @@ after about 8.8e12 cycles, and the error counters grow more slowly. Their
 clamp is proved instead by mon_count of ``make formal`` (section 3.7), which
 covers every update of the three counters, the 64 bins, the window sum and
 MON_MSE from any state, so a value near the maximum needs no run to reach it.
-When the proof was entered (commit ``383754f``), it was run outside ``make
-formal`` against eight faults, each applied to a copy of the RTL
-(a counter, bin or window sum that wraps, a clamp one below the maximum, a
-lost saturation cause, CLEAR ignored by the bins, a wrong bit count per word
-and a window one word too long), and proved none of them.
 
 While the checker is synchronized, its sequence is the transmitted one, so
 the errors of an output word against the channel's bits are the checker's.
@@ -1646,33 +1486,20 @@ counts the read only when both show the same LOCKED, so LOL is checked
 against LOCKED without the model. A lock window of 128 cycles is far longer
 than the reads.
 
-Two mutants of the model's monitor were run once by hand against these tests,
-outside any make target, as entered at commit ``1f8d326``: reading HIST_SHIFT
-one cycle late was caught by the random test, and a counter pipeline of two
-cycles instead of three by the PRBS test with 30 % bubbles, whose 150
-snapshots put word boundaries next to bubbles. Three more were run once by
-hand against gbk_tb_mon_random_s16_1 and gbk_tb_mon_resync_s16. A model that
-never loses synchronization and one that synchronizes again over its stored
-sequence instead of the previous received word were caught by the random test,
-and a prediction that loses synchronization on the third bad word by the
-resynchronization test. A model that takes a read from the access cycle
-instead of the setup cycle was caught by gbk_tb_seq_s16 and
-gbk_tb_mon_prbs_s16.
-
 3.13 Sequencer
 --------------
 
-The reference model carries the sequencer of the interface datasheet,
-section 15: START, the phase rules in their order, the settle inputs of
-every phase as the status registers return them (the calibration settled
-bits, the CDR's SETTLED bit, and the settled and tracking bits of the
-adaptation loops), the enables and freeze bits it drives, the MLSE switch-on
-commit, SEQ_STATUS, STATUS bits 1 and 2, the two interrupt causes and both
-resets. The scoreboard compares every read, ``o_irq``, ``o_pi_code``, the
-trim ports and every output symbol with the model in every cycle, so a drive
-or a switch-on commit made a cycle early or late shows as a mismatch. The
-tests also check the datasheet's values at the end of each sequence without
-the model. They are listed below.
+The reference model carries the sequencer of the Grosbeak-RXDSP Interface
+Datasheet, section 15: START, the phase rules in their order, the settle
+inputs of every phase as the status registers return them (the calibration
+settled bits, the CDR's SETTLED bit, and the settled and tracking bits of
+the adaptation loops), the enables and freeze bits it drives, the MLSE
+switch-on commit, SEQ_STATUS, STATUS bits 1 and 2, the two interrupt causes
+and both resets. The scoreboard compares every read, ``o_irq``,
+``o_pi_code``, the trim ports and every output symbol with the model in
+every cycle, so a drive or a switch-on commit made a cycle early or late
+shows as a mismatch. The tests also check the datasheet's values at the end
+of each sequence without the model. They are listed below.
 
 ============================  ====================  ================================================
 Test                          Build                 Content
@@ -1717,20 +1544,21 @@ gbk_tb_seq_nomlse_s16         S=16, HAS_MLSE=0      As above, where the MLSE pha
 -------------
 
 The bring-up tests take the link from reset to counted PRBS traffic with the
-sequencer of the interface datasheet, section 15. Every register keeps its
-reset value. Software writes SEQ_CTRL with START set and no skip bit, and
-from then on only reads, so the tests run exactly the bring-up that the
-datasheet's targets assume. They are classes of ``gbk_test_bringup_pkg`` on
-the same testbench, so the scoreboard compares every symbol, trim code, PI
-code, ``o_irq`` and register read with the reference model in every cycle.
+sequencer of the Grosbeak-RXDSP Interface Datasheet, section 15. Every
+register keeps its reset value. Software writes SEQ_CTRL with START set and
+no skip bit, and from then on only reads, so the tests run exactly the
+bring-up that the datasheet's targets assume. They are classes of
+``gbk_test_bringup_pkg`` on the same testbench, so the scoreboard compares
+every symbol, trim code, PI code, ``o_irq`` and register read with the
+reference model in every cycle.
 
 The channel model runs the 20 dB pulse with the amplitude, noise and jitter
 of the channel case (section 3.1), PRBS31Q data and the frequency offset of
 +PPM. Each sub-ADC gets offset, gain and skew errors drawn from the seed
 within +-6 LSB, +-6 % and +-2 ps, the start limits of section 3.8, or one of
-the patterns of review row 4 (+PATTERN). The block's trim outputs and PI
-code act on the channel model as in sections 3.8 and 3.10. Valid gaps start
-in 2 % of the cycles and last up to three words.
+the patterns of row 4 of the design review (+PATTERN). The block's trim
+outputs and PI code act on the channel model as in sections 3.8 and 3.10.
+Valid gaps start in 2 % of the cycles and last up to three words.
 
 The phase between the far end and the sampling clock is drawn from the seed
 within +-0.35 UI and given to every sub-ADC as a common delay, because
@@ -1764,7 +1592,7 @@ PRBS checker    MON_STATUS.0 reads 1 within 200 reads after MON_CTRL.EN and
                 write of SNAPSHOT and CLEAR and a write of SNAPSHOT
                 +COUNT_WORDS words later, MON_BITS, MON_BERR and MON_SERR equal
                 the testbench's own count against the transmitted bits over the
-                same output words (interface datasheet, section 14.4). In the
+                same output words (Grosbeak-RXDSP Interface Datasheet, section 14.4). In the
                 build without the monitor only the testbench's count is taken
 Phase error     The rms phase error against the optimum of the taps in force is
                 below 1/64 UI in every window of 20,000 cycles, from the
@@ -1786,41 +1614,49 @@ enables the CDR, and needs 256 cycles within 4/64 UI of the optimum. Each
 window names the sequencer phases it spans.
 
 A word next to a bubble is equalized with zeros in place of the missing
-neighbour (interface datasheet, section 3.2), so its edge symbols can fail on
-a clean channel. These words are counted by the checker and by the testbench
-alike, and they are left out of the error count only.
+neighbour (Grosbeak-RXDSP Interface Datasheet, section 3.2), so its edge
+symbols can fail on a clean channel. These words are counted by the checker
+and by the testbench alike, and they are left out of the error count only.
 
 The calibration residual runs use the same bring-up and take the residuals
 of section 3.8 65,536 cycles after the first cycle in which CAL_CTRL.OFS_EN
 is set, which is two cycles after the access phase of the START write
-(interface datasheet, sections 15.1 and 15.2), whatever phase the sequencer
-has reached by then. CAL_CTRL is read after START and must show OFS_EN set.
-Each run fails above 0.25 LSB, 0.5 % or 0.2 ps rms.
+(Grosbeak-RXDSP Interface Datasheet, sections 15.1 and 15.2), whatever phase
+the sequencer has reached by then. CAL_CTRL is read after START and must
+show OFS_EN set. Each run fails above 0.25 LSB, 0.5 % or 0.2 ps rms.
 
-Two corners of these runs cover review row 23. With +CORNER=long_run the
-ADC is held at one level for +RUN_CYCLES (3,000) from the first STATUS read
-that shows the CDR locked in the skew phase. With +CORNER=late_lock the far
-end moves to 1,500 ppm, beyond the CDR's slew limit of 488 ppm, for the same
-span from the first read that shows the skew phase, so the CDR cannot lock
-before it ends. Besides the residual targets, the skew phase must not end
-before two windows of at least 256 words have passed after the run and after
-the earliest cycle at which the CDR can have locked (the lock read less 96
-cycles), and no delay code may move within one such window of that cycle.
-The late lock must be read after the end of the run.
+Two corners of these runs answer row 23 of the design review. With
++CORNER=long_run the ADC is held at one level for +RUN_CYCLES (3,000) from
+the first STATUS read that shows the CDR locked in the skew phase. With
++CORNER=late_lock the far end moves to 1,500 ppm, beyond the CDR's slew
+limit of 488 ppm, for the same span from the first read that shows the skew
+phase, so the CDR cannot lock before it ends. Besides the residual targets,
+the skew phase must not end before two windows of at least 256 words have
+passed after the run and after the earliest cycle at which the CDR can have
+locked (the lock read less 96 cycles), and no delay code may move within one
+such window of that cycle. The late lock must be read after the end of the
+run.
 
 The corner tests use the settings that the sequencer leaves. The runs of
 one level start at 70, 15, 45, 85 and 95 % of a calibration window, placed
 by the model's window position, and last three sub-windows and a guard plus
 up to two windows. From one sub-window and a guard after the start to the
 end no trim port moves, the delay codes included, and every residue reads
-the same at both ends. The soft reset falls 50 to 450 cycles into the first
-adaptation phase. SEQ_STATUS reads zero in it, no trim port moves during it,
-the trims and residues read the same before and after it, and a new START
-must then complete every phase with the CDR locked within 4,000 cycles. The
-clip test holds one interleave at code 0 or 63 from before START. Its offset
-and gain trims never move, its residues stay zero, no saturation bit is set,
-and 65,536 cycles after the offset enable the other interleaves meet the
-offset and gain targets.
+the same at both ends. Where SKEW_SETTLED reads set at the start of a run,
+it must read clear within a bounded number of windows after the run,
+because the window that holds the run is discarded and the next accepted
+update must clear it, and it must have read set at the start of at least one
+run. The soft reset falls 50 to 450 cycles into the first adaptation phase.
+SEQ_STATUS reads zero in it, no trim port moves during it, the trims and
+residues read the same before and after it, and a new START must then
+complete every phase with the CDR locked within 4,000 cycles. The clip test
+holds one interleave at code 0 or 63 from before START. Its offset and gain
+trims never move, its residues stay zero, no saturation bit is set, and
+65,536 cycles after the offset enable the other interleaves meet the offset
+and gain targets. The skew and CDR phases can time out there, because no
+window with a heavily clipped interleave is accepted (Grosbeak-RXDSP
+Interface Datasheet, section 10.3), and the test does not require them to
+complete.
 
 The tests are listed below. The runs of ``make test`` are short. The runs
 at 128 symbols and the other offsets are in ``dv/tests/bringup.txt``
@@ -1853,9 +1689,18 @@ gbk_tb_bringup_s128_p210              S=128                 +210      544   make
 gbk_tb_bringup_s128_m210              S=128                 -210      545   make bringup
 gbk_tb_bringup_s128_p300              S=128                 +300      546   make bringup
 gbk_tb_bringup_s128_m300              S=128                 -300      547   make bringup
-gbk_tb_cal_reset_*_s128               S=128                 0, +-300  341   make cal-residual
-                                                                      to
-                                                                      352
+gbk_tb_cal_reset_random_ppm0_s128     S=128                 0 ppm     341   make cal-residual
+gbk_tb_cal_reset_random_p300_s128     S=128                 +300      342   make cal-residual
+gbk_tb_cal_reset_random_m300_s128     S=128                 -300      343   make cal-residual
+gbk_tb_cal_reset_skew_ppm0_s128       S=128                 0 ppm     344   make cal-residual
+gbk_tb_cal_reset_skew_p300_s128       S=128                 +300      345   make cal-residual
+gbk_tb_cal_reset_skew_m300_s128       S=128                 -300      346   make cal-residual
+gbk_tb_cal_reset_gain_ppm0_s128       S=128                 0 ppm     347   make cal-residual
+gbk_tb_cal_reset_gain_p300_s128       S=128                 +300      348   make cal-residual
+gbk_tb_cal_reset_gain_m300_s128       S=128                 -300      349   make cal-residual
+gbk_tb_cal_reset_random2_ppm0_s128    S=128                 0 ppm     350   make cal-residual
+gbk_tb_cal_reset_random2_p300_s128    S=128                 +300      351   make cal-residual
+gbk_tb_cal_reset_random2_m300_s128    S=128                 -300      352   make cal-residual
 gbk_tb_cal_reset_long_run_m300_s128   S=128                 -300      353   make cal-residual
 gbk_tb_cal_reset_late_lock_p300_s128  S=128                 +300      354   make cal-residual
 gbk_tb_cal_reset_late_lock_m300_s128  S=128                 -300      355   make cal-residual
@@ -1876,143 +1721,12 @@ Plusarg             Default      Meaning
 +RUN_CYCLES=<n>     3000         Length of the calibration residual runs' corner
 ==================  ===========  ==================================================
 
-The figures below were measured through the runners of ``make test``,
-``make cal-residual`` and ``make bringup``, on the calibration RTL with the
-skew window rules and the registered trim outputs, and on the CDR and
-adaptation RTL before their own changes of this release. They were entered
-between commits ``afcaf00`` and ``6bb510f``. Every run was
-bit-exact against the model, with no symbol, trim code, PI code, interrupt
-or read mismatch.
-
-The residuals of the calibration runs of ``make cal-residual``, 65,536
-cycles after the offset enable, as entered at commit ``6bb510f``, are listed
-below with the figure at START
-in parentheses. The last column gives the phases that had completed and
-those that had timed out by then. Every run was bit-exact against the
-model, with no symbol, trim code, PI code or read mismatch.
-
-=====================================  ============  ============  ============  ==========================
-Run                                    Offset, LSB   Gain, %       Skew, ps      Phases at the snapshot
-=====================================  ============  ============  ============  ==========================
-gbk_tb_cal_reset_random_ppm0_s128      0.057 (3.33)  0.255 (3.33)  0.050 (1.16)  done 0 to 6
-gbk_tb_cal_reset_random_p300_s128      0.058 (3.72)  0.307 (3.45)  0.075 (2.00)  done 0, 2 to 5; 1 timed out
-gbk_tb_cal_reset_random_m300_s128      0.058 (3.66)  0.298 (3.38)  0.064 (1.28)  done 0 to 6
-gbk_tb_cal_reset_random2_ppm0_s128     0.055 (3.23)  0.319 (3.51)  0.059 (1.26)  done 0 to 6
-gbk_tb_cal_reset_random2_p300_s128     0.051 (3.48)  0.306 (3.48)  0.064 (1.73)  done 0, 2 to 5; 1 timed out
-gbk_tb_cal_reset_random2_m300_s128     0.056 (3.13)  0.276 (3.71)  0.066 (1.28)  done 0 to 6
-gbk_tb_cal_reset_skew_ppm0_s128        0.051 (3.52)  0.292 (3.76)  0.050 (2.29)  done 0 to 5
-gbk_tb_cal_reset_skew_p300_s128        0.057 (3.54)  0.322 (3.38)  0.053 (2.13)  done 0 to 5
-gbk_tb_cal_reset_skew_m300_s128        0.057 (3.42)  0.271 (3.60)  0.068 (2.40)  done 0 to 6
-gbk_tb_cal_reset_gain_ppm0_s128        0.053 (3.74)  0.233 (1.41)  0.056 (1.49)  done 0 to 6
-gbk_tb_cal_reset_gain_p300_s128        0.049 (3.51)  0.239 (1.41)  0.074 (1.54)  done 0 to 6
-gbk_tb_cal_reset_gain_m300_s128        0.060 (3.34)  0.283 (1.41)  0.057 (1.71)  done 0, 2 to 6; 1 timed out
-Target                                 0.25          0.5           0.2
-=====================================  ============  ============  ============  ==========================
-
-All twelve runs meet all three targets, on the RTL with the skew window
-rules and the registered trim outputs. The gain phase times out in three
-runs (SEQ_TIMEOUT[1] of 13,124 cycles), at +300 ppm twice and at -300 ppm
-once, and the targets are still met. The skew reaches 0.050 to 0.075 ps
-rms, the gain 0.233 to 0.322 % and the offset 0.049 to 0.060 LSB. The run
-of ``make test`` at 16 symbols and +300 ppm
-(gbk_tb_cal_reset_residual_s16_p300) ends at 0.038 LSB, 0.221 % and 0.044
-ps rms.
-
-The corner runs of review row 23 are listed below with their residuals 65,536
-cycles after the offset enable, as entered at commit ``f032ac9``. Lock gives
-the first STATUS read that showed the CDR locked, and Run the span of the
-corner, both in cycles from reset. Move is the first cycle in which a delay
-code moved, and Skew end the first read that showed the sequencer past the
-skew phase, both counted from the later of the run's end and the lock read.
-Every run was bit-exact against the model and passed.
-
-====================================  =====  =====  =====  ======  ===============  =====  ========
-Run                                   LSB    %      ps     Lock    Run              Move   Skew end
-====================================  =====  =====  =====  ======  ===============  =====  ========
-gbk_tb_cal_reset_long_run_s16         0.045  0.199  0.026  5,764   5,765-8,765      1,683  8,121
-gbk_tb_cal_reset_late_lock_s16        0.052  0.264  0.050  14,257  10,545-13,545    2,692  15,544
-gbk_tb_cal_reset_long_run_m300_s128   0.059  0.295  0.062  12,542  12,543-15,543    4,932  22,325
-gbk_tb_cal_reset_late_lock_p300_s128  0.049  0.343  0.057  12,196  8,344-11,344     3,832  27,671
-gbk_tb_cal_reset_late_lock_m300_s128  0.046  0.257  0.058  13,694  9,492-12,492     2,311  21,842
-Target                                0.25   0.5    0.2
-====================================  =====  =====  =====  ======  ===============  =====  ========
-
-The phases of the bring-up runs, as entered at commit ``50c5dc7``, are listed
-below in cycles, each to within 12 cycles. Total runs from START to DONE, and
-Lock is the upper bound on the cycles from the CDR enable to the first read of
-STATUS.3 set. Without the MLSE the last phase ends at once.
-
-=================  ======  =====  ======  ===  ======  ======  ======  ======  =====
-Run                Offset  Gain   Skew    CDR  FFE     DFE     MLSE    Total   Lock
-=================  ======  =====  ======  ===  ======  ======  ======  ======  =====
-s16_0ppm           1,650   1,638  9,147   0    7,694   7,707   7,701   35,537  141
-s16_p300           1,668   4,356  10,767  0    7,704   7,699   7,707   39,901  658
-s16_m150           1,650   4,356  14,946  0    7,691   7,701   7,702   44,046  527
-nomlse_s16_m210    1,650   5,499  13,914  0    6,170   6,170   0       33,403  781
-nomon_s16_p150     1,659   3,276  11,823  0    7,710   7,687   7,706   39,861  402
-s16_p150           1,677   3,294  9,689   0    7,696   7,710   7,708   37,774  399
-s16_p210           1,659   3,294  9,666   0    7,721   7,702   7,700   37,742  528
-s16_m210           1,668   1,638  7,057   0    7,704   7,704   7,708   33,479  270
-s16_m300           1,659   1,647  11,335  0    7,709   7,701   7,700   37,751  2,320
-s128_0ppm          1,821   7,020  21,731  0    10,398  10,393  10,399  61,762  266
-s128_p150          1,812   7,038  17,348  0    10,378  10,393  10,397  57,366  1,796
-s128_m150          1,821   5,841  18,472  0    10,381  10,392  10,387  57,294  656
-s128_p210          2,442   7,488  21,746  0    10,402  10,384  10,380  62,842  1,415
-s128_m210          1,839   7,002  21,658  0    10,393  10,393  10,381  61,666  646
-s128_p300          2,460   6,390  18,526  0    10,396  10,386  10,381  58,539  520
-s128_m300          1,839   6,966  17,389  0    10,401  10,384  10,376  57,355  1,298
-=================  ======  =====  ======  ===  ======  ======  ======  ======  =====
-
-The state after the same runs is listed below: the offset (LSB), gain (%)
-and skew (ps) residuals when BUSY cleared, the symbol errors of the PRBS
-checker and of the testbench over the counted words, the symbol errors in
-the counted words clear of bubbles, the phase error windows measured and
-the worst of them with the phases it spans, and the result.
-
-=================  =====  =====  =====  ========  ==============  =======  =========  =======  ======
-Run                LSB    %      ps     Symbol    Clear words     Windows  Worst,     Worst    Result
-                                        errors                             UI rms     phases
-=================  =====  =====  =====  ========  ==============  =======  =========  =======  ======
-s16_0ppm           0.057  0.29   0.056  6 / 6     0 in 61,696     2        1/157.6    5 to 6   Pass
-s16_p300           0.048  0.29   0.065  2 / 2     0 in 61,856     2        1/139.3    5 to 6   Pass
-s16_m150           0.054  0.26   0.043  2 / 2     0 in 61,952     3        1/122.0    4 to 6   Pass
-nomlse_s16_m210    0.095  0.35   0.071  23 / 23   0 in 62,224     2        1/183.0    2 to 5   Pass
-nomon_s16_p150     0.054  0.22   0.051  none / 8  0 in 61,264     2        1/150.3    2 to 5   Pass
-s16_p150           0.076  0.47   0.055  7 / 7     0 in 61,568     2        1/168.6    2 to 5   Pass
-s16_p210           0.056  0.37   0.060  6 / 6     0 in 61,184     2        1/162.5    2 to 5   Pass
-s16_m210           0.039  0.30   0.048  6 / 6     0 in 61,472     2        1/166.9    2 to 5   Pass
-s16_m300           0.050  0.24   0.048  9 / 9     0 in 61,120     2        1/166.4    5 to 6   Pass
-s128_0ppm          0.053  0.32   0.056  18 / 18   0 in 1,966,848  4        1/86.9     2 to 5   Pass
-s128_p150          0.048  0.29   0.066  31 / 31   0 in 1,967,744  4        1/92.9     4 to 6   Pass
-s128_m150          0.061  0.27   0.058  33 / 33   0 in 1,965,440  4        1/87.4     4 to 6   Pass
-s128_p210          0.058  0.28   0.051  26 / 26   0 in 1,967,488  4        1/78.2     2 to 5   Pass
-s128_m210          0.055  0.30   0.057  29 / 29   0 in 1,969,408  4        1/74.3     2 to 5   Pass
-s128_p300          0.054  0.29   0.055  18 / 18   0 in 1,982,208  4        1/64.8     4 to 6   Pass
-s128_m300          0.056  0.31   0.066  25 / 25   0 in 1,968,384  4        1/68.4     4 to 6   Pass
-=================  =====  =====  =====  ========  ==============  =======  =========  =======  ======
-
-Every run passes, in all three builds and at both widths. Every phase
-completes within its timeout, the CDR locks within 2,320 cycles of its
-enable against the budget of 4,000, and every counted symbol error fell in a
-word next to a bubble. The PRBS checker's three counters equal the
-testbench's in every build with the monitor. Every phase error window is
-below 1/64 UI rms. The worst windows at 128 symbols are those that span the
-FFE, DFE and MLSE phases or the skew to DFE phases, where the adaptation
-loops run at their acquisition steps, and the margin is smallest at +300
-ppm (1/64.8 UI). The windows after the sequence stay between 1/77 and
-1/143 UI at 128 symbols.
-
-The corner tests of ``make test`` pass. In gbk_tb_seq_long_run_s16, as entered
-at commit ``50c5dc7``, the five runs of one level last 2,717 to 8,819 cycles,
-and no trim port, delay code or residue moves in them. SKEW_SETTLED read set
-at the start of each run, read clear after it and was set again 11,226 to
-14,948 cycles after its end. In gbk_tb_seq_soft_reset_s16 the soft reset falls
-in the FFE phase, the trims and residues are kept, and the new START completes
-every phase with STATUS.3 read set at most 396 cycles after the CDR enable. In
-gbk_tb_seq_clip_s16 the other interleaves end at 0.062 LSB and 0.213 % rms
-65,536 cycles after the offset enable. The skew and CDR phases time out there,
-as the datasheet requires, because no window with a heavily clipped interleave
-is accepted (section 10.3).
+Each run also prints the cycles of every phase, the lock time, the
+residuals when BUSY clears, the symbol error counts of the checker and of
+the testbench, and every phase error window with the phases it spans. These
+are reported, and the pass criteria are those of the checks above. ``make
+bringup`` and ``make cal-residual`` gather them, and the README, section 4,
+gives them.
 
 4. Coverage
 ===========
@@ -2067,32 +1781,12 @@ counter after 2^24 cycles, are not waived and count as misses.
 The tests that ``make coverage`` leaves out, which ``make test`` still runs,
 are listed in section 6.3 with their reasons.
 
-The figures of the last full run of ``make coverage``, in a clean clone, are
-listed below, as entered at commit ``a6e2995``. That run was made before the
-last RTL changes of this release (the blind skew form removed, registered
-trim outputs, the CDR lock qualifier on adaptation). The waivers were moved
-to the new lines of their constructs after that run, and the report was read
-again with them, with no waiver left stale. The line figure before waivers is
-below the goal and is listed as a known issue. A later run of ``make ci``
-failed in ``make coverage``, because gbk_tb_cdr_limit_write_s128 failed in
-Verilator before ``$finish``, and no figures of that run are recorded in this
-plan.
-
-=========  ============  ===============  ====
-Figure     With waivers  Without waivers  Goal
-=========  ============  ===============  ====
-Lines      99.7 %        89.9 %           90 %
-Branches   97.8 %        95.4 %           90 %
-=========  ============  ===============  ====
-
-Every one of the 79 cover-point bins was hit. That run took 44 minutes with
-other jobs sharing the eight cores. The figures count no data from the four
-tests that failed, all listed known issues at the time. Three of them fail only in
-Verilator, which draws its own random stimulus from the seed:
-``gbk_tb_adapt_freeze_s16`` (alpha did not move in one free phase),
-``gbk_tb_adapt_holds_s128`` (no hold long enough for the steady-hold check)
-and ``gbk_tb_cal_converge_s128`` (blind skew residual above the test's
-limit).
+The figures of ``make coverage`` are given in the README, section 4. The
+line figure before waivers is listed in ``dv/tests/known_issues.txt`` as
+``coverage_line_raw`` with its reason, so a figure below the goal there is
+reported as a known issue and does not fail the target. The report also
+gives the cover-point bins hit against the total. An unhit bin is reported
+and does not fail the target.
 
 4.2 Cover points of the main path
 ---------------------------------
@@ -2130,53 +1824,46 @@ codes, in symbol order. The drift of the PI code before a wrap is converted
 to a frequency offset with ``f = -ppm * 1e-6 * S * 2^24`` (section 11.4 of
 the Grosbeak-RXDSP Interface Datasheet).
 
-The cover points are listed below. For each bin the table names one test
-that hit it in the run of ``make coverage`` entered at commit ``1f8d326``,
-with the number of tests that hit it in parentheses.
+The cover points are listed below.
 
-================  ============  ============================================  ============================================
-Covergroup        Cover point   Bins                                          Hit by
-================  ============  ============================================  ============================================
-cg_pi_wrap        cp_drift      A wrap of ``o_pi_code`` after 1,024 cycles    minus_300 in gbk_tb_cdr_track_s16 (6)
-                                that drifted at -300 and at +300 ppm, within  plus_300 in gbk_tb_cdr_track_s16 (6)
-                                50 ppm
-cg_pi_wrap        cp_direction  Wraps from 127 to 0 and from 0 to 127         down in gbk_tb_cdr_track_s16 (14)
-                                                                              up in gbk_tb_cdr_track_s16 (13)
-cg_level_run      cp_loop       A run of words below the sub-window floor     adaptation in gbk_tb_seq_s16 (6)
-                                (CAL_FLOOR) for a sub-window with a           calibration in gbk_tb_ownership_s16 (3)
-                                calibration loop enabled, and a run below
-                                ADAPT_FLOOR for 2^N_LOG2 words with
-                                adaptation enabled
-cg_coef_traffic   cp_target     A write of each group's shadow and of COMMIT  alpha in gbk_tb_smoke (90)
-                                completing with ``i_adc_valid`` and           commit in gbk_tb_smoke (95)
-                                ``o_sym_valid`` high                          dfe in gbk_tb_smoke (90)
-                                                                              ffe in gbk_tb_smoke (100)
-                                                                              mode in gbk_tb_smoke (92)
-                                                                              slicer in gbk_tb_smoke (96)
-cg_coef_traffic   cp_adapting   Such a write with ADAPT_CTRL.EN set           adapting in gbk_tb_adapt_commit_s16 (4)
-cg_clip_one       cp_side       A valid word with codes of 0, of 63, or of    both in gbk_tb_smoke (35)
-                                both on exactly one interleave                high in gbk_tb_smoke (104)
-                                                                              low in gbk_tb_smoke (104)
-cg_clip_one       cp_position   That interleave first, last or in between     first in gbk_tb_smoke (101)
-                                                                              last in gbk_tb_smoke (99)
-                                                                              middle in gbk_tb_smoke (104)
-cg_soft_adapt     cp_ffe        CTRL.SOFT_RESET set with ADAPT_CTRL.EN set,   ffe_adapting in gbk_tb_adapt_random_s16_2 (4)
-                                with FRZ_FFE set and clear                    ffe_frozen in gbk_tb_adapt_random_s16_2 (2)
-================  ============  ============================================  ============================================
+================  ============  ================================================================
+Covergroup        Cover point   Bins
+================  ============  ================================================================
+cg_pi_wrap        cp_drift      A wrap of ``o_pi_code`` after 1,024 cycles that drifted at -300
+                                and at +300 ppm, within 50 ppm (minus_300, plus_300)
+cg_pi_wrap        cp_direction  Wraps from 127 to 0 and from 0 to 127 (down, up)
+cg_level_run      cp_loop       A run of words below the sub-window floor (CAL_FLOOR) for a
+                                sub-window with a calibration loop enabled, and a run below
+                                ADAPT_FLOOR for 2^N_LOG2 words with adaptation enabled
+                                (calibration, adaptation)
+cg_coef_traffic   cp_target     A write of each group's shadow and of COMMIT completing with
+                                ``i_adc_valid`` and ``o_sym_valid`` high (ffe, dfe, slicer,
+                                alpha, mode, commit)
+cg_coef_traffic   cp_adapting   Such a write with ADAPT_CTRL.EN set (adapting)
+cg_clip_one       cp_side       A valid word with codes of 0, of 63, or of both on exactly one
+                                interleave (low, high, both)
+cg_clip_one       cp_position   That interleave first, last or in between (first, last,
+                                middle)
+cg_soft_adapt     cp_ffe        CTRL.SOFT_RESET set with ADAPT_CTRL.EN set, with FRZ_FFE clear
+                                and set (ffe_adapting, ffe_frozen)
+================  ============  ================================================================
 
 5. Planted faults
 =================
 
-5.1 Table and draws
--------------------
+5.1 Table
+---------
 
-Each row of ``dv/mutants/mutants.tsv`` is a one-line fault in the RTL and
-the test that must catch it. ``make mutants`` plants every row in its own
-copy of ``rtl/`` and runs the named test on the copy. The row is killed when
-the test fails, the cycle watchdog included. A build error, a wall-clock
-timeout and a line that no longer reads as drawn are no kill, and a named test
-that fails on the clean RTL fails the target without running its rows. At
-most two rows may carry a waiver, and each waiver gives its reason in the
+The mutants of ``dv/mutants/mutants.tsv`` are deliberate test bugs. Each
+row is a one-line change planted only in a copy of the RTL, made under the
+build folder by ``dv/mutants/run_mutants.py``, and never in ``rtl/`` itself.
+Its row names the test that must catch it. ``make mutants`` plants every row
+in its own copy of ``rtl/`` and runs the named test on the copy. The row is
+killed when the test fails, the cycle watchdog included. A build error, a
+wall-clock timeout and a line that no longer reads as in the table are no
+kill, and a named test that fails on the clean RTL fails the target without
+running its rows. The target fails if any row is neither killed nor waived.
+At most two rows may carry a waiver, and each waiver gives its reason in the
 table.
 
 Rows are drawn by ``dv/mutants/draw.py`` and never picked by hand. It takes
@@ -2199,117 +1886,129 @@ swap            The two arms of a conditional operator change places
 invert          A ``~`` or ``!`` is dropped
 ==============  ==============================================================
 
-The table is committed before any of its rows runs. A row leaves it only if
-it no longer builds or its line is gone, and later rounds only add rows. The
-rounds are listed below. A round after the first names its file groups and
-its line filter in a comment line of the table, so that it can be drawn
-again from the same RTL.
+The table is committed before any of its rows runs, and later rounds only
+add rows. A row leaves the table only when it no longer builds or its line
+is gone, and the table's header gives the reason for each row that left it
+(m10 and m25). A round after the first names its file groups and its line
+filter in a comment line of the table, so that it can be drawn again from
+the same RTL. The rounds are listed below.
 
 =====  ====  ============================================  ================================================
 Round  Rows  Lines                                         Units
 =====  ====  ============================================  ================================================
-1      27    Every statement line, 30 rows shared out      Every unit. m19 and m20, in the blind skew form,
-             by code lines, six operators                  left the table with their lines, and m25 when
-                                                           the adaptation age counter lost its reset
+1      26    Every statement line, shared out by code      Every unit (m01 to m30)
+             lines, six operators
 r2     16    Lines that add, shift, multiply, compare,     Alignment, correction, FFE, DFE, MLSE, symbol
              select or invert, two a unit, eight           output, monitor statistics and PRBS checker
-             operators
-r3     12    Lines changed in this release, two a group    CDR frequency detector and detector, adaptation,
-                                                           skew, calibration, register file
-r4     2     Every statement line                          Sequencer, in which no line changed
+             operators                                     (m31 to m46)
+r3     12    Lines changed since commit ``a048614``, two   CDR frequency detector and detector, adaptation,
+             a group                                       skew, calibration, register file (m47 to m58)
+r4     2     Every statement line                          Sequencer (m59 and m60)
 =====  ====  ============================================  ================================================
 
-The operators swap and invert were added for round r2, at the end of the
-list, so that the first round still draws the same rows. Round r3 takes the
-lines added or changed since the start of this release's changes, and leaves
-out the CDR loop filter and the MLSE, whose timing was still being changed
-when it was drawn. In round r2 the
-arithmetic filter leaves few lines in some units (two in the alignment, three
-in the correction and the DFE, four in the symbol output), because most of
-their arithmetic sits in functions of a package or spans several lines.
+The rows are listed below with the unit file and line that each changes and
+the test that must fail on it.
+
+=====  ====================  =====  ==============================  =================================  ====================================
+Row    File                  Line   Fault                           Test                               Waiver
+=====  ====================  =====  ==============================  =================================  ====================================
+m01    gbk_align.sv          53     Clip flag taken when the code   gbk_tb_bubble_clip_s16
+                                    is not 0
+m02    gbk_corr.sv           126    Flush condition inverted        gbk_tb_random_s16_1
+m03    gbk_corr.sv           129    Stage 1 valid held              gbk_tb_random_s16_1
+m04    gbk_ffe.sv            85     Cursor select compared unequal  gbk_tb_datapath_s16
+m05    gbk_ffe.sv            239    Stage 5 valid held at its       gbk_tb_random_s16_1
+                                    clear
+m06    gbk_dfe.sv            114    Decision register held          gbk_tb_datapath_s16
+m07    gbk_dfe.sv            129    Partial-map valid held          gbk_tb_datapath_s16
+m08    gbk_symout.sv         74     Previous symbol held at its     gbk_tb_random_s16_1
+                                    clear
+m09    gbk_coef.sv           130    Set identifier held             gbk_tb_commit_s16
+m11    gbk_regs.sv           153    W1C clear without the byte      gbk_tb_strobe_w1c_s16
+                                    strobes
+m12    gbk_regs.sv           532    Shadow held at its reset        gbk_tb_regs_s16
+m13    gbk_regs.sv           555    Commit mask held                gbk_tb_regs_s16
+m14    gbk_regs.sv           643    Field ownership test inverted   gbk_tb_regs_s16
+m15    gbk_regs_apb.sv       54     Offset 0 of an indexed          gbk_tb_regs_s16
+                                    register unmapped
+m16    gbk_regs_apb.sv       77     Histogram address decode        gbk_tb_regs_s16
+                                    inverted
+m17    gbk_cal_og.sv         336    Gain step one less in place of  gbk_tb_cal_gain_extreme_s16
+                                    one more
+m18    gbk_cal_skew.sv       111    Estimator armed flag held       gbk_tb_cal_skew_dd_p300_short_s16
+m21    gbk_mlse.sv           65     Clear condition inverted        gbk_mlse_s16
+m22    gbk_mlse.sv           93     Start-stage valid shift held    gbk_mlse_s16
+m23    gbk_cdr_loop.sv       326    Judged count subtracted         gbk_tb_cdr_acquire_s16
+m24    gbk_cdr_loop.sv       613    Lock window register held       gbk_tb_cdr_acquire_s16
+m26    gbk_adapt.sv          594    Reset condition inverted        gbk_tb_adapt_random_s16_1
+m27    gbk_mon_stats.sv      198    Group hit count held            gbk_tb_mon_random_s16_1
+m28    gbk_mon_stats.sv      258    Bin cleared to 1                gbk_tb_mon_random_s16_1
+m29    gbk_mon_stats.sv      328    Window sum held at its clear    gbk_tb_mon_random_s16_1
+m30    gbk_seq.sv            116    Timeout comparison turned       gbk_tb_seq_s16
+                                    round
+m31    gbk_align.sv          45     Sign bit of the sample not      gbk_tb_bubble_clip_s16
+                                    inverted
+m32    gbk_align.sv          52     Accepted and rejected samples   gbk_tb_bubble_clip_s16
+                                    swapped
+m33    gbk_corr.sv           66     Offset row shifted by three     gbk_tb_datapath_s16
+                                    bits a row
+m34    gbk_corr.sv           104    Sample row shifted by three     gbk_tb_datapath_s16
+                                    bits a row
+m35    gbk_ffe.sv            120    Look-ahead comparison turned    gbk_tb_datapath_s16
+                                    round
+m36    gbk_ffe.sv            123    Look-ahead code select swapped  gbk_tb_datapath_s16
+m37    gbk_dfe.sv            39     Slicer count taken downwards    gbk_dfe_s16
+m38    gbk_dfe.sv            111    Carry select swapped            gbk_dfe_s16
+m39    gbk_mlse.sv           257    Backward start select swapped   gbk_tb_mlse_chan_a05_s16
+m40    gbk_mlse_pkg.sv       120    Target added to the error       gbk_tb_mlse_chan_a05_s16
+m41    gbk_symout.sv         46     Precoder inverse subtracts      gbk_tb_datapath_s16
+m42    gbk_symout.sv         61     Gray code bit not formed        gbk_tb_datapath_s16
+m43    gbk_mon_stats.sv      167    Square carry subtracted         gbk_tb_mon_random_s16_1
+m44    gbk_mon_stats.sv      187    Hit carry subtracted            gbk_tb_mon_random_s16_1
+m45    gbk_mon_prbs.sv       191    Bit-error group carry           gbk_tb_mon_resync_s16
+                                    subtracted
+m46    gbk_mon_prbs.sv       282    Bad-word comparison turned      gbk_tb_mon_prbs_gaps_s16
+                                    round
+m47    gbk_cdr_fd.sv         250    Eye count less the ambiguous    gbk_tb_cdr_acquire_s16
+                                    symbols
+m48    gbk_cdr_fd.sv         293    Normalizing shift held          gbk_tb_cdr_acquire_s16
+m49    gbk_cdr_detect.sv     62     Tap multiple 8 taken as 16      gbk_tb_cdr_track_s16
+m50    gbk_cdr_detect.sv     267    Detector term valid held        gbk_tb_cdr_track_s16
+m51    gbk_adapt.sv          111    Age counter loaded with 2       gbk_tb_adapt_random_s16_1
+m52    gbk_adapt.sv          518    Restart on loss of lock         gbk_tb_adapt_lock_loss_s16
+                                    dropped
+m53    gbk_cal_skew.sv       296    Below-bound flag held at its    gbk_tb_seq_long_run_s16
+                                    clear
+m54    gbk_cal_skew_clip.sv  84     Clip count held in hard reset   gbk_tb_seq_clip_s16                Survives gbk_tb_seq_clip_s16 and
+                                                                                                       gbk_tb_cal_skew_lock_loss_s16. Proof
+                                                                                                       skew_m54 (section 3.7) shows by
+                                                                                                       k-induction at 8 symbols that after
+                                                                                                       a hard reset no output of
+                                                                                                       gbk_cal_skew, and no register but
+                                                                                                       the clip counts and heavy flags,
+                                                                                                       differs from the original, because
+                                                                                                       locked_all_r stays clear until the
+                                                                                                       counts are cleared or reloaded
+m55    gbk_cal_acc.sv        154    Residue pending valids held     gbk_tb_cal_handback_s16
+m56    gbk_cal_acc.sv        159    Residue pending index held      gbk_tb_cal_handback_s16
+m57    gbk_regs.sv           165    Configuration select compared   gbk_tb_regs_s16
+                                    unequal
+m58    gbk_regs_apb.sv       345    PREADY held at its clear        gbk_tb_reset_hard
+m59    gbk_seq.sv            182    Reset condition inverted        gbk_tb_seq_s16
+m60    gbk_seq.sv            199    Acquired flag held              gbk_tb_seq_s16
+=====  ====================  =====  ==============================  =================================  ====================================
 
 5.2 Results
 -----------
 
 ``make mutants`` runs the table with the RTL's assertions in place, as every
-test runs. ``make mutants-tb`` runs it again with ``SYNTHESIS`` defined in
-the copies and in the clean baseline, which leaves out every assertion block
-of the RTL, so that a kill there comes from the scoreboard, the model
-comparison or the testbench's own checks. ``make mutants-tb`` is not part of
-``make ci``. The results by unit are listed below.
-
-The first failure of a killed row may be an assertion of the RTL or a
-check of the testbench. Rounds 1 and r2 ran whole on the RTL before this
-release's last changes, and their results by unit, as entered at commit
-``8623660``, are listed below.
-
-==================  ====  ======  ==================  ===========================
-Unit                Rows  Killed  First failure in    Killed with the RTL's
-                                  an RTL assertion    assertions left out
-==================  ====  ======  ==================  ===========================
-Sample alignment    3     3       1                   3
-Correction          4     4       2                   4
-FFE                 4     4       4                   4
-DFE                 4     4       4                   4
-MLSE                4     4       1                   4
-Symbol output       3     3       1                   3
-Coefficient bank    2     2       2                   2
-Register file       6     6       4                   6
-Offset and gain     1     1       0                   1
-Skew                1     1       0                   1
-CDR                 2     2       1                   2
-Adaptation          1     1       0                   1
-Link monitor        7     7       3                   7
-Sequencer           1     1       0                   1
-Total               43    43      23                  43
-==================  ====  ======  ==================  ===========================
-
-Every unit has at least one row that the testbench kills on its own. The
-rows of rounds r3 and r4 are listed below with the tests that kill them. They
-ran with the whole table on the release RTL (``make mutants``, commit
-``d37f0fa``): 54 of the 56 rows are killed and m52 and m54 survive, the two
-waived rows of the table. With the RTL's assertions left out (``make
-mutants-tb``) 52 are killed, because m15 and m16 (register address decode)
-are caught only by the register file's own check of every address. The rows
-whose named test was removed with the blind skew form now name the tests
-that kill them, m14 follows its moved line, and m10 left the table with its
-line.
-
-=====  ================  ======================================  ==================================
-Row    Unit              Fault                                   Test, result
-=====  ================  ======================================  ==================================
-m47    CDR               Eye count less the ambiguous symbols    gbk_tb_cdr_acquire_s16, killed
-m48    CDR               Normalizing shift held                  gbk_tb_cdr_acquire_s16, killed
-m49    CDR               Tap multiple 8 taken as 16              gbk_tb_cdr_track_s16, killed
-m50    CDR               Detector term valid held                gbk_tb_cdr_track_s16, killed
-m51    Adaptation        Age counter loaded with 2               gbk_tb_adapt_random_s16_1, killed
-m52    Adaptation        Restart on loss of lock dropped         gbk_tb_adapt_cdr_unlocked_s16,
-                                                                 survives, waived
-m53    Skew              Below-bound flag held at its clear      gbk_tb_seq_long_run_s16, killed
-m54    Skew              Clip counter held at its clear          gbk_tb_seq_clip_s16, survives,
-                                                                 waived
-m55    Offset and gain   Residue pending valids held             gbk_tb_cal_handback_s16, killed
-m56    Offset and gain   Residue pending index held              gbk_tb_cal_handback_s16, killed
-m57    Register file     Configuration select compared unequal   gbk_tb_regs_s16, killed
-m58    Register file     PREADY held at its clear                gbk_tb_reset_hard, killed
-m59    Sequencer         Reset condition inverted                gbk_tb_seq_s16, killed
-m60    Sequencer         Acquired flag held                      gbk_tb_seq_s16, killed
-=====  ================  ======================================  ==================================
-
-m52 survived gbk_tb_adapt_cdr_unlocked_s16, gbk_tb_adapt_cdr_hold_s16 and
-gbk_tb_cal_skew_lock_loss_s16, because no test loses lock in the middle of a
-burst and then compares the held code after relock. m54 survived
-gbk_tb_seq_clip_s16 and gbk_tb_cal_skew_lock_loss_s16. The clip count
-restarts at every window close, and the first skew window after a hard reset
-cannot be accepted, so its reset value is not seen; this is by reading and
-was not proved by a tool.
-
-Mutant m45 (the carry of a bit-error group subtracted) survived
-``gbk_tb_mon_prbs_gaps_s16``, in which no word has two bit errors in one
-group of the PRBS checker's counter, so the carry of that group is always
-zero. Its row names ``gbk_tb_mon_resync_s16``, whose noise bursts give such
-words. That test kills it, and kills it with the RTL's assertions left out.
-
+test runs, and is a stage of ``make ci``. ``make mutants-tb`` runs it again
+with ``SYNTHESIS`` defined in the copies and in the clean baseline, which
+leaves out every assertion block of the RTL, so that a kill there comes from
+the scoreboard, the model comparison or the testbench's own checks. It
+applies the same rule, so a row that only an RTL assertion catches survives
+there and fails it. ``make mutants-tb`` is not part of ``make ci``. The
+results of both targets are given in the README, section 4.
 
 6. Continuous integration
 =========================
@@ -2319,114 +2018,104 @@ words. That test kills it, and kills it with the RTL's assertions left out.
 
 ``.ci/run`` installs what the run needs, checks the tools with ``make
 check-tools`` and runs ``make ci``. The stages of ``make ci`` run in the
-order of the table below. Each stage runs even when an earlier one failed,
+order of the table below. Each stage runs even when a stage before it failed,
 and any failure fails the run. The proofs and the whole of ``make coverage``
 start in the background as soon as ``make ci`` starts, and the formal and
 coverage stages wait for them. ``make coverage`` builds its Verilator models
-on every core, the 128-symbol builds first, and then runs its tests on every
-core, beside lint, the elaboration check, the tests and the mutants. Each
-stage's time is written to ``build/ci/times.txt``, and ``make coverage``
-prints the time of its builds. The test runner logs the wall-clock and
-processor time of every run, and starts the longest runs first, so that no
-long run starts last and sets the length of the stage.
+on every core, the 128-symbol builds first, and then runs its tests beside
+the other stages. Each stage's time is written to ``build/ci/times.txt``.
+The test runner logs the wall-clock and processor time of every run and
+starts the longest runs first, so that no long run starts last and sets the
+length of the stage.
 
-The stage times of the last CI run of ``make ci`` before this arrangement
-are listed below. In that run the Verilator builds ran in the background on
-half the cores, and the coverage tests waited for the mutants.
-
-===============  ================================  ===========================
-Stage            Work                              Last CI run of make ci
-===============  ================================  ===========================
-lint             Verilator and slang on four       181 s
-                 builds, side by side
-elab             Synthesis tool's checks on four   3 s
-                 builds, side by side
-test             The tests of                      549 s
-                 ``dv/tests/tests.txt``
-mutants          Every row of the table and one    335 s
-                 baseline run of each named test
-formal           Six proofs side by side           71 s, in the background
-coverage         Verilator builds, then the        Builds 1,941 s in the
-                 tests of section 6.3              background, tests 244 s
-                                                   after them
-Total                                              2,185 s
-===============  ================================  ===========================
-
-The builds were the longest chain of that run. The stages before coverage
-were done after 1,068 s, and the builds then ran alone on four of the eight
-cores for 873 s. With the builds on every core from the start and the
-coverage tests started as soon as the builds are done, the run is bounded by
-the processor time of all stages on eight cores and by the longest build
-and its tests. ``make ci`` has not been run with this arrangement, so its
-total is not measured.
-
-The Verilator builds of the top-level testbench are listed below as
-``make vlt-test`` ran them on a machine shared with other jobs (a load of 25
-to 50 on eight cores). Verilator itself runs on one core for most of its
-time. The files of code that runs once (the coverage points and the random
-initial values) are compiled without optimisation, yet a 4.6 MB file of that
-kind took as long as one of the optimised files of the same size, about 18 s.
-
-=======================  =============  ==============  =======================
-Build                    Verilator      C++ output      Whole build
-=======================  =============  ==============  =======================
-128 symbols, MLSE,       264 s          200 MB in 530   2,088 s processor,
-monitor                                 files           51 min with 4 jobs
-16 symbols, MLSE,        37 s           52 MB in 386    not timed
-monitor                                 files
-=======================  =============  ==============  =======================
+===============  ================================  ==================================================
+Stage            Work                              Pass criterion
+===============  ================================  ==================================================
+lint             Verilator and slang on four       No warning outside the waivers of
+                 builds                            ``rtl/lint.vlt``
+elab             The synthesis tool's checks on    No latch, combinational loop, undriven or
+                 four builds                       multiply driven net
+test             The tests of                      Every test passes (section 1.3), or fails and is
+                 ``dv/tests/tests.txt``            listed in ``dv/tests/known_issues.txt``
+mutants          Every row of the mutant table     Every row killed or waived (section 5)
+                 and one baseline run of each
+                 named test
+formal           The eight proofs of section 3.7   Every proof passes
+coverage         Verilator builds, then the        90 % of lines and of branches, before and after
+                 tests of section 6.3              the waivers, or a listed known issue (section 4.1)
+===============  ================================  ==================================================
 
 6.2 Runs outside make ci
 ------------------------
 
-The long measurements of the README (section 5) run outside ``make ci``.
-Two runs were moved there from ``dv/tests/tests.txt`` for this release,
-because each runs 2.2 million cycles on one core, over 300 s with other jobs
-on the cores, and so sets the length of ``make test`` and can meet its
-timeout. They are listed below with the runs of ``make ci`` that keep their
-checks.
+The long measurements and the studies are not part of ``make ci``. The long
+measurements run for minutes to hours each, most of them at 128 symbols per
+word, where a word costs far more simulation time, or over 10^7 symbols, and
+together they would set the length of every CI run. The studies run the
+reference model or a floating-point model to explain a design choice, and
+some have no pass criterion. The figures of the long measurements are given
+in the README, section 4. The targets are listed below.
 
-====================================  ===================  ===================================================
-Run                                   Now in               Check kept in make ci by
-====================================  ===================  ===================================================
-gbk_tb_cal_skew_dd_ppm_p300_s16       make cal-residual    ``gbk_tb_cal_skew_dd_p300_short_s16`` (the
-                                                           decision-directed update with the CDR locked at
-                                                           +300 ppm) and ``gbk_tb_cal_reset_residual_s16_p300``
-                                                           (residuals 65,536 cycles after the offset enable)
-gbk_tb_cal_skew_dd_ppm_m300_s16       make cal-residual    The same two runs, which reach the same update
-====================================  ===================  ===================================================
+======================  =====================  ================================================
+Target                  Kind                   Pass criterion
+======================  =====================  ================================================
+make cal-residual       Long measurement, RTL  Every run meets the criteria of sections 3.8 and
+                                               3.14
+make bringup            Long measurement, RTL  Every run meets the checks of section 3.14
+make cdr-acquire        Long measurement, RTL  Every acquisition locks within 4,000 cycles and
+                                               holds 400 locked cycles without a slip
+make cdr-lock-hold      Long measurement, RTL  LOCKED set at every poll over 200,000 cycles, no
+                                               slip, rms phase error below 1/64 UI
+make adapt-cdr-hold     Long measurement, RTL  Every one of the 24 windows of each run below
+                                               1/64 UI rms, with the checks of
+                                               gbk_tb_adapt_cdr_hold_s16
+make adapt-snr          Long measurement,      Slicer SNR within 0.5 dB of the floating-point
+                        model                  twin and BER within two times the twin's over
+                                               10^7 symbols, with the twin making at least 100
+                                               symbol errors (section 3.11)
+make mlse-ber           Long measurement,      The criteria of section 3.9, over 10^7 symbols a
+                        model                  run
+make cdr-sweep          Long measurement,      Every start locks within 4,000 cycles without a
+                        model                  slip, and the loop-open curve winds once (section
+                                               3.10)
+make mutants-tb         Mutant table without   Every row killed or waived (section 5.2)
+                        RTL assertions
+make cdr-hold-study     Study, model           Every window below 1/64 UI and every relock found
+                                               in the runs with ACQ_UPDATES at its reset value
+make skew-floor         Study, floating point  None, the floors are reported
+make cal-noise          Study, model           None, the window corrections are reported
+make mlse-window-short  Study, model           None, it shows that the window check can fail
+======================  =====================  ================================================
 
-Both were already left out of ``make coverage``. Of all the points that they
-reach, only the decision-directed update with the CDR locked and the FFE
-adapting was reached by no other test, and
-``gbk_tb_cal_skew_dd_p300_short_s16`` was added to reach it in about 80,000
-cycles, so they add no coverage. ``gbk_tb_adapt_cdr_hold_s128`` also runs
-for minutes, but it stays in ``make test`` as the one check at 128 symbols of
-the CDR's phase error with every adaptation loop running, and the runner
-starts it first.
+gbk_tb_cal_skew_dd_ppm_p300_s16 and gbk_tb_cal_skew_dd_ppm_m300_s16 run 2.2
+million cycles each on one core, so they are in ``make cal-residual`` and
+not in ``make test``. gbk_tb_cal_skew_dd_p300_short_s16 of ``make test``
+reaches the same decision-directed update with the CDR locked at +300 ppm
+and the FFE adapting in 40,000 cycles, and gbk_tb_cal_reset_residual_s16_p300
+checks the residuals 65,536 cycles after the offset enable.
+gbk_tb_adapt_cdr_hold_s128 also runs for minutes, but it stays in ``make
+test`` as the one check at 128 symbols of the CDR's phase error with every
+adaptation loop running, and the runner starts it first.
 
 6.3 Runs left out in Verilator
 ------------------------------
 
-``make coverage`` runs the tests of ``dv/tests/tests.txt`` in Verilator, less
-the tests of ``VLT_SKIP`` in ``dv/verilator.mk``, which ``make test`` still
-runs in the simulator. A test is left out only when it adds no point to the
-figures of a run of every test (``make coverage VLT_SKIP=``, whose report
-lists the points that each test alone reaches). The tests left out are
-listed below.
+``make coverage`` runs the tests of ``dv/tests/tests.txt`` in Verilator,
+less the tests of ``VLT_SKIP`` in ``dv/verilator.mk``, which ``make test``
+still runs in the simulator. ``make coverage VLT_SKIP=`` runs every test, and
+its report lists the points that each test alone reaches. The tests left out
+are listed below.
 
 ==================================  ============================================================
 Test                                Reason
 ==================================  ============================================================
-gbk_tb_adapt_cdr_hold_s128          A long run at 128 symbols, with a watchdog of 200,000 cycles.
-                                    It was left out while it was a listed known issue, when a
-                                    failing test left no data, and whether it adds a point has
-                                    not been measured since. ``gbk_tb_adapt_cdr_hold_s16`` runs
-                                    in its place.
-gbk_dfe_s8, gbk_dfe_s128            The DFE bench at 8 and 128 symbols. In Verilator runs of the
-                                    three DFE bench tests on this release's RTL, each reached the
-                                    same 33 points of 33, so the bench at 16 symbols reaches every
-                                    point of the other two, and two Verilator builds are saved.
+gbk_tb_adapt_cdr_hold_s128          A long run at 128 symbols, with a watchdog of 200,000
+                                    cycles. gbk_tb_adapt_cdr_hold_s16 runs the same test in its
+                                    place. Whether it reaches a point that no other test
+                                    reaches is not measured.
+gbk_dfe_s8, gbk_dfe_s128            The DFE bench at 8 and 128 symbols. The bench at 16 symbols
+                                    reaches the same points of the DFE, so two Verilator builds
+                                    are saved.
 ==================================  ============================================================
 
 7. Planned tests
