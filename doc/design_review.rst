@@ -18,7 +18,7 @@ the plan, and the fix is part of the specification (Grosbeak-RXDSP Interface
 Datasheet).
 
 A row whose case has not yet run at the top level says so. The test plan
-(Grosbeak-RXDSP Test Plan, section on planned tests) carries those cases.
+(Grosbeak-RXDSP Top-Level Test Plan, section 7) carries those cases.
 
 2. First review
 ===============
@@ -33,11 +33,11 @@ No.   Failing case                                    Severity  Fix             
       of over 3 ns. Using the DFE look-ahead instead                                                               gbk_tb_cdr_latency_s16 and _s128 check the 10-cycle
       put the PI code at cycle 12, over the limit of                                                               sample-to-PI-code latency.
       10.
-2     Units loaded the active set when a swap tag     Serious   The active set reaches each unit through a delay   Back-to-back and partial commits in traffic, bit-
-      reached them, so a second commit or an                    line matched to its stage, so a set travels with   exact against the model; gbk_tb_adapt_commit_s16
-      adaptation update within the 11 to 18 cycles              its word. A set identifier travels alongside.      puts commits in the cycles around adaptation
-      of a tag's flight mixed two sets in one word.                                                                updates; SET_ID and set identifier assertions; the
-                                                                                                                   swap proof.
+2     Units loaded the active set when a swap tag     Serious   The active set reaches each unit through a delay   Back-to-back and partial commits in traffic,
+      reached them, so a second commit or an                    line matched to its stage, so a set travels with   bit-exact against the model;
+      adaptation update within the 11 to 18 cycles              its word. A set identifier travels alongside.      gbk_tb_adapt_commit_s16 puts commits in the cycles
+      of a tag's flight mixed two sets in one word.                                                                around adaptation updates; SET_ID and set
+                                                                                                                   identifier assertions; the swap proof.
 3     Soft reset flushed a tagged word between the    Serious   No tags exist. The delay lines are reset only by   Soft reset around a commit and a commit during soft
       FFE's switch and symbol output's, a commit                hard reset. The CDR phase register is kept         reset, bit-exact against the model;
       made during soft reset was never applied, and             through soft reset and only the frequency          gbk_tb_cdr_events_s16 keeps the PI code through a
@@ -45,31 +45,31 @@ No.   Failing case                                    Severity  Fix             
       from 100 to 0 in one update.                                                                                 on.
 4     Interleave 0 at +2 ps and another at -2 ps      Serious   Delay step 0.15 ps (+-4.8 ps) and gain step 0.5 %  gbk_tb_cal_gain_extreme_s16 at 16 symbols; make
       need 4.0 ps of correction against a 3.1 ps                (+-16 %).                                          cal-residual runs both patterns from reset at 128
-      range, and one interleave at -6 % gain among                                                                 symbols and 0 and +-300 ppm with the decision-
-      others at +6 % needs 12.6 % against +-8 %.                                                                   directed skew form, which is the only form shipped
-                                                                                                                   (section 5).
+      range, and one interleave at -6 % gain among                                                                 symbols and 0 and +-300 ppm with the
+      others at +6 % needs 12.6 % against +-8 %.                                                                   decision-directed skew form, which is the only form
+                                                                                                                   shipped (section 5).
 5     A long run of one level inside an estimator     Serious   Adaptation checks the transition count of its own  gbk_tb_adapt_long_run_s16: eight runs of one level
-      window let adaptation apply about 256                     captured word against a per-word floor.            during adaptation, every coefficient holds.
-      updates before the window's count was known,
-      so taps drifted into saturation.
+      window let adaptation apply about 256 updates             captured word against a per-word floor.            during adaptation, every coefficient holds.
+      before the window's count was known, so taps
+      drifted into saturation.
 6     At +300 ppm the PI steps about 0.7 ps at each   Serious   The pair of the last interleave and interleave 0   gbk_tb_cal_skew_dd_ppm_p300_s16 and _m300_s16 (make
       word boundary. The pair of the last interleave            is taken only inside a word.                       cal-residual): zero true skew, CDR locked at +-300
       and interleave 0 taken across it read short,                                                                 ppm, adaptation running, below 0.2 ps rms after
       giving a 0.2 ps rms skew ramp.                                                                               every update. make cal-residual from +-2 ps at
-                                                                                                                   +-300 ppm and 128 symbols meets the target in every
-                                                                                                                   run (README, section 4).
+                                                                                                                   +-300 ppm and 128 symbols must meet the target in
+                                                                                                                   every run (see README section 4).
 7     An MLSE swap at word W made W-1's traceback     Moderate  The warm-up and traceback spans are formed again   gbk_tb_mlse_commit_s16 and _s128: alpha and level
       use W's branch metrics and W's warm-up use                with the word's own references.                    commits during MLSE traffic, bit-exact against a
       W-1's, mixing sets within a word.                                                                            model that applies one set per word.
-8     Blind sign correlation of random PAM4 leaves    Serious   The decision-directed form, on CDR lock, with a    The blind form was removed from the product
-      a skew floor of 0.22 to 0.32 ps rms even                  fast gear stage of four updates at a shift of 1    (section 5). make skew-floor gives the floor of the
-      after 65,536 cycles.                                      before tracking at a shift of 2. The blind form    decision-directed form; make cal-residual gives its
-                                                                is not shipped (row 23).                           residual 65,536 cycles after the sequencer enables
+8     Blind sign correlation of random PAM4 leaves a  Serious   The decision-directed form, on CDR lock, with a    The blind form was removed from the product
+      skew floor of 0.22 to 0.32 ps rms even after              fast gear stage of four updates at a shift of 1    (section 5). make skew-floor gives the floor of the
+      65,536 cycles.                                            before tracking at a shift of 2. The blind form    decision-directed form; make cal-residual gives its
+                                                                is not shipped (section 5).                        residual 65,536 cycles after the sequencer enables
                                                                                                                    the offset loop, from reset at 128 symbols.
 9     An MLSE min-plus level was estimated at 1.8 to  Moderate  Four-way minimum by six parallel comparisons, and  Synthesis timing of the MLSE at full width (make
       2.5 ns, and the start-vector cycle chained two            start vectors built up the tree one level per      synth, README, section 4) and the layout of the
-      levels.                                                   cycle.                                             MLSE block alone (make pnr, design document,
-                                                                                                                   section 12.2).
+      levels.                                                   cycle.                                             MLSE block alone (make pnr, Grosbeak-RXDSP
+                                                                                                                   Microarchitecture, section 12.2).
 10    The correction chained an offset subtract and   Moderate  Offset folded into the product as a constant row,  Synthesis timing of the correction at full width
       a gain multiply in one cycle (about 2.0 ns).              final add in the next cycle.                       (make synth).
 11    The CDR loop filter chained an add, a clamp     Moderate  Phase sum and clamped alternatives formed in       Synthesis timing of the CDR at full width (make
@@ -95,39 +95,38 @@ No.   Failing case                                    Severity  Fix             
 12    With the CDR locked and adaptation running,     Serious   Tap P-1 is frozen by default while the CDR is      gbk_tb_adapt_freeze_s16 checks the FRZ_PRE1 rule.
       LMS retunes the taps to cancel the ISI that               enabled (ADAPT_CTRL.FRZ_PRE1), and the detector    With bursts and holds (Interface Datasheet, section
       the Mueller-Muller detector steers by, so a               subtracts the DFE tap's contribution               12.5), gbk_tb_cdr_adapt_phase_hold (FFE and DFE
-      noise-driven phase shift is never restored.               (CDR_CTRL.DFE_SUB).                                adapting, 16 symbols) keeps all 12 windows below
-                                                                                                                   1/64 UI rms (worst 1/82 UI).
-                                                                                                                   gbk_tb_adapt_cdr_hold_s16 adds level and alpha
-                                                                                                                   adaptation with the MLSE on: worst 1/76 UI, the
-                                                                                                                   lock never lost. At 128 symbols make adapt-cdr-hold
-                                                                                                                   keeps every window below 1/64 UI with the reset
-                                                                                                                   settings (row 27).
-13    From 300 ppm with the frequency accumulator     Serious   A frequency search with a lock detector and a      make cdr-sweep (model in closed loop, every 10 ppm,
-      at zero, the 13-cycle loop delay and the                  dwell. The first build stepped through presets     eight phases, +-2 ps skew): 488 of 488 starts lock
-      1 UI detector range make a proportional loop              and left gaps at 128 symbols; the rotational       within 4,000 cycles at 16 and at 128 symbols, with
-      slip cycles and never lock.                               frequency detector of row 21 replaces them.        the reset and with the case's coefficients.
-                                                                                                                   gbk_tb_cdr_acquire_s16 (80 of 80),
-                                                                                                                   gbk_tb_cdr_acquire_s128_1 (24 of 24) and make
-                                                                                                                   cdr-acquire (56 of 56) on the RTL.
-14    A long run beginning 70 % into a window         Serious   A window is also discarded when any sub-window     gbk_tb_cal_long_run_s16: runs of one level that
-      passes a half-count floor, and its 6 LSB mean             falls below the sub-window floor (CAL_WINDOW,      start at several points inside a window leave every
-      moves every offset by 0.75 LSB.                           CAL_FLOOR).                                        trim and residue unchanged.
+      noise-driven phase shift is never restored.               (CDR_CTRL.DFE_SUB).                                adapting, 16 symbols) must keep all 12 windows
+                                                                                                                   below 1/64 UI rms. gbk_tb_adapt_cdr_hold_s16 adds
+                                                                                                                   level and alpha adaptation with the MLSE on, with
+                                                                                                                   the same limit and LOCKED read set at every poll
+                                                                                                                   inside the windows. make adapt-cdr-hold applies it
+                                                                                                                   at 128 symbols with the reset settings (row 27, see
+                                                                                                                   README section 4).
+13    From 300 ppm with the frequency accumulator at  Serious   A frequency search with a lock detector and a      make cdr-sweep (model in closed loop, every 10 ppm,
+      zero, the 13-cycle loop delay and the 1 UI                dwell. The first build stepped through presets     eight phases, +-2 ps skew): every start must lock
+      detector range make a proportional loop slip              and left gaps at 128 symbols; the rotational       within 4,000 cycles at 16 and at 128 symbols, with
+      cycles and never lock.                                    frequency detector of row 21 replaces them.        the reset and with the case's coefficients. On the
+                                                                                                                   RTL gbk_tb_cdr_acquire_s16 (80 starts),
+                                                                                                                   gbk_tb_cdr_acquire_s128_1 (24) and make cdr-acquire
+                                                                                                                   (56) apply the same limit (see README section 4).
+14    A long run beginning 70 % into a window passes  Serious   A window is also discarded when any sub-window     gbk_tb_cal_long_run_s16: runs of one level that
+      a half-count floor, and its 6 LSB mean moves              falls below the sub-window floor (CAL_WINDOW,      start at several points inside a window leave every
+      every offset by 0.75 LSB.                                 CAL_FLOOR).                                        trim and residue unchanged.
 15    Decision-directed skew at 300 ppm reads the     Serious   The estimate of interleave k has k/S of the CDR's  gbk_tb_cal_skew_dd_ppm_p300_s16 and _m300_s16 (zero
       CDR's phase drift inside a word as a skew ramp            average phase step per word removed before it      true skew, no ramp, below 0.2 ps rms after every
       of 0.206 ps rms.                                          steers the delay code.                             update at 16 symbols); make cal-residual from +-2
-                                                                                                                   ps at +-300 ppm and 128 symbols meets the target in
-                                                                                                                   every run; make skew-floor shows the drift removal
-                                                                                                                   is needed at +-300 ppm (0.26 ps without it, 0.11 ps
-                                                                                                                   with it).
+                                                                                                                   ps at +-300 ppm and 128 symbols must meet the
+                                                                                                                   target in every run (see README section 4); make
+                                                                                                                   skew-floor compares the floor with and without the
+                                                                                                                   drift removal at +-300 ppm.
 16    Absolute-error branch metrics raise the MLSE    Serious   Squared-error branch metrics, sized before the     gbk_tb_mlse_window_a03_s128, _a05_s128 and
       error rate about fourfold over squared error,             tree is synthesized, and squared error in the      _a05_n2_s128 against the full-length detector with
-      and the full-length check with the same metric            floating-point MLSE reference.                     the same tie rule: 0 symbols differ; make mlse-ber
-      hides it.                                                                                                    (10^7 symbols a run, figures in the README, section
-                                                                                                                   4).
-17    With 20 invalid words at 300 ppm, a held        Serious   For a bubble the detector term is zero and the     gbk_tb_cdr_events_s16: 20 invalid words while
-      phase register lets the sampling phase move               frequency accumulator holds, but its value is      locked at 300 ppm, six times, no symbol slip.
-      0.77 UI, and the loop relocks one symbol                  still added to the phase register.
-      away.
+      and the full-length check with the same metric            floating-point MLSE reference.                     the same tie rule: fewer than 1e-4 of the symbols
+      hides it.                                                                                                    may differ; make mlse-ber (10^7 symbols a run, see
+                                                                                                                   README section 4).
+17    With 20 invalid words at 300 ppm, a held phase  Serious   For a bubble the detector term is zero and the     gbk_tb_cdr_events_s16: 20 invalid words while
+      register lets the sampling phase move 0.77 UI,            frequency accumulator holds, but its value is      locked at 300 ppm, six times, no symbol slip.
+      and the loop relocks one symbol away.                     still added to the phase register.
 ====  ==============================================  ========  =================================================  ===================================================
 
 4. Review after the first full build
@@ -143,33 +142,33 @@ specification.
 No.   Failing case                                    Severity  Fix                                                Covering test or run
 ====  ==============================================  ========  =================================================  ===================================================
 18    Bring-up from reset: the FFE, DFE and MLSE      Serious   Each loop drops to its tracking step after a       Bring-up from reset values with START only (make
-      phases ran at the acquisition step and ended              programmable count of updates and reports settled  test, make bringup): at 16 symbols every phase
-      when few updates changed a code. Sign-sign LMS            from a measure of the loop after the drop, never   settles within its timeout in all nine runs, the
-      keeps changing codes at any step, so every                from codes standing still.                         no-MLSE and no-monitor builds included. At 128
-      phase timed out and the loops stayed at their                                                                symbols every phase completes within its timeout in
-      acquisition steps.                                                                                           all seven runs (README, section 4), and no run
-                                                                                                                   counts a symbol error in words clear of bubbles.
+      phases ran at the acquisition step and ended              programmable count of updates and reports settled  test, make bringup): every phase must complete
+      when few updates changed a code. Sign-sign LMS            from a measure of the loop after the drop, never   within its timeout and no symbol error may fall in
+      keeps changing codes at any step, so every                from codes standing still.                         a word clear of bubbles, in nine runs at 16
+      phase timed out and the loops stayed at their                                                                symbols, the no-MLSE and no-monitor builds
+      acquisition steps.                                                                                           included, and in seven at 128 symbols (see README
+                                                                                                                   section 4).
 19    A coefficient whose optimum lies between two    Serious   A tracking mode chosen on the fixed-point model:   make adapt-snr with the reset gear, bursts and
-      codes toggles between them with a duty cycle              see the adaptation section of the design           holds, and the CDR loop closed through the scored
-      that encodes the optimum, at any step and with            document.                                          10^7 symbols meets both bounds (README, section 4),
-      any hysteresis, which cost about 0.7 dB of                                                                   where tracking without bursts and holds lost 1.05
-      slicer SNR and moves the CDR's lock point.                                                                   dB (design document, section 7.5).
+      codes toggles between them with a duty cycle              see the Grosbeak-RXDSP Microarchitecture, section  holds, and the CDR loop closed through the scored
+      that encodes the optimum, at any step and with            7.                                                 10^7 symbols must meet both bounds (see README
+      any hysteresis, which cost about 0.7 dB of                                                                   section 4). The tracking study of the
+      slicer SNR and moves the CDR's lock point.                                                                   Grosbeak-RXDSP Microarchitecture, section 7.5,
+                                                                                                                   gives tracking without bursts and holds.
                                                                                                                    gbk_tb_adapt_holds_s16 and _s128 check the bursts
                                                                                                                    and holds word by word against the model.
 20    Decision-directed skew started after CDR lock   Serious   The skew phase enables the CDR with the reset      make cal-residual: residuals 65,536 cycles after
       and FFE adaptation reached 0.2 ps 30,000 to               taps and runs the decision-directed loop, which    the sequencer enables the offset loop, from reset
-      45,000 cycles later, so counted from                      needs CDR lock only. The reset gain is the fast    at 128 symbols and 0 and +-300 ppm. Every run meets
-      calibration start it missed at 65,536 cycles,             starting gain, and the calibration phases are      all three targets (README, section 4).
+      45,000 cycles later, so counted from                      needs CDR lock only. The reset gain is the fast    at 128 symbols and 0 and +-300 ppm. Every run must
+      calibration start it missed at 65,536 cycles,             starting gain, and the calibration phases are      meet all three targets (see README section 4).
       and at the reset gain it missed even then.                budgeted in cycles.
       With the FFE phase skipped it never started.
-21    A rotational frequency detector at -210 ppm     Serious   The product is normalized by running means of      make cdr-sweep over +-300 ppm every 10 ppm from
-      and 128 symbols: the size of the D-E cross                the magnitudes of D and E, acquisition gains are   eight phases at 128 and 16 symbols: with the
-      product depends on taps, levels and channel,              kept until the windowed mean of D is near zero,    case's coefficients every start locks within
-      falls to zero once the phase loop stops                   and the detector re-arms on any slip after lock.   4,000 cycles, with and without +-2 ps skew, and
-      slipping, and stepping the gains down at that                                                                so does every start with the reset coefficients
-      moment returns the loop to the failing                                                                       (worst 2,687 cycles at 128 symbols).
-      pull-in case.                                                                                                gbk_tb_cdr_acquire_s128_1 and make cdr-acquire at
-                                                                                                                   the top level.
+21    A rotational frequency detector at -210 ppm     Serious   The product is normalized by running means of the  make cdr-sweep over +-300 ppm every 10 ppm from
+      and 128 symbols: the size of the D-E cross                magnitudes of D and E, acquisition gains are kept  eight phases at 128 and 16 symbols: every start
+      product depends on taps, levels and channel,              until the windowed mean of D is near zero, and     must lock within 4,000 cycles with the case's
+      falls to zero once the phase loop stops                   the detector re-arms on any slip after lock.       coefficients, with and without +-2 ps skew, and
+      slipping, and stepping the gains down at that                                                                with the reset coefficients (see README section 4).
+      moment returns the loop to the failing pull-in                                                               gbk_tb_cdr_acquire_s128_1 and make cdr-acquire at
+      case.                                                                                                        the top level.
 22    A reduced build that closes with 40 ps of       Moderate  Each of the three shipped builds must show at      make synth of the three builds at 128 symbols.
       slack fails on the next run of the same RTL,              least 100 ps of slack at the slow corner with an
       since runs differ by about 100 ps.                        ideal clock.
@@ -182,53 +181,66 @@ For the release the blind skew form leaves the product, every output port is
 driven by a flip-flop, the adaptation update takes one more cycle, and the CDR
 must hold 1/64 UI in every window with adaptation running. A reading of those
 changes at limits, errors and mode changes found the faults below. Each fix is
-a rule of the specification, and the last column gives the result of its test
-or run. The tests of ``make test`` ran on the release commit. The long
-measurements named there ran on commit 40fa36a, whose behaviour the release
-commit keeps (README, section 4).
+a rule of the specification. The Result column gives the pass criterion of
+each test or run and the make target that runs it, and the figures of the
+long measurements are given in the README, section 4.
 
-====  ==============================================  ========  =================================================  ===================================================
-No.   Failing case                                    Severity  Fix                                                Covering test or run, result on the release commit
-====  ==============================================  ========  =================================================  ===================================================
-23    Skew phase from reset: the fast-gear windows    Serious   A window discarded for lock or transition density  gbk_tb_cal_reset_long_run_s16 and
-      before CDR lock are discarded, and during a               counts toward neither settle, nor the gear         gbk_tb_cal_reset_late_lock_s16 (make test) and
-      run of one level the decision-directed sums               schedule, nor the CDR phase-step mean, and settle  gbk_tb_seq_long_run_s16, in which SKEW_SETTLED must
-      are exactly zero, so "largest estimate below              needs two accepted windows in a row. The phase     read clear after each run of one level before it is
-      the bound in two windows" settled the loop                timeout still counts cycles. The blind skew form   set again (it also kills mutant m53); make cal-
-      with +-2 ps left, and a gear counted in                   is removed.                                        residual runs the same corners at 128 symbols, -300
-      windows was spent on discarded ones.                                                                         ppm with a run of one level and +-300 ppm with late
-                                                                                                                   lock: the residual targets are met (skew 0.058 to
-                                                                                                                   0.067 ps, gain up to 0.34 %, offset up to 0.058
-                                                                                                                   LSB). All pass in make test on the release commit.
-24    CDR lock lost in the middle of a skew window    Serious   One lock qualifier in the CDR                      gbk_tb_cal_skew_lock_loss_s16 and _s128 (make
-      (a soft reset with the phase kept at 300 ppm,             (CDR_STATUS.LOCKED), present in every build,       test): a loss of lock inside a skew window at +-300
-      or a slip) while a lock flag still reads set:             cleared by hard reset, soft reset, CDR disable     ppm discards that window and no delay code moves
-      the window is accepted with wrong decisions               and any slip. A skew window is accepted only if    until the next accepted close. make cdr-lock-hold:
-      and moves 63 delay codes.                                 the qualifier held from three cycles before its    LOCKED read clear in 0 of 771 polls over 200,000
-                                                                start to its close.                                cycles at each of +-300 ppm. All pass in make test
-                                                                                                                   on the release commit.
-25    Registered trim outputs behind a source         Serious   The trim registers of the register file drive the  gbk_tb_cal_trim_hold_s16 and _s128 (make test): no
-      multiplexer: a loop disable, a hand write or a            ports and always hold the codes in force, handed   trim output changes at 28 loop enables, disables,
-      soft reset changes the selected source, so all            over equal at every enable, disable, hand write    hand writes and soft reset edges a run;
-      192 trims jump while the kept residues hold               and soft reset, and the residue delay is one       gbk_tb_cal_handback_s16, _og_s16 and _s128 check
-      the loop's values. A multiplexer and flop on              cycle longer (five). o_pi_code is the CDR's phase  the residue hand-over at every trim carry;
-      the PI code would make the CDR latency 11 and             register in every cycle.                           gbk_tb_cdr_latency_s16 and _s128 still measure 10
-      let the code jump.                                                                                           cycles; the PI step proof (make formal). make
-                                                                                                                   synth: all 1,451 output bits driven by flip-flops
-                                                                                                                   in each build. All pass in make test on the release
-                                                                                                                   commit.
-26    With one more cycle in the adaptation update,   Serious   An update is formed in cycle U and written at the  gbk_tb_adapt_commit_offsets_s16 and _s128 (make
-      an update built from the old set lands the                end of U+1. The write is dropped, and the loop's   test): commits at every offset from three cycles
-      cycle after a software commit to its group and            burst restarted from the committed value, when a   before a capture to four after its update, each
-      overwrites the committed taps.                            commit to its group has landed since the capture.  offset hit at least three times, against the model;
-                                                                Freeze, disable, both resets and loss of CDR lock  the swap proof (make formal). All pass in make test
-                                                                drop writes in flight.                             on the release commit.
-27    Adaptation keeps updating while the CDR         Serious   While the CDR is enabled and LOCKED is clear,      gbk_tb_adapt_cdr_unlocked_s16 (make test): no
-      reacquires after a soft reset or a slip, so               adaptation takes no capture and drops a pending    capture and no write while the CDR is enabled and
-      levels and taps drift on wrong decisions and              write, and skew windows are discarded.             unlocked. make adapt-cdr-hold: 24 windows a width
-      the phase-error windows after relock start                ADAPT_GEAR.ACQ_UPDATES resets to 0, because the    across each phase start, a soft reset and a forced
-      from a worse set.                                         acquisition step moved the DFE tap and tap P+1     loss of lock, worst 1/71.3 UI at 128 symbols and
-                                                                faster than the CDR follows at 128 symbols.        1/124.7 UI at 16. make bringup: worst window 1/69.7
-                                                                                                                   UI at 128 symbols. Long measurements on commit
-                                                                                                                   40fa36a (README, section 4).
-====  ==============================================  ========  =================================================  ===================================================
+====  ==================================  ========  ====================================  ========================================  ========================================
+No.   Failing case                        Severity  Fix                                   Test or run                               Result
+====  ==================================  ========  ====================================  ========================================  ========================================
+23    In the skew phase from reset, the   Serious   A window discarded for lock or for    gbk_tb_cal_reset_long_run_s16 (a run of   The skew phase does not end before two
+      windows of the fast gear before               transition density counts toward      one level after lock) and                 windows of at least 256 words have
+      CDR lock are discarded, and over a            neither the settle test, nor the      gbk_tb_cal_reset_late_lock_s16 (lock      passed after the run and after the lock,
+      run of one level the                          gear schedule, nor the mean CDR       held off past the run by a frequency      no delay code moves within one window of
+      decision-directed sums are exactly            phase step. Settling needs two        offset beyond the CDR's reach),           the lock, and the residuals 65,536
+      zero. A settle rule of the largest            accepted windows in a row. The phase  gbk_tb_seq_long_run_s16 (runs of one      cycles after the offset enable are below
+      estimate below the bound in two               timeout still counts cycles.          level after the sequence); the same       0.25 LSB, 0.5 % and 0.2 ps rms.
+      windows then settles the loop with                                                  corners at 128 symbols in                 SKEW_SETTLED, where set before a run of
+      +-2 ps of skew left, and a gear                                                     gbk_tb_cal_reset_long_run_m300_s128,      one level, reads clear after it. make
+      counted in windows is used up on                                                    gbk_tb_cal_reset_late_lock_p300_s128 and  test; at 128 symbols make cal-residual,
+      discarded windows.                                                                  gbk_tb_cal_reset_late_lock_m300_s128.     see README section 4.
+24    The CDR loses lock in the middle    Serious   The CDR has one lock qualifier        gbk_tb_cal_skew_lock_loss_s128 (-300      LOCKED reads clear right after each
+      of a skew window, by a soft reset             (CDR_STATUS.LOCKED), present in       ppm) and gbk_tb_cal_skew_lock_loss_s16    loss, and no delay code moves until the
+      that keeps the phase register at              every build and cleared by hard       (+300 ppm): the lock is taken away at     window that lost the lock has closed, or
+      300 ppm or by a slip, while a lock            reset, soft reset, CDR disable and    half a skew window by a PI code jump      after a soft reset the first window
+      flag still reads set. The window              any slip. A decision-directed window  with the CDR disabled and by a soft       after it; the loop moves codes again
+      is accepted on wrong decisions and            is accepted only if the qualifier     reset. gbk_tb_cal_skew_dd_unlocked_s16:   after the relock. With the CDR off no
+      moves the delay codes by 63.                  held from three cycles before its     skew loop enabled with the CDR off. make  window is accepted. make test. LOCKED
+                                                    start to its close.                   cdr-lock-hold: lock held at +-300 ppm.    reads set at every poll over 200,000
+                                                                                                                                    cycles with no slip: make cdr-lock-hold,
+                                                                                                                                    see README section 4.
+25    Trim outputs registered behind a    Serious   The trim register always holds the    gbk_tb_cal_trim_hold_s16 and _s128 (loop  No trim port moves from four cycles
+      source multiplexer: a loop                    code in force and drives the port.    enables, disables, hand writes and soft   before to 48 cycles after any of the 28
+      disable, a hand write or a soft               The value is handed over unchanged    reset); gbk_tb_cal_handback_s16, _og_s16  events of a run, and a hand write lands
+      reset changes the selected source,            at every enable, disable, hand write  and _s128 (enables cleared at an          only on the fields that its strobes
+      so all 192 trims jump while the               and soft reset, and the residue       update); gbk_tb_cdr_latency_s16 and       select and no enabled loop owns. The
+      kept residues still hold the                  delay is one cycle longer (five).     _s128; the PI step proof cdr_step.        sample-to-PI-code latency is within 10
+      loop's values. A multiplexer and              o_pi_code is the CDR's phase                                                    cycles. o_pi_code moves by at most
+      flop on the PI code would raise               register itself.                                                                max(1, S/16) codes per update. make
+      the CDR latency to 11 cycles and                                                                                              test, make formal. Every output bit
+      let the code jump by more than a                                                                                              driven by a flip-flop: make synth, see
+      step.                                                                                                                         README section 4.
+26    With the adaptation update one      Serious   An update formed in cycle U is        gbk_tb_adapt_commit_offsets_s16 and       Every offset is hit at least three
+      cycle longer, an update formed                written at the end of U+1. The write  _s128: commits at every offset from       times, ACT_DFE_TAP reads the committed
+      from the old set lands in the                 of a group is dropped, and its        three cycles before a capture to four     value for every commit that completed at
+      cycle after a software commit to              loop's burst restarted from the       after its update, against the model.      or after the capture, and the active set
+      its group and overwrites the                  committed value, when a commit to     gbk_tb_adapt_commit_s16 (commits, EN      equals the model after every commit.
+      committed taps.                               that group has landed since the       cleared and freeze bits changed around    make test. The active set after a cycle
+                                                    capture. Freeze, disable, both        the update cycle),                        is the previous one with the update's
+                                                    resets and loss of CDR lock drop      gbk_tb_adapt_reset_soft_s16 and           groups and then the commit's groups
+                                                    writes in flight.                     gbk_tb_adapt_reset_hard_s16; the swap     applied: make formal.
+                                                                                          proof coef_swap.
+27    Adaptation goes on updating while   Serious   The decision-directed loops take no   gbk_tb_adapt_cdr_unlocked_s16 and the     While the CDR is enabled and unlocked no
+      the CDR reacquires after a soft               update while the CDR is enabled and   skew lock-loss tests                      coefficient and no SET_ID moves, and the
+      reset or a slip, so the levels and            LOCKED is clear. Adaptation takes no  gbk_tb_cal_skew_lock_loss_s16 and _s128   model holds captures back for the lock;
+      taps drift on wrong decisions and             capture and drops a pending write,    (the lock qualifier);                     a loss of lock abandons the capture in
+      the phase-error windows after                 and skew windows are discarded.       gbk_tb_adapt_lock_loss_s16 and _s128      flight or drops its write and restarts
+      relock start from a worse set.                Every phase-error window from lock    (losses of lock placed against the        the bursts, as in the model; no delay
+                                                    on is measured, across each phase     update cycle of a capture in flight).     code moves in a window that lost the
+                                                    start, a soft reset and a forced      make bringup and make adapt-cdr-hold at   lock. make test. Every window of 20,000
+                                                    loss of lock. ADAPT_GEAR.ACQ_UPDATES  +-300 ppm and 128 symbols, with windows   cycles from lock below 1/64 UI rms with
+                                                    resets to 0, because at 128 symbols   across each phase start, a soft reset     no slip: make bringup and make
+                                                    the acquisition step moves the DFE    and a forced loss of lock.                adapt-cdr-hold, see README section 4.
+                                                    tap and tap P+1 faster than the CDR
+                                                    follows.
+====  ==================================  ========  ====================================  ========================================  ========================================
