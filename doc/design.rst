@@ -863,7 +863,7 @@ four-way selects of finished results. The plain slice compares ``2y + 1``
 with the sum of the speculative thresholds of slicers 1 and 2, which is the
 same as comparing ``y`` with their midpoint, so the CDR needs neither a copy
 of the slicer group nor the midpoint's add. Cycle 7 ends with the rows of
-the word sum, each picked by selects decoded from two or three decisions, and
+the word sum, each picked by selects decoded from one to three decisions, and
 cycle 8 holds nothing but the carry-save tree.
 
 The term ``u[n] a[n-1] - u[n-1] a[n]`` is expanded into the sample products
@@ -907,7 +907,7 @@ the scaled sum by four-bit amounts, and they are registered in a stage of
 their own, so the gear and the shift amounts never reach the phase adders in
 the same cycle. The clamp stays in the cycle of the phase update and takes
 the frequency accumulator of that cycle, so the step bound holds whatever the
-registered terms contain. The armed state (FD_EN and LOCKED) gates the
+registered terms contain. The armed state (FD_EN set and the loop not locked) gates the
 frequency detector term ahead of the accumulator's one sum, which is clamped
 in the same way as the phase step. The term registers are loaded with zero whenever
 the loop restarts, so the first update after an enable or a soft reset adds
@@ -924,10 +924,10 @@ instead. It sums the word sums and the ambiguous counts over blocks of 128
 symbols, normalizes both by running means, and adds the cross product of
 consecutive blocks to the accumulator once per block. The normalization
 takes the position of the leading one of each mean and shifts the scaled
-block value by it, so the detector has no divider. The block sums, the
-leading-one shifts, the two 8-bit products and the means all come from
-registers in cycle 10, and the product is registered and applied to the
-accumulator in the next update. The eye metric, the block's ambiguous count
+block value by it, so the detector has no divider. The block sum is the
+registered sum of the block so far plus the word sum of cycle 10, and the
+leading-one shifts and the means come from registers. The product is
+registered and applied to the accumulator in the next update. The eye metric, the block's ambiguous count
 less its running mean, is formed one cycle ahead from the count of the next
 update and the mean as this update leaves it, and registered, because the
 subtraction in front of the shift, the clamp and the products was the
@@ -1089,28 +1089,14 @@ partial-product rows in one carry-save tree, with the subtracted product and
 the sign rows taken by inversion and their ones collected in one more row
 (assertion ``a_cross_product``). Each running mean moves by the floor of its
 distance over ``2^s``, which is taken as ``(x >> s) - (m >> s)`` less a borrow
-of the low ``s`` bits, so the new mean is one add of four terms ahead of the
+of the low ``s`` bits, so the new mean is one add of three terms and a carry ahead of the
 leading-one detection instead of a subtract and an add in series. The final
 adds of the cross product, the magnitudes and the means are written as
 parallel prefix carry networks, because synthesis builds a plain add as a
-ripple chain of full-adder cells. None of these changes moves a result by a
-cycle or a bit.
+ripple chain of full-adder cells. Every result is the same in every cycle
+and bit as that of the plain adds.
 
-The slack of the CDR's worst endpoints in ``make synth SYNTH_BUILDS=no_mlse``
-(128 symbols, ideal clock) is listed below. The lock detector's window end
-(from the window sum into the slip and lock registers) remains below the
-100 ps goal, and the layout estimate of the frequency register's own loop
-is 7.2 ps.
-
-=====================================  =========  ======
-Endpoint                               Slack, ps  Levels
-=====================================  =========  ======
-Detector addends, from the FFE output  269.2      22
-Slip counter, from the window sum      58.4       37
-Lock and settled flags                 63.0
-Frequency register                     100.9
-Cross product register                 132.1
-=====================================  =========  ======
+The CDR's worst endpoints in each shipped build are listed in section 12.1.
 
 10. Link monitor
 ================
