@@ -196,7 +196,7 @@ synth:
 # so for them only presence is checked, and the line says so.
 FLOW_TOOLS := verilator:5.052 slang:11.0.0 verible-verilog-format:- poppy:2026.12.14 \
               gatesyn:0.19.0 laypnr:0.25.0 eqcheck:0.14.0 yosys:0.69 sby:0.68 eqy:- \
-              yices-smt2:2.7.0
+              yices-smt2:2.7.0 boolector:3.2.4
 .PHONY: check-tools
 check-tools:
 	@bad=0; \
