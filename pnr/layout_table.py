@@ -30,6 +30,13 @@ NAMES = {
 COLUMNS = ["Unit", "WC setup", "WC hold", "BC setup", "BC hold",
            "DRC", "Area, um2", "Equivalence"]
 
+GL_COLUMNS = ["Gate-level check", "Result", "Checks"]
+
+GL_CHECKS = [
+    ("gl_smoke", "Smoke test, 500 words"),
+    ("gl_reset_from_x", "Reset from X"),
+]
+
 
 def read_summary(path):
     fields = {}
@@ -77,15 +84,28 @@ def equivalence(value):
     return "equivalent"
 
 
-def table(rows):
-    widths = [max(len(row[i]) for row in rows + [COLUMNS])
-              for i in range(len(COLUMNS))]
+def simulation(value):
+    if value is None:
+        return ["not run", "-"]
+    if value.startswith("FAIL"):
+        return ["fail", "-"]
+    match = re.search(r"TEST PASSED\b.*\bchecks=(\d+)", value)
+    if not match:
+        return ["not read", "-"]
+    return ["pass", f"{int(match.group(1)):,}"]
+
+
+def table(rows, columns=COLUMNS, right=range(1, 7)):
+    widths = [max(len(row[i]) for row in rows + [columns])
+              for i in range(len(columns))]
     rule = "  ".join("=" * width for width in widths)
     lines = [rule,
-             "  ".join(c.ljust(w) for c, w in zip(COLUMNS, widths)).rstrip(),
+             "  ".join(c.ljust(w) for c, w in zip(columns, widths)).rstrip(),
              rule]
     for row in rows:
-        lines.append("  ".join(c.ljust(w) for c, w in zip(row, widths)).rstrip())
+        cells = [c.rjust(w) if i in right else c.ljust(w)
+                 for i, (c, w) in enumerate(zip(row, widths))]
+        lines.append("  ".join(cells).rstrip())
     lines.append(rule)
     return "\n".join(lines) + "\n"
 
@@ -95,6 +115,7 @@ def main():
     parser.add_argument("--pnr", default="build/pnr")
     parser.add_argument("--out", default="build/pnr/layout_table.rst")
     parser.add_argument("--state", default="build/pnr/rtl/state.txt")
+    parser.add_argument("--target", default="make pnr")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
@@ -114,12 +135,18 @@ def main():
         ])
 
     text = table(rows)
+
+    # Gate-level benches of the whole-block netlist
+    top = read_summary(pathlib.Path(args.pnr) / "summary.txt")
+    gl_rows = [[name] + simulation(top.get(key)) for key, name in GL_CHECKS]
+    text += "\n" + table(gl_rows, GL_COLUMNS, right=[2])
+
     state = pathlib.Path(args.state)
     if state.is_file():
         lines = state.read_text().splitlines()
         changed = len(lines) - 2
         source = "as committed" if changed == 0 else f"with {changed} files changed"
-        text = (f"make pnr on commit {lines[1][:12]}, rtl/ {source}, "
+        text = (f"{args.target} on commit {lines[1][:7]}, rtl/ {source}, "
                 f"started {lines[0]}.\n\n" + text)
     pathlib.Path(args.out).write_text(text)
     sys.stdout.write(text)
