@@ -66,6 +66,8 @@ PNR_LOGS     := $(PNR_WORK)/logs/asap7/$(PNR_NAME)/base
 PNR_NETLIST  := $(PNR)/synth/$(PNR_TOP).v
 PNR_STAGES   := $(PNR)/synth/stages
 PNR_TIMEOUT  ?= 3600
+# The target that the layout table names; pnr-at sets it
+PNR_RUN      ?= make pnr
 
 # pnr copies rtl/ at its start and passes the copy on, so that every netlist
 # and reference of one run comes from the same sources while the tree is
@@ -394,6 +396,7 @@ pnr-check:
 	echo "---- pnr summary ($$s) ----"; cat $$s; \
 	if [ -n "$(PNR_CHECK_UNITS)" ]; then \
 	  echo "---- layout table ($(PNR)/layout_table.rst) ----"; \
-	  $(PYTHON) pnr/layout_table.py --pnr $(PNR) --state $(PNR_SOURCES)/state.txt --out $(PNR)/layout_table.rst $(PNR_UNITS) || fail=1; \
+	  $(PYTHON) pnr/layout_table.py --pnr $(PNR) --state $(PNR_SOURCES)/state.txt --target '$(PNR_RUN)' \
+	    --out $(PNR)/layout_table.rst $(PNR_UNITS) || fail=1; \
 	fi; \
 	if [ $$fail = 0 ]; then echo "pnr: all checks pass"; else echo "pnr: FAILED"; fi; exit $$fail

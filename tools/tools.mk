@@ -237,7 +237,7 @@ synth-at pnr-at:
 	rm -rf $(AT_DIR) && git clone -q --shared --no-checkout . $(AT_DIR) && \
 	git -C $(AT_DIR) checkout -q --detach $$rev && \
 	echo "$@: $$(git -C $(AT_DIR) log -1 --format='%h %s') in $(AT_DIR)"
-	$(MAKE) --no-print-directory -C $(AT_DIR) $(patsubst %-at,%,$@)
+	$(MAKE) --no-print-directory -C $(AT_DIR) $(patsubst %-at,%,$@) PNR_RUN='make $@'
 
 # -----------------------------------------------------------------------------
 # pnr: synthesis, layout, equivalence and gate-level checks at 16 symbols
