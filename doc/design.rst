@@ -1299,44 +1299,90 @@ lists in that run (+55.7 ps to +74.1 ps) are all in the CDR.
 -----------
 
 ``make pnr`` lays out the 16-symbol build unit by unit with the constraints
-of synthesis, at the WC and BC corners. A unit's ports are all timed against
-the budget of a neighbouring register, so a path that runs from an input of
-a unit to one of its outputs without a register gets only what the two port
-budgets leave of the period (about 15 % after the uncertainty). The MLSE
-block's product inputs are the one exception to the budget of 40 %. The
-output registers of the tree beside the block drive them, so they are given
-10 % of the period.
+of synthesis, at the WC and BC corners. Every port of a unit is timed
+against a register on the other side, and the path outside the unit gets
+40 % of the period. A port gets 10 % where the elaborated block shows a
+flip-flop on the other side with wires alone between: an input whose net is
+driven by a register output, or an output that is read only by data pins of
+registers without enable or synchronous reset. That covers a clock-to-q of
+about 135 ps at the slow corner, the inverter behind the flops (which have a
+QN output only) and a short wire. A port with any logic between keeps 40 %.
+The lists are derived on every run by ``pnr/port_budget.py``, and a unit that
+stands for several instances (the MLSE tree) gets 10 % only on the ports that
+pass at each of them. A path that crosses units is timed only against these
+budgets, and ``make synth`` times the whole block at full width.
 
-The table below gives every unit as laid out by ``make pnr`` on the RTL
-before the trim outputs were registered. Slack is in ps, and every unit
-routes every net and was proved equal to its RTL.
+Most unit inputs come straight from flip-flops. In ``make pnr``, 123 of the
+adaptation unit's 127 configuration bits do, and the four RESTART bits,
+which the register file gates with the write strobe, keep 40 %. The MLSE
+block's tree products, references and samples come from registers of the
+tree and of the detector. Outputs rarely pass, because almost every register
+that reads them has a synchronous reset or an enable. The coefficient bank
+is the exception, with 45 bits of its DFE set and 160 of its MLSE set (205
+of its 788 output bits) read by bare data pins.
 
-===========================  ========  =======  ========  =======  ===  =========
-Unit                         WC setup  WC hold  BC setup  BC hold  DRC  Area, um2
-===========================  ========  =======  ========  =======  ===  =========
-Alignment                     +1071.5    +26.8   +1208.3     +8.0    0         97
-Correction                     +604.1    +62.6    +987.8    +18.2    0      1,129
-FFE                            +152.4    +55.8    +782.0    +23.3    0      5,131
-DFE                            +860.7    +51.5   +1107.7    +17.6    0        588
-Symbol output                 +1025.2    +22.8   +1180.5     +6.0    0         34
-Offset and gain calibration     +68.1    +49.6    +221.9    +17.6    0      1,805
-Skew calibration               +322.8    +47.4    +856.8    +15.7    0      2,932
-CDR                             +88.7    +53.3    +278.0    +16.8    0      2,209
-Link monitor                   +133.9    +62.3    +761.0    +27.6    0      2,654
-Coefficient bank               +651.1    +52.4    +982.9    +17.0    0        827
-Adaptation                      -13.8    +50.8    +177.8    +18.8    0      4,253
-Register file                   +93.2    +47.9    +229.0    +10.3    0      1,202
-Sequencer                      +216.2    +39.5    +292.1    +13.8    0         69
-MLSE tree                      +793.7    +38.5   +1080.6    +11.0    0     21,957
-MLSE tree, end given           +732.4    +41.3   +1073.1    +11.7    0     22,245
-MLSE block                      +12.6    +48.1    +710.6    +10.0    0     14,055
-===========================  ========  =======  ========  =======  ===  =========
+PREADY is the one register with an asynchronous clear (``i_rst_n``). Its
+recovery and removal checks are cut with the rest of the reset before clock
+tree synthesis and timed from then on, when the reset has its port delays.
+The layout check fails when a set or clear pin that is not tied off is left
+untimed or has negative recovery or removal slack. In the run below the
+clear has 1,068.4 ps of recovery slack and 88.3 ps of removal slack, the
+worse of the two corners in each case. The equivalence check covers the
+clear. With the clear pin of PREADY tied high in a copy of that run's
+routed register file, it reports ``o_pready`` as different.
 
-Adaptation misses WC setup on the path from its configuration input
-(``i_cfg``) through the update selection to ``o_update``, which has no
-register between them. The whole-block netlist of the same run passes the
-gate-level smoke test and leaves reset from X with every control output
-known.
+The table below gives every unit as laid out by ``make pnr-at`` on commit
+``05e3304``. Slack is in ps. Every unit routes every net, and its routed
+netlist was proved equal to its RTL.
+
+===========================  ========  =======  ========  =======  ===  =========  ===========
+Unit                         WC setup  WC hold  BC setup  BC hold  DRC  Area, um2  Equivalence
+===========================  ========  =======  ========  =======  ===  =========  ===========
+MLSE tree                      +687.5    +39.0   +1085.1     +7.6    0     21,372  equivalent
+MLSE tree, end given           +809.9    +40.9   +1082.4    +13.3    0     22,290  equivalent
+Adaptation                      +30.5    +53.1    +204.6    +15.5    0      3,489  equivalent
+Skew calibration               +705.8    +41.6   +1037.6    +13.3    0      2,415  equivalent
+CDR                            +245.2    +62.6    +883.3    +18.9    0      2,765  equivalent
+FFE                            +672.8    +62.6   +1137.1    +28.4    0      5,264  equivalent
+MLSE block                      +80.8    +48.5    +745.7    +15.9    0     14,564  equivalent
+Offset and gain calibration    +607.3    +50.2    +855.9    +15.3    0      1,799  equivalent
+Register file                   +73.4    +53.3    +220.0    +12.0    0      1,205  equivalent
+Sequencer                      +463.3    +40.2    +921.5    +13.9    0         70  equivalent
+Link monitor                   +161.3    +59.1    +856.3    +24.4    0      2,641  equivalent
+Correction                     +621.3    +67.0   +1002.5    +19.0    0      1,126  equivalent
+Alignment                     +1028.5    +30.4   +1188.9     +8.9    0         98  equivalent
+Coefficient bank                +37.0    +42.8    +193.8     +6.9    0        840  equivalent
+DFE                           +1123.5    +57.0   +1223.0    +15.4    0        585  equivalent
+Symbol output                 +1032.6    +21.6   +1187.2     +6.2    0         34  equivalent
+===========================  ========  =======  ========  =======  ===  =========  ===========
+
+No unit misses timing. The four units with less than 100 ps of WC setup
+slack are listed below with their worst path. Three of these paths run from
+an input port to an output port through logic alone, so they get only what
+the two port budgets and the uncertainty leave of the period (361 ps). The
+first two also pass through three buffers that hold repair inserted (109 ps
+and 91 ps).
+
+================  =========  ====================  ==========================
+Unit              Slack, ps  From                  To
+================  =========  ====================  ==========================
+Adaptation            +30.5  ``i_commit``          ``o_status[16]``
+Coefficient bank      +37.0  ``i_rst_n``           ``o_dfe_set_ahead[149]``
+Register file         +73.4  ``i_rst_n``           ``o_seq_cfg[200]``
+MLSE block            +80.8  ``i_fwd_start[1]``    ``fwd_l1_r[77]``
+================  =========  ====================  ==========================
+
+The whole block of the same run synthesizes to 536,916 cells. Its netlist
+passes both gate-level benches. The table below gives each result with the
+number of checks that the bench made. The smoke test runs 500 words, and the
+reset bench starts every flip-flop from X.
+
+=====================  ======  ======
+Gate-level check       Result  Checks
+=====================  ======  ======
+Smoke test, 500 words  pass    18,659
+Reset from X           pass       256
+=====================  ======  ======
 
 13. Output ports
 ================
