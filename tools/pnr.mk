@@ -6,7 +6,7 @@
 # -----------------------------------------------------------------------------
 # Whole block or unit by unit
 # -----------------------------------------------------------------------------
-# At 16 symbols the block synthesizes to some 507,000 cells, far past the
+# At 16 symbols the block synthesizes to some 537,000 cells, far past the
 # 40,000 up to which a block is laid out whole, and laid out whole it keeps
 # the router far longer than the step can wait. It is laid out unit by unit
 # instead (PNR_LAYOUT=units): each unit of PNR_UNITS is its own top, with
@@ -22,7 +22,7 @@ PNR_UNIT   ?=
 # the delay lines and the wiring of gbk_top are laid out in no unit. PNR_JOBS
 # units run at once, each on NPROC threads, beside the whole-block synthesis,
 # and they start longest first so that two lanes end close together.
-PNR_UNITS := mlse_tree mlse_tree_end adapt cal_skew cdr ffe mlse_block cal_og regs seq \
+PNR_UNITS := mlse_tree mlse_tree_end mlse_block adapt cal_skew cdr ffe cal_og regs seq \
              mon corr align coef dfe symout
 PNR_JOBS  ?= 1
 
