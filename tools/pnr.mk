@@ -6,7 +6,7 @@
 # -----------------------------------------------------------------------------
 # Whole block or unit by unit
 # -----------------------------------------------------------------------------
-# At 16 symbols the block synthesizes to some 507,000 cells, far past the
+# At 16 symbols the block synthesizes to some 537,000 cells, far past the
 # 40,000 up to which a block is laid out whole, and laid out whole it keeps
 # the router far longer than the step can wait. It is laid out unit by unit
 # instead (PNR_LAYOUT=units): each unit of PNR_UNITS is its own top, with
@@ -22,7 +22,7 @@ PNR_UNIT   ?=
 # the delay lines and the wiring of gbk_top are laid out in no unit. PNR_JOBS
 # units run at once, each on NPROC threads, beside the whole-block synthesis,
 # and they start longest first so that two lanes end close together.
-PNR_UNITS := mlse_tree mlse_tree_end adapt cal_skew cdr ffe mlse_block cal_og regs seq \
+PNR_UNITS := mlse_tree mlse_tree_end mlse_block adapt cal_skew cdr ffe cal_og regs seq \
              mon corr align coef dfe symout
 PNR_JOBS  ?= 1
 
@@ -66,6 +66,8 @@ PNR_LOGS     := $(PNR_WORK)/logs/asap7/$(PNR_NAME)/base
 PNR_NETLIST  := $(PNR)/synth/$(PNR_TOP).v
 PNR_STAGES   := $(PNR)/synth/stages
 PNR_TIMEOUT  ?= 3600
+# The target that the layout table names; pnr-at sets it
+PNR_RUN      ?= make pnr
 
 # pnr copies rtl/ at its start and passes the copy on, so that every netlist
 # and reference of one run comes from the same sources while the tree is
@@ -394,6 +396,7 @@ pnr-check:
 	echo "---- pnr summary ($$s) ----"; cat $$s; \
 	if [ -n "$(PNR_CHECK_UNITS)" ]; then \
 	  echo "---- layout table ($(PNR)/layout_table.rst) ----"; \
-	  $(PYTHON) pnr/layout_table.py --pnr $(PNR) --state $(PNR_SOURCES)/state.txt --out $(PNR)/layout_table.rst $(PNR_UNITS) || fail=1; \
+	  $(PYTHON) pnr/layout_table.py --pnr $(PNR) --state $(PNR_SOURCES)/state.txt --target '$(PNR_RUN)' \
+	    --out $(PNR)/layout_table.rst $(PNR_UNITS) || fail=1; \
 	fi; \
 	if [ $$fail = 0 ]; then echo "pnr: all checks pass"; else echo "pnr: FAILED"; fi; exit $$fail

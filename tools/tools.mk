@@ -196,7 +196,7 @@ synth:
 # so for them only presence is checked, and the line says so.
 FLOW_TOOLS := verilator:5.052 slang:11.0.0 verible-verilog-format:- poppy:2026.12.14 \
               gatesyn:0.19.0 laypnr:0.25.0 eqcheck:0.14.0 yosys:0.69 sby:0.68 eqy:- \
-              yices-smt2:2.7.0
+              yices-smt2:2.7.0 boolector:3.2.4
 .PHONY: check-tools
 check-tools:
 	@bad=0; \
@@ -237,7 +237,7 @@ synth-at pnr-at:
 	rm -rf $(AT_DIR) && git clone -q --shared --no-checkout . $(AT_DIR) && \
 	git -C $(AT_DIR) checkout -q --detach $$rev && \
 	echo "$@: $$(git -C $(AT_DIR) log -1 --format='%h %s') in $(AT_DIR)"
-	$(MAKE) --no-print-directory -C $(AT_DIR) $(patsubst %-at,%,$@)
+	$(MAKE) --no-print-directory -C $(AT_DIR) $(patsubst %-at,%,$@) PNR_RUN='make $@'
 
 # -----------------------------------------------------------------------------
 # pnr: synthesis, layout, equivalence and gate-level checks at 16 symbols
