@@ -1247,53 +1247,93 @@ cycle of a run MLSE phase.
 Synthesis trades every picosecond of slack that it is not told to keep for
 area, and two runs of the same RTL differ by about 100 ps. ``make synth``
 therefore builds each shipped build with 200 ps added to the setup
-uncertainty of the constraints, then reports every figure against the
-constraints as written. Each build must show at least 100 ps of worst setup
-slack at the slow corner, both with an ideal clock and by the layout
-estimate, and the clock is never relaxed to reach it. Every output port must
-be driven by a flip-flop, with at most buffers and inverters between, so the
-step lists each output bit with its driver and fails on any other.
+uncertainty of the constraints, then times the netlist with the constraints
+as written. Each build must show at least 100 ps of worst setup slack at the
+slow corner, both with an ideal clock and by the layout estimate, and the
+clock is never relaxed to reach it. Every output port must be driven by a
+flip-flop, with at most buffers and inverters between, so the step lists
+each output bit with its driver and fails on any other.
 
 The constraints time every data port against a neighbour clocked by the same
 edge. The block keeps 60 % of the period for its own first and last stage.
 The one timing exception is the cut of ``i_rst_n`` before placement, which
 is taken back before clock tree synthesis, when the reset tree exists.
 
+The three shipped builds were synthesized at 128 symbols by ``make synth-at``
+on commit ``05e3304``. Their size and worst setup slack are given in the
+table below, each slack with the unit in which its path ends.
+
+==========  =========  =========  =====================  ===================  ===============
+Build       Cells      Area, um2  Ideal clock, ps        Layout estimate, ps  Outputs from
+                                                                              flip-flops
+==========  =========  =========  =====================  ===================  ===============
+default     2,710,954  369,743.9  +143.5 (CDR)           +30.2 (adaptation)   1,451 of 1,451
+no_mlse       729,739  102,329.9  -13.1 (CDR)            +3.3 (adaptation)    1,451 of 1,451
+no_monitor  2,613,372  356,372.5  +43.8 (register file)  +14.5 (MLSE)         1,451 of 1,451
+==========  =========  =========  =====================  ===================  ===============
+
+No build reaches the 100 ps goal by the layout estimate, and the no-MLSE and
+no-monitor builds miss it with an ideal clock as well, so ``make synth-at``
+fails on all three. The worst path of each build and measure is listed in
+the table below.
+
+==========  ===============  ====================================  ==================================================  =========
+Build       Measure          Start point                           End point                                           Slack, ps
+==========  ===============  ====================================  ==================================================  =========
+default     Ideal clock      ``u_cdr.u_loop.u_fd.spread_r[12]``    ``u_cdr.u_loop.u_fd.cross_r[16]``                      +143.5
+default     Layout estimate  ``u_adapt.select_r[10]``              ``u_adapt.u_sums.error_sign_r[16]``                     +30.2
+no_mlse     Ideal clock      ``u_cdr.u_loop.detect_r[19]``         ``u_cdr.u_loop.u_fd.sum_shift_r[0]``                    -13.1
+no_mlse     Layout estimate  ``u_adapt.select_r[27]``              ``u_adapt.u_sums.error_sign_r[28]``                      +3.3
+no_monitor  Ideal clock      ``i_pwrite``                          ``u_regs.trim_offset_r[12]``                            +43.8
+no_monitor  Layout estimate  ``g_mlse.u_mlse.target_copy_r[490]``  ``g_mlse.u_mlse.g_segment[3].u_tree.bm_r[1188]``        +14.5
+==========  ===============  ====================================  ==================================================  =========
+
 The table below gives the worst path ending in each unit with a path below
-+250 ps in the default build at 128 symbols, from ``make synth`` on the
-release commit (``make synth-at``). Slack is with an ideal clock. The
-previous release's run had the adaptation engine's path into the coefficient
-bank at -150.7 ps and the CDR at +21.7 ps.
++250 ps in the default build. Slack is with an ideal clock.
 
-==================  ==================  =========  ======  =========================================
-From                To                  Slack, ps  Levels  Path
-==================  ==================  =========  ======  =========================================
-CDR                 CDR                     +85.3      38  Frequency accumulator through its clamp
-MLSE                MLSE                    +90.4      29  Sample copy to a block's branch metric
-==================  ==================  =========  ======  =========================================
+==========  =============  =========  ======  ==============================================================
+From        To             Slack, ps  Levels  Path
+==========  =============  =========  ======  ==============================================================
+CDR         CDR               +143.5      28  Frequency detector's eye spread into its cross product
+APB port    Register file     +181.4      11  Write strobe (``i_pwrite``) to a configuration register
+MLSE        MLSE              +242.4      32  Sample register to a branch metric of the previous word's tree
+==========  =============  =========  ======  ==============================================================
 
-Every other unit has more than 250 ps: register file +277.8 ps, adaptation
-+300.3 ps, link monitor +307.0 ps, offset and gain calibration +313.6 ps,
-FFE +351.5 ps and the coefficient bank into the CDR +436.5 ps. By the layout
-estimate the worst path is +69.9 ps. In the no-MLSE build the CDR's lock
-detector (window sum to the slew and settle registers) is the worst path,
-+72.1 ps with an ideal clock, and the CDR detector's row sums are the worst
-by the layout estimate, +23.6 ps. In the no-monitor build the CDR's frequency
-detector cross product is at -37.5 ps with an ideal clock and the MLSE
-references into the next word's tree at +13.2 ps by the layout estimate.
-Every output bit of every build is driven by a flip-flop.
+Every other unit has more than 250 ps. The worst path ending in a unit has
++289.0 ps in adaptation, +297.0 ps in offset and gain calibration,
++344.3 ps in the link monitor, +366.5 ps in skew calibration and +475.1 ps
+in the sequencer. The FFE's worst path out has +318.5 ps (into the CDR
+detector), the decision delay line's +412.1 ps (into the MLSE blocks) and
+the register file's +428.3 ps (into the CDR loop). Alignment, correction,
+the DFE, symbol output and the coefficient bank have no path below +500 ps.
 
-The default build's +69.9 ps by the layout estimate ran from the FFE's tap
-codes, one register that fed every symbol, into the stage 5 partial sums.
-Each group of eight symbols now reads its own copy of the codes and of the
-constant row, the boundary slots select their codes from a copy of their
-flags, and the window is shifted in binary steps of the cursor, so that the
-cursor decode drives the boundary codes alone. The figures above were taken
-before that change. ``make synth SYNTH_BUILDS=no_mlse`` on commit ``9c8b6a2``
-gives the FFE's worst path in at +433.4 ps with an ideal clock (slot flag
-copy to the stage 5 partial sums) and its worst path out at +271.0 ps (FFE
-output into the CDR detector). The register paths that the layout estimate
-lists in that run (+55.7 ps to +74.1 ps) are all in the CDR.
+Paths of the same RTL differ between builds by more than the 100 ps
+expected between two runs. The frequency detector's leading-one
+register (``u_cdr.u_loop.u_fd.sum_shift_r[0]``) has +197.8 ps in the default
+build, +63.3 ps in the no-monitor build and -13.1 ps in the no-MLSE build.
+The APB write strobe reaches the register file with +181.4 ps in the default
+build, +258.7 ps in the no-MLSE build and +43.8 ps in the no-monitor build,
+where 57 endpoints of the offset trim lie below 100 ps.
+
+By the layout estimate the adaptation engine's block selection into the
+error signs of its sums is the worst path of the default and no-MLSE
+builds. The MLSE reference copies into the branch metrics of the segment
+trees follow at +36.9 ps in the default build and are the worst of the
+no-monitor build. In the no-MLSE build three more paths are below the goal:
+the link monitor's clear into its saturation flag (+7.0 ps), the CDR path
+that is worst with an ideal clock (+10.1 ps) and the link monitor's window
+sum into its loss-of-lock flag (+14.5 ps). The kept MLSE block and tree get
+estimates of their own, in which the tree's product outputs (``o_p8``,
++70.3 ps) and the block's decision outputs (``o_dec``, +79.0 ps) fall below
+100 ps in both builds with the MLSE.
+
+Note that the layout estimate keeps the 200 ps margin that the netlist was
+built with. Its required times lie about 198 ps before those of the
+ideal-clock report for the same endpoint. For example, the no-MLSE build's
+``u_cdr.u_loop.u_fd.sum_shift_r[0]`` is needed at 2,061.0 ps by the
+estimate and at 2,258.7 ps with an ideal clock. Every estimate figure in
+this section is therefore about 200 ps below what the constraints as written
+would give, and it is reported as measured.
 
 12.2 Layout
 -----------
