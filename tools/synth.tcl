@@ -272,7 +272,16 @@ puts $sum "top           $opt(top) ($opt(params))"
 puts $sum "cells         $cells"
 puts $sum "area_um2      $area"
 puts $sum "worst_slack   $wns ps (ideal clock, wires by fan-out, the SDC as written)"
-puts $sum "estimate      $est ps (layout estimate of wires, clock tree and port buffers, the SDC as written)"
+# report_estimate gives the figures that FLOW-040 rests on, taken while the
+# margin is in the clock uncertainty. The margin enters every required time
+# there and nowhere else, so the constraints as written add it back.
+if {$est eq "none"} {
+  set est_written none
+} else {
+  set est_written [format %.3f [expr {$est + $opt(margin)}]]
+}
+puts $sum "estimate      $est_written ps (layout estimate of wires, clock tree and port buffers, the SDC as written)"
+puts $sum "estimate_built $est ps (the same paths with the margin in the clock uncertainty, estimate.txt)"
 puts $sum "margin        $opt(margin) ps kept in hand while the netlist was built"
 puts $sum "note          FLOW-040 in the log is taken while the margin is in force"
 if {[llength $bad_bits] == 0} {
