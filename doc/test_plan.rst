@@ -1045,6 +1045,27 @@ gbk_tb_cdr_pi_enable_s16        S=16                    Eight starts by the sequ
                                                         PI_CODE writes follow START, and in at
                                                         least one trial one of them must complete
                                                         in the last cycle before the enable
+gbk_tb_cdr_sum_saturate_s16     S=16                    A held word in place of the channel, with
+                                                        the unit FFE, LIMIT, AMBIG and SLIP at 0xFF
+                                                        and MEAN_LIMIT at 0xFFFF. Two runs of one
+                                                        window with DWELL 0xFFFF, with a DFE tap of
+                                                        -128 and then 127, give D of 293,376 and
+                                                        -291,072 in every word. Every word is bad,
+                                                        so STEPS leaves its range in cycle 16,384
+                                                        or 16,385 of the window and SUM with the
+                                                        7,320th or 7,378th judged word, and the
+                                                        false-lock test at the window end meets
+                                                        both sums at their limits. Two runs with
+                                                        DWELL 18,432, KP_SHIFT 1 and D of 1,024 and
+                                                        -1,024 lock after one window and saturate
+                                                        STEPS in the locked window, which must end
+                                                        in a slip. CDR_STATUS is read every 16
+                                                        cycles and checked against the model and
+                                                        against the cycles above, within 4 cycles.
+                                                        Each saturation and slip must read set, in
+                                                        the reads and in the model's CDR_STATUS,
+                                                        and the model's D of every polled word must
+                                                        equal the value computed by the test
 gbk_tb_cdr_lock_hold_p300_s128  S=128                   make cdr-lock-hold (outside make ci): locked
                                                         at +300 ppm from a hard reset with the case's
                                                         noise and jitter, then 200,000 cycles from
@@ -1081,6 +1102,15 @@ judged count. A model with the product rule fails it in both halves, at
 cycle 575 on a CDR_STATUS read (SETTLED) and at cycle 5460 on ``o_pi_code``
 (a slew), in ``make test TESTS=gbk_tb_cdr_limit_write_s16`` (entered at
 commit ``e95f1d1``).
+
+The saturation test reaches SUM well inside one window. At 16 symbols
+``|D|`` is at most 393,216, so SUM needs at least 5,462 judged words, and
+STEPS needs 16,384 cycles at the step clamp. The held words of the test
+give three quarters of that bound. The settle test is not reached with SUM
+at its limit. In a locked window whose word sums share one
+sign, ``|STEPS|`` is at least ``|SUM| / 128`` less one per word at every
+KP_SHIFT, which is above ``SLIP * 2^16`` for every SLIP once SUM passes
+2^31, so the window holds a slip.
 
 The design review rows that these tests cover are listed below. The timing
 of the detector and the loop filter (rows 1 and 11) is shown by synthesis.

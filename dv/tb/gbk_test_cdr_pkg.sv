@@ -8,6 +8,14 @@ package gbk_test_cdr_pkg;
   import gbk_tb_pkg::*;
   import gbk_test_pkg::*;
 
+  // Model CDR views
+  import "DPI-C" function int unsigned gbk_cdr_read(input int unsigned addr);
+  import "DPI-C" function void gbk_cdr_probe(
+    output longint sum,
+    output int     ambiguous,
+    output int     used
+  );
+
   // ---------------------------------------------------------------------------
   // Targets and test settings
   // ---------------------------------------------------------------------------
@@ -1188,6 +1196,322 @@ package gbk_test_cdr_pkg;
   endclass
 
   // ===========================================================================
+  // Lock detector window sums driven to saturation
+  // ===========================================================================
+  class gbk_cdr_sum_saturate_test extends gbk_cdr_test;
+    localparam int POLL = 16;
+    localparam int SETTLE_WORDS = 64;
+    localparam int SLIP_DWELL = 18432;
+    localparam int TAIL = 256;
+    localparam int BAND = 4;
+    localparam bit [31:0] LOCK_WIDEST = 32'hFFFF_FFFF;
+    localparam bit [31:0] SETTLE_WIDEST = 32'h00FF_FFFF;
+    localparam bit [31:0] STICKY = 32'h0000_0F00;
+    localparam int LIMIT = 255;
+    localparam int LOCKED_BIT = 0;
+    localparam int SETTLED_BIT = 2;
+    localparam int SLIP_BIT = 9;
+    localparam int SUM_BIT = 10;
+    localparam int STEPS_BIT = 11;
+    localparam longint SUM_HIGH = 64'sd2147483647;
+    localparam longint SUM_LOW = -64'sd2147483648;
+
+    // ADC codes of the held period
+    typedef int codes_t[4];
+
+    // Expected CDR_STATUS bit from cycle at on. Every change is given as a
+    // sticky event of cycle at would be, which reads done from at + 3 show.
+    typedef struct {
+      longint at;
+      bit     value;
+    } change_t;
+
+    change_t changes[16][$];
+    longint confirmed[16];
+    longint first_set[16];
+    longint probes;
+    longint expected_d;
+    longint enable_cycle;
+
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Expected sums
+    // -------------------------------------------------------------------------
+    function int word_scale();
+      int scale = 0;
+      while (cfg.symbols << (scale + 1) <= MAX_SYMBOLS) scale++;
+      return scale;
+    endfunction
+
+    static function int slice(int value, int middle[3], int shift);
+      return int'(value >= middle[0] + shift) + int'(value >= middle[1] + shift) +
+          int'(value >= middle[2] + shift);
+    endfunction
+
+    // Word sum E, unit FFE, outputs carried from the same word
+    function longint word_sum(codes_t codes, int middle[3], int dfe_tap);
+      int     count = cfg.symbols + 3;
+      int     value                   [MAX_SYMBOLS+3];
+      int     plain                   [MAX_SYMBOLS+3];
+      int     amp                     [MAX_SYMBOLS+3];
+      longint u                       [MAX_SYMBOLS+3];
+      longint total = 0;
+      for (int k = 0; k < count; k++) begin
+        value[k] = 4 * codes[(k+cfg.symbols-3)%4] - 126;
+        plain[k] = slice(value[k], middle, 0);
+      end
+      for (int k = 1; k < count; k++)
+      amp[k] = 2 * slice(value[k], middle, dfe_tap * (2 * plain[k-1] - 3)) - 3;
+      for (int k = 2; k < count; k++) u[k] = longint'(value[k]) - longint'(dfe_tap * amp[k-1]);
+      for (int k = 3; k < count; k++) total += u[k] * amp[k-1] - u[k-1] * amp[k];
+      return total;
+    endfunction
+
+    // Clamped proportional term, unlocked
+    function longint clamped_step(longint d, int kp_shift);
+      longint limit = longint'(clamp) << 17;
+      longint p = (d * 256) >>> (kp_shift > 0 ? kp_shift - 1 : 0);
+      return p > limit ? limit : p < -limit ? -limit : p;
+    endfunction
+
+    // Adds until a 32-bit sum leaves its range
+    static function longint adds_to_leave(longint step);
+      return step > 0 ? SUM_HIGH / step + 1 : SUM_LOW / step + 1;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Expected status
+    // -------------------------------------------------------------------------
+    function void expect_bit(int index, longint at, bit value);
+      change_t change;
+      change.at = at;
+      change.value = value;
+      changes[index].push_back(change);
+    endfunction
+
+    function void forget();
+      foreach (changes[i]) changes[i].delete();
+      foreach (confirmed[i]) confirmed[i] = 0;
+      foreach (first_set[i]) first_set[i] = -1;
+    endfunction
+
+    // Reads done within BAND cycles of a change are not judged
+    function void check_status(string what, bit [31:0] status, longint done);
+      foreach (changes[i]) begin
+        int known = -1;
+        for (int c = 0; c < changes[i].size(); c++) begin
+          longint at = changes[i][c].at;
+          if (done > at + 3 + BAND) known = changes[i][c].value;
+          else if (done >= at + 3 - BAND) known = -2;
+        end
+        if (status[i] && first_set[i] < 0) first_set[i] = done;
+        if (known < 0) continue;
+        env.log.checks++;
+        if (status[i] !== known[0])
+          env.log.error($sformatf(
+                        "%s: cycle %0d: CDR_STATUS bit %0d reads %0d, datasheet %0d",
+                        what,
+                        done,
+                        i,
+                        status[i],
+                        known
+                        ));
+        else if (known == 1) confirmed[i]++;
+      end
+    endfunction
+
+    // Status polls and model detector sums
+    task poll_until(string what, longint last);
+      while (env.cycle < last) begin
+        gbk_apb_item item = env.apb.post(1'b0, ADDR_CDR_STATUS);
+        longint      sum;
+        int          ambiguous;
+        int          used;
+        env.apb.wait_done(item);
+        check_status(what, item.rdata, item.done_cycle);
+        gbk_cdr_probe(sum, ambiguous, used);
+        if (used != 0 && env.cycle > enable_cycle + SETTLE_WORDS) begin
+          probes++;
+          env.log.checks++;
+          if (sum != expected_d)
+            env.log.error($sformatf(
+                          "%s: cycle %0d: model detector sum %0d, datasheet %0d",
+                          what,
+                          env.cycle,
+                          sum,
+                          expected_d
+                          ));
+        end
+        env.wait_cycles(POLL);
+      end
+    endtask
+
+    // Saturation seen in reads and model
+    function void require_set(string what, int index, string name, longint event_cycle);
+      bit [31:0] model = gbk_cdr_read(32'(ADDR_CDR_STATUS));
+      env.log.checks += 2;
+      if (confirmed[index] == 0)
+        env.log.error($sformatf("%s: no read showed %s set after it was due", what, name));
+      if (!model[index])
+        env.log.error($sformatf("%s: the model's CDR_STATUS has %s clear", what, name));
+      $display("cdr: %s: %s due in cycle %0d, first read set in cycle %0d, %0d reads set", what,
+               name, event_cycle, first_set[index], confirmed[index]);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Phases
+    // -------------------------------------------------------------------------
+    task hold_word(codes_t codes);
+      bit [MAX_SYMBOLS*ADC_BITS-1:0] word = '0;
+      for (int n = 0; n < cfg.symbols; n++)
+        word[6*field_of(n, cfg.interleaves)+:6] = 6'(codes[n%4]);
+      env.adc.hold_data = word;
+      env.adc.hold      = 1'b1;
+    endtask
+
+    // New set, word and limits, loop restarted
+    task start_phase(string what, int dfe_tap, bit thresh_prog, codes_t codes, int kp_shift,
+                     int dwell);
+      gbk_coef_set set = new();
+      gbk_apb_item enable;
+      int          middle      [3];
+      set_enable(1'b0);
+      set.make_unit(2);
+      set.dfe_tap     = dfe_tap;
+      set.level       = '{-96, -32, 32, 96};
+      set.thresh      = '{-64, 0, 0};
+      set.alpha       = 0;
+      set.precode     = 1'b0;
+      set.thresh_prog = thresh_prog;
+      set.mlse_en     = 1'b0;
+      program_set(set, 5'h1F);
+      write(ADDR_CDR_LOCK, LOCK_WIDEST & 32'hFFFF_0000 | 32'(dwell));
+      write(ADDR_CDR_SETTLE, SETTLE_WIDEST);
+      hold_word(codes);
+      env.wait_cycles(SETTLE_WORDS);
+
+      for (int i = 0; i < 3; i++)
+        middle[i] = thresh_prog ? set.thresh[i] : (set.level[i] + set.level[i+1]) >>> 1;
+      expected_d = word_sum(codes, middle, dfe_tap) << word_scale();
+      $display("cdr: %s: held word of codes %p, DFE tap %0d, detector sum D %0d per word", what,
+               codes, dfe_tap, expected_d);
+
+      write(ADDR_CDR_STATUS, STICKY);
+      enable_cycle = env.cycle;
+      forget();
+      expect_bit(SLIP_BIT, env.cycle, 1'b0);
+      expect_bit(SUM_BIT, env.cycle, 1'b0);
+      expect_bit(STEPS_BIT, env.cycle, 1'b0);
+      expect_bit(LOCKED_BIT, env.cycle, 1'b0);
+      expect_bit(SETTLED_BIT, env.cycle, 1'b0);
+      poll_until(what, env.cycle + 2 * POLL);
+
+      enable = env.apb.post(1'b1, ADDR_CDR_CTRL,
+                            CDR_CTRL_RESET & ~32'h0F00 | 32'(kp_shift) << 8 | 32'h1);
+      env.apb.wait_done(enable);
+      enable_cycle = enable.done_cycle;
+    endtask
+
+    // Every judged word is bad, so the detector stays armed and the window
+    // fails. Its false-lock test must then see |SUM| at the limit, far above
+    // the limit sum.
+    task sum_phase(string what, int dfe_tap, codes_t codes);
+      int     window = 65535;
+      longint step;
+      longint steps_event;
+      longint sum_event;
+      start_phase(what, dfe_tap, 1'b1, codes, 4, window);
+      step = clamped_step(expected_d, 4);
+      env.log.checks++;
+      if (expected_d < 8 * LIMIT && expected_d > -8 * LIMIT)
+        env.log.error($sformatf("%s: detector sum %0d would pass the LIMIT test", what, expected_d
+                      ));
+
+      // The first update takes the zero terms of the cycle before the enable
+      steps_event = enable_cycle + 1 + adds_to_leave(step);
+      sum_event   = enable_cycle + 1 + (window >> 1) + adds_to_leave(expected_d) - 1;
+      env.log.checks++;
+      if (sum_event >= enable_cycle + window)
+        env.log.error($sformatf("%s: SUM cannot leave its range within one window", what));
+      expect_bit(STEPS_BIT, steps_event, 1'b1);
+      expect_bit(SUM_BIT, sum_event, 1'b1);
+      poll_until(what, enable_cycle + window + TAIL);
+      require_set(what, STEPS_BIT, "STEPS saturation", steps_event);
+      require_set(what, SUM_BIT, "SUM saturation", sum_event);
+    endtask
+
+    // Every word is good, so the first window locks and the second is judged
+    // whole. KP_SHIFT 1 clamps every step of the small sums, so STEPS reaches
+    // its limit in the locked window and that window must end in a slip.
+    task slip_phase(string what, codes_t codes);
+      longint step;
+      longint lock_cycle;
+      longint slip_cycle;
+      longint steps_event;
+      gbk_apb_item clear;
+      start_phase(what, 0, 1'b0, codes, 1, SLIP_DWELL);
+      step = clamped_step(expected_d, 1);
+      env.log.checks++;
+      if (expected_d >= 8 * LIMIT || expected_d <= -8 * LIMIT || adds_to_leave(step) >= SLIP_DWELL)
+        env.log.error($sformatf(
+                      "%s: detector sum %0d would not lock and saturate STEPS", what, expected_d));
+
+      lock_cycle = enable_cycle + SLIP_DWELL;
+      slip_cycle = enable_cycle + 2 * SLIP_DWELL;
+      expect_bit(STEPS_BIT, enable_cycle + 1 + adds_to_leave(step), 1'b1);
+      expect_bit(LOCKED_BIT, lock_cycle - 1, 1'b1);
+      poll_until(what, lock_cycle + 4 * POLL);
+
+      // Clear STEPS early in the locked window, so that only this window's
+      // saturation can set it again.
+      clear = env.apb.post(1'b1, ADDR_CDR_STATUS, 32'(1 << STEPS_BIT));
+      env.apb.wait_done(clear);
+      changes[STEPS_BIT].delete();
+      expect_bit(STEPS_BIT, clear.done_cycle - 1, 1'b0);
+      confirmed[STEPS_BIT] = 0;
+      first_set[STEPS_BIT] = -1;
+      steps_event = lock_cycle + adds_to_leave(step);
+      expect_bit(STEPS_BIT, steps_event, 1'b1);
+      expect_bit(SLIP_BIT, slip_cycle, 1'b1);
+      expect_bit(LOCKED_BIT, slip_cycle - 1, 1'b0);
+      poll_until(what, slip_cycle + TAIL);
+      require_set(what, STEPS_BIT, "STEPS saturation while locked", steps_event);
+      require_set(what, SLIP_BIT, "the slip", slip_cycle);
+      env.log.checks++;
+      if (confirmed[LOCKED_BIT] == 0)
+        env.log.error($sformatf("%s: LOCKED never read set in the locked window", what));
+    endtask
+
+    task body();
+      codes_t peak = '{31, 31, 32, 32};
+      codes_t small_rising = '{1, 1, 20, 24};
+      codes_t small_falling = '{1, 1, 3, 36};
+      chan_start      = -1;
+      tick            = -1;
+      clamp_check     = 1'b1;
+      env.adc.gap_pct = 0;
+      fork
+        track();
+      join_none
+
+      sum_phase("positive sums", -128, peak);
+      sum_phase("negative sums", 127, peak);
+      slip_phase("slip at positive STEPS", small_rising);
+      slip_phase("slip at negative STEPS", small_falling);
+
+      set_enable(1'b0);
+      env.adc.hold = 1'b0;
+      $display("cdr: %0d model detector sums checked, %0d PI code wraps, %0d clamp violations",
+               probes, wraps, clamp_errors);
+      env.log.checks++;
+      if (probes == 0) env.log.error("no detector sum of the model was checked");
+    endtask
+  endclass
+
+  // ===========================================================================
   // Test by name
   // ===========================================================================
   function automatic gbk_test create_test(string name, gbk_env env);
@@ -1199,6 +1523,7 @@ package gbk_test_cdr_pkg;
     gbk_cdr_lock_hold_test lock_hold;
     gbk_cdr_limit_write_test limit_write;
     gbk_cdr_pi_enable_test pi_enable;
+    gbk_cdr_sum_saturate_test sum_saturate;
     case (name)
       "cdr_acquire": begin
         acquire = new(env);
@@ -1231,6 +1556,10 @@ package gbk_test_cdr_pkg;
       "cdr_adapt_phase": begin
         adapt_phase = new(env);
         return adapt_phase;
+      end
+      "cdr_sum_saturate": begin
+        sum_saturate = new(env);
+        return sum_saturate;
       end
       default: return null;
     endcase
