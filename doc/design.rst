@@ -809,19 +809,19 @@ within +-2 ps on all 64 interleaves, uses the gear schedule's window
 lengths, an MMSE equalizer and an ideal CDR, and reports the skew residual
 against interleave 0 after 65,536 cycles and its mean over the windows that
 follow. The figures below are the rms over four seeds, for the reset
-SKEW_SHIFT of 3 (``make skew-floor``) and for SKEW_SHIFT 1
-(``make skew-floor SKEW_FLOOR_SHIFT=1``).
+SKEW_SHIFT of 2 (``make skew-floor`` on commit ``01e660d``) and for
+SKEW_SHIFT 3 (``make skew-floor SKEW_FLOOR_SHIFT=3`` on commit ``05e3304``).
 
-==========================================  =====  =============  ============  =============
-Form                                        ppm    s = 3, 65,536  s = 3, later  s = 1, 65,536
-==========================================  =====  =============  ============  =============
-Decision-directed                           0      0.117 ps       0.070 ps      0.061 ps
-Decision-directed                           +300   0.114 ps       0.071 ps      0.065 ps
-Decision-directed                           -300   0.117 ps       0.072 ps      0.064 ps
-Decision-directed without drift removal     +300   0.264 ps       0.226 ps      0.211 ps
-==========================================  =====  =============  ============  =============
+==========================================  =====  =============  ============  =============  ============
+Form                                        ppm    s = 2, 65,536  s = 2, later  s = 3, 65,536  s = 3, later
+==========================================  =====  =============  ============  =============  ============
+Decision-directed                           0      0.055 ps       0.059 ps      0.117 ps       0.070 ps
+Decision-directed                           +300   0.064 ps       0.063 ps      0.114 ps       0.071 ps
+Decision-directed                           -300   0.063 ps       0.062 ps      0.117 ps       0.072 ps
+Decision-directed without drift removal     +300   0.214 ps       0.208 ps      0.264 ps       0.226 ps
+==========================================  =====  =============  ============  =============  ============
 
-The estimator meets the 0.2 ps target at both gains, and its floor of about
+The estimator meets the 0.2 ps target at both gains, and its floor of 0.06 to
 0.07 ps includes the 0.043 ps rms quantization of the delay code. Without
 the drift removal it misses the target at 300 ppm. The study starts the
 estimator at once and with an MMSE equalizer, while the block reaches it

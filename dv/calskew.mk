@@ -5,7 +5,7 @@
 
 SKEW_FLOOR_DIR   := build/skew_floor
 SKEW_FLOOR_SEEDS ?= 4
-SKEW_FLOOR_SHIFT ?= 3
+SKEW_FLOOR_SHIFT ?= 2
 
 .PHONY: skew-floor
 
