@@ -2067,32 +2067,26 @@ counter after 2^24 cycles, are not waived and count as misses.
 The tests that ``make coverage`` leaves out, which ``make test`` still runs,
 are listed in section 6.3 with their reasons.
 
-The figures of the last full run of ``make coverage``, in a clean clone, are
-listed below, as entered at commit ``a6e2995``. That run was made before the
-last RTL changes of this release (the blind skew form removed, registered
-trim outputs, the CDR lock qualifier on adaptation). The waivers were moved
-to the new lines of their constructs after that run, and the report was read
-again with them, with no waiver left stale. The line figure before waivers is
-below the goal and is listed as a known issue. A later run of ``make ci``
-failed in ``make coverage``, because gbk_tb_cdr_limit_write_s128 failed in
-Verilator before ``$finish``, and no figures of that run are recorded in this
-plan.
+The figures of the last full run of ``make coverage`` are listed below. It
+ran as the coverage stage of ``make ci`` in a clean clone of commit
+``05e3304``. All 133 tests run in Verilator passed and left their data, and
+all 79 cover-point bins were hit. Both figures before waivers reach the
+goal, so neither is listed as a known issue.
 
 =========  ============  ===============  ====
 Figure     With waivers  Without waivers  Goal
 =========  ============  ===============  ====
-Lines      99.7 %        89.9 %           90 %
-Branches   97.8 %        95.4 %           90 %
+Lines      99.0 %        90.1 %           90 %
+Branches   96.7 %        95.2 %           90 %
 =========  ============  ===============  ====
 
-Every one of the 79 cover-point bins was hit. That run took 44 minutes with
-other jobs sharing the eight cores. The figures count no data from the four
-tests that failed, all listed known issues at the time. Three of them fail only in
-Verilator, which draws its own random stimulus from the seed:
-``gbk_tb_adapt_freeze_s16`` (alpha did not move in one free phase),
-``gbk_tb_adapt_holds_s128`` (no hold long enough for the steady-hold check)
-and ``gbk_tb_cal_converge_s128`` (blind skew residual above the test's
-limit).
+The report of that run names four waivers as stale, those of
+``rtl/gbk_adapt.sv`` lines 317 to 319, ``rtl/gbk_coef.sv`` line 413,
+``rtl/gbk_cdr_detect.sv`` lines 388 to 398 and ``rtl/gbk_top.sv`` lines 544
+and 545. The constructs that they describe now stand at other lines (335 to
+337, 417, 420 and 550 to 551), where their points count as misses in the
+figures with waivers. The figures without waivers do not depend on the
+waivers.
 
 4.2 Cover points of the main path
 ---------------------------------
@@ -2330,35 +2324,63 @@ prints the time of its builds. The test runner logs the wall-clock and
 processor time of every run, and starts the longest runs first, so that no
 long run starts last and sets the length of the stage.
 
-The stage times of the last CI run of ``make ci`` before this arrangement
-are listed below. In that run the Verilator builds ran in the background on
-half the cores, and the coverage tests waited for the mutants.
+The stage times of two runs of ``make ci`` are listed below. In the
+earlier run, on a commit before this arrangement, the Verilator builds ran
+in the background on half the cores and the coverage tests waited for the
+mutants. The later run, on commit ``05e3304`` with this arrangement, shared
+the machine with other jobs at a load average of 30 to 70 on the eight
+cores for most of its length.
 
-===============  ================================  ===========================
-Stage            Work                              Last CI run of make ci
-===============  ================================  ===========================
-lint             Verilator and slang on four       181 s
-                 builds, side by side
-elab             Synthesis tool's checks on four   3 s
-                 builds, side by side
-test             The tests of                      549 s
+===============  ==========================  =====================  =====================
+Stage            Work                        Before this            Commit 05e3304
+                                             arrangement
+===============  ==========================  =====================  =====================
+lint             Verilator and slang on      181 s                  1,787 s
+                 four builds, side by side
+elab             Synthesis tool's checks on  3 s                    12 s
+                 four builds, side by side
+test             The tests of                549 s                  541 s
                  ``dv/tests/tests.txt``
-mutants          Every row of the table and one    335 s
-                 baseline run of each named test
-formal           Six proofs side by side           71 s, in the background
-coverage         Verilator builds, then the        Builds 1,941 s in the
-                 tests of section 6.3              background, tests 244 s
-                                                   after them
-Total                                              2,185 s
-===============  ================================  ===========================
+mutants          Every row of the table and  335 s                  243 s
+                 one baseline run of each
+                 named test
+formal           Eight proofs side by side   71 s, in the           601 s, in the
+                                             background             background, failed
+coverage         Verilator builds, then the  Builds 1,941 s in the  Builds 3,544 s and
+                 tests of section 6.3        background, tests      tests 194 s, all in
+                                             244 s after them       the background
+Total                                        2,185 s                3,742 s
+===============  ==========================  =====================  =====================
 
-The builds were the longest chain of that run. The stages before coverage
-were done after 1,068 s, and the builds then ran alone on four of the eight
-cores for 873 s. With the builds on every core from the start and the
-coverage tests started as soon as the builds are done, the run is bounded by
-the processor time of all stages on eight cores and by the longest build
-and its tests. ``make ci`` has not been run with this arrangement, so its
-total is not measured.
+The run on ``05e3304`` failed only in the formal stage, where the proofs
+``coef_swap`` and ``adapt_m25`` were stopped by the timeout of 600 s. Both
+passed in 22 s and 42 s when ``make formal`` ran them again on the same
+commit on a machine nearly idle.
+
+The other jobs set the length of that run, so its total says little about
+an idle machine. The processor time of each stage in it is listed below,
+from the logs of the test runners and, for lint and the builds, from the
+processor time of their processes.
+
+=====================  ==============
+Stage                  Processor time
+=====================  ==============
+lint                   483 s
+elab                   7 s
+test                   2,272 s
+mutants                1,078 s
+formal                 Not measured
+Verilator builds       5,450 s
+Coverage tests         1,024 s
+=====================  ==============
+
+These stages take 10,314 s, or 1,289 s on eight cores kept busy throughout.
+The proofs add a few hundred seconds of processor time, and the longest
+chain (the 128-symbol build with the MLSE, whose Verilator step takes 303 s
+on one core, and its tests) is far shorter than the whole. ``make ci`` is
+therefore expected to take about 23 minutes on an idle machine of eight
+cores, but it has not been run on one. Processor times measured under load
+are likely to be above those of an idle machine.
 
 The Verilator builds of the top-level testbench are listed below as
 ``make vlt-test`` ran them on a machine shared with other jobs (a load of 25
