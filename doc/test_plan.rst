@@ -2354,13 +2354,14 @@ Total                                        2,185 s                3,742 s
 
 The run on ``05e3304`` failed only in the formal stage, where the proofs
 ``coef_swap`` and ``adapt_m25`` were stopped by the timeout of 600 s. Both
-passed in 22 s and 42 s when ``make formal`` ran them again on the same
-commit on a machine nearly idle.
+passed in 24 s and 40 s when ``make formal`` ran the eight proofs again on
+the same sources, two at a time, on a machine nearly idle.
 
 The other jobs set the length of that run, so its total says little about
-an idle machine. The processor time of each stage in it is listed below,
-from the logs of the test runners and, for lint and the builds, from the
-processor time of their processes.
+an idle machine. The processor time of each stage is listed below. It is
+taken from the logs of the test runners and, for lint and the builds, from
+the processor time of their processes in that run, and for the proofs from
+the later ``make formal``.
 
 =====================  ==============
 Stage                  Processor time
@@ -2369,18 +2370,17 @@ lint                   483 s
 elab                   7 s
 test                   2,272 s
 mutants                1,078 s
-formal                 Not measured
+formal                 112 s
 Verilator builds       5,450 s
 Coverage tests         1,024 s
 =====================  ==============
 
-These stages take 10,314 s, or 1,289 s on eight cores kept busy throughout.
-The proofs add a few hundred seconds of processor time, and the longest
-chain (the 128-symbol build with the MLSE, whose Verilator step takes 303 s
-on one core, and its tests) is far shorter than the whole. ``make ci`` is
-therefore expected to take about 23 minutes on an idle machine of eight
-cores, but it has not been run on one. Processor times measured under load
-are likely to be above those of an idle machine.
+The stages take 10,426 s, or 1,303 s on eight cores kept busy throughout.
+The longest chain (the 128-symbol build with the MLSE, whose Verilator step
+takes 303 s on one core, then its tests) is far shorter than that, so ``make
+ci`` is expected to take about 22 minutes on an idle machine of eight cores.
+It has not been run on one. Processor times measured under load are likely
+to be above those of an idle machine.
 
 The Verilator builds of the top-level testbench are listed below as
 ``make vlt-test`` ran them on a machine shared with other jobs (a load of 25
