@@ -2075,6 +2075,8 @@ coverage         Verilator builds, then the        90 % of lines and of branches
                  tests of section 6.3              the waivers, or a listed known issue (section 4.1)
 ===============  ================================  ==================================================
 
+The stage times of ``make ci`` are given in the README, section 4.2.
+
 6.2 Runs outside make ci
 ------------------------
 
