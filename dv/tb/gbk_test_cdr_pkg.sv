@@ -1188,6 +1188,75 @@ package gbk_test_cdr_pkg;
   endclass
 
   // ===========================================================================
+  // Window step sum held at its limit beyond the loop's reach
+  // ===========================================================================
+  class gbk_cdr_steps_saturate_test extends gbk_cdr_test;
+    localparam real PPM_BEYOND = 600.0;
+    localparam int DWELL = 65535;
+    localparam int STEPS_SAT_BIT = 11;
+    localparam int REREADS = 16;
+    localparam bit [31:0] LOCK_LONG = 32'h02FF_0000 | 32'(DWELL);
+    localparam bit [31:0] CTRL_PROPORTIONAL = 32'h0000_A009;
+
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    task body();
+      bit     [31:0] status;
+      int            held = 0;
+      longint        deadline;
+      setup_channel();
+
+      // Loop off, long window, channel past the slew limit
+      set_enable(1'b0);
+      write(ADDR_CDR_LOCK, LOCK_LONG);
+      restart_channel(PPM_BEYOND);
+
+      // With the frequency detector and the gear off and kp at zero, the
+      // proportional term is at the step clamp in most cycles. The phase
+      // slips, and it lingers where that term has the drift's sign, so the
+      // step sum reaches its limit well inside one window.
+      write(ADDR_CDR_CTRL, CTRL_PROPORTIONAL);
+      clamp_check = 1'b1;
+
+      // First saturation of STEPS
+      deadline = tick + 2 * DWELL;
+      status = '0;
+      while (tick < deadline && !status[STEPS_SAT_BIT]) begin
+        read(ADDR_CDR_STATUS, status);
+        wait_ticks(STATUS_POLL);
+      end
+      env.log.checks++;
+      if (!status[STEPS_SAT_BIT]) begin
+        env.log.error($sformatf(
+                      "CDR_STATUS.%0d never read set within %0d cycles at %.0f ppm",
+                      STEPS_SAT_BIT,
+                      2 * DWELL,
+                      PPM_BEYOND
+                      ));
+        return;
+      end
+      $display("cdr: window step sum saturated by tick %0d", tick);
+
+      // Cleared, then read while the sum stays at its limit
+      write(ADDR_CDR_STATUS, 32'(1) << STEPS_SAT_BIT);
+      repeat (REREADS) begin
+        wait_ticks(STATUS_POLL);
+        read(ADDR_CDR_STATUS, status);
+        if (status[STEPS_SAT_BIT]) held++;
+      end
+      $display("cdr: CDR_STATUS.%0d set again in %0d of %0d reads after the clear", STEPS_SAT_BIT,
+               held, REREADS);
+      env.log.checks++;
+      if (held == 0)
+        env.log.error("the step sum never saturated again after the clear, so no read saw it held");
+      set_enable(1'b0);
+      report_symbols();
+    endtask
+  endclass
+
+  // ===========================================================================
   // Test by name
   // ===========================================================================
   function automatic gbk_test create_test(string name, gbk_env env);
@@ -1199,6 +1268,7 @@ package gbk_test_cdr_pkg;
     gbk_cdr_lock_hold_test lock_hold;
     gbk_cdr_limit_write_test limit_write;
     gbk_cdr_pi_enable_test pi_enable;
+    gbk_cdr_steps_saturate_test steps_saturate;
     case (name)
       "cdr_acquire": begin
         acquire = new(env);
@@ -1231,6 +1301,10 @@ package gbk_test_cdr_pkg;
       "cdr_adapt_phase": begin
         adapt_phase = new(env);
         return adapt_phase;
+      end
+      "cdr_steps_saturate": begin
+        steps_saturate = new(env);
+        return steps_saturate;
       end
       default: return null;
     endcase
