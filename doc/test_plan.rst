@@ -1023,6 +1023,15 @@ gbk_tb_cdr_sum_saturate_s16     S=16                    A held word in place of 
                                                         the reads and in the model's CDR_STATUS,
                                                         and the model's D of every polled word must
                                                         equal the value computed by the test
+gbk_tb_cdr_steps_sat_s16        S=16                    The 20 dB channel at 600 ppm, beyond the
+                                                        loop's reach, with DWELL 0xFFFF, the
+                                                        frequency detector and the gear off and
+                                                        KP_SHIFT 0, so the window step sum STEPS
+                                                        saturates. CDR_STATUS bit 11 is cleared and
+                                                        read 16 times more, each read checked
+                                                        against the model, and the test fails if
+                                                        STEPS never saturates or the bit never reads
+                                                        set again after the clear
 gbk_tb_cdr_lock_hold_p300_s128  S=128                   make cdr-lock-hold (outside make ci): locked
                                                         at +300 ppm from a hard reset with the case's
                                                         noise and jitter, then 200,000 cycles from
@@ -1934,6 +1943,9 @@ r2     16    Lines that add, shift, multiply, compare,     Alignment, correction
 r3     12    Lines changed since commit ``a048614``, two   CDR frequency detector and detector, adaptation,
              a group                                       skew, calibration, register file (m47 to m58)
 r4     2     Every statement line                          Sequencer (m59 and m60)
+r5     10    Lines changed since commit ``b40aa89`` that   FFE, CDR detector, frequency detector and loop,
+             add, shift, multiply, compare, select or      MLSE (m61 to m70)
+             invert, two a group
 =====  ====  ============================================  ================================================
 
 The rows are listed below with the unit file and line that each changes and
@@ -2026,6 +2038,20 @@ m57    gbk_regs.sv           165    Configuration select compared   gbk_tb_regs_
 m58    gbk_regs_apb.sv       345    PREADY held at its clear        gbk_tb_reset_hard
 m59    gbk_seq.sv            182    Reset condition inverted        gbk_tb_seq_s16
 m60    gbk_seq.sv            199    Acquired flag held              gbk_tb_seq_s16
+m61    gbk_ffe.sv            105    Cursor range test inverted      gbk_tb_datapath_s16
+m62    gbk_ffe.sv            106    Window select arms swapped      gbk_tb_datapath_s16
+m63    gbk_cdr_detect.sv     195    Tap multiple 6 taken as 12      gbk_tb_cdr_track_s16
+m64    gbk_cdr_detect.sv     246    Sample index offset negated     gbk_tb_cdr_track_s16
+m65    gbk_cdr_fd.sv         151    Cross-product row select        gbk_tb_cdr_acquire_s16
+                                     swapped
+m66    gbk_cdr_fd.sv         154    Sign row shifted one bit short  gbk_tb_cdr_acquire_s16
+m67    gbk_cdr_loop.sv       356    Window sum limits swapped at    gbk_tb_cdr_steps_sat_s16
+                                     saturation
+m68    gbk_cdr_loop.sv       495    False-lock judged and held      gbk_tb_cdr_acquire_s16
+                                     tests swapped
+m69    gbk_mlse_pkg.sv       201    Second-best compare inverted    gbk_mlse_s16
+m70    gbk_mlse_pkg.sv       208    End-vector bound clamp          gbk_tb_mlse_chan_a05_s16
+                                     inverted
 =====  ====================  =====  ==============================  =================================  ====================================
 
 5.2 Results
