@@ -182,8 +182,15 @@ driven by a flip-flop, the adaptation update takes one more cycle, and the CDR
 must hold 1/64 UI in every window with adaptation running. A reading of those
 changes at limits, errors and mode changes found the faults below. Each fix is
 a rule of the specification. The Result column gives the pass criterion of
-each test or run and the make target that runs it, and the figures of the
-long measurements are given in the README, section 4.
+each test or run and the make target that runs it. On release 1.0 every test
+named in the table passes in ``make test`` and ``make formal`` proves
+coef_swap and cdr_step (``.ci/run`` on commit ``1033dfa``), and every long
+measurement named passes on commit ``05e3304``, whose RTL the release
+keeps: in ``make adapt-cdr-hold`` the worst window is 1/71.3 UI at 128
+symbols, in ``make bringup`` 1/69.7 UI, ``make cdr-lock-hold`` reads LOCKED
+clear in 0 of 771 polls at each offset, and ``make cal-residual`` meets all
+three residual targets in 15 of 15 runs from reset. The figures are given in
+the README, section 4.
 
 ====  ==================================  ========  ====================================  ========================================  ========================================
 No.   Failing case                        Severity  Fix                                   Test or run                               Result
