@@ -1692,10 +1692,22 @@ complete every phase with the CDR locked within 4,000 cycles. The clip test
 holds one interleave at code 0 or 63 from before START. Its offset and gain
 trims never move, its residues stay zero, no saturation bit is set, and
 65,536 cycles after the offset enable the other interleaves meet the offset
-and gain targets. The skew and CDR phases can time out there, because no
-window with a heavily clipped interleave is accepted (Grosbeak-RXDSP
-Interface Datasheet, section 10.3), and the test does not require them to
-complete.
+and gain targets. The skew and CDR lock phases must then end on their
+timeouts, because no window with a heavily clipped interleave is accepted
+(Grosbeak-RXDSP Interface Datasheet, section 10.3). SEQ_STATUS and
+IRQ_STATUS are read back to back from START until 16 reads into the FFE
+phase, and the scoreboard compares every read with the model. In the test's
+own checks, SEQ_TIMEOUT reads its reset values, the phase never goes back,
+and every read shows exactly one of COMPLETED and TIMED_OUT for each phase
+before the one in force and neither for the others. Each of phases 0 to 3
+must end within its timeout plus one cycle as bounded by the reads, and the
+bounds of a timed-out phase must hold exactly that length. At the last read
+BUSY is set, DONE is clear, TIMED_OUT holds phases 2 and 3 alone and
+COMPLETED phases 0 and 1. IRQ_STATUS.SEQ_TIMEOUT reads set, and its reads
+must place the first timeout in a cycle that agrees with the SEQ_STATUS
+reads, one cycle later. SEQ_DONE reads clear. The adaptation phases are
+checked for their order only, because the FFE phase's timeout runs past the
+end of the test.
 
 The tests are listed below. The runs of ``make test`` are short. The runs
 at 128 symbols and the other offsets are in ``dv/tests/bringup.txt``

@@ -754,17 +754,38 @@ package gbk_test_bringup_pkg;
   // where it was. +CORNER=soft_reset: a soft reset during an adaptation
   // phase keeps the trims, and a new START from them locks again.
   // +CORNER=clip: one interleave held at full scale from the start keeps its
-  // offset and gain trims, and the others still meet their targets.
+  // offset and gain trims, and the others still meet their targets. The
+  // skew and CDR lock phases then end on their timeouts, which the
+  // SEQ_STATUS and IRQ_STATUS reads must place where the sequencer's timing
+  // rules put them.
   class gbk_seq_corner_test extends gbk_bringup_test;
     localparam int FRACTIONS = 5;
     localparam int SETTLE_WINDOWS = 6;
     localparam int SETTLE_POLL = 64;
     localparam int CAL_SKEW_SETTLED_BIT = 2;
 
-    int settle_checks;
+    // Phases that end on their timeouts with one interleave clipped, and the
+    // reads made once the FFE phase is in force
+    localparam bit [6:0] CLIP_TIMED_OUT = 7'b0001100;
+    localparam int CLIP_LAST_PHASE = SEQ_CDR;
+    localparam int CLIP_AFTER_POLLS = 16;
 
-    string corner;
-    int    clipped;
+    int            settle_checks;
+
+    string         corner;
+    int            clipped;
+
+    // Sequencer as bounded by the reads of the clip run, in cycles
+    int            timeout_read  [SEQ_PHASES];
+    longint        end_low       [SEQ_PHASES];
+    longint        end_high      [SEQ_PHASES];
+    longint        event_low;
+    longint        event_high;
+    int            event_clear;
+    int            event_set;
+    bit     [31:0] last_seq;
+    int            order_checks;
+    int            timing_checks;
 
     function new(gbk_env env);
       super.new(env);
@@ -954,22 +975,204 @@ package gbk_test_bringup_pkg;
     // -------------------------------------------------------------------------
     // One interleave at full scale through the sequence
     // -------------------------------------------------------------------------
+    // A timeout in cycle c is read from c+1 in SEQ_STATUS and from c+2 in
+    // IRQ_STATUS, so every read narrows the cycle of the first timeout to a
+    // range. Reads of both registers must leave a common cycle.
+    function void bound_timeout(bit seen, longint setup, int lag);
+      if (seen) begin
+        event_set++;
+        if (setup - lag < event_high) event_high = setup - lag;
+      end else begin
+        event_clear++;
+        if (setup - lag + 1 > event_low) event_low = setup - lag + 1;
+      end
+    endfunction
+
+    // Phases end in order, each with exactly one of COMPLETED and TIMED_OUT
+    // set in the cycle in which the next phase comes into force
+    function void check_order(bit [31:0] status, longint setup);
+      bit [6:0] ended = 0;
+      bit done = status[SEQ_DONE_BIT] && !status[SEQ_BUSY_BIT];
+      for (int p = 0; p < SEQ_PHASES; p++) ended[p] = p < int'(status[2:0]) || done;
+
+      order_checks++;
+      env.log.checks++;
+      if (!status[SEQ_BUSY_BIT] && !status[SEQ_DONE_BIT])
+        env.log.error($sformatf("SEQ_STATUS %h: neither busy nor done after START", status));
+      if (last_seq[SEQ_DONE_BIT] && !done)
+        env.log.error($sformatf("SEQ_STATUS %h after %h: sequence left DONE", status, last_seq));
+      if (status[2:0] < last_seq[2:0] || status[2:0] > 3'(SEQ_MLSE))
+        env.log.error($sformatf("SEQ_STATUS %h after %h: phase out of order", status, last_seq));
+      if ((status[14:8] | status[22:16]) != ended || (status[14:8] & status[22:16]) != 0)
+        env.log.error($sformatf(
+                      "SEQ_STATUS %h: phase %0d in force with phases ended %b, completed %b, timed out %b",
+                      status,
+                      status[2:0],
+                      ended,
+                      status[14:8],
+                      status[22:16]
+                      ));
+
+      for (int p = 0; p < SEQ_PHASES; p++)
+      if (ended[p]) begin
+        if (setup - 1 < end_high[p]) end_high[p] = setup - 1;
+      end else if (setup > end_low[p]) end_low[p] = setup;
+      last_seq = status;
+    endfunction
+
+    // SEQ_STATUS, then IRQ_STATUS, with no idle cycles
+    task poll_clip(output bit [31:0] status, output bit busy);
+      bit     [31:0] irq;
+      longint        cycle;
+      longint        irq_cycle;
+      poll(ADDR_SEQ_STATUS, status, cycle);
+      poll(ADDR_IRQ_STATUS, irq, irq_cycle);
+      for (int p = phase_seen + 1; p <= int'(status[2:0]); p++) first_seen[p] = cycle;
+      for (int p = int'(status[2:0]) + 1; p < SEQ_PHASES; p++) last_before[p] = cycle;
+      if (int'(status[2:0]) > phase_seen) phase_seen = int'(status[2:0]);
+      end_cycle    = cycle;
+      final_status = status;
+      busy         = status[SEQ_BUSY_BIT];
+
+      check_order(status, cycle - 1);
+      bound_timeout(status[22:16] != 0, cycle - 1, 1);
+      bound_timeout(irq[IRQ_SEQ_TIMEOUT], irq_cycle - 1, 2);
+    endtask
+
+    task poll_clip_until(longint last_cycle, int phase = SEQ_PHASES);
+      bit [31:0] status;
+      bit        busy;
+      do begin
+        poll_clip(status, busy);
+        env.wait_cycles(STATUS_POLL);
+      end while (busy && int'(status[2:0]) < phase && env.cycle < last_cycle);
+    endtask
+
+    // Every phase up to the CDR lock phase ends within its timeout
+    function longint clip_limit();
+      longint total = start_cycle + CLIP_LAST_PHASE + 2;
+      for (int p = 0; p <= CLIP_LAST_PHASE; p++) total += timeout_read[p];
+      return total;
+    endfunction
+
+    // A phase that begins at the end of cycle s and times out ends in cycle
+    // s+1+SEQ_TIMEOUT. One that completes ends no later.
+    function void check_phase_times();
+      longint before_low = start_cycle;
+      longint before_high = start_cycle;
+      for (int p = 0; p <= CLIP_LAST_PHASE; p++) begin
+        longint shortest = end_low[p] - before_high;
+        longint longest = end_high[p] - before_low;
+        bit     timed_out = final_status[16+p];
+        longint limit = longint'(timeout_read[p]) + 1;
+        $display("bringup: phase %0d %s ended in cycles %0d to %0d, %0d to %0d cycles, %s", p,
+                 PHASE_NAMES[p], end_low[p], end_high[p], shortest, longest,
+                 timed_out ? "timed out" : "completed");
+        timing_checks++;
+        env.log.checks++;
+        if (end_high[p] == 64'h7FFF_FFFF_FFFF_FFFF || end_low[p] > end_high[p])
+          env.log.error(
+              $sformatf(
+              "phase %0d: reads give no end cycle (%0d to %0d)", p, end_low[p], end_high[p]));
+        else if (timed_out ? (shortest > limit || longest < limit) : shortest > limit)
+          env.log.error($sformatf(
+                        "phase %0d %s: %0d to %0d cycles, timeout %0d gives %0d",
+                        p,
+                        PHASE_NAMES[p],
+                        shortest,
+                        longest,
+                        timeout_read[p],
+                        limit
+                        ));
+        before_low  = end_low[p];
+        before_high = end_high[p];
+      end
+    endfunction
+
+    // The reads stop early in the FFE phase, whose timeout runs past the
+    // watchdog, so the adaptation phases are checked for their order only.
+    task check_clip_sequence();
+      bit [6:0] ended = 0;
+      bit [6:0] completed;
+
+      for (int p = 0; p < SEQ_PHASES; p++) ended[p] = p < int'(final_status[2:0]);
+      completed = ended & ~CLIP_TIMED_OUT;
+      check_phase_times();
+      $display("bringup: first timeout in cycles %0d to %0d, %0d reads before it and %0d after",
+               event_low, event_high, event_clear, event_set);
+
+      env.log.checks += 6;
+      if (order_checks == 0 || timing_checks != CLIP_LAST_PHASE + 1)
+        env.log.error($sformatf(
+                      "%0d order checks and %0d of %0d phase timings made",
+                      order_checks,
+                      timing_checks,
+                      CLIP_LAST_PHASE + 1
+                      ));
+      if (event_clear < 2 || event_set < 2)
+        env.log.error(
+            $sformatf(
+            "first timeout: %0d reads before it and %0d after, too few", event_clear, event_set));
+      else if (event_low > event_high)
+        env.log.error($sformatf(
+                      "first timeout: SEQ_STATUS and IRQ_STATUS reads disagree on its cycle (%0d to %0d)",
+                      event_low,
+                      event_high
+                      ));
+      if (!final_status[SEQ_BUSY_BIT] || final_status[SEQ_DONE_BIT])
+        env.log.error($sformatf("SEQ_STATUS %h: sequence not busy in the FFE phase", final_status));
+      if (final_status[2:0] <= 3'(CLIP_LAST_PHASE))
+        env.log.error($sformatf("SEQ_STATUS %h: CDR lock phase not ended", final_status));
+      if (final_status[22:16] != CLIP_TIMED_OUT)
+        env.log.error($sformatf(
+                      "SEQ_STATUS %h: phases timed out %b, expected %b",
+                      final_status,
+                      final_status[22:16],
+                      CLIP_TIMED_OUT
+                      ));
+      if (final_status[14:8] != completed)
+        env.log.error($sformatf(
+                      "SEQ_STATUS %h: phases completed %b, expected %b",
+                      final_status,
+                      final_status[14:8],
+                      completed
+                      ));
+      check_irq_bit(IRQ_SEQ_TIMEOUT, 1'b1, "SEQ_TIMEOUT");
+      check_irq_bit(IRQ_SEQ_DONE, 1'b0, "SEQ_DONE");
+    endtask
+
     task clip_sequence();
       int               held          [3][MAX_INTERLEAVES];
       bit        [31:0] status;
+      bit        [31:0] value;
       bit               busy;
       longint           measure_cycle;
       residual_t        r;
 
+      // Timeouts in force
+      for (int p = 0; p < SEQ_PHASES; p++) begin
+        expect_read(ADDR_SEQ_TIMEOUT + 16'(4 * p), SEQ_TIMEOUT_RESET[p], $sformatf(
+                    "SEQ_TIMEOUT[%0d]", p));
+        read(ADDR_SEQ_TIMEOUT + 16'(4 * p), value);
+        timeout_read[p] = int'(value[23:0]);
+        end_high[p]     = 64'h7FFF_FFFF_FFFF_FFFF;
+      end
+      event_low  = -1;
+      event_high = 64'h7FFF_FFFF_FFFF_FFFF;
+
       hold_ports(held);
       write_start();
+      foreach (end_low[p]) end_low[p] = start_cycle + 1;
       measure_cycle = start_cycle + OFFSET_ENABLE_LAG + CAL_TARGET_CYCLES;
-      while (env.cycle < measure_cycle) begin
-        @(posedge env.lane.clk);
-        #1;
-        compare_ports("clipped interleave", held, 2, clipped);
-      end
-      poll_sequence(status, busy);
+      fork
+        while (env.cycle < measure_cycle) begin
+          @(posedge env.lane.clk);
+          #1;
+          compare_ports("clipped interleave", held, 2, clipped);
+        end
+        poll_clip_until(measure_cycle);
+      join
+      poll_clip(status, busy);
       $display("bringup: SEQ_STATUS %h after 65,536 cycles (phase %0d, completed %b, timed out %b)",
                status, status[2:0], status[14:8], status[22:16]);
       errors.take_snapshot("target");
@@ -991,6 +1194,14 @@ package gbk_test_bringup_pkg;
                          TARGET_OFFSET_LSB);
       errors.check_below("gain residual of the other interleaves, % rms", r.gain_pct,
                          TARGET_GAIN_PCT);
+
+      // On to the FFE phase
+      poll_clip_until(clip_limit(), CLIP_LAST_PHASE + 1);
+      repeat (CLIP_AFTER_POLLS) begin
+        poll_clip(status, busy);
+        env.wait_cycles(STATUS_POLL);
+      end
+      check_clip_sequence();
     endtask
 
     task body();
