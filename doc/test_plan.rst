@@ -786,6 +786,11 @@ gbk_tb_mlse_reset_soft_s16        S=16                Soft reset in MLSE traffic
                                                       valid word in the first cycle after it
 gbk_tb_mlse_reset_hard_s128       S=128               Hard reset, at the product width
 gbk_tb_mlse_reset_soft_s128       S=128               Soft reset, at the product width
+gbk_tb_mlse_falling_s16           S=16                200 commits of LEVELS with a falling pair
+                                                      (reversed, one pair swapped, shuffled or
+                                                      random) and ALPHA in MLSE traffic, each set
+                                                      read back from ACT_LEVELS and carried by at
+                                                      least 40 output words
 ================================  ==================  ============================================  ======
 
 The window tests (``+WINDOW``) also take every output word's symbols, as

@@ -320,12 +320,133 @@ package gbk_test_mlse_pkg;
   // Alpha and level commits during MLSE traffic
   // ===========================================================================
   class gbk_mlse_commit_test extends gbk_mlse_test;
-    function new(gbk_env env);
+    bit     falling;
+    int     counted_id;
+    longint counted_words;
+
+    function new(gbk_env env, bit falling = 1'b0);
       super.new(env);
+      this.falling = falling;
+      counted_id   = -1;
     endfunction
+
+    static function bit has_falling_pair(int levels[LEVELS]);
+      for (int l = 0; l + 1 < LEVELS; l++) if (levels[l+1] < levels[l]) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Output words of the model that carry set counted_id. At a falling edge
+    // the scoreboard holds the word of the next cycle, so each is seen once.
+    task count_set_words();
+      forever begin
+        @(negedge env.lane.clk);
+        if (env.sb.exp_valid && env.sb.exp_set_id == counted_id) counted_words++;
+      end
+    endtask
+
+    static function void shuffle_levels(gbk_coef_set set);
+      for (int l = LEVELS - 1; l > 0; l--) begin
+        int pick = $urandom_range(l);
+        int held = set.level[l];
+        set.level[l]    = set.level[pick];
+        set.level[pick] = held;
+      end
+    endfunction
+
+    static function void random_levels(gbk_coef_set set);
+      foreach (set.level[l]) set.level[l] = $urandom_range(255) - 128;
+    endfunction
+
+    // Channel levels reordered in three rounds of six, random levels in the
+    // other three, always with a falling pair
+    function gbk_coef_set falling_set(int round);
+      gbk_coef_set set = channel_set(1'b1);
+      int swap;
+      case (round % 6)
+        0: foreach (level[l]) set.level[l] = level[LEVELS-1-l];
+        1: begin
+          swap = $urandom_range(LEVELS - 2);
+          set.level[swap] = level[swap+1];
+          set.level[swap+1] = level[swap];
+        end
+        2: begin
+          shuffle_levels(set);
+          while (!has_falling_pair(set.level)) shuffle_levels(set);
+        end
+        default: begin
+          random_levels(set);
+          while (!has_falling_pair(set.level)) random_levels(set);
+        end
+      endcase
+      if ($urandom_range(1)) begin
+        gbk_coef_set other = random_mlse_set(1'b1);
+        set.alpha = other.alpha;
+      end
+      for (int i = 0; i < THRESHOLDS; i++) set.thresh[i] = (set.level[i] + set.level[i+1]) >>> 1;
+      return set;
+    endfunction
+
+    // Each set is committed, read back from the active set and must then
+    // carry at least min_words output words before the next commit
+    task falling_body();
+      int        rounds = cfg.words / 100;
+      int        min_words = 40;
+      int        falling_sets;
+      bit [31:0] data;
+      if (rounds < 8) rounds = 8;
+      env.adc.gap_pct = 3;
+      start_channel();
+      program_set(channel_set(1'b1), 5'h1F);
+      fork
+        count_set_words();
+      join_none
+
+      for (int round = 0; round < rounds; round++) begin
+        gbk_coef_set set = falling_set(round);
+        int          active                   [LEVELS];
+        env.adc.source = $urandom_range(3) == 0 ? SRC_UNIFORM : SRC_CHANNEL;
+        program_set(set, 5'(1 << GROUP_MLSE | 1 << GROUP_SLICER));
+
+        read(ADDR_SET_ID, data);
+        counted_id    = int'(data[4:0]);
+        counted_words = 0;
+        read(ADDR_ACT_LEVELS, data);
+        foreach (active[l]) active[l] = int'($signed(data[8*l+:8]));
+        env.log.checks++;
+        if (!has_falling_pair(active))
+          env.log.error($sformatf("falling: ACT_LEVELS %h has no falling pair", data));
+        read(ADDR_ACT_MODE, data);
+        env.log.checks++;
+        if (cfg.has_mlse && !data[1]) env.log.error("falling: ACT_MODE has MLSE_EN clear");
+
+        run_words(min_words + $urandom_range(40));
+        env.wait_cycles(cfg.latency + 2);
+        $display("falling: set %0d, levels %0d %0d %0d %0d, alpha %0d, %s data, %0d words",
+                 counted_id, active[0], active[1], active[2], active[3], set.alpha,
+                 env.adc.source == SRC_UNIFORM ? "uniform" : "channel", counted_words);
+        env.log.checks++;
+        if (counted_words < min_words)
+          env.log.error($sformatf(
+                        "falling: set %0d carried %0d words, fewer than %0d",
+                        counted_id,
+                        counted_words,
+                        min_words
+                        ));
+        else falling_sets++;
+      end
+      counted_id = -1;
+      env.adc.source = SRC_CHANNEL;
+      $display("falling: %0d of %0d sets with a falling pair ran at least %0d words", falling_sets,
+               rounds, min_words);
+      expect_words(1'b0, 1'b0);
+    endtask
 
     task body();
       int rounds = cfg.words / 30;
+      if (falling) begin
+        falling_body();
+        return;
+      end
       if (rounds < 12) rounds = 12;
       env.adc.gap_pct = 3;
       start_channel();
@@ -597,6 +718,10 @@ package gbk_test_mlse_pkg;
       end
       "mlse_commit": begin
         commit = new(env);
+        return commit;
+      end
+      "mlse_commit_falling": begin
+        commit = new(env, 1'b1);
         return commit;
       end
       "mlse_enable": begin
