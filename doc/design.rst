@@ -1362,7 +1362,8 @@ untimed or has negative recovery or removal slack. In the run below the
 clear has 1,068.4 ps of recovery slack and 88.3 ps of removal slack, the
 worse of the two corners in each case. The equivalence check covers the
 clear. With the clear pin of PREADY tied high in a copy of that run's
-routed register file, it reports ``o_pready`` as different.
+routed register file, it reports ``o_pready`` as different (a check run by
+hand on commit ``05e3304``, not a step of ``make pnr``).
 
 The table below gives every unit as laid out by ``make pnr-at`` on commit
 ``05e3304``. Slack is in ps. Every unit routes every net, and its routed
