@@ -36,6 +36,10 @@ package gbk_test_cdr_pkg;
   localparam int RESPONSE_SPAN = 16;
   localparam int CDR_CTRL_RESET = 32'h0000_A40E;
   localparam int CDR_LOCKED_BIT = 0;
+  localparam int CDR_SETTLED_BIT = 2;
+  localparam int CDR_SLIP_BIT = 9;
+  localparam int CDR_SUM_SAT_BIT = 10;
+  localparam int CDR_STEPS_SAT_BIT = 11;
 
   // The last point is drawn from the seed
   localparam int PPM_POINTS = 10;
@@ -1115,7 +1119,7 @@ package gbk_test_cdr_pkg;
         for (int poll = 0; poll < 2 * DWELL; poll += 4) post_read(ADDR_CDR_STATUS, 2);
         env.apb.wait_all();
         read(ADDR_CDR_STATUS, status);
-        if (status[2]) settled_seen++;
+        if (status[CDR_SETTLED_BIT]) settled_seen++;
       end
 
       // LIMIT opened for a short stretch while the detector is armed and
@@ -1208,11 +1212,6 @@ package gbk_test_cdr_pkg;
     localparam bit [31:0] SETTLE_WIDEST = 32'h00FF_FFFF;
     localparam bit [31:0] STICKY = 32'h0000_0F00;
     localparam int LIMIT = 255;
-    localparam int LOCKED_BIT = 0;
-    localparam int SETTLED_BIT = 2;
-    localparam int SLIP_BIT = 9;
-    localparam int SUM_BIT = 10;
-    localparam int STEPS_BIT = 11;
     localparam longint SUM_HIGH = 64'sd2147483647;
     localparam longint SUM_LOW = -64'sd2147483648;
 
@@ -1292,10 +1291,14 @@ package gbk_test_cdr_pkg;
       changes[index].push_back(change);
     endfunction
 
+    function void forget_bit(int index);
+      changes[index].delete();
+      confirmed[index] = 0;
+      first_set[index] = -1;
+    endfunction
+
     function void forget();
-      foreach (changes[i]) changes[i].delete();
-      foreach (confirmed[i]) confirmed[i] = 0;
-      foreach (first_set[i]) first_set[i] = -1;
+      foreach (changes[i]) forget_bit(i);
     endfunction
 
     // Reads done within BAND cycles of a change are not judged
@@ -1402,11 +1405,11 @@ package gbk_test_cdr_pkg;
       write(ADDR_CDR_STATUS, STICKY);
       enable_cycle = env.cycle;
       forget();
-      expect_bit(SLIP_BIT, env.cycle, 1'b0);
-      expect_bit(SUM_BIT, env.cycle, 1'b0);
-      expect_bit(STEPS_BIT, env.cycle, 1'b0);
-      expect_bit(LOCKED_BIT, env.cycle, 1'b0);
-      expect_bit(SETTLED_BIT, env.cycle, 1'b0);
+      expect_bit(CDR_SLIP_BIT, env.cycle, 1'b0);
+      expect_bit(CDR_SUM_SAT_BIT, env.cycle, 1'b0);
+      expect_bit(CDR_STEPS_SAT_BIT, env.cycle, 1'b0);
+      expect_bit(CDR_LOCKED_BIT, env.cycle, 1'b0);
+      expect_bit(CDR_SETTLED_BIT, env.cycle, 1'b0);
       poll_until(what, env.cycle + 2 * POLL);
 
       enable = env.apb.post(1'b1, ADDR_CDR_CTRL,
@@ -1436,11 +1439,11 @@ package gbk_test_cdr_pkg;
       env.log.checks++;
       if (sum_event >= enable_cycle + window)
         env.log.error($sformatf("%s: SUM cannot leave its range within one window", what));
-      expect_bit(STEPS_BIT, steps_event, 1'b1);
-      expect_bit(SUM_BIT, sum_event, 1'b1);
+      expect_bit(CDR_STEPS_SAT_BIT, steps_event, 1'b1);
+      expect_bit(CDR_SUM_SAT_BIT, sum_event, 1'b1);
       poll_until(what, enable_cycle + window + TAIL);
-      require_set(what, STEPS_BIT, "STEPS saturation", steps_event);
-      require_set(what, SUM_BIT, "SUM saturation", sum_event);
+      require_set(what, CDR_STEPS_SAT_BIT, "STEPS saturation", steps_event);
+      require_set(what, CDR_SUM_SAT_BIT, "SUM saturation", sum_event);
     endtask
 
     // Every word is good, so the first window locks and the second is judged
@@ -1461,27 +1464,25 @@ package gbk_test_cdr_pkg;
 
       lock_cycle = enable_cycle + SLIP_DWELL;
       slip_cycle = enable_cycle + 2 * SLIP_DWELL;
-      expect_bit(STEPS_BIT, enable_cycle + 1 + adds_to_leave(step), 1'b1);
-      expect_bit(LOCKED_BIT, lock_cycle - 1, 1'b1);
+      expect_bit(CDR_STEPS_SAT_BIT, enable_cycle + 1 + adds_to_leave(step), 1'b1);
+      expect_bit(CDR_LOCKED_BIT, lock_cycle - 1, 1'b1);
       poll_until(what, lock_cycle + 4 * POLL);
 
       // Clear STEPS early in the locked window, so that only this window's
       // saturation can set it again.
-      clear = env.apb.post(1'b1, ADDR_CDR_STATUS, 32'(1 << STEPS_BIT));
+      clear = env.apb.post(1'b1, ADDR_CDR_STATUS, 32'(1 << CDR_STEPS_SAT_BIT));
       env.apb.wait_done(clear);
-      changes[STEPS_BIT].delete();
-      expect_bit(STEPS_BIT, clear.done_cycle - 1, 1'b0);
-      confirmed[STEPS_BIT] = 0;
-      first_set[STEPS_BIT] = -1;
+      forget_bit(CDR_STEPS_SAT_BIT);
+      expect_bit(CDR_STEPS_SAT_BIT, clear.done_cycle - 1, 1'b0);
       steps_event = lock_cycle + adds_to_leave(step);
-      expect_bit(STEPS_BIT, steps_event, 1'b1);
-      expect_bit(SLIP_BIT, slip_cycle, 1'b1);
-      expect_bit(LOCKED_BIT, slip_cycle - 1, 1'b0);
+      expect_bit(CDR_STEPS_SAT_BIT, steps_event, 1'b1);
+      expect_bit(CDR_SLIP_BIT, slip_cycle, 1'b1);
+      expect_bit(CDR_LOCKED_BIT, slip_cycle - 1, 1'b0);
       poll_until(what, slip_cycle + TAIL);
-      require_set(what, STEPS_BIT, "STEPS saturation while locked", steps_event);
-      require_set(what, SLIP_BIT, "the slip", slip_cycle);
+      require_set(what, CDR_STEPS_SAT_BIT, "STEPS saturation while locked", steps_event);
+      require_set(what, CDR_SLIP_BIT, "the slip", slip_cycle);
       env.log.checks++;
-      if (confirmed[LOCKED_BIT] == 0)
+      if (confirmed[CDR_LOCKED_BIT] == 0)
         env.log.error($sformatf("%s: LOCKED never read set in the locked window", what));
     endtask
 
@@ -1517,7 +1518,6 @@ package gbk_test_cdr_pkg;
   class gbk_cdr_steps_saturate_test extends gbk_cdr_test;
     localparam real PPM_BEYOND = 600.0;
     localparam int DWELL = 65535;
-    localparam int STEPS_SAT_BIT = 11;
     localparam int REREADS = 16;
     localparam bit [31:0] LOCK_LONG = 32'h02FF_0000 | 32'(DWELL);
     localparam bit [31:0] CTRL_PROPORTIONAL = 32'h0000_A009;
@@ -1547,15 +1547,15 @@ package gbk_test_cdr_pkg;
       // First saturation of STEPS
       deadline = tick + 2 * DWELL;
       status = '0;
-      while (tick < deadline && !status[STEPS_SAT_BIT]) begin
+      while (tick < deadline && !status[CDR_STEPS_SAT_BIT]) begin
         read(ADDR_CDR_STATUS, status);
         wait_ticks(STATUS_POLL);
       end
       env.log.checks++;
-      if (!status[STEPS_SAT_BIT]) begin
+      if (!status[CDR_STEPS_SAT_BIT]) begin
         env.log.error($sformatf(
                       "CDR_STATUS.%0d never read set within %0d cycles at %.0f ppm",
-                      STEPS_SAT_BIT,
+                      CDR_STEPS_SAT_BIT,
                       2 * DWELL,
                       PPM_BEYOND
                       ));
@@ -1564,14 +1564,14 @@ package gbk_test_cdr_pkg;
       $display("cdr: window step sum saturated by tick %0d", tick);
 
       // Cleared, then read while the sum stays at its limit
-      write(ADDR_CDR_STATUS, 32'(1) << STEPS_SAT_BIT);
+      write(ADDR_CDR_STATUS, 32'(1) << CDR_STEPS_SAT_BIT);
       repeat (REREADS) begin
         wait_ticks(STATUS_POLL);
         read(ADDR_CDR_STATUS, status);
-        if (status[STEPS_SAT_BIT]) held++;
+        if (status[CDR_STEPS_SAT_BIT]) held++;
       end
-      $display("cdr: CDR_STATUS.%0d set again in %0d of %0d reads after the clear", STEPS_SAT_BIT,
-               held, REREADS);
+      $display("cdr: CDR_STATUS.%0d set again in %0d of %0d reads after the clear",
+               CDR_STEPS_SAT_BIT, held, REREADS);
       env.log.checks++;
       if (held == 0)
         env.log.error("the step sum never saturated again after the clear, so no read saw it held");
