@@ -196,21 +196,26 @@ package gbk_test_bringup_pkg;
     // One read of SEQ_STATUS, and of STATUS from the skew phase on, which
     // enables the CDR; returns
     // the status and whether the sequencer is still busy
-    task poll_sequence(output bit [31:0] status, output bit busy);
-      longint cycle;
-      poll(ADDR_SEQ_STATUS, status, cycle);
+    // Phases and last status as a SEQ_STATUS read of cycle shows them
+    function void note_sequence(bit [31:0] status, longint cycle);
       for (int p = phase_seen + 1; p <= int'(status[2:0]); p++) first_seen[p] = cycle;
       for (int p = int'(status[2:0]) + 1; p < SEQ_PHASES; p++) last_before[p] = cycle;
       if (int'(status[2:0]) > phase_seen) phase_seen = int'(status[2:0]);
+      end_cycle    = cycle;
+      final_status = status;
+    endfunction
+
+    task poll_sequence(output bit [31:0] status, output bit busy);
+      longint cycle;
+      poll(ADDR_SEQ_STATUS, status, cycle);
+      note_sequence(status, cycle);
       if (phase_seen >= SEQ_SKEW && lock_cycle < 0) begin
         bit [31:0] top_status;
         longint    top_cycle;
         poll(ADDR_STATUS, top_status, top_cycle);
         if (top_status[STATUS_LOCKED_BIT]) lock_cycle = top_cycle;
       end
-      end_cycle    = cycle;
-      final_status = status;
-      busy         = status[SEQ_BUSY_BIT];
+      busy = status[SEQ_BUSY_BIT];
     endtask
 
     task run_sequence();
@@ -1027,12 +1032,8 @@ package gbk_test_bringup_pkg;
       longint        irq_cycle;
       poll(ADDR_SEQ_STATUS, status, cycle);
       poll(ADDR_IRQ_STATUS, irq, irq_cycle);
-      for (int p = phase_seen + 1; p <= int'(status[2:0]); p++) first_seen[p] = cycle;
-      for (int p = int'(status[2:0]) + 1; p < SEQ_PHASES; p++) last_before[p] = cycle;
-      if (int'(status[2:0]) > phase_seen) phase_seen = int'(status[2:0]);
-      end_cycle    = cycle;
-      final_status = status;
-      busy         = status[SEQ_BUSY_BIT];
+      note_sequence(status, cycle);
+      busy = status[SEQ_BUSY_BIT];
 
       check_order(status, cycle - 1);
       bound_timeout(status[22:16] != 0, cycle - 1, 1);
