@@ -184,7 +184,7 @@ changes at limits, errors and mode changes found the faults below. Each fix is
 a rule of the specification. The Result column gives the pass criterion of
 each test or run and the make target that runs it. On release 1.0 every test
 named in the table passes in ``make test`` and ``make formal`` proves
-coef_swap and cdr_step (``.ci/run`` on commit ``170e991``), and every long
+coef_swap and cdr_step (``.ci/run`` on commit ``8a47b57``), and every long
 measurement named passes on commit ``05e3304``, whose RTL the release
 keeps: in ``make adapt-cdr-hold`` the worst window is 1/71.3 UI at 128
 symbols, in ``make bringup`` 1/69.7 UI, ``make cdr-lock-hold`` reads LOCKED
