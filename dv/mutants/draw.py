@@ -18,9 +18,10 @@ fault from the fixed OPERATORS list, so the same RTL gives the same draw.
 
 A later round (--round NAME) adds --rows rows to each GROUPS entry named,
 from lines that no row holds yet, seeded by the round's name.  With --since
-only lines added or changed since that git revision are candidates, and with
+only lines added or changed since that git revision are candidates, with
 --lines arithmetic only lines that add, shift, multiply, compare, select or
-invert.  The round's command line goes into the table as a comment above its
+invert, and with --functions only lines inside the bodies of the functions
+named.  The round's command line goes into the table as a comment above its
 rows.
 """
 import argparse
@@ -50,6 +51,7 @@ GROUPS = {
     "cdr_fd":    ["gbk_cdr_fd"],
     "cdr_loop":  ["gbk_cdr_loop", "gbk_cdr"],
     "cdr_det":   ["gbk_cdr_detect"],
+    "cdr_pkg":   ["gbk_cdr_pkg"],
     "adapt":     ["gbk_adapt", "gbk_adapt_burst", "gbk_adapt_gear", "gbk_adapt_sums"],
     "seq":       ["gbk_seq"],
     "skew":      ["gbk_cal_skew", "gbk_cal_skew_dd", "gbk_cal_skew_solve", "gbk_cal_skew_clip"],
@@ -350,6 +352,21 @@ def first_draw(words):
     print(f"{len(rows) + len(new_rows)} of {TOTAL} mutants now in {TABLE.relative_to(ROOT)}")
 
 
+def function_lines(path, names):
+    """Line numbers inside the bodies of the named functions of path."""
+    numbers, inside = set(), False
+    for no, line in enumerate(path.read_text().splitlines(), 1):
+        code = line.split("//")[0]
+        if inside and re.match(r"\s*endfunction\b", code):
+            inside = False
+        elif inside:
+            numbers.add(no)
+        else:
+            m = re.match(r"\s*function\b.*?(\w+)\s*\(", code)
+            inside = bool(m) and m.group(1) in names
+    return numbers
+
+
 def changed_lines(path, since):
     """Line numbers of path added or changed since the git revision."""
     diff = subprocess.run(["git", "diff", "-U0", since, "--", str(path)], cwd=ROOT,
@@ -368,8 +385,10 @@ def round_draw(argv):
     ap.add_argument("--since", help="git revision: only lines changed since it")
     ap.add_argument("--lines", choices=("all", "arithmetic"), default="all",
                     help="arithmetic: lines that compute a value or a decision")
+    ap.add_argument("--functions", help="comma-separated function names: only their bodies")
     ap.add_argument("groups", nargs="+", metavar="GROUP=TEST")
     args = ap.parse_args(argv)
+    names = set(args.functions.split(",")) if args.functions else None
     asked = dict(w.split("=", 1) for w in args.groups)
     bad = [g for g in asked if g not in GROUPS]
     if bad:
@@ -388,6 +407,9 @@ def round_draw(argv):
                 if not f.exists():
                     continue
                 keep = changed_lines(f, args.since) if args.since else None
+                if names is not None:
+                    inside = function_lines(f, names)
+                    keep = inside if keep is None else keep & inside
                 lines += [(f.relative_to(ROOT).as_posix(), no, text)
                           for no, text in code_lines(f) if keep is None or no in keep]
             cands = candidates(lines, taken, args.lines == "arithmetic")

@@ -10,7 +10,10 @@ if any mutant is not killed and not waived in the table (at most two waivers).
 
 --no-assertions compiles the copies, and the clean baseline, with SYNTHESIS
 defined, which leaves out every assertion block of the RTL, so that a kill
-comes from the testbench alone.  --rows takes a regular expression on the ids.
+comes from the testbench alone.  There a row may survive only if its eighth
+column, assertion_only, gives the reason why the line it changes is read by
+an RTL assertion and by nothing else; with the assertions in place that
+column has no effect.  --rows takes a regular expression on the ids.
 """
 import argparse
 import os
@@ -37,7 +40,8 @@ def read_mutants(path):
             if len(f) < 6:
                 sys.exit(f"{path}: bad row {line!r}")
             rows.append(dict(id=f[0], file=f[1], line=int(f[2]), old=f[3], new=f[4],
-                             test=f[5], waiver=f[6].strip() if len(f) > 6 else ""))
+                             test=f[5], waiver=f[6].strip() if len(f) > 6 else "",
+                             assertion_only=f[7].strip() if len(f) > 7 else ""))
     return rows
 
 
@@ -124,20 +128,26 @@ def main():
     for name, (kind, reason) in base.items():
         if kind != "pass":
             print(f"baseline {name} fails on the clean RTL ({reason}): its mutants are not run")
-    counts, bad = {}, []
+    counts, bad, exempt = {}, [], []
     for m in muts:
         kind, reason = results.get(m["id"], ("no baseline", base[m["test"]][1]))
         counts[kind] = counts.get(kind, 0) + 1
         note = ""
         if kind != "killed":
-            note = f" [waived: {m['waiver']}]" if m["waiver"] else " [NOT WAIVED]"
-            if not m["waiver"]:
+            if m["waiver"]:
+                note = f" [waived: {m['waiver']}]"
+            elif args.no_assertions and kind == "survived" and m["assertion_only"]:
+                note = f" [assertion only: {m['assertion_only']}]"
+                exempt.append(m["id"])
+            else:
+                note = " [NOT WAIVED]"
                 bad.append(m["id"])
         print(f"{m['id']} {kind:11s} {m['file']}:{m['line']} by {m['test']}: "
               f"{m['old']}  ->  {m['new']}  ({reason}){note}")
     print("mutants" + (" (RTL assertions left out)" if args.no_assertions else "") + ": "
           + ", ".join(f"{n} {k}" for k, n in sorted(counts.items()))
-          + f" of {len(muts)}; {len(waived)} waived")
+          + f" of {len(muts)}; {len(waived)} waived"
+          + (f", {len(exempt)} marked assertion only ({' '.join(exempt)})" if exempt else ""))
     if bad:
         print(f"mutants not killed and not waived: {' '.join(bad)}")
     return 1 if bad else 0
