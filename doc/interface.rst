@@ -152,7 +152,7 @@ or in the setup cycle ``s``                         completes in the second cycl
                                                     (section 8), however long the reset. A write is applied
                                                     to the reset contents
 Soft reset coming into force in cycle ``s``         The read returns the contents of cycle ``s``, before the
-(CTRL write completing in cycle ``s-1``)            soft reset clears any state at the end of that cycle
+(CTRL write completing in cycle ``s-3``)            soft reset clears any state at the end of that cycle
                                                     (section 6.2). STATUS.0 already reads one
 Setup phase not followed by its access phase        No effect. Nothing is written, and the response of the
                                                     setup phase is driven in cycle ``s+1`` and ignored
@@ -369,7 +369,9 @@ PI_CODE                  With the CDR disabled, new code on ``o_pi_code`` from c
 CDR_LOCK, CDR_SETTLE     Lock detector uses the new fields from cycle t+1, and the
                          settle and false-lock limits of the window take the new
                          MEAN_LIMIT and LIMIT for words judged from t+1 (section 11.5)
-CTRL.SOFT_RESET          Soft reset in force from cycle t+1 while the bit is set
+CTRL.SOFT_RESET          Setting the bit puts soft reset in force from cycle t+3,
+                         and clearing it ends soft reset after cycle t+2
+                         (section 6.2)
 Shadow registers         No effect on traffic until committed
 =======================  ====================================================
 
@@ -403,7 +405,17 @@ with ``i_rst_n`` high accepts an APB setup phase and a valid ADC word.
 --------------
 
 CTRL.SOFT_RESET resets the data path and the loops while keeping calibration
-and coefficients. The table below lists what it resets and what it keeps.
+and coefficients. The bit reaches every unit through two register stages, so
+soft reset is in force in cycle ``c`` when CTRL.SOFT_RESET holds one in cycle
+``c-2``, and the whole block enters and leaves it in the same cycle. A CTRL
+write whose access phase completes in cycle ``t`` and sets the bit puts soft
+reset in force from cycle ``t+3``. A write completing in cycle ``t`` that
+clears the bit leaves it in force up to cycle ``t+2``, and not from cycle
+``t+3``. CTRL reads the written bit from cycle ``t+1``, while STATUS.0 reads
+one in the cycles in which soft reset is in force. A hard reset clears the
+bit and both stages together.
+
+The table below lists what soft reset resets and what it keeps.
 
 ==========================================  ===========================
 State                                       Soft reset
@@ -436,6 +448,12 @@ and only if, neither reset is in force in any cycle from ``t`` to
 it. Note that a word delivered in cycle ``t + LATENCY`` has no reset in force
 from ``t`` on, so its next neighbour is counted by the rule of section 3.2
 even if a later reset discards that neighbour itself.
+
+For a soft reset set by a CTRL write completing in cycle ``t1`` and cleared
+by one completing in cycle ``t2``, soft reset is in force from cycle
+``t1+3`` to ``t2+2`` (section 6.2). The last word delivered before it is the
+word offered in cycle ``t1 + 3 - LATENCY``, and the first word delivered
+after it is the word offered in cycle ``t2+3``.
 
 7. Coefficient sets
 ===================
@@ -825,7 +843,7 @@ stage. A word reaches that cycle if it was offered with ``i_adc_valid`` high
 and no reset was in force in cycles ``t`` to ``t+2``.
 
 The calibration is active in a cycle when at least one of CAL_CTRL.OFS_EN,
-GAIN_EN and SKEW_EN is set, CTRL.SOFT_RESET is clear and ``i_rst_n`` is high.
+GAIN_EN and SKEW_EN is set, soft reset is not in force and ``i_rst_n`` is high.
 A cycle ``r`` in which the calibration is active, following a cycle in which
 it was not, is a restart. Every window begins at a restart, and the window
 then counts the words that reach the estimators in cycles ``r+7`` and later,
