@@ -101,8 +101,7 @@ module gbk_regs
   // APB front end
   // ---------------------------------------------------------------------------
   reg_sel_t                        sel;
-  reg_sel_t                        setup_sel;
-  logic                            setup_load;
+  read_hits_t                      strobe;
   logic                            write;
   word_t                           wdata;
   word_t                           wmask;
@@ -127,8 +126,7 @@ module gbk_regs
       .o_pready     (o_pready),
       .o_pslverr    (o_pslverr),
       .o_sel        (sel),
-      .o_setup_sel  (setup_sel),
-      .o_setup_load (setup_load),
+      .o_strobe     (strobe),
       .o_write      (write),
       .o_wdata      (wdata),
       .o_wmask      (wmask),
@@ -141,6 +139,7 @@ module gbk_regs
   // ---------------------------------------------------------------------------
   // Write decode
   // ---------------------------------------------------------------------------
+  // Registered request, qualified by its access cycle
   reg_e                       write_id;
   word_t                      clear;
   logic  [ILV_INDEX_BITS-1:0] ilv_index;
@@ -155,52 +154,17 @@ module gbk_regs
   // ---------------------------------------------------------------------------
   // Single-cycle actions
   // ---------------------------------------------------------------------------
-  // RESTART, SNAPSHOT, CLEAR and START are decoded in the setup phase, when
-  // PWRITE, PWDATA and PSTRB already hold their access-phase values, and the
-  // access phase only qualifies them. That keeps the address decode off the
-  // paths from the APB port into the units that take the actions. Like the
-  // select, they are loaded in every selected cycle of hard reset, for a
-  // transfer held through it.
-  function automatic logic setup_hits(reg_sel_t select, logic [REG_INDEX_BITS-1:0] index);
-    return select.id == REG_CFG && select.index == index;
-  endfunction
+  logic [ADAPT_LOOPS-1:0] restart;
+  logic                   snapshot;
+  logic                   mon_clear;
+  logic                   start;
+  logic                   mon_write;
 
-  logic [ADAPT_LOOPS-1:0] restart_r;
-  logic                   snapshot_r;
-  logic                   mon_clear_r;
-  logic                   start_r;
-  logic [ADAPT_LOOPS-1:0] restart_setup;
-  logic                   snapshot_setup;
-  logic                   mon_clear_setup;
-  logic                   start_setup;
-
-  localparam logic [REG_INDEX_BITS-1:0] GEAR_INDEX = REG_INDEX_BITS'(CFG_ADAPT_GEAR);
-  localparam logic [REG_INDEX_BITS-1:0] MON_INDEX = REG_INDEX_BITS'(CFG_MON_CTRL);
-  localparam logic [REG_INDEX_BITS-1:0] SEQ_INDEX = REG_INDEX_BITS'(CFG_SEQ_CTRL);
-
-  logic gear_setup;
-  logic mon_setup;
-
-  assign gear_setup      = setup_hits(setup_sel, GEAR_INDEX);
-  assign mon_setup       = setup_hits(setup_sel, MON_INDEX) && HAS_MONITOR;
-  assign restart_setup   = gear_setup ? clear[RESTART_LSB+:ADAPT_LOOPS] : '0;
-  assign snapshot_setup  = mon_setup && clear[2];
-  assign mon_clear_setup = mon_setup && clear[3];
-  assign start_setup     = setup_hits(setup_sel, SEQ_INDEX) && clear[0];
-
-  always_ff @(posedge i_clk) begin
-    if (setup_load) begin
-      restart_r   <= restart_setup;
-      snapshot_r  <= snapshot_setup;
-      mon_clear_r <= mon_clear_setup;
-      start_r     <= start_setup;
-    end else if (!i_rst_n) begin
-      restart_r   <= '0;
-      snapshot_r  <= 1'b0;
-      mon_clear_r <= 1'b0;
-      start_r     <= 1'b0;
-    end
-  end
+  assign mon_write = write && strobe.cfg[CFG_MON_CTRL] && HAS_MONITOR;
+  assign restart   = write && strobe.cfg[CFG_ADAPT_GEAR] ? clear[RESTART_LSB+:ADAPT_LOOPS] : '0;
+  assign snapshot  = mon_write && clear[2];
+  assign mon_clear = mon_write && clear[3];
+  assign start     = write && strobe.cfg[CFG_SEQ_CTRL] && clear[0];
 
   // ---------------------------------------------------------------------------
   // Plain read-write registers
@@ -282,7 +246,7 @@ module gbk_regs
 
       word_t written;
 
-      assign written = write_id == REG_CFG && sel.index == REG_INDEX_BITS'(index) ? cfg_clamp(
+      assign written = write && strobe.cfg[index] ? cfg_clamp(
           index, (value_r & ~writable) | (wdata & writable)
       ) : value_r;
 
@@ -401,19 +365,19 @@ module gbk_regs
     end
 
     // RESTART is a single-cycle action of an ADAPT_GEAR write
-    o_adapt_cfg.restart = write ? restart_r : '0;
+    o_adapt_cfg.restart = restart;
 
     // SNAPSHOT and CLEAR are single-cycle actions of a MON_CTRL write
     o_mon_cfg.en = mon_ctrl[0];
     o_mon_cfg.prbs_en = mon_ctrl[1];
-    o_mon_cfg.snapshot = write && snapshot_r;
-    o_mon_cfg.clear = write && mon_clear_r;
+    o_mon_cfg.snapshot = snapshot;
+    o_mon_cfg.clear = mon_clear;
     o_mon_cfg.mse_log2 = mon_ctrl[11:8];
     o_mon_cfg.hist_shift = mon_ctrl[15:12];
     o_mon_cfg.lol_limit = cfg_r[CFG_MON_LOL];
 
     // START is a single-cycle action of a SEQ_CTRL write
-    o_seq_cfg.start = write && start_r;
+    o_seq_cfg.start = start;
     o_seq_cfg.stop_on_timeout = seq_ctrl[1];
     o_seq_cfg.skip = seq_ctrl[SEQ_DONE_LSB+:SEQ_PHASES];
     o_seq_cfg.timeout = '0;
@@ -499,27 +463,29 @@ module gbk_regs
 
   always_comb begin
     shadow_nxt = shadow_r;
-    case (write_id)
-      REG_FFE_TAP: begin
-        for (int tap = 0; tap < FFE_TAPS; tap++) begin
-          if (tap_index == TAP_INDEX_BITS'(tap)) shadow_nxt.ffe_tap[tap] = merged[COEF_BITS-1:0];
+    if (write) begin
+      case (sel.id)
+        REG_FFE_TAP: begin
+          for (int tap = 0; tap < FFE_TAPS; tap++) begin
+            if (tap_index == TAP_INDEX_BITS'(tap)) shadow_nxt.ffe_tap[tap] = merged[COEF_BITS-1:0];
+          end
         end
-      end
-      REG_FFE_CURSOR: begin
-        shadow_nxt.ffe_cursor = cursor_written > cursor_t'(CURSOR_MAX)
-                              ? cursor_t'(CURSOR_MAX) : cursor_written;
-      end
-      REG_DFE_TAP: shadow_nxt.dfe_tap = merged[COEF_BITS-1:0];
-      REG_LEVELS:  shadow_nxt.level = merged[LEVELS*COEF_BITS-1:0];
-      REG_THRESH:  shadow_nxt.thresh = merged[THRESHOLDS*COEF_BITS-1:0];
-      REG_ALPHA:   shadow_nxt.alpha = merged[COEF_BITS-1:0];
-      REG_MODE: begin
-        shadow_nxt.precode_en  = merged[MODE_PRECODE_BIT];
-        shadow_nxt.mlse_en     = HAS_MLSE && merged[MODE_MLSE_EN_BIT];
-        shadow_nxt.thresh_prog = merged[MODE_THRESH_BIT];
-      end
-      default:     ;
-    endcase
+        REG_FFE_CURSOR: begin
+          shadow_nxt.ffe_cursor = cursor_written > cursor_t'(CURSOR_MAX)
+                                ? cursor_t'(CURSOR_MAX) : cursor_written;
+        end
+        REG_DFE_TAP: shadow_nxt.dfe_tap = merged[COEF_BITS-1:0];
+        REG_LEVELS:  shadow_nxt.level = merged[LEVELS*COEF_BITS-1:0];
+        REG_THRESH:  shadow_nxt.thresh = merged[THRESHOLDS*COEF_BITS-1:0];
+        REG_ALPHA:   shadow_nxt.alpha = merged[COEF_BITS-1:0];
+        REG_MODE: begin
+          shadow_nxt.precode_en  = merged[MODE_PRECODE_BIT];
+          shadow_nxt.mlse_en     = HAS_MLSE && merged[MODE_MLSE_EN_BIT];
+          shadow_nxt.thresh_prog = merged[MODE_THRESH_BIT];
+        end
+        default:     ;
+      endcase
+    end
 
     // The sequencer's MLSE switch-on sets the bit over any MODE write
     if (HAS_MLSE && i_seq_drive.mlse_on) begin
@@ -544,7 +510,7 @@ module gbk_regs
   logic        commit_r;
   group_mask_t commit_mask_r;
 
-  assign commit_hit = write_id == REG_COMMIT && wmask[0] && wdata[GROUPS-1:0] != '0;
+  assign commit_hit = write && strobe.id[REG_COMMIT] && wmask[0] && wdata[GROUPS-1:0] != '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -935,7 +901,11 @@ module gbk_regs
        <= cfg_r[CFG_CAL_WINDOW][WIN_LOG2_LSB+:LOG2_BITS]
   );
 
-  // The actions decoded in the setup phase are those of the access phase
+  // The actions of the strobes are those of the encoded select
+  localparam logic [REG_INDEX_BITS-1:0] GEAR_INDEX = REG_INDEX_BITS'(CFG_ADAPT_GEAR);
+  localparam logic [REG_INDEX_BITS-1:0] MON_INDEX = REG_INDEX_BITS'(CFG_MON_CTRL);
+  localparam logic [REG_INDEX_BITS-1:0] SEQ_INDEX = REG_INDEX_BITS'(CFG_SEQ_CTRL);
+
   function automatic logic access_hits(logic [REG_INDEX_BITS-1:0] index);
     return write_id == REG_CFG && sel.index == index;
   endfunction
@@ -947,6 +917,18 @@ module gbk_regs
   assign gear_access = access_hits(GEAR_INDEX);
   assign mon_access  = access_hits(MON_INDEX) && HAS_MONITOR;
   assign seq_access  = access_hits(SEQ_INDEX);
+
+  function automatic logic [CFG_REGS-1:0] cfg_access_hits();
+    logic [CFG_REGS-1:0] hits;
+    for (int index = 0; index < CFG_REGS; index++) begin
+      hits[index] = access_hits(REG_INDEX_BITS'(index));
+    end
+    return hits;
+  endfunction
+
+  a_cfg_strobes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   write |-> strobe.cfg == cfg_access_hits());
 
   a_restart_decode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -27,8 +27,7 @@ module gbk_regs_apb
 
     // Register file side
     output reg_sel_t                        o_sel,
-    output reg_sel_t                        o_setup_sel,
-    output logic                            o_setup_load,
+    output read_hits_t                      o_strobe,
     output logic                            o_write,
     output word_t                           o_wdata,
     output word_t                           o_wmask,
@@ -44,6 +43,7 @@ module gbk_regs_apb
   localparam int WORD_LSB = 2;
   localparam int TAP_BITS = $clog2(FFE_TAPS);
   localparam int CLIP_WORDS_BUILT = (INTERLEAVES + CLIP_WORD_BITS - 1) / CLIP_WORD_BITS;
+  localparam int STRB_BITS = APB_DATA_BITS / 8;
 
   typedef logic [APB_ADDR_BITS-1:WORD_LSB] word_addr_t;
 
@@ -256,15 +256,11 @@ module gbk_regs_apb
   assign o_read_index = i_paddr[WORD_LSB+:REG_INDEX_BITS];
 
   // ---------------------------------------------------------------------------
-  // Decode register
+  // Write request registers
   // ---------------------------------------------------------------------------
-  // The write side takes the select registered in the setup phase. It is
-  // encoded from the parallel hits, because the priority chain of decode()
-  // left too little of the cycle after the APB input delay. decode() stays
-  // as the reference of the assertions. The register is also loaded in every
-  // selected cycle of hard reset, because a transfer held by PREADY through
-  // the reset completes in the first cycle after it and must see its own
-  // address.
+  // The select is encoded from the parallel hits, because the priority chain
+  // of decode() is too deep to follow the APB input delay. decode() stays as
+  // the reference of the assertions.
   typedef logic [REG_INDEX_BITS-1:0] index_t;
 
   function automatic index_t entry_of(index_t low, int count);
@@ -291,18 +287,37 @@ module gbk_regs_apb
     return '{reg_e'(id), index};
   endfunction
 
-  logic     setup;
-  reg_sel_t decoded;
-  reg_sel_t sel_r;
+  // The select, the write strobe of each register and the write data are
+  // loaded in every cycle in which PSEL is high and no access phase
+  // completes, so a write never takes an APB input through the decode in its
+  // access cycle. The request is stable from the setup phase on. The load goes
+  // on in the cycles of a hard reset, so that a transfer held by PREADY
+  // through the reset completes after it with its own request.
+  logic                       setup;
+  logic                       pending;
+  reg_sel_t                   decoded;
+  reg_sel_t                   sel_r;
+  read_hits_t                 strobe_r;
+  logic                       write_r;
+  word_t                      wdata_r;
+  logic       [STRB_BITS-1:0] pstrb_r;
 
   assign setup   = i_psel && !i_penable;
   assign decoded = encode(read_hits, i_paddr[WORD_LSB+:REG_INDEX_BITS]);
 
   always_ff @(posedge i_clk) begin
-    if (setup || (i_psel && !i_rst_n)) begin
-      sel_r <= decoded;
+    if (pending) begin
+      sel_r    <= decoded;
+      strobe_r <= i_pwrite ? read_hits : '0;
+      write_r  <= i_pwrite;
+      wdata_r  <= i_pwdata;
+      pstrb_r  <= i_pstrb;
     end else if (!i_rst_n) begin
-      sel_r <= '{REG_NONE, '0};
+      sel_r    <= '{REG_NONE, '0};
+      strobe_r <= '0;
+      write_r  <= 1'b0;
+      wdata_r  <= '0;
+      pstrb_r  <= '0;
     end
   end
 
@@ -349,6 +364,7 @@ module gbk_regs_apb
   end
 
   assign waiting = i_psel && i_penable && !ready_r;
+  assign pending = i_psel && !(i_penable && ready_r);
 
   // ---------------------------------------------------------------------------
   // Read response
@@ -362,14 +378,11 @@ module gbk_regs_apb
   // mapped gates only the error and stays off the data path.
   word_t prdata_r;
   logic  error_r;
-  logic  reset_request;
-
-  assign reset_request = i_psel && !(i_penable && ready_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      prdata_r <= (reset_request && !i_pwrite) ? i_reset_rdata : '0;
-      error_r  <= reset_request && !mapped;
+      prdata_r <= (pending && !i_pwrite) ? i_reset_rdata : '0;
+      error_r  <= pending && !mapped;
     end else if (setup) begin
       prdata_r <= !i_pwrite ? i_rdata : '0;
       error_r  <= !mapped;
@@ -387,20 +400,19 @@ module gbk_regs_apb
   assign access = i_rst_n && i_psel && i_penable && ready_r;
 
   always_comb begin
-    for (int lane = 0; lane < APB_DATA_BITS / 8; lane++) begin
-      o_wmask[8*lane+:8] = {8{i_pstrb[lane]}};
+    for (int lane = 0; lane < STRB_BITS; lane++) begin
+      o_wmask[8*lane+:8] = {8{pstrb_r[lane]}};
     end
   end
 
-  assign o_sel        = sel_r;
-  assign o_setup_sel  = decoded;
-  assign o_setup_load = setup || (i_psel && !i_rst_n);
-  assign o_write      = access && i_pwrite;
-  assign o_wdata      = i_pwdata;
+  assign o_sel     = sel_r;
+  assign o_strobe  = strobe_r;
+  assign o_write   = access && write_r;
+  assign o_wdata   = wdata_r;
 
-  assign o_pready     = ready_r;
-  assign o_pslverr    = error_r;
-  assign o_prdata     = prdata_r;
+  assign o_pready  = ready_r;
+  assign o_pslverr = error_r;
+  assign o_prdata  = prdata_r;
 
   // i_pprot and the byte offset in i_paddr play no part in the decode
   logic unused;
@@ -446,8 +458,28 @@ module gbk_regs_apb
   a_strobe_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write_phase |-> $stable(i_pstrb));
 
+  // Registered request against the bus in the access phase
   a_decode_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) access_phase |-> sel_r == decoded);
+
+  a_strobe_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   access_phase |-> strobe_r == (i_pwrite ? read_hits : '0));
+
+  a_direction_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access_phase |-> write_r == i_pwrite);
+
+  a_data_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   write_phase |-> wdata_r == i_pwdata && pstrb_r == i_pstrb);
+
+  // At most one register strobed
+  a_strobe_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(strobe_r.id));
+
+  a_strobe_of_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   access_phase && i_pwrite |-> strobe_r.id[sel_r.id] == (sel_r.id != REG_NONE));
 
   // Array index from the address bits
   a_read_index :
