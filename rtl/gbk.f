@@ -40,6 +40,7 @@ rtl/gbk_mon.sv
 rtl/gbk_seq.sv
 rtl/gbk_coef_line.sv
 rtl/gbk_coef.sv
+rtl/gbk_soft_reset.sv
 rtl/gbk_regs_apb.sv
 rtl/gbk_regs.sv
 rtl/gbk_top.sv

@@ -44,6 +44,33 @@ package gbk_pkg;
   localparam int MLSE_EXTRA = LATENCY_MLSE - LATENCY_BASE;
 
   // ---------------------------------------------------------------------------
+  // Soft reset copies
+  // ---------------------------------------------------------------------------
+  // Register stages from CTRL.SOFT_RESET to every unit, a root copy and then
+  // the unit's own leaf copy
+  localparam int SOFT_RESET_DEPTH = 2;
+
+  // Leaf copies, one for each unit that takes soft reset
+  typedef enum logic [3:0] {
+    SOFT_ALIGN,
+    SOFT_CORR,
+    SOFT_FFE,
+    SOFT_DFE,
+    SOFT_DEC_Y_DELAY,
+    SOFT_DEC_DELAY,
+    SOFT_MLSE,
+    SOFT_SYMOUT,
+    SOFT_CAL_OG,
+    SOFT_CAL_SKEW,
+    SOFT_CDR,
+    SOFT_ADAPT,
+    SOFT_MON,
+    SOFT_SEQ,
+    SOFT_REGS
+  } soft_leaf_e;
+  localparam int SOFT_LEAVES = int'(SOFT_REGS) + 1;
+
+  // ---------------------------------------------------------------------------
   // Types
   // ---------------------------------------------------------------------------
   typedef logic [ADC_BITS-1:0] adc_code_t;

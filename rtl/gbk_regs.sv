@@ -28,7 +28,8 @@ module gbk_regs
     output logic                       o_pslverr,
 
     // Data path control
-    output logic        o_soft_rst,
+    output logic        o_soft_rst_request,
+    input  logic        i_soft_rst,
     output coef_set_t   o_shadow_set,
     output logic        o_commit,
     output group_mask_t o_commit_mask,
@@ -268,7 +269,8 @@ module gbk_regs
     end
   end
 
-  assign o_soft_rst = cfg_r[CFG_CTRL][SOFT_RESET_BIT];
+  // The units take soft reset from registered copies of this bit
+  assign o_soft_rst_request = cfg_r[CFG_CTRL][SOFT_RESET_BIT];
 
   // ---------------------------------------------------------------------------
   // Unit settings
@@ -756,7 +758,7 @@ module gbk_regs
     contents[REG_ID] = ID_VALUE;
     contents[REG_CAP] = CAP_VALUE;
     contents[REG_SET_ID][SET_ID_BITS-1:0] = i_active_set_id;
-    contents[REG_STATUS][0] = o_soft_rst;
+    contents[REG_STATUS][0] = i_soft_rst;
     contents[REG_STATUS][1] = seq_status.busy;
     contents[REG_STATUS][2] = seq_status.done;
     contents[REG_STATUS][3] = cdr_status.locked;
@@ -986,7 +988,9 @@ module gbk_regs
   logic outputs_known;
 
   assign apb_known = !$isunknown({o_prdata, o_pready, o_pslverr});
-  assign control_known = !$isunknown({o_soft_rst, o_shadow_set, o_commit, o_commit_mask, o_irq});
+  assign control_known = !$isunknown(
+      {o_soft_rst_request, o_shadow_set, o_commit, o_commit_mask, o_irq}
+  );
   assign trims_known = !$isunknown({o_trim_offset, o_trim_gain, o_trim_delay, o_cdr_cfg});
   assign residues_known = !$isunknown({o_res_offset, o_res_gain});
   assign outputs_known = apb_known && control_known && trims_known && residues_known;

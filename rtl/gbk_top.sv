@@ -48,9 +48,21 @@ module gbk_top
 );
 
   // ---------------------------------------------------------------------------
+  // Soft reset copies
+  // ---------------------------------------------------------------------------
+  logic                   soft_rst_request;
+  logic [SOFT_LEAVES-1:0] soft_rst;
+
+  gbk_soft_reset u_soft_reset (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_request (soft_rst_request),
+      .o_soft_rst(soft_rst)
+  );
+
+  // ---------------------------------------------------------------------------
   // Register file
   // ---------------------------------------------------------------------------
-  logic                            soft_rst;
   coef_set_t                       shadow_set;
   logic                            commit;
   group_mask_t                     commit_mask;
@@ -102,7 +114,8 @@ module gbk_top
       .o_prdata          (o_prdata),
       .o_pready          (o_pready),
       .o_pslverr         (o_pslverr),
-      .o_soft_rst        (soft_rst),
+      .o_soft_rst_request(soft_rst_request),
+      .i_soft_rst        (soft_rst[SOFT_REGS]),
       .o_shadow_set      (shadow_set),
       .o_commit          (commit),
       .o_commit_mask     (commit_mask),
@@ -188,7 +201,7 @@ module gbk_top
   ) u_align (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_soft_rst (soft_rst),
+      .i_soft_rst (soft_rst[SOFT_ALIGN]),
       .i_adc_valid(i_adc_valid),
       .i_adc_data (i_adc_data),
       .o_valid    (align_valid),
@@ -207,7 +220,7 @@ module gbk_top
   ) u_corr (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_soft_rst  (soft_rst),
+      .i_soft_rst  (soft_rst[SOFT_CORR]),
       .i_valid     (align_valid),
       .i_sample    (align_sample),
       .i_res_offset(res_offset),
@@ -229,7 +242,7 @@ module gbk_top
   ) u_ffe (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_soft_rst(soft_rst),
+      .i_soft_rst(soft_rst[SOFT_FFE]),
       .i_valid   (corr_valid),
       .i_sample  (corr_sample),
       .i_set     (ffe_set),
@@ -249,7 +262,7 @@ module gbk_top
   ) u_dfe (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_soft_rst(soft_rst),
+      .i_soft_rst(soft_rst[SOFT_DFE]),
       .i_valid   (ffe_valid),
       .i_y       (ffe_y),
       .i_set     (dfe_set),
@@ -271,7 +284,7 @@ module gbk_top
   ) u_dec_y_delay (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_soft_rst(soft_rst),
+      .i_soft_rst(soft_rst[SOFT_DEC_Y_DELAY]),
       .i_valid   (ffe_valid),
       .i_data    ({ffe_y, dfe_set}),
       .o_valid   (dec_y_valid),
@@ -298,7 +311,7 @@ module gbk_top
     ) u_dec_delay (
         .i_clk     (i_clk),
         .i_rst_n   (i_rst_n),
-        .i_soft_rst(soft_rst),
+        .i_soft_rst(soft_rst[SOFT_DEC_DELAY]),
         .i_valid   (dfe_valid),
         .i_data    (dfe_dec),
         .o_valid   (dfe_late_valid),
@@ -310,7 +323,7 @@ module gbk_top
     ) u_mlse (
         .i_clk     (i_clk),
         .i_rst_n   (i_rst_n),
-        .i_soft_rst(soft_rst),
+        .i_soft_rst(soft_rst[SOFT_MLSE]),
         .i_valid   (ffe_valid),
         .i_y       (ffe_y_mlse),
         .i_set     (mlse_set),
@@ -329,7 +342,9 @@ module gbk_top
     assign sel_dec   = dfe_dec;
 
     logic unused_mlse_inputs;
-    assign unused_mlse_inputs = ^{mlse_set, ffe_y_mlse};
+    assign unused_mlse_inputs = ^{
+      mlse_set, ffe_y_mlse, soft_rst[SOFT_DEC_DELAY], soft_rst[SOFT_MLSE]
+    };
   end
 
   // ---------------------------------------------------------------------------
@@ -340,7 +355,7 @@ module gbk_top
   ) u_symout (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_soft_rst (soft_rst),
+      .i_soft_rst (soft_rst[SOFT_SYMOUT]),
       .i_valid    (sel_valid),
       .i_dec      (sel_dec),
       .i_set      (sym_set),
@@ -364,7 +379,7 @@ module gbk_top
   ) u_cal_og (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_soft_rst   (soft_rst),
+      .i_soft_rst   (soft_rst[SOFT_CAL_OG]),
       .i_cfg        (cal_cfg),
       .i_valid      (corr_valid),
       .i_sample     (corr_sample),
@@ -403,7 +418,7 @@ module gbk_top
   ) u_cal_skew (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_soft_rst   (soft_rst),
+      .i_soft_rst   (soft_rst[SOFT_CAL_SKEW]),
       .i_cfg        (cal_cfg),
       .i_valid      (corr_valid),
       .i_clip       (clip),
@@ -436,7 +451,7 @@ module gbk_top
   ) u_cdr (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_soft_rst (soft_rst),
+      .i_soft_rst (soft_rst[SOFT_CDR]),
       .i_cfg      (cdr_cfg),
       .i_valid    (ffe_valid),
       .i_y        (ffe_y),
@@ -456,7 +471,7 @@ module gbk_top
   ) u_adapt (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_soft_rst    (soft_rst),
+      .i_soft_rst    (soft_rst[SOFT_ADAPT]),
       .i_cfg         (adapt_cfg),
       .i_cdr_en      (cdr_cfg.en),
       .i_cdr_locked  (cdr_status.locked),
@@ -488,7 +503,7 @@ module gbk_top
     ) u_mon (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
-        .i_soft_rst  (soft_rst),
+        .i_soft_rst  (soft_rst[SOFT_MON]),
         .i_cfg       (mon_cfg),
         .i_sym_valid (o_sym_valid),
         .i_sym_data  (o_sym_data),
@@ -503,7 +518,7 @@ module gbk_top
     assign mon_status = '0;
 
     logic unused_mon;
-    assign unused_mon = ^mon_cfg;
+    assign unused_mon = ^{mon_cfg, soft_rst[SOFT_MON]};
   end
 
   // The decisions' own valid qualifies the delayed FFE outputs
@@ -518,7 +533,7 @@ module gbk_top
   ) u_seq (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_soft_rst    (soft_rst),
+      .i_soft_rst    (soft_rst[SOFT_SEQ]),
       .i_cfg         (seq_cfg),
       .i_cal_status  (cal_status),
       .i_cdr_status  (cdr_status),
@@ -540,7 +555,7 @@ module gbk_top
   // LATENCY cycles earlier, with no reset in between.
   logic [LATENCY-1:0] in_flight_r;
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || soft_rst) begin
+    if (!i_rst_n || soft_rst[SOFT_SYMOUT]) begin
       in_flight_r <= '0;
     end else begin
       in_flight_r <= {in_flight_r[LATENCY-2:0], i_adc_valid};
