@@ -272,7 +272,7 @@ static int reg_read(unsigned a, uint32_t *v) {
     case 0x000: *v = ID_VALUE; return 1;
     case 0x004: *v = (uint32_t)gbk_m.has_mlse | (uint32_t)gbk_m.has_monitor << 1 |
                      (uint32_t)gbk_m.symbols << 16; return 1;
-    case 0x008: *v = (uint32_t)r->soft_reset; return 1;
+    case 0x008: *v = (uint32_t)r->soft_reset_ctrl; return 1;
     case 0x00C: return 1;
     case 0x010: *v = (uint32_t)r->set_id; return 1;
     case 0x014: *v = (uint32_t)r->soft_reset | (uint32_t)gbk_cdr_locked() << 3 |
@@ -400,7 +400,7 @@ static int reg_write(unsigned a, uint32_t wd, int strb, uint32_t *clip_clear,
   }
 
   switch (a) {
-    case 0x008: r->soft_reset = (int)merge((uint32_t)r->soft_reset, wd, mask & 1); break;
+    case 0x008: r->soft_reset_ctrl = (int)merge((uint32_t)r->soft_reset_ctrl, wd, mask & 1); break;
     case 0x00C: return (int)(wd & mask & 0x1F);
     case 0x018: *irq_clear = wd & mask & IRQ_MASK; break;
     case 0x01C: r->irq_enable = merge(r->irq_enable, wd, mask & IRQ_MASK); break;
@@ -609,6 +609,10 @@ void gbk_ref_clock(int rst_n, int adc_valid) {
   gbk_cal_clock(r->soft_reset);
   gbk_cdr_clock(hard, r->soft_reset);
   gbk_adapt_clock(hard, r->soft_reset);
+
+  // Soft reset copies, in force two cycles after the CTRL bit
+  r->soft_reset      = r->soft_reset_copy;
+  r->soft_reset_copy = r->soft_reset_ctrl;
 
   // APB write
   if (access && gbk_m.apb_write && !gbk_m.pslverr)

@@ -50,6 +50,8 @@ typedef struct {
 } word_t;
 
 typedef struct {
+  int      soft_reset_ctrl;
+  int      soft_reset_copy;
   int      soft_reset;
   uint32_t irq_status;
   uint32_t irq_enable;

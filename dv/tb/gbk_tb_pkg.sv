@@ -567,6 +567,8 @@ package gbk_tb_pkg;
     logic   [MAX_SYMBOLS*ADC_BITS-1:0] data            [HISTORY];
 
     bit                                soft_bit;
+    bit                                soft_copy;
+    bit                                soft_force;
     bit                                passthrough;
     int                                carry;
     longint                            expected_words;
@@ -579,7 +581,7 @@ package gbk_tb_pkg;
     endfunction
 
     function bit reset_now(bit rst_n);
-      return !rst_n || soft_bit;
+      return !rst_n || soft_force;
     endfunction
 
     function int in_flight(longint cycle);
@@ -655,11 +657,17 @@ package gbk_tb_pkg;
         log.checks++;
       end
 
-      // CTRL.SOFT_RESET as written, in force from the next cycle
-      if (s.rst_n !== 1'b1) soft_bit = 1'b0;
-      else if (s.psel && s.penable && s.pready && s.pwrite && s.paddr[15:2] == ADDR_CTRL[15:2] &&
-               s.pstrb[0])
+      // CTRL.SOFT_RESET as written, in force three cycles after its write
+      soft_force = soft_copy;
+      soft_copy  = soft_bit;
+      if (s.rst_n !== 1'b1) begin
+        soft_bit   = 1'b0;
+        soft_copy  = 1'b0;
+        soft_force = 1'b0;
+      end else if (s.psel && s.penable && s.pready && s.pwrite &&
+                   s.paddr[15:2] == ADDR_CTRL[15:2] && s.pstrb[0]) begin
         soft_bit = s.pwdata[0];
+      end
     endfunction
   endclass
 
@@ -858,7 +866,7 @@ package gbk_tb_pkg;
           lane.rst_n = 1'b1;
         end
         apb.step();
-        adc.step(!lane.rst_n || lat.soft_bit);
+        adc.step(!lane.rst_n || lat.soft_force);
         if (track_tx) begin
           for (int n = 0; n < cfg.symbols; n++) tx_bits[cycle%HISTORY][n] = gbk_chan_tx_bits(n);
         end
