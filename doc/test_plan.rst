@@ -88,9 +88,10 @@ Datasheet values            Reset values, unmapped addresses, clamped fields and
 Watchdog                    The test fails after a bounded number of cycles
 ==========================  ==========================================================
 
-The latency checker follows CTRL.SOFT_RESET from the APB writes it observes
-and ``i_rst_n`` from the port, so it does not rely on the design or the model
-for the reset windows. Assertions in the top check that ``o_sym_data`` is zero
+The latency checker follows CTRL.SOFT_RESET from the APB writes it observes,
+with the delay of the Grosbeak-RXDSP Interface Datasheet, section 5.2, and
+``i_rst_n`` from the port, so it does not rely on the design or the model for
+the reset windows. Assertions in the top check that ``o_sym_data`` is zero
 while ``o_sym_valid`` is low, that an output word had a valid input word
 LATENCY cycles before, and the PREADY rules. Assertions in the APB interface
 check the requester's own protocol.
@@ -236,7 +237,55 @@ gbk_tb_reset_soft               S=16                    Soft reset in traffic, a
                                                         residues and the active set, an access
                                                         and a valid word in the first cycle after
 gbk_tb_reset_soft_nomlse        S=16, HAS_MLSE=0        As above, without the MLSE slot
+gbk_tb_reset_apb_s16            S=16                    Hard reset against a held write, abandoned
+                                                        setup phases, back-to-back transfers to one
+                                                        register and a random mix of them, as
+                                                        described below
+gbk_tb_reset_apb_s16_2          S=16                    As above, another seed
+gbk_tb_reset_apb_s128           S=128                   As above, at the product width
+gbk_tb_reset_link_s16           S=16                    Soft reset of a locked link, and soft reset
+                                                        at offsets from four events, as described
+                                                        below
+gbk_tb_reset_link_nomlse        S=16, HAS_MLSE=0        As above, without the MLSE
+gbk_tb_reset_link_nomon         S=16, HAS_MONITOR=0     As above, without the monitor
 ==============================  ======================  ============================================
+
+The APB reset test holds a write with a hard reset placed cycle by cycle from
+the write's setup cycle. The reset starts in the setup cycle or in the access
+phase and lasts 1 to 4 cycles, and in two of the four placements a second
+reset of 1 to 3 cycles falls in the cycle in which the held access would have
+completed. Each placement is run on CAL_FLOOR, on the shadow LEVELS and on
+COMMIT, with the contents and the active set first moved away from their
+reset values. The write must complete in the second cycle after the last
+reset cycle, without PSLVERR, and a read of every register involved must then
+show the write merged into the reset contents. After the held COMMIT, SET_ID
+must read 1 and the active set its reset values. A setup phase that the
+master abandons by dropping PSEL must change nothing. Pairs of transfers to
+one register follow with no idle cycle between them (write and write, write
+and read, read and write, shadow write and COMMIT, COMMIT and an ACT\_ read,
+COMMIT and SET_ID), and then random mixes of 40 transfers on the test's seed,
+with a held write every fourth mix. Every read is compared with a mirror of
+the registers kept by the test from the datasheet's rules, in which a commit
+reaches SET_ID and the ACT\_ registers for reads whose setup phase is two or
+more cycles after it.
+
+The link test locks the CDR on the 20 dB channel at 0 ppm, then runs the
+monitor, adaptation and the offset, gain and skew loops with windows of 256
+words, with every interrupt cause enabled. Three soft resets of the locked
+link follow. IRQ_STATUS is read back to back through the entry, during the
+soft reset, through the exit and until the CDR has locked again, and must
+read zero throughout. From LATENCY + 4 cycles after the first cycle in force,
+``o_trim_*`` and ``o_pi_code`` must hold still, and TRIM, RES, the ACT\_
+registers, SET_ID and PI_CODE must read the same at two points of the soft
+reset. Soft resets are then placed so that the first cycle in force is 3
+cycles before to 3 cycles after four events: an adaptation update, the close
+of a calibration window (which the skew estimator closes in the same cycle),
+the trim update of interleave 0 five cycles after the close, and a commit.
+The event cycles are taken from the model. Because the commit and the CTRL
+write cannot complete less than two cycles apart, offsets +2 and +3 from a
+commit cannot be placed and are left out. Each offset must be reached within
+20 tries. Between placements the soft reset is released with a read in the
+first cycle out of it, and IRQ_STATUS.LOL must stay clear until the relock.
 
 3.4 Bubbles, clipping and registers
 -----------------------------------

@@ -114,6 +114,7 @@ package gbk_tb_pkg;
     bit     [  APB_DATA_BITS-1:0] wdata;
     bit     [APB_DATA_BITS/8-1:0] strb;
     int                           idle;
+    bit                           abandon;
     bit     [  APB_DATA_BITS-1:0] rdata;
     bit                           slverr;
     bit                           done;
@@ -162,6 +163,14 @@ package gbk_tb_pkg;
         current.rdata      = done_rdata;
         current.slverr     = done_slverr;
         current.done_cycle = done_cycle;
+        current.done       = 1'b1;
+        current            = null;
+        phase              = PHASE_NONE;
+      end
+
+      // A setup phase left without its access phase ends here
+      if (phase == PHASE_SETUP && current.abandon) begin
+        current.done_cycle = -1;
         current.done       = 1'b1;
         current            = null;
         phase              = PHASE_NONE;

@@ -101,6 +101,7 @@ module gbk_tb_top #(
     if (test == null) test = gbk_test_mon_pkg::create_test(cfg.test_name, env);
     if (test == null) test = gbk_test_bringup_pkg::create_test(cfg.test_name, env);
     if (test == null) test = gbk_test_handback_pkg::create_test(cfg.test_name, env);
+    if (test == null) test = gbk_test_reset_pkg::create_test(cfg.test_name, env);
     if (test == null) begin
       $display("TEST FAILED: %s errors=1 (no test named %s)", cfg.run_name, cfg.test_name);
       $fatal(1, "unknown test %s", cfg.test_name);

@@ -476,9 +476,9 @@ package gbk_test_pkg;
         end
         read_active();
 
-        // Release, then an access in the first cycle after it
+        // Release, then an access in the first cycle out of soft reset
         post_write(ADDR_CTRL, 32'h0);
-        post_read(ADDR_STATUS, 0);
+        post_read(ADDR_STATUS, 2);
         env.apb.wait_all();
         run_words(20 + $urandom_range(40));
       end
@@ -724,13 +724,13 @@ package gbk_test_pkg;
           write(ADDR_CTRL, 32'h1);
           env.wait_cycles(length);
           release_item = env.apb.post(1'b1, ADDR_CTRL, 32'h0, 4'hF, -1);
-          item = env.apb.post(write_access, addr, wdata, strb, 0);
+          item = env.apb.post(write_access, addr, wdata, strb, 2);
         end
       endcase
       env.apb.wait_done(item);
 
-      // Completion cycle
-      if (kind == SOFT_AFTER) due = release_item.done_cycle + 2;
+      // Completion cycle, soft reset over three cycles after its release
+      if (kind == SOFT_AFTER) due = release_item.done_cycle + 4;
       else due = env.reset_last_cycle + 2;
       env.log.checks++;
       if (item.done_cycle != due)

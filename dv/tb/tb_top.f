@@ -15,6 +15,7 @@ dv/tb/gbk_test_mon_pkg.sv
 dv/tb/gbk_test_cover_pkg.sv
 dv/tb/gbk_test_bringup_pkg.sv
 dv/tb/gbk_test_handback_pkg.sv
+dv/tb/gbk_test_reset_pkg.sv
 dv/tb/gbk_tb_top.sv
 dv/model/gbk_ref.c
 dv/model/gbk_ref_mlse.c
