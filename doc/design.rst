@@ -22,6 +22,7 @@ DFE                         gbk_dfe         Speculative slicers, log-depth look-
 Symbol output               gbk_symout      Precoder inverse, Gray decode, output register
 Coefficient bank            gbk_coef        Active set, derived thresholds, per-unit delay lines
 Register file               gbk_regs        APB4 slave, shadows, trims, residues, status, interrupt
+Soft reset copies           gbk_soft_reset  Registered copies of CTRL.SOFT_RESET, one for each unit
 Delay line                  gbk_delay       Valid-qualified pipeline delay of words
 Coefficient delay line      gbk_coef_line   Delay of a set field group, reset to its reset value
 Offset and gain estimators  gbk_cal_og      Window, sums, update pass, trims and residues (section 5)
@@ -1444,3 +1445,93 @@ o_pslverr          ``error_r``                     gbk_regs_apb    Registered at
 o_pready           ``ready_r``                     gbk_regs_apb    Cleared at once by hard reset
 o_irq              ``irq_r``                       gbk_regs        OR of the enabled causes, registered
 =================  ==============================  ==============  ==========================================
+
+14. Register file and soft reset
+================================
+
+14.1 APB write path
+-------------------
+
+``gbk_regs_apb`` decodes the address by comparing it with every register and
+array in parallel. Reads take the result in the setup cycle, and the read
+data and error response are registered at the end of it (section 13).
+
+Writes never take the decode in their access cycle. In every cycle in which
+PSEL is high and no access phase completes, the registers listed below are
+loaded from the bus, whose address, direction, data and strobes are stable
+from the setup phase on. The access cycle, with PSEL, PENABLE and PREADY
+high, only qualifies them (``write``), so PSEL and PENABLE pass one AND on
+their way to a trim, configuration or shadow register, and no other APB
+input reaches one in that cycle.
+
+The write request registers are listed below.
+
+============  ==========  =====================================================
+Register      Bits        Contents
+============  ==========  =====================================================
+``sel_r``     12          Encoded register and array entry, read by the bodies
+                          as ``write_id``, ``ilv_index`` and ``tap_index``
+``strobe_r``  41 + 32     One write strobe for each register and each
+                          configuration word, all zero for a read
+``write_r``   1           PWRITE
+``wdata_r``   32          PWDATA, read as ``wdata``
+``pstrb_r``   4           PSTRB, read as ``wmask`` with one bit per data bit
+============  ==========  =====================================================
+
+The configuration words, COMMIT and the single-cycle actions (RESTART,
+SNAPSHOT, CLEAR and START) are written from their own strobe. The shadow set,
+the trims and residues and the write-one-to-clear bits are written from the
+encoded select, which the assertions compare with the strobes in every
+write.
+
+The load goes on in the cycles of a hard reset, because PREADY is low there.
+A transfer held by PREADY through a hard reset therefore completes in the
+second cycle after the reset with the request that the master still holds.
+A strobe loaded only in the setup phase would fail there. With the setup
+phase of a COMMIT write in cycle ``s`` and the reset in cycle ``s`` or
+``s+1``, the reset would clear it, and the master would see the write
+complete while nothing was written.
+
+The synthesis figures of section 12.1, where the no-monitor build's worst
+path ran from ``i_pwrite`` to ``u_regs.trim_offset_r``, were measured on the
+register file before this change. Synthesis has not been run on it since.
+
+14.2 Soft reset copies
+----------------------
+
+CTRL.SOFT_RESET (``cfg_r`` in ``gbk_regs``) reaches the units through
+``gbk_soft_reset``, which holds two register stages of copies. Four root
+copies take the bit, and each drives the leaf copies of one group of units.
+Every unit takes soft reset from its own leaf, and the register file takes
+one for STATUS.0. The depth is ``SOFT_RESET_DEPTH`` in ``gbk_pkg`` (2), and
+every copy has it, so the whole block enters and leaves soft reset in the
+same cycle. Soft reset is therefore in force from the third cycle after the
+CTRL write, as the interface datasheet states in section 6.2. Hard reset
+clears every copy.
+
+The groups of the tree are listed below.
+
+====  =========================================================================
+Root  Leaves
+====  =========================================================================
+0     ``u_align``, ``u_corr``, ``u_ffe``, ``u_dfe``
+1     ``u_dec_y_delay``, ``g_mlse.u_dec_delay``, ``g_mlse.u_mlse``, ``u_symout``
+2     ``u_cal_og``, ``u_cal_skew``, ``u_cdr``, ``u_adapt``
+3     ``g_mon.u_mon``, ``u_seq``, ``u_regs``
+====  =========================================================================
+
+The copies carry a keep attribute, because synthesis would otherwise merge
+the copies of one stage, whose inputs are equal, into one flop that drives
+every unit. Leaves of units left out of a build (the MLSE slot, the link
+monitor) drive nothing there.
+
+Copies of unequal depth would break a soft reset of a locked link. The CDR
+would clear LOCKED a cycle or two before the link monitor enters reset, and
+the monitor would see the lock lost and set LOL. ``gbk_soft_reset`` asserts
+that every leaf holds the same value and that it follows CTRL.SOFT_RESET by
+exactly ``SOFT_RESET_DEPTH`` cycles.
+
+Each unit's soft reset input is driven by a flip-flop with wires alone
+between, so the layout gives it 10 % of the period as its port budget
+(section 12.2) and no soft reset net fans out to every unit.
+
