@@ -1492,9 +1492,22 @@ phase of a COMMIT write in cycle ``s`` and the reset in cycle ``s`` or
 ``s+1``, the reset would clear it, and the master would see the write
 complete while nothing was written.
 
-The synthesis figures of section 12.1, where the no-monitor build's worst
-path ran from ``i_pwrite`` to ``u_regs.trim_offset_r``, were measured on the
-register file before this change. Synthesis has not been run on it since.
+The full-width figures of section 12.1, where the no-monitor build's worst
+path ran from ``i_pwrite`` to ``u_regs.trim_offset_r``, were measured before
+this change, and ``make synth`` has not been run on it since. ``make
+pnr-unit PNR_UNIT=regs`` on commit ``70a726e`` laid out the 16-symbol
+register file with the results below, against those of section 12.2.
+
+=================  ========  =======  ========  =======  ===  =========  ===========
+Register file      WC setup  WC hold  BC setup  BC hold  DRC  Area, um2  Equivalence
+=================  ========  =======  ========  =======  ===  =========  ===========
+Release 1.0          +73.4    +53.3    +220.0    +12.0    0      1,205  equivalent
+Commit 70a726e      +184.1    +55.0    +273.3    +11.0    0      1,312  equivalent
+=================  ========  =======  ========  =======  ===  =========  ===========
+
+Its worst setup path now runs from ``i_penable`` to the START pulse
+(``o_seq_cfg[200]``), a port-to-port path through the access qualifier and
+one strobe.
 
 14.2 Soft reset copies
 ----------------------
@@ -1522,8 +1535,9 @@ Root  Leaves
 
 The copies carry a keep attribute, because synthesis would otherwise merge
 the copies of one stage, whose inputs are equal, into one flop that drives
-every unit. Leaves of units left out of a build (the MLSE slot, the link
-monitor) drive nothing there.
+every unit. A synthesis of ``gbk_soft_reset`` alone, run by hand on commit
+``70a726e`` and not a make step, kept all 19 flops. Leaves of units left out
+of a build (the MLSE slot, the link monitor) drive nothing there.
 
 Copies of unequal depth would break a soft reset of a locked link. The CDR
 would clear LOCKED a cycle or two before the link monitor enters reset, and
@@ -1533,5 +1547,7 @@ exactly ``SOFT_RESET_DEPTH`` cycles.
 
 Each unit's soft reset input is driven by a flip-flop with wires alone
 between, so the layout gives it 10 % of the period as its port budget
-(section 12.2) and no soft reset net fans out to every unit.
+(section 12.2) and no soft reset net fans out to every unit. ``make
+pnr-budgets`` on commit ``70a726e`` traced the soft reset input of every
+unit to its own leaf, the MLSE's two trees and its block to the MLSE's leaf.
 
