@@ -1536,7 +1536,8 @@ Root  Leaves
 The copies carry a keep attribute, because synthesis would otherwise merge
 the copies of one stage, whose inputs are equal, into one flop that drives
 every unit. A synthesis of ``gbk_soft_reset`` alone, run by hand on commit
-``70a726e`` and not a make step, kept all 19 flops. Leaves of units left out
+``70a726e`` and not a make step, kept all 19 flops, and without the attribute
+it left one flop for each stage. Leaves of units left out
 of a build (the MLSE slot, the link monitor) drive nothing there.
 
 Copies of unequal depth would break a soft reset of a locked link. The CDR
