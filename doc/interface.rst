@@ -181,7 +181,7 @@ Sample x                8-bit two's complement, quarter-LSB units, x = 4c - 126
 Corrected sample z      8-bit two's complement, quarter-LSB units
 FFE coefficient         8-bit two's complement, six fraction bits (64 is 1.0)
 FFE output y            8-bit two's complement, quarter-LSB units
-Decision                2-bit level index, 0 for the lowest level
+Decision                2-bit index k of slicer level Lk, whatever the level order
 Slicer level, DFE tap   8-bit two's complement, y units
 Programmed threshold    8-bit two's complement, y units
 Speculative threshold   10-bit two's complement, y units
