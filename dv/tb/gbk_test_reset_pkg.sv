@@ -392,6 +392,7 @@ package gbk_test_reset_pkg;
     localparam bit [31:0] CAL_RUN = 32'h17;
     localparam bit [31:0] ADAPT_RUN = 32'h641;
     localparam bit [31:0] MON_RUN = 32'h0A01;
+    localparam real LEVEL_SCALE = 0.8;
 
     // Window end from the model, measured on the first windows
     int window_lag;
@@ -659,13 +660,32 @@ package gbk_test_reset_pkg;
       wait_relock(what, IRQ_LOL);
     endtask
 
+    task scaled_case();
+      gbk_coef_set set = new();
+      set.cursor = cursor;
+      foreach (taps[k]) set.tap[k] = taps[k];
+      set.dfe_tap = int'(LEVEL_SCALE * real'(dfe_tap));
+      set.level = '{-77, -26, 26, 77};
+      set.thresh = '{-51, 0, 51};
+      set.alpha = 0;
+      set.precode = 1'b0;
+      set.thresh_prog = 1'b0;
+      set.mlse_en = 1'b0;
+      program_set(set, 5'h1F);
+    endtask
+
     // -------------------------------------------------------------------------
     // Run
     // -------------------------------------------------------------------------
     task body();
       bit locked;
+      // The case's amplitude reaches full scale now and then, and CLIP would
+      // hide a cause raised by the reset, so the channel runs 2 dB lower with
+      // the levels and the DFE tap scaled to match
       setup_channel();
-      lock_for_test(0.0, 1'b1, "locked link", locked);
+      amplitude = LEVEL_SCALE * amplitude;
+      scaled_case();
+      lock_for_test(0.0, 1'b0, "locked link", locked);
       if (!locked) begin
         env.log.error("the link never locked");
         return;
