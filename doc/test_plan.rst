@@ -269,7 +269,9 @@ the registers kept by the test from the datasheet's rules, in which a commit
 reaches SET_ID and the ACT\_ registers for reads whose setup phase is two or
 more cycles after it.
 
-The link test locks the CDR on the 20 dB channel at 0 ppm, then runs the
+The link test locks the CDR on the 20 dB channel at 0 ppm, with the
+amplitude 2 dB below the case file's so that the channel raises no CLIP,
+and the levels and DFE tap scaled to match. It then runs the
 monitor, adaptation and the offset, gain and skew loops with windows of 256
 words, with every interrupt cause enabled. Three soft resets of the locked
 link follow. IRQ_STATUS is read back to back through the entry, during the
@@ -1746,22 +1748,25 @@ complete every phase with the CDR locked within 4,000 cycles. The clip test
 holds one interleave at code 0 or 63 from before START. Its offset and gain
 trims never move, its residues stay zero, no saturation bit is set, and
 65,536 cycles after the offset enable the other interleaves meet the offset
-and gain targets. The skew and CDR lock phases must then end on their
-timeouts, because no window with a heavily clipped interleave is accepted
-(Grosbeak-RXDSP Interface Datasheet, section 10.3). SEQ_STATUS and
-IRQ_STATUS are read back to back from START until 16 reads into the FFE
-phase, and the scoreboard compares every read with the model. In the test's
-own checks, SEQ_TIMEOUT reads its reset values, the phase never goes back,
-and every read shows exactly one of COMPLETED and TIMED_OUT for each phase
-before the one in force and neither for the others. Each of phases 0 to 3
-must end within its timeout plus one cycle as bounded by the reads, and the
-bounds of a timed-out phase must hold exactly that length. At the last read
-BUSY is set, DONE is clear, TIMED_OUT holds phases 2 and 3 alone and
-COMPLETED phases 0 and 1. IRQ_STATUS.SEQ_TIMEOUT reads set, and its reads
-must place the first timeout in a cycle that agrees with the SEQ_STATUS
-reads, one cycle later. SEQ_DONE reads clear. The adaptation phases are
-checked for their order only, because the FFE phase's timeout runs past the
-end of the test.
+and gain targets. SEQ_TIMEOUT reads its reset values, and the test then
+writes 1,500 cycles to the timeouts of the three adaptation phases, so that
+the sequence ends before the residuals are taken, and enables only
+SEQ_TIMEOUT and SEQ_DONE on ``o_irq``. The test follows the sequencer cycle
+by cycle with the rule of the Grosbeak-RXDSP Interface Datasheet, section
+15.1, taking the settle conditions from the model's status registers as reads
+of each cycle would return them, and so places the end of every phase to the
+cycle. In the end cycle of each phase it drives a setup phase of SEQ_STATUS
+that it then abandons, and a full read follows in the next cycle. The
+response driven for the abandoned setup must show the phase still in force,
+and the full read the next phase with the phase's COMPLETED or TIMED_OUT bit
+set, every other field included. ``o_irq`` must be low two cycles after the
+end and high three cycles after a timeout, after which the causes are
+cleared. For the last phase the same two reads are made of STATUS, whose
+BUSY and DONE bits must change between them. CDR_STATUS is read every 64
+cycles in the skew and CDR lock phases and must show LOCKED and SETTLED
+clear, as section 15 gives it for an interleave at full scale. Phases 0 and
+1 must complete and phases 2 and 3 time out, and at the end STATUS.DONE must
+read set and SEQ_STATUS must match the phases seen.
 
 The tests are listed below. The runs of ``make test`` are short. The runs
 at 128 symbols and the other offsets are in ``dv/tests/bringup.txt``

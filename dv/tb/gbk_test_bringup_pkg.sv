@@ -12,6 +12,8 @@ package gbk_test_bringup_pkg;
 
   typedef gbk_test_cdr_pkg::gbk_cdr_adapt_phase_test phase_meter_t;
 
+  import "DPI-C" function int unsigned gbk_ref_reg_value(input int unsigned addr);
+
   // ---------------------------------------------------------------------------
   // Settings and limits
   // ---------------------------------------------------------------------------
@@ -770,27 +772,39 @@ package gbk_test_bringup_pkg;
     localparam int CAL_SKEW_SETTLED_BIT = 2;
 
     // Phases that end on their timeouts with one interleave clipped, and the
-    // reads made once the FFE phase is in force
+    // short timeouts of the adaptation phases, which end the sequence before
+    // the residuals are taken
     localparam bit [6:0] CLIP_TIMED_OUT = 7'b0001100;
-    localparam int CLIP_LAST_PHASE = SEQ_CDR;
-    localparam int CLIP_AFTER_POLLS = 16;
+    localparam int CLIP_ADAPT_TIMEOUT = 1500;
+    localparam bit [31:0] SEQ_IRQS = 32'h30;
+    localparam int CDR_LOCKED_BIT = 0;
+    localparam int CDR_SETTLED_BIT = 2;
+    localparam int LOOP_FFE = 0;
+    localparam int LOOP_LEVELS = 3;
 
-    int            settle_checks;
+    typedef struct {
+      longint    cycle;
+      bit [31:0] value;
+      bit [31:0] mask;
+      string     what;
+    } due_t;
 
-    string         corner;
-    int            clipped;
+    int                 settle_checks;
 
-    // Sequencer as bounded by the reads of the clip run, in cycles
-    int            timeout_read  [SEQ_PHASES];
-    longint        end_low       [SEQ_PHASES];
-    longint        end_high      [SEQ_PHASES];
-    longint        event_low;
-    longint        event_high;
-    int            event_clear;
-    int            event_set;
-    bit     [31:0] last_seq;
-    int            order_checks;
-    int            timing_checks;
+    string              corner;
+    int                 clipped;
+
+    // Sequencer as the cycle rule places it, and checks of later cycles
+    longint             phase_end      [SEQ_PHASES];
+    bit          [ 6:0] rule_completed;
+    bit          [ 6:0] rule_timed_out;
+    int                 placed_ends;
+    int                 unlocked_reads [         2];
+    due_t               prdata_due     [         $];
+    due_t               irq_due        [         $];
+    gbk_apb_item        end_read;
+    bit          [31:0] end_expected;
+    string              end_what;
 
     function new(gbk_env env);
       super.new(env);
@@ -980,190 +994,202 @@ package gbk_test_bringup_pkg;
     // -------------------------------------------------------------------------
     // One interleave at full scale through the sequence
     // -------------------------------------------------------------------------
-    // A timeout in cycle c is read from c+1 in SEQ_STATUS and from c+2 in
-    // IRQ_STATUS, so every read narrows the cycle of the first timeout to a
-    // range. Reads of both registers must leave a common cycle.
-    function void bound_timeout(bit seen, longint setup, int lag);
-      if (seen) begin
-        event_set++;
-        if (setup - lag < event_high) event_high = setup - lag;
-      end else begin
-        event_clear++;
-        if (setup - lag + 1 > event_low) event_low = setup - lag + 1;
-      end
+    function bit [31:0] seq_word(int phase, bit busy, bit done, bit [6:0] completed,
+                                 bit [6:0] timed_out);
+      return {9'd0, timed_out, 1'b0, completed, 3'd0, done, busy, 3'(phase)};
     endfunction
 
-    // Phases end in order, each with exactly one of COMPLETED and TIMED_OUT
-    // set in the cycle in which the next phase comes into force
-    function void check_order(bit [31:0] status, longint setup);
-      bit [6:0] ended = 0;
-      bit done = status[SEQ_DONE_BIT] && !status[SEQ_BUSY_BIT];
-      for (int p = 0; p < SEQ_PHASES; p++) ended[p] = p < int'(status[2:0]) || done;
-
-      order_checks++;
-      env.log.checks++;
-      if (!status[SEQ_BUSY_BIT] && !status[SEQ_DONE_BIT])
-        env.log.error($sformatf("SEQ_STATUS %h: neither busy nor done after START", status));
-      if (last_seq[SEQ_DONE_BIT] && !done)
-        env.log.error($sformatf("SEQ_STATUS %h after %h: sequence left DONE", status, last_seq));
-      if (status[2:0] < last_seq[2:0] || status[2:0] > 3'(SEQ_MLSE))
-        env.log.error($sformatf("SEQ_STATUS %h after %h: phase out of order", status, last_seq));
-      if ((status[14:8] | status[22:16]) != ended || (status[14:8] & status[22:16]) != 0)
-        env.log.error($sformatf(
-                      "SEQ_STATUS %h: phase %0d in force with phases ended %b, completed %b, timed out %b",
-                      status,
-                      status[2:0],
-                      ended,
-                      status[14:8],
-                      status[22:16]
-                      ));
-
-      for (int p = 0; p < SEQ_PHASES; p++)
-      if (ended[p]) begin
-        if (setup - 1 < end_high[p]) end_high[p] = setup - 1;
-      end else if (setup > end_low[p]) end_low[p] = setup;
-      last_seq = status;
-    endfunction
-
-    // SEQ_STATUS, then IRQ_STATUS, with no idle cycles
-    task poll_clip(output bit [31:0] status, output bit busy);
-      bit     [31:0] irq;
-      longint        cycle;
-      longint        irq_cycle;
-      poll(ADDR_SEQ_STATUS, status, cycle);
-      poll(ADDR_IRQ_STATUS, irq, irq_cycle);
-      note_sequence(status, cycle);
-      busy = status[SEQ_BUSY_BIT];
-
-      check_order(status, cycle - 1);
-      bound_timeout(status[22:16] != 0, cycle - 1, 1);
-      bound_timeout(irq[IRQ_SEQ_TIMEOUT], irq_cycle - 1, 2);
-    endtask
-
-    task poll_clip_until(longint last_cycle, int phase = SEQ_PHASES);
-      bit [31:0] status;
-      bit        busy;
-      do begin
-        poll_clip(status, busy);
-        env.wait_cycles(STATUS_POLL);
-      end while (busy && int'(status[2:0]) < phase && env.cycle < last_cycle);
-    endtask
-
-    // Every phase up to the CDR lock phase ends within its timeout
-    function longint clip_limit();
-      longint total = start_cycle + CLIP_LAST_PHASE + 2;
-      for (int p = 0; p <= CLIP_LAST_PHASE; p++) total += timeout_read[p];
-      return total;
-    endfunction
-
-    // A phase that begins at the end of cycle s and times out ends in cycle
-    // s+1+SEQ_TIMEOUT. One that completes ends no later.
-    function void check_phase_times();
-      longint before_low = start_cycle;
-      longint before_high = start_cycle;
-      for (int p = 0; p <= CLIP_LAST_PHASE; p++) begin
-        longint shortest = end_low[p] - before_high;
-        longint longest = end_high[p] - before_low;
-        bit     timed_out = final_status[16+p];
-        longint limit = longint'(timeout_read[p]) + 1;
-        $display("bringup: phase %0d %s ended in cycles %0d to %0d, %0d to %0d cycles, %s", p,
-                 PHASE_NAMES[p], end_low[p], end_high[p], shortest, longest,
-                 timed_out ? "timed out" : "completed");
-        timing_checks++;
+    // Checks on samples of later cycles, made as those cycles are sampled
+    function void check_due(longint cycle);
+      foreach (prdata_due[i])
+      if (prdata_due[i].cycle == cycle - 1) begin
         env.log.checks++;
-        if (end_high[p] == 64'h7FFF_FFFF_FFFF_FFFF || end_low[p] > end_high[p])
-          env.log.error(
-              $sformatf(
-              "phase %0d: reads give no end cycle (%0d to %0d)", p, end_low[p], end_high[p]));
-        else if (timed_out ? (shortest > limit || longest < limit) : shortest > limit)
+        if ((env.last.prdata & prdata_due[i].mask) !== prdata_due[i].value)
           env.log.error($sformatf(
-                        "phase %0d %s: %0d to %0d cycles, timeout %0d gives %0d",
-                        p,
-                        PHASE_NAMES[p],
-                        shortest,
-                        longest,
-                        timeout_read[p],
-                        limit
+                        "%s: o_prdata %h in cycle %0d, datasheet %h under mask %h",
+                        prdata_due[i].what,
+                        env.last.prdata,
+                        cycle - 1,
+                        prdata_due[i].value,
+                        prdata_due[i].mask
                         ));
-        before_low  = end_low[p];
-        before_high = end_high[p];
       end
+      prdata_due = prdata_due.find() with (item.cycle >= cycle);
+      foreach (irq_due[i])
+      if (irq_due[i].cycle == cycle - 1) begin
+        env.log.checks++;
+        if (env.last.irq !== irq_due[i].value[0])
+          env.log.error($sformatf(
+                        "%s: o_irq %b in cycle %0d, datasheet %b",
+                        irq_due[i].what,
+                        env.last.irq,
+                        cycle - 1,
+                        irq_due[i].value[0]
+                        ));
+      end
+      irq_due = irq_due.find() with (item.cycle >= cycle);
     endfunction
 
-    // The reads stop early in the FFE phase, whose timeout runs past the
-    // watchdog, so the adaptation phases are checked for their order only.
-    task check_clip_sequence();
-      bit [6:0] ended = 0;
-      bit [6:0] completed;
+    // A setup phase of STATUS or SEQ_STATUS in the end cycle c, left without
+    // its access phase so that a full read can follow in cycle c+1. The block
+    // drives the response of cycle c in cycle c+1 all the same.
+    function void place_end(int phase, longint cycle, bit [31:0] in_force, bit [31:0] after,
+                            bit last, bit raised);
+      gbk_apb_item probe;
+      due_t        check;
+      string       what = $sformatf("end of phase %0d in cycle %0d", phase, cycle);
+      if (env.apb.queue.size() != 0 || env.apb.current != null) return;
+      probe         = env.apb.post(1'b0, last ? ADDR_STATUS : ADDR_SEQ_STATUS, 0, 4'h0, 0);
+      probe.abandon = 1'b1;
+      end_read      = env.apb.post(1'b0, last ? ADDR_STATUS : ADDR_SEQ_STATUS, 0, 4'h0, 0);
+      end_expected  = last ? 32'(after[SEQ_DONE_BIT]) << STATUS_DONE_BIT : after;
+      end_what      = what;
+      check.cycle   = cycle + 1;
+      check.value   = last ? 32'(1) << STATUS_BUSY_BIT : in_force;
+      check.mask    = last ? 32'h6 : 32'hFFFF_FFFF;
+      check.what    = {what, ", setup phase in it"};
+      prdata_due.push_back(check);
 
-      for (int p = 0; p < SEQ_PHASES; p++) ended[p] = p < int'(final_status[2:0]);
-      completed = ended & ~CLIP_TIMED_OUT;
-      check_phase_times();
-      $display("bringup: first timeout in cycles %0d to %0d, %0d reads before it and %0d after",
-               event_low, event_high, event_clear, event_set);
+      // IRQ_STATUS is set at the end of c+1, and o_irq follows a cycle later
+      check.mask  = 1;
+      check.cycle = cycle + 2;
+      check.value = 0;
+      check.what  = {what, ", o_irq before the cause"};
+      irq_due.push_back(check);
+      check.cycle = cycle + 3;
+      check.value = 32'(raised);
+      check.what  = {what, ", o_irq"};
+      irq_due.push_back(check);
+      placed_ends++;
+    endfunction
 
-      env.log.checks += 6;
-      if (order_checks == 0 || timing_checks != CLIP_LAST_PHASE + 1)
+    // The full read of cycle c+1, then the sequencer's causes cleared
+    task finish_end();
+      if (end_read == null) return;
+      env.apb.wait_done(end_read);
+      env.log.checks++;
+      if ((end_read.rdata & (end_read.addr == ADDR_STATUS ? 32'h6 : 32'hFFFF_FFFF)) !== end_expected)
         env.log.error($sformatf(
-                      "%0d order checks and %0d of %0d phase timings made",
-                      order_checks,
-                      timing_checks,
-                      CLIP_LAST_PHASE + 1
+                      "%s: read of 0x%04h in the next cycle %h, datasheet %h",
+                      end_what,
+                      end_read.addr,
+                      end_read.rdata,
+                      end_expected
                       ));
-      if (event_clear < 2 || event_set < 2)
-        env.log.error(
-            $sformatf(
-            "first timeout: %0d reads before it and %0d after, too few", event_clear, event_set));
-      else if (event_low > event_high)
-        env.log.error($sformatf(
-                      "first timeout: SEQ_STATUS and IRQ_STATUS reads disagree on its cycle (%0d to %0d)",
-                      event_low,
-                      event_high
+      end_read = null;
+      while (irq_due.size() != 0) @(posedge env.lane.clk);
+      write(ADDR_IRQ_STATUS, SEQ_IRQS, 4'hF, 0);
+    endtask
+
+    task check_unlocked(int phase);
+      bit [31:0] status;
+      read(ADDR_CDR_STATUS, status);
+      unlocked_reads[phase==SEQ_CDR]++;
+      env.log.checks++;
+      if (status[CDR_LOCKED_BIT] || status[CDR_SETTLED_BIT])
+        env.log.error($sformatf("phase %0d: CDR_STATUS %h with an interleave clipped", phase, status
                       ));
-      if (!final_status[SEQ_BUSY_BIT] || final_status[SEQ_DONE_BIT])
-        env.log.error($sformatf("SEQ_STATUS %h: sequence not busy in the FFE phase", final_status));
-      if (final_status[2:0] <= 3'(CLIP_LAST_PHASE))
-        env.log.error($sformatf("SEQ_STATUS %h: CDR lock phase not ended", final_status));
-      if (final_status[22:16] != CLIP_TIMED_OUT)
-        env.log.error($sformatf(
-                      "SEQ_STATUS %h: phases timed out %b, expected %b",
-                      final_status,
-                      final_status[22:16],
-                      CLIP_TIMED_OUT
-                      ));
-      if (final_status[14:8] != completed)
-        env.log.error($sformatf(
-                      "SEQ_STATUS %h: phases completed %b, expected %b",
-                      final_status,
-                      final_status[14:8],
-                      completed
-                      ));
-      check_irq_bit(IRQ_SEQ_TIMEOUT, 1'b1, "SEQ_TIMEOUT");
-      check_irq_bit(IRQ_SEQ_DONE, 1'b0, "SEQ_DONE");
+    endtask
+
+    // The sequencer by the cycle rule of the datasheet, with the settle
+    // conditions taken from the model's status registers as reads of the
+    // cycle would return them
+    task follow_rule();
+      int           phase = 0;
+      longint       begin_cycle = start_cycle;
+      bit     [3:0] cleared;
+      bit     [6:0] completed;
+      bit     [6:0] timed_out;
+      bit           busy = 1'b1;
+
+      while (busy || prdata_due.size() != 0 || irq_due.size() != 0 || end_read != null) begin
+        longint        cycle;
+        longint        count;
+        bit     [31:0] in_force;
+        bit     [31:0] adapt;
+        bit            settled;
+        bit            skipped;
+        bit            expired;
+
+        @(posedge env.lane.clk);
+        #1;
+        cycle = env.cycle;
+        check_due(cycle);
+        if (end_read != null && end_read.done)
+          fork
+            finish_end();
+          join_none
+        if (!busy) continue;
+
+        count = cycle - begin_cycle - 1;
+        adapt = gbk_ref_reg_value(ADDR_ADAPT_STATUS);
+        skipped = gbk_ref_reg_value(ADDR_SEQ_CTRL) >> (8 + phase) & 1 ||
+            phase == SEQ_MLSE && !cfg.has_mlse;
+        expired = count >= (gbk_ref_reg_value(ADDR_SEQ_TIMEOUT + 16'(4 * phase)) & 32'hFF_FFFF);
+        case (phase)
+          0, 1, 2: settled = gbk_ref_reg_value(ADDR_CAL_STATUS) >> phase & 1;
+          3: settled = gbk_ref_reg_value(ADDR_CDR_STATUS) >> CDR_SETTLED_BIT & 1;
+          4:
+          settled = adapt[24+LOOP_FFE] && adapt[24+LOOP_LEVELS] && cleared[LOOP_FFE] &&
+              cleared[LOOP_LEVELS];
+          default: settled = adapt[24+phase-4] && cleared[phase-4];
+        endcase
+        for (int loop = 0; loop < 4; loop++) if (!adapt[20+loop]) cleared[loop] = 1'b1;
+
+        // CDR never locked through the skew and lock phases, read every 64
+        // cycles away from the timeout
+        if ((phase == SEQ_SKEW || phase == SEQ_CDR) && cycle % 64 == 0 &&
+            count + 16 < (gbk_ref_reg_value(
+                ADDR_SEQ_TIMEOUT + 16'(4 * phase)
+            ) & 32'hFF_FFFF) && env.apb.queue.size() == 0 && env.apb.current == null) begin
+          fork
+            check_unlocked(phase);
+          join_none
+        end
+
+        if (!skipped && !settled && !expired) continue;
+        in_force = seq_word(phase, 1'b1, 1'b0, completed, timed_out);
+        if (!skipped && settled) completed[phase] = 1'b1;
+        else if (!skipped) timed_out[phase] = 1'b1;
+        phase_end[phase] = cycle;
+        $display("bringup: phase %0d %s %s in cycle %0d, %0d cycles after it began", phase,
+                 PHASE_NAMES[phase], skipped ? "skipped" : settled ? "completed" : "timed out",
+                 cycle, count + 1);
+        if (phase == SEQ_MLSE) begin
+          busy = 1'b0;
+          place_end(phase, cycle, in_force, seq_word(phase, 1'b0, 1'b1, completed, timed_out), 1'b1,
+                    1'b1);
+        end else begin
+          place_end(phase, cycle, in_force, seq_word(phase + 1, 1'b1, 1'b0, completed, timed_out),
+                    1'b0, !skipped && !settled);
+          phase++;
+          begin_cycle = cycle;
+          cleared     = 0;
+        end
+        rule_completed = completed;
+        rule_timed_out = timed_out;
+      end
     endtask
 
     task clip_sequence();
       int               held          [3][MAX_INTERLEAVES];
       bit        [31:0] status;
-      bit        [31:0] value;
-      bit               busy;
       longint           measure_cycle;
       residual_t        r;
 
-      // Timeouts in force
-      for (int p = 0; p < SEQ_PHASES; p++) begin
+      // Timeouts, short ones for the adaptation phases, and the sequencer's
+      // causes alone on o_irq
+      for (int p = 0; p < SEQ_PHASES; p++)
         expect_read(ADDR_SEQ_TIMEOUT + 16'(4 * p), SEQ_TIMEOUT_RESET[p], $sformatf(
                     "SEQ_TIMEOUT[%0d]", p));
-        read(ADDR_SEQ_TIMEOUT + 16'(4 * p), value);
-        timeout_read[p] = int'(value[23:0]);
-        end_high[p]     = 64'h7FFF_FFFF_FFFF_FFFF;
-      end
-      event_low  = -1;
-      event_high = 64'h7FFF_FFFF_FFFF_FFFF;
+      for (int p = SEQ_CDR + 1; p < SEQ_PHASES; p++)
+        write(ADDR_SEQ_TIMEOUT + 16'(4 * p), CLIP_ADAPT_TIMEOUT);
+      write(ADDR_IRQ_STATUS, 32'h1FF);
+      write(ADDR_IRQ_ENABLE, SEQ_IRQS);
 
       hold_ports(held);
+      foreach (phase_end[p]) phase_end[p] = -1;
       write_start();
-      foreach (end_low[p]) end_low[p] = start_cycle + 1;
       measure_cycle = start_cycle + OFFSET_ENABLE_LAG + CAL_TARGET_CYCLES;
       fork
         while (env.cycle < measure_cycle) begin
@@ -1171,11 +1197,10 @@ package gbk_test_bringup_pkg;
           #1;
           compare_ports("clipped interleave", held, 2, clipped);
         end
-        poll_clip_until(measure_cycle);
+        follow_rule();
       join
-      poll_clip(status, busy);
-      $display("bringup: SEQ_STATUS %h after 65,536 cycles (phase %0d, completed %b, timed out %b)",
-               status, status[2:0], status[14:8], status[22:16]);
+
+      // Residuals of the other interleaves
       errors.take_snapshot("target");
       r = errors.residual(clipped);
       errors.report("of the other interleaves after 65,536 cycles", r);
@@ -1196,13 +1221,29 @@ package gbk_test_bringup_pkg;
       errors.check_below("gain residual of the other interleaves, % rms", r.gain_pct,
                          TARGET_GAIN_PCT);
 
-      // On to the FFE phase
-      poll_clip_until(clip_limit(), CLIP_LAST_PHASE + 1);
-      repeat (CLIP_AFTER_POLLS) begin
-        poll_clip(status, busy);
-        env.wait_cycles(STATUS_POLL);
-      end
-      check_clip_sequence();
+      // Every phase ended where the rule puts it, the sequence with DONE
+      env.log.checks += 4;
+      if (unlocked_reads[0] == 0 || unlocked_reads[1] == 0)
+        env.log.error($sformatf(
+                      "CDR_STATUS read %0d times in the skew phase and %0d in the lock phase",
+                      unlocked_reads[0],
+                      unlocked_reads[1]
+                      ));
+      if (placed_ends != SEQ_PHASES)
+        env.log.error($sformatf("%0d of %0d phase ends placed", placed_ends, SEQ_PHASES));
+      if (rule_timed_out[SEQ_CDR:0] != CLIP_TIMED_OUT[SEQ_CDR:0] ||
+          rule_completed[SEQ_CDR:0] != ~CLIP_TIMED_OUT[SEQ_CDR:0])
+        env.log.error($sformatf(
+                      "phases 0 to 3: completed %b, timed out %b, expected timeouts %b",
+                      rule_completed[SEQ_CDR:0],
+                      rule_timed_out[SEQ_CDR:0],
+                      CLIP_TIMED_OUT[SEQ_CDR:0]
+                      ));
+      read(ADDR_STATUS, status);
+      if (!status[STATUS_DONE_BIT] || status[STATUS_BUSY_BIT])
+        env.log.error($sformatf("STATUS %h: sequence not done", status));
+      expect_read(ADDR_SEQ_STATUS, seq_word(SEQ_MLSE, 1'b0, 1'b1, rule_completed, rule_timed_out),
+                  "SEQ_STATUS after the sequence");
     endtask
 
     task body();
