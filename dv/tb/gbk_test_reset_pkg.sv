@@ -589,7 +589,7 @@ package gbk_test_reset_pkg;
 
     task update_cycle(output longint update, input int margin);
       update = -1;
-      repeat (4000) begin
+      repeat (RELOCK_BUDGET) begin
         if (gbk_ref_adapt_in_flight() &&
             longint'(gbk_ref_adapt_update_cycle()) > env.cycle + margin) begin
           update = longint'(gbk_ref_adapt_update_cycle());
@@ -616,6 +616,7 @@ package gbk_test_reset_pkg;
           // A commit can complete two cycles after the CTRL write at the
           // earliest, which leaves offsets +2 and +3 out of reach
           if (offset > 1) return;
+          shadow_from_active();
           sync();
           item = env.apb.post(1'b1, ADDR_CTRL, 32'h1, 4'hF, 0);
           commit_item =
@@ -632,7 +633,7 @@ package gbk_test_reset_pkg;
         end
         default: begin
           longint event_cycle;
-          if (kind == EVENT_UPDATE) update_cycle(event_cycle, 12);
+          if (kind == EVENT_UPDATE) update_cycle(event_cycle, 8);
           else begin
             window_end(event_cycle, 12);
             // Close two cycles after the full window, first trim five later
@@ -658,6 +659,21 @@ package gbk_test_reset_pkg;
       watch_kept(what, 2 + $urandom_range(cfg.latency));
       release_soft();
       wait_relock(what, IRQ_LOL);
+    endtask
+
+    // Shadows loaded from the active set, so that a commit changes nothing
+    // that adaptation has reached
+    task shadow_from_active();
+      bit [31:0] data;
+      for (int k = 0; k < FFE_TAPS; k++) begin
+        read(ADDR_ACT_FFE_TAP + 16'(4 * k), data);
+        post_write(ADDR_FFE_TAP + 16'(4 * k), data);
+      end
+      for (int k = 0; k < 6; k++) begin
+        read(ADDR_ACT_FFE_CURSOR + 16'(4 * k), data);
+        post_write(ADDR_FFE_CURSOR + 16'(4 * k), data);
+      end
+      env.apb.wait_all();
     endtask
 
     task scaled_case();
@@ -690,6 +706,10 @@ package gbk_test_reset_pkg;
         env.log.error("the link never locked");
         return;
       end
+
+      // Adaptation and skew move the lock point away from the case's
+      // optimum, so the channel phase is no longer held to the locked symbol
+      slot_valid = 1'b0;
 
       // Monitor, adaptation and calibration running, every cause enabled
       write(ADDR_MON_CTRL, MON_RUN);
