@@ -283,9 +283,11 @@ reset. Soft resets are then placed so that the first cycle in force is 3
 cycles before to 3 cycles after four events: an adaptation update, the close
 of a calibration window (which the skew estimator closes in the same cycle),
 the trim update of interleave 0 five cycles after the close, and a commit.
-The event cycles are taken from the model. Because the commit and the CTRL
-write cannot complete less than two cycles apart, offsets +2 and +3 from a
-commit cannot be placed and are left out. Each offset must be reached within
+The event cycles are taken from the model. Before each commit the shadows
+are loaded from the active set, so that the commit writes back what
+adaptation has reached and the link stays locked. Because the commit and the
+CTRL write cannot complete less than two cycles apart, offsets +2 and +3 from
+a commit cannot be placed and are left out. Each offset must be reached within
 20 tries. Between placements the soft reset is released with a read in the
 first cycle out of it, and IRQ_STATUS.LOL must stay clear until the relock.
 
@@ -1762,11 +1764,12 @@ and the full read the next phase with the phase's COMPLETED or TIMED_OUT bit
 set, every other field included. ``o_irq`` must be low two cycles after the
 end and high three cycles after a timeout, after which the causes are
 cleared. For the last phase the same two reads are made of STATUS, whose
-BUSY and DONE bits must change between them. CDR_STATUS is read every 64
-cycles in the skew and CDR lock phases and must show LOCKED and SETTLED
-clear, as section 15 gives it for an interleave at full scale. Phases 0 and
-1 must complete and phases 2 and 3 time out, and at the end STATUS.DONE must
-read set and SEQ_STATUS must match the phases seen.
+BUSY and DONE bits must change between them. Phases 0 and 1 must complete
+and phase 2 time out. What the CDR lock phase does depends on the width, as
+section 15 of the datasheet gives it. At 16 symbols CDR_STATUS is read every
+64 cycles in the skew and CDR lock phases and must show LOCKED and SETTLED
+clear, and phase 3 must time out. At 128 symbols phase 3 must complete. At
+the end STATUS.DONE must read set and SEQ_STATUS must match the phases seen.
 
 The tests are listed below. The runs of ``make test`` are short. The runs
 at 128 symbols and the other offsets are in ``dv/tests/bringup.txt``
@@ -1788,6 +1791,7 @@ gbk_tb_cal_reset_late_lock_s16        S=16                  +300      528   make
 gbk_tb_seq_long_run_s16               S=16                  +100      531   make test
 gbk_tb_seq_soft_reset_s16             S=16                  -100      532   make test
 gbk_tb_seq_clip_s16                   S=16                  0 ppm     533   make test
+gbk_tb_seq_clip_s128                  S=128                 0 ppm     534   make test
 gbk_tb_bringup_s16_p150               S=16                  +150      551   make bringup
 gbk_tb_bringup_s16_p210               S=16                  +210      552   make bringup
 gbk_tb_bringup_s16_m210               S=16                  -210      553   make bringup

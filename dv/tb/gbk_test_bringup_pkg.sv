@@ -771,10 +771,11 @@ package gbk_test_bringup_pkg;
     localparam int SETTLE_POLL = 64;
     localparam int CAL_SKEW_SETTLED_BIT = 2;
 
-    // Phases that end on their timeouts with one interleave clipped, and the
-    // short timeouts of the adaptation phases, which end the sequence before
-    // the residuals are taken
-    localparam bit [6:0] CLIP_TIMED_OUT = 7'b0001100;
+    // Phases that end on their timeouts with one interleave clipped, at 16
+    // and at 128 symbols, and the short timeouts of the adaptation phases,
+    // which end the sequence before the residuals are taken
+    localparam bit [6:0] CLIP_TIMED_OUT_S16 = 7'b0001100;
+    localparam bit [6:0] CLIP_TIMED_OUT_S128 = 7'b0000100;
     localparam int CLIP_ADAPT_TIMEOUT = 1500;
     localparam bit [31:0] SEQ_IRQS = 32'h30;
     localparam int CDR_LOCKED_BIT = 0;
@@ -803,7 +804,8 @@ package gbk_test_bringup_pkg;
     due_t               prdata_due     [         $];
     due_t               irq_due        [         $];
     gbk_apb_item        end_read;
-    bit          [31:0] end_expected;
+    bit          [31:0] end_word;
+    int                 raised_pending;
     string              end_what;
 
     function new(gbk_env env);
@@ -1030,55 +1032,83 @@ package gbk_test_bringup_pkg;
       irq_due = irq_due.find() with (item.cycle >= cycle);
     endfunction
 
+    // STATUS shows BUSY and DONE of the sequencer word
+    static function void expect_for(bit [15:0] addr, bit [31:0] word, output bit [31:0] value,
+                                    output bit [31:0] mask);
+      value = word;
+      mask  = 32'hFFFF_FFFF;
+      if (addr != ADDR_STATUS) return;
+      value = 32'(word[SEQ_DONE_BIT]) << STATUS_DONE_BIT | 32'(word[SEQ_BUSY_BIT]) << STATUS_BUSY_BIT;
+      mask = 32'(1) << STATUS_DONE_BIT | 32'(1) << STATUS_BUSY_BIT;
+    endfunction
+
     // A setup phase of STATUS or SEQ_STATUS in the end cycle c, left without
     // its access phase so that a full read can follow in cycle c+1. The block
-    // drives the response of cycle c in cycle c+1 all the same.
+    // drives the response of cycle c in cycle c+1 all the same. When the
+    // previous phase ended in cycle c-1, its full read is the one set up in
+    // cycle c, and it is left without its access phase instead.
     function void place_end(int phase, longint cycle, bit [31:0] in_force, bit [31:0] after,
                             bit last, bit raised);
       gbk_apb_item probe;
       due_t        check;
       string       what = $sformatf("end of phase %0d in cycle %0d", phase, cycle);
-      if (env.apb.queue.size() != 0 || env.apb.current != null) return;
-      probe         = env.apb.post(1'b0, last ? ADDR_STATUS : ADDR_SEQ_STATUS, 0, 4'h0, 0);
+      if (end_read != null && !end_read.done && env.apb.queue.size() == 1 &&
+          env.apb.queue[0] == end_read) begin
+        probe = end_read;
+      end else if (env.apb.queue.size() == 0 && env.apb.current == null) begin
+        probe = env.apb.post(1'b0, last ? ADDR_STATUS : ADDR_SEQ_STATUS, 0, 4'h0, 0);
+      end else begin
+        return;
+      end
       probe.abandon = 1'b1;
       end_read      = env.apb.post(1'b0, last ? ADDR_STATUS : ADDR_SEQ_STATUS, 0, 4'h0, 0);
-      end_expected  = last ? 32'(after[SEQ_DONE_BIT]) << STATUS_DONE_BIT : after;
+      end_word      = after;
       end_what      = what;
       check.cycle   = cycle + 1;
-      check.value   = last ? 32'(1) << STATUS_BUSY_BIT : in_force;
-      check.mask    = last ? 32'h6 : 32'hFFFF_FFFF;
       check.what    = {what, ", setup phase in it"};
+      expect_for(probe.addr, in_force, check.value, check.mask);
       prdata_due.push_back(check);
 
       // IRQ_STATUS is set at the end of c+1, and o_irq follows a cycle later
-      check.mask  = 1;
-      check.cycle = cycle + 2;
-      check.value = 0;
-      check.what  = {what, ", o_irq before the cause"};
-      irq_due.push_back(check);
-      check.cycle = cycle + 3;
-      check.value = 32'(raised);
-      check.what  = {what, ", o_irq"};
-      irq_due.push_back(check);
+      check.mask = 1;
+      if (raised_pending == 0) begin
+        check.cycle = cycle + 2;
+        check.value = 0;
+        check.what  = {what, ", o_irq before the cause"};
+        irq_due.push_back(check);
+      end
+      if (raised || raised_pending == 0) begin
+        check.cycle = cycle + 3;
+        check.value = 32'(raised);
+        check.what  = {what, ", o_irq"};
+        irq_due.push_back(check);
+      end
+      if (raised) raised_pending++;
       placed_ends++;
     endfunction
 
-    // The full read of cycle c+1, then the sequencer's causes cleared
+    // The full read of cycle c+1, then the sequencer's causes cleared, which
+    // o_irq shows two cycles after the write
     task finish_end();
+      bit [31:0] value;
+      bit [31:0] mask;
       if (end_read == null) return;
       env.apb.wait_done(end_read);
+      expect_for(end_read.addr, end_word, value, mask);
       env.log.checks++;
-      if ((end_read.rdata & (end_read.addr == ADDR_STATUS ? 32'h6 : 32'hFFFF_FFFF)) !== end_expected)
+      if ((end_read.rdata & mask) !== value)
         env.log.error($sformatf(
                       "%s: read of 0x%04h in the next cycle %h, datasheet %h",
                       end_what,
                       end_read.addr,
                       end_read.rdata,
-                      end_expected
+                      value
                       ));
       end_read = null;
       while (irq_due.size() != 0) @(posedge env.lane.clk);
       write(ADDR_IRQ_STATUS, SEQ_IRQS, 4'hF, 0);
+      env.wait_cycles(2);
+      raised_pending = 0;
     endtask
 
     task check_unlocked(int phase);
@@ -1136,9 +1166,9 @@ package gbk_test_bringup_pkg;
         endcase
         for (int loop = 0; loop < 4; loop++) if (!adapt[20+loop]) cleared[loop] = 1'b1;
 
-        // CDR never locked through the skew and lock phases, read every 64
-        // cycles away from the timeout
-        if ((phase == SEQ_SKEW || phase == SEQ_CDR) && cycle % 64 == 0 &&
+        // At 16 symbols the CDR never locks through the skew and lock
+        // phases, read every 64 cycles away from the timeout
+        if (cfg.symbols == 16 && (phase == SEQ_SKEW || phase == SEQ_CDR) && cycle % 64 == 0 &&
             count + 16 < (gbk_ref_reg_value(
                 ADDR_SEQ_TIMEOUT + 16'(4 * phase)
             ) & 32'hFF_FFFF) && env.apb.queue.size() == 0 && env.apb.current == null) begin
@@ -1172,8 +1202,9 @@ package gbk_test_bringup_pkg;
     endtask
 
     task clip_sequence();
-      int               held          [3][MAX_INTERLEAVES];
+      int               held              [3][MAX_INTERLEAVES];
       bit        [31:0] status;
+      bit        [ 6:0] expected_timeouts;
       longint           measure_cycle;
       residual_t        r;
 
@@ -1222,8 +1253,11 @@ package gbk_test_bringup_pkg;
                          TARGET_GAIN_PCT);
 
       // Every phase ended where the rule puts it, the sequence with DONE
+      expected_timeouts = cfg.symbols == 16 ? CLIP_TIMED_OUT_S16 : CLIP_TIMED_OUT_S128;
       env.log.checks += 4;
-      if (unlocked_reads[0] == 0 || unlocked_reads[1] == 0)
+      if (cfg.symbols != 16 && cfg.symbols != 128)
+        env.log.error($sformatf("no clip outcome is given at %0d symbols", cfg.symbols));
+      if (cfg.symbols == 16 && (unlocked_reads[0] == 0 || unlocked_reads[1] == 0))
         env.log.error($sformatf(
                       "CDR_STATUS read %0d times in the skew phase and %0d in the lock phase",
                       unlocked_reads[0],
@@ -1231,13 +1265,13 @@ package gbk_test_bringup_pkg;
                       ));
       if (placed_ends != SEQ_PHASES)
         env.log.error($sformatf("%0d of %0d phase ends placed", placed_ends, SEQ_PHASES));
-      if (rule_timed_out[SEQ_CDR:0] != CLIP_TIMED_OUT[SEQ_CDR:0] ||
-          rule_completed[SEQ_CDR:0] != ~CLIP_TIMED_OUT[SEQ_CDR:0])
+      if (rule_timed_out[SEQ_CDR:0] != expected_timeouts[SEQ_CDR:0] ||
+          rule_completed[SEQ_CDR:0] != ~expected_timeouts[SEQ_CDR:0])
         env.log.error($sformatf(
                       "phases 0 to 3: completed %b, timed out %b, expected timeouts %b",
                       rule_completed[SEQ_CDR:0],
                       rule_timed_out[SEQ_CDR:0],
-                      CLIP_TIMED_OUT[SEQ_CDR:0]
+                      expected_timeouts[SEQ_CDR:0]
                       ));
       read(ADDR_STATUS, status);
       if (!status[STATUS_DONE_BIT] || status[STATUS_BUSY_BIT])
