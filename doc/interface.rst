@@ -2473,6 +2473,13 @@ section 11.5). A CDR that locked during the skew phase is not restarted. The
 CDR phase enables the CDR itself only when the skew phase is skipped. Phase
 6 is treated as skipped in a build without the MLSE.
 
+The CDR takes the samples of an interleave held at full scale like any
+other (section 11.2), and they add large terms to the phase detector's sum.
+At 128 symbols they are 2 of 128 terms, the CDR locks and settles, and the
+CDR lock phase completes, while at 16 symbols they are 2 of 16, every lock
+window of the reset CDR_LOCK fails (section 11.5), LOCKED never sets, and the
+CDR lock phase ends on its timeout like the skew phase (section 10.3).
+
 The adaptation phases clear the freeze bits of their loops, which the
 adaptation then runs from the acquisition gear (section 12). The sequencer
 never writes FRZ_MAIN or FRZ_PRE1, so the main-cursor tap and the tap at
