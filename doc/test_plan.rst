@@ -255,41 +255,45 @@ the write's setup cycle. The reset starts in the setup cycle or in the access
 phase and lasts 1 to 4 cycles, and in two of the four placements a second
 reset of 1 to 3 cycles falls in the cycle in which the held access would have
 completed. Each placement is run on CAL_FLOOR, on the shadow LEVELS and on
-COMMIT, with the contents and the active set first moved away from their
-reset values. The write must complete in the second cycle after the last
-reset cycle, without PSLVERR, and a read of every register involved must then
-show the write merged into the reset contents. After the held COMMIT, SET_ID
-must read 1 and the active set its reset values. A setup phase that the
-master abandons by dropping PSEL must change nothing. Pairs of transfers to
-one register follow with no idle cycle between them (write and write, write
-and read, read and write, shadow write and COMMIT, COMMIT and an ACT\_ read,
+COMMIT, with the contents and the active set first moved away from their reset
+values. The write must complete in the second cycle after the last reset
+cycle, without PSLVERR, and a read of every register involved must then show
+the write merged into the reset contents. After the held COMMIT, SET_ID must
+read 1 and the active set its reset values. A setup phase that the master
+abandons by dropping PSEL must change nothing. Pairs of transfers to one
+register follow with no idle cycle between them (write and write, write and
+read, read and write, shadow write and COMMIT, COMMIT and an ACT\_ read,
 COMMIT and SET_ID), and then random mixes of 40 transfers on the test's seed,
 with a held write every fourth mix. Every read is compared with a mirror of
 the registers kept by the test from the datasheet's rules, in which a commit
 reaches SET_ID and the ACT\_ registers for reads whose setup phase is two or
 more cycles after it.
 
-The link test locks the CDR on the 20 dB channel at 0 ppm, with the
-amplitude 2 dB below the case file's so that the channel raises no CLIP,
-and the levels and DFE tap scaled to match. It then runs the
-monitor, adaptation and the offset, gain and skew loops with windows of 256
-words, with every interrupt cause enabled. Three soft resets of the locked
-link follow. IRQ_STATUS is read back to back through the entry, during the
-soft reset, through the exit and until the CDR has locked again, and must
-read zero throughout. From LATENCY + 4 cycles after the first cycle in force,
-``o_trim_*`` and ``o_pi_code`` must hold still, and TRIM, RES, the ACT\_
-registers, SET_ID and PI_CODE must read the same at two points of the soft
-reset. Soft resets are then placed so that the first cycle in force is 3
-cycles before to 3 cycles after four events: an adaptation update, the close
-of a calibration window (which the skew estimator closes in the same cycle),
-the trim update of interleave 0 five cycles after the close, and a commit.
-The event cycles are taken from the model. Before each commit the shadows
-are loaded from the active set, so that the commit writes back what
-adaptation has reached and the link stays locked. Because the commit and the
-CTRL write cannot complete less than two cycles apart, offsets +2 and +3 from
-a commit cannot be placed and are left out. Each offset must be reached within
-20 tries. Between placements the soft reset is released with a read in the
-first cycle out of it, and IRQ_STATUS.LOL must stay clear until the relock.
+The link test locks the CDR on the 20 dB channel at 0 ppm, with the amplitude
+2 dB below the case file's so that the channel raises no CLIP, and the levels
+and DFE tap scaled to match. It then runs the monitor, adaptation and the
+offset, gain and skew loops with windows of 256 words, with every interrupt
+cause enabled. Three soft resets of the locked link follow. IRQ_STATUS is read
+back to back through the entry, during the soft reset, through the exit and
+until the CDR has locked again, and must read zero throughout. From LATENCY +
+4 cycles after the first cycle in force, ``o_trim_*`` and ``o_pi_code`` must
+hold still, and PI_CODE must read the same at two points of the soft reset.
+TRIM and RES of every few interleaves are read early in a calibration window
+before the soft reset, so that no update pass falls between, and must read the
+same twice in the soft reset and once after its release. The ACT\_ registers
+are held to the same rule whenever SET_ID reads the same at both reads, which
+shows that no adaptation write came between them. Soft resets are then placed
+so that the first cycle in force is 3 cycles before to 3 cycles after four
+events: an adaptation update, the close of a calibration window (which the
+skew estimator closes in the same cycle), the trim update of interleave 0 five
+cycles after the close, and a commit. The event cycles are taken from the
+model. Before each commit the shadows are loaded from the active set, so that
+the commit writes back what adaptation has reached and the link stays locked.
+Because the commit and the CTRL write cannot complete less than two cycles
+apart, offsets +2 and +3 from a commit cannot be placed and are left out. Each
+offset must be reached within 20 tries. Between placements the soft reset is
+released with a read in the first cycle out of it, and IRQ_STATUS.LOL must
+stay clear until the relock.
 
 3.4 Bubbles, clipping and registers
 -----------------------------------

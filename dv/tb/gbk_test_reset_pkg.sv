@@ -454,29 +454,41 @@ package gbk_test_reset_pkg;
       end
     endtask
 
-    task read_kept(output bit [31:0] values[$]);
+    // TRIM and RES of a few interleaves, then the active set with SET_ID
+    task read_kept(output bit [31:0] trims[$], output bit [31:0] active[$]);
       bit [31:0] data;
-      values.delete();
+      trims.delete();
+      active.delete();
       for (int k = 0; k < cfg.interleaves; k += 1 + cfg.interleaves / 4) begin
         read(ADDR_TRIM + 16'(4 * k), data);
-        values.push_back(data);
+        trims.push_back(data);
         read(ADDR_RES + 16'(4 * k), data);
-        values.push_back(data);
+        trims.push_back(data);
       end
       for (int k = 0; k < FFE_TAPS; k++) begin
         read(ADDR_ACT_FFE_TAP + 16'(4 * k), data);
-        values.push_back(data);
+        active.push_back(data);
       end
       foreach (TARGET_ACT[i]) begin
         if (TARGET_ACT[i] == 0) continue;
         read(TARGET_ACT[i], data);
-        values.push_back(data);
+        active.push_back(data);
       end
       read(ADDR_SET_ID, data);
-      values.push_back(data);
-      read(ADDR_PI_CODE, data);
-      values.push_back(data);
+      active.push_back(data);
     endtask
+
+    // Kept values against an earlier read. The active set is compared only
+    // when SET_ID is unchanged, because an adaptation write can land in the
+    // three cycles before the soft reset comes into force.
+    function void compare_kept(string what, bit [31:0] trims[$], bit [31:0] active[$],
+                               bit [31:0] trims_then[$], bit [31:0] active_then[$]);
+      env.log.checks++;
+      if (trims != trims_then) env.log.error($sformatf("%s: a TRIM or RES read changed", what));
+      if (active[$] != active_then[$]) return;
+      env.log.checks++;
+      if (active != active_then) env.log.error($sformatf("%s: the active set changed", what));
+    endfunction
 
     task check_irq(string what, bit [31:0] mask);
       bit [31:0] data;
@@ -510,12 +522,20 @@ package gbk_test_reset_pkg;
     // Entry and exit on a locked link, every cause enabled
     // -------------------------------------------------------------------------
     task entry_exit(int round);
-      bit          [31:0] held_before                                                  [$];
-      bit          [31:0] held_inside                                                  [$];
+      bit          [31:0] trims                                                        [$];
+      bit          [31:0] active                                                       [$];
+      bit          [31:0] trims_then                                                   [$];
+      bit          [31:0] active_then                                                  [$];
+      bit          [31:0] code;
+      bit          [31:0] code_then;
       longint             done;
       string              what = $sformatf("soft reset %0d of the locked link", round);
       gbk_apb_item        item;
 
+      // Kept values read early in a window, so that no trim update comes
+      // before the window restarts in the soft reset
+      do sync(); while (!counting() || gbk_ref_cal_window_left() < 200);
+      read_kept(trims_then, active_then);
       write(ADDR_IRQ_STATUS, IRQ_ALL);
       check_irq({what, ", before"}, IRQ_ALL);
 
@@ -528,17 +548,24 @@ package gbk_test_reset_pkg;
       env.apb.wait_all();
       at_cycle(done + 3 + cfg.latency + 4);
       watch_kept(what, cfg.latency + 8);
-      read_kept(held_before);
+      read_kept(trims, active);
+      compare_kept({what, ", in force"}, trims, active, trims_then, active_then);
+      read(ADDR_PI_CODE, code_then);
       check_irq({what, ", in force"}, IRQ_ALL);
       env.wait_cycles($urandom_range(40));
-      read_kept(held_inside);
+      read_kept(trims_then, active_then);
+      compare_kept({what, ", later in force"}, trims_then, active_then, trims, active);
+      read(ADDR_PI_CODE, code);
       env.log.checks++;
-      if (held_inside != held_before) env.log.error($sformatf("%s: a kept register changed", what));
+      if (code != code_then)
+        env.log.error($sformatf("%s: PI_CODE %0d, earlier %0d", what, code, code_then));
 
       // Exit, then the relock
       release_soft();
       repeat (4) post_read(ADDR_IRQ_STATUS, 0);
       env.apb.wait_all();
+      read_kept(trims, active);
+      compare_kept({what, ", after"}, trims, active, trims_then, active_then);
       wait_relock(what, IRQ_ALL);
       env.wait_cycles(4 * STATUS_POLL);
       check_irq({what, ", after the relock"}, IRQ_ALL);
