@@ -392,6 +392,7 @@ package gbk_test_reset_pkg;
     localparam bit [31:0] CAL_RUN = 32'h17;
     localparam bit [31:0] ADAPT_RUN = 32'h641;
     localparam bit [31:0] MON_RUN = 32'h0A01;
+    localparam real LEVEL_SCALE = 0.8;
 
     // Window end from the model, measured on the first windows
     int window_lag;
@@ -453,29 +454,41 @@ package gbk_test_reset_pkg;
       end
     endtask
 
-    task read_kept(output bit [31:0] values[$]);
+    // TRIM and RES of a few interleaves, then the active set with SET_ID
+    task read_kept(output bit [31:0] trims[$], output bit [31:0] active[$]);
       bit [31:0] data;
-      values.delete();
+      trims.delete();
+      active.delete();
       for (int k = 0; k < cfg.interleaves; k += 1 + cfg.interleaves / 4) begin
         read(ADDR_TRIM + 16'(4 * k), data);
-        values.push_back(data);
+        trims.push_back(data);
         read(ADDR_RES + 16'(4 * k), data);
-        values.push_back(data);
+        trims.push_back(data);
       end
       for (int k = 0; k < FFE_TAPS; k++) begin
         read(ADDR_ACT_FFE_TAP + 16'(4 * k), data);
-        values.push_back(data);
+        active.push_back(data);
       end
       foreach (TARGET_ACT[i]) begin
         if (TARGET_ACT[i] == 0) continue;
         read(TARGET_ACT[i], data);
-        values.push_back(data);
+        active.push_back(data);
       end
       read(ADDR_SET_ID, data);
-      values.push_back(data);
-      read(ADDR_PI_CODE, data);
-      values.push_back(data);
+      active.push_back(data);
     endtask
+
+    // Kept values against an earlier read. The active set is compared only
+    // when SET_ID is unchanged, because an adaptation write can land in the
+    // three cycles before the soft reset comes into force.
+    function void compare_kept(string what, bit [31:0] trims[$], bit [31:0] active[$],
+                               bit [31:0] trims_then[$], bit [31:0] active_then[$]);
+      env.log.checks++;
+      if (trims != trims_then) env.log.error($sformatf("%s: a TRIM or RES read changed", what));
+      if (active[$] != active_then[$]) return;
+      env.log.checks++;
+      if (active != active_then) env.log.error($sformatf("%s: the active set changed", what));
+    endfunction
 
     task check_irq(string what, bit [31:0] mask);
       bit [31:0] data;
@@ -509,12 +522,20 @@ package gbk_test_reset_pkg;
     // Entry and exit on a locked link, every cause enabled
     // -------------------------------------------------------------------------
     task entry_exit(int round);
-      bit          [31:0] held_before                                                  [$];
-      bit          [31:0] held_inside                                                  [$];
+      bit          [31:0] trims                                                        [$];
+      bit          [31:0] active                                                       [$];
+      bit          [31:0] trims_then                                                   [$];
+      bit          [31:0] active_then                                                  [$];
+      bit          [31:0] code;
+      bit          [31:0] code_then;
       longint             done;
       string              what = $sformatf("soft reset %0d of the locked link", round);
       gbk_apb_item        item;
 
+      // Kept values read early in a window, so that no trim update comes
+      // before the window restarts in the soft reset
+      do sync(); while (!counting() || gbk_ref_cal_window_left() < 200);
+      read_kept(trims_then, active_then);
       write(ADDR_IRQ_STATUS, IRQ_ALL);
       check_irq({what, ", before"}, IRQ_ALL);
 
@@ -527,17 +548,24 @@ package gbk_test_reset_pkg;
       env.apb.wait_all();
       at_cycle(done + 3 + cfg.latency + 4);
       watch_kept(what, cfg.latency + 8);
-      read_kept(held_before);
+      read_kept(trims, active);
+      compare_kept({what, ", in force"}, trims, active, trims_then, active_then);
+      read(ADDR_PI_CODE, code_then);
       check_irq({what, ", in force"}, IRQ_ALL);
       env.wait_cycles($urandom_range(40));
-      read_kept(held_inside);
+      read_kept(trims_then, active_then);
+      compare_kept({what, ", later in force"}, trims_then, active_then, trims, active);
+      read(ADDR_PI_CODE, code);
       env.log.checks++;
-      if (held_inside != held_before) env.log.error($sformatf("%s: a kept register changed", what));
+      if (code != code_then)
+        env.log.error($sformatf("%s: PI_CODE %0d, earlier %0d", what, code, code_then));
 
       // Exit, then the relock
       release_soft();
       repeat (4) post_read(ADDR_IRQ_STATUS, 0);
       env.apb.wait_all();
+      read_kept(trims, active);
+      compare_kept({what, ", after"}, trims, active, trims_then, active_then);
       wait_relock(what, IRQ_ALL);
       env.wait_cycles(4 * STATUS_POLL);
       check_irq({what, ", after the relock"}, IRQ_ALL);
@@ -588,7 +616,7 @@ package gbk_test_reset_pkg;
 
     task update_cycle(output longint update, input int margin);
       update = -1;
-      repeat (4000) begin
+      repeat (RELOCK_BUDGET) begin
         if (gbk_ref_adapt_in_flight() &&
             longint'(gbk_ref_adapt_update_cycle()) > env.cycle + margin) begin
           update = longint'(gbk_ref_adapt_update_cycle());
@@ -615,6 +643,7 @@ package gbk_test_reset_pkg;
           // A commit can complete two cycles after the CTRL write at the
           // earliest, which leaves offsets +2 and +3 out of reach
           if (offset > 1) return;
+          shadow_from_active();
           sync();
           item = env.apb.post(1'b1, ADDR_CTRL, 32'h1, 4'hF, 0);
           commit_item =
@@ -631,7 +660,7 @@ package gbk_test_reset_pkg;
         end
         default: begin
           longint event_cycle;
-          if (kind == EVENT_UPDATE) update_cycle(event_cycle, 12);
+          if (kind == EVENT_UPDATE) update_cycle(event_cycle, 8);
           else begin
             window_end(event_cycle, 12);
             // Close two cycles after the full window, first trim five later
@@ -659,17 +688,55 @@ package gbk_test_reset_pkg;
       wait_relock(what, IRQ_LOL);
     endtask
 
+    // Shadows loaded from the active set, so that a commit changes nothing
+    // that adaptation has reached
+    task shadow_from_active();
+      bit [31:0] data;
+      for (int k = 0; k < FFE_TAPS; k++) begin
+        read(ADDR_ACT_FFE_TAP + 16'(4 * k), data);
+        post_write(ADDR_FFE_TAP + 16'(4 * k), data);
+      end
+      for (int k = 0; k < 6; k++) begin
+        read(ADDR_ACT_FFE_CURSOR + 16'(4 * k), data);
+        post_write(ADDR_FFE_CURSOR + 16'(4 * k), data);
+      end
+      env.apb.wait_all();
+    endtask
+
+    task scaled_case();
+      gbk_coef_set set = new();
+      set.cursor = cursor;
+      foreach (taps[k]) set.tap[k] = taps[k];
+      set.dfe_tap = int'(LEVEL_SCALE * real'(dfe_tap));
+      set.level = '{-77, -26, 26, 77};
+      set.thresh = '{-51, 0, 51};
+      set.alpha = 0;
+      set.precode = 1'b0;
+      set.thresh_prog = 1'b0;
+      set.mlse_en = 1'b0;
+      program_set(set, 5'h1F);
+    endtask
+
     // -------------------------------------------------------------------------
     // Run
     // -------------------------------------------------------------------------
     task body();
       bit locked;
+      // The case's amplitude reaches full scale now and then, and CLIP would
+      // hide a cause raised by the reset, so the channel runs 2 dB lower with
+      // the levels and the DFE tap scaled to match
       setup_channel();
-      lock_for_test(0.0, 1'b1, "locked link", locked);
+      amplitude = LEVEL_SCALE * amplitude;
+      scaled_case();
+      lock_for_test(0.0, 1'b0, "locked link", locked);
       if (!locked) begin
         env.log.error("the link never locked");
         return;
       end
+
+      // Adaptation and skew move the lock point away from the case's
+      // optimum, so the channel phase is no longer held to the locked symbol
+      slot_valid = 1'b0;
 
       // Monitor, adaptation and calibration running, every cause enabled
       write(ADDR_MON_CTRL, MON_RUN);
