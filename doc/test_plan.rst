@@ -88,9 +88,10 @@ Datasheet values            Reset values, unmapped addresses, clamped fields and
 Watchdog                    The test fails after a bounded number of cycles
 ==========================  ==========================================================
 
-The latency checker follows CTRL.SOFT_RESET from the APB writes it observes
-and ``i_rst_n`` from the port, so it does not rely on the design or the model
-for the reset windows. Assertions in the top check that ``o_sym_data`` is zero
+The latency checker follows CTRL.SOFT_RESET from the APB writes it observes,
+with the delay of the Grosbeak-RXDSP Interface Datasheet, section 5.2, and
+``i_rst_n`` from the port, so it does not rely on the design or the model for
+the reset windows. Assertions in the top check that ``o_sym_data`` is zero
 while ``o_sym_valid`` is low, that an output word had a valid input word
 LATENCY cycles before, and the PREADY rules. Assertions in the APB interface
 check the requester's own protocol.
@@ -236,7 +237,63 @@ gbk_tb_reset_soft               S=16                    Soft reset in traffic, a
                                                         residues and the active set, an access
                                                         and a valid word in the first cycle after
 gbk_tb_reset_soft_nomlse        S=16, HAS_MLSE=0        As above, without the MLSE slot
+gbk_tb_reset_apb_s16            S=16                    Hard reset against a held write, abandoned
+                                                        setup phases, back-to-back transfers to one
+                                                        register and a random mix of them, as
+                                                        described below
+gbk_tb_reset_apb_s16_2          S=16                    As above, another seed
+gbk_tb_reset_apb_s128           S=128                   As above, at the product width
+gbk_tb_reset_link_s16           S=16                    Soft reset of a locked link, and soft reset
+                                                        at offsets from four events, as described
+                                                        below
+gbk_tb_reset_link_nomlse        S=16, HAS_MLSE=0        As above, without the MLSE
+gbk_tb_reset_link_nomon         S=16, HAS_MONITOR=0     As above, without the monitor
 ==============================  ======================  ============================================
+
+The APB reset test holds a write with a hard reset placed cycle by cycle from
+the write's setup cycle. The reset starts in the setup cycle or in the access
+phase and lasts 1 to 4 cycles, and in two of the four placements a second
+reset of 1 to 3 cycles falls in the cycle in which the held access would have
+completed. Each placement is run on CAL_FLOOR, on the shadow LEVELS and on
+COMMIT, with the contents and the active set first moved away from their reset
+values. The write must complete in the second cycle after the last reset
+cycle, without PSLVERR, and a read of every register involved must then show
+the write merged into the reset contents. After the held COMMIT, SET_ID must
+read 1 and the active set its reset values. A setup phase that the master
+abandons by dropping PSEL must change nothing. Pairs of transfers to one
+register follow with no idle cycle between them (write and write, write and
+read, read and write, shadow write and COMMIT, COMMIT and an ACT\_ read,
+COMMIT and SET_ID), and then random mixes of 40 transfers on the test's seed,
+with a held write every fourth mix. Every read is compared with a mirror of
+the registers kept by the test from the datasheet's rules, in which a commit
+reaches SET_ID and the ACT\_ registers for reads whose setup phase is two or
+more cycles after it.
+
+The link test locks the CDR on the 20 dB channel at 0 ppm, with the amplitude
+2 dB below the case file's so that the channel raises no CLIP, and the levels
+and DFE tap scaled to match. It then runs the monitor, adaptation and the
+offset, gain and skew loops with windows of 256 words, with every interrupt
+cause enabled. Three soft resets of the locked link follow. IRQ_STATUS is read
+back to back through the entry, during the soft reset, through the exit and
+until the CDR has locked again, and must read zero throughout. From LATENCY +
+4 cycles after the first cycle in force, ``o_trim_*`` and ``o_pi_code`` must
+hold still, and PI_CODE must read the same at two points of the soft reset.
+TRIM and RES of every few interleaves are read early in a calibration window
+before the soft reset, so that no update pass falls between, and must read the
+same twice in the soft reset and once after its release. The ACT\_ registers
+are held to the same rule whenever SET_ID reads the same at both reads, which
+shows that no adaptation write came between them. Soft resets are then placed
+so that the first cycle in force is 3 cycles before to 3 cycles after four
+events: an adaptation update, the close of a calibration window (which the
+skew estimator closes in the same cycle), the trim update of interleave 0 five
+cycles after the close, and a commit. The event cycles are taken from the
+model. Before each commit the shadows are loaded from the active set, so that
+the commit writes back what adaptation has reached and the link stays locked.
+Because the commit and the CTRL write cannot complete less than two cycles
+apart, offsets +2 and +3 from a commit cannot be placed and are left out. Each
+offset must be reached within 20 tries. Between placements the soft reset is
+released with a read in the first cycle out of it, and IRQ_STATUS.LOL must
+stay clear until the relock.
 
 3.4 Bubbles, clipping and registers
 -----------------------------------
@@ -1697,22 +1754,26 @@ complete every phase with the CDR locked within 4,000 cycles. The clip test
 holds one interleave at code 0 or 63 from before START. Its offset and gain
 trims never move, its residues stay zero, no saturation bit is set, and
 65,536 cycles after the offset enable the other interleaves meet the offset
-and gain targets. The skew and CDR lock phases must then end on their
-timeouts, because no window with a heavily clipped interleave is accepted
-(Grosbeak-RXDSP Interface Datasheet, section 10.3). SEQ_STATUS and
-IRQ_STATUS are read back to back from START until 16 reads into the FFE
-phase, and the scoreboard compares every read with the model. In the test's
-own checks, SEQ_TIMEOUT reads its reset values, the phase never goes back,
-and every read shows exactly one of COMPLETED and TIMED_OUT for each phase
-before the one in force and neither for the others. Each of phases 0 to 3
-must end within its timeout plus one cycle as bounded by the reads, and the
-bounds of a timed-out phase must hold exactly that length. At the last read
-BUSY is set, DONE is clear, TIMED_OUT holds phases 2 and 3 alone and
-COMPLETED phases 0 and 1. IRQ_STATUS.SEQ_TIMEOUT reads set, and its reads
-must place the first timeout in a cycle that agrees with the SEQ_STATUS
-reads, one cycle later. SEQ_DONE reads clear. The adaptation phases are
-checked for their order only, because the FFE phase's timeout runs past the
-end of the test.
+and gain targets. SEQ_TIMEOUT reads its reset values, and the test then
+writes 1,500 cycles to the timeouts of the three adaptation phases, so that
+the sequence ends before the residuals are taken, and enables only
+SEQ_TIMEOUT and SEQ_DONE on ``o_irq``. The test follows the sequencer cycle
+by cycle with the rule of the Grosbeak-RXDSP Interface Datasheet, section
+15.1, taking the settle conditions from the model's status registers as reads
+of each cycle would return them, and so places the end of every phase to the
+cycle. In the end cycle of each phase it drives a setup phase of SEQ_STATUS
+that it then abandons, and a full read follows in the next cycle. The
+response driven for the abandoned setup must show the phase still in force,
+and the full read the next phase with the phase's COMPLETED or TIMED_OUT bit
+set, every other field included. ``o_irq`` must be low two cycles after the
+end and high three cycles after a timeout, after which the causes are
+cleared. For the last phase the same two reads are made of STATUS, whose
+BUSY and DONE bits must change between them. Phases 0 and 1 must complete
+and phase 2 time out. What the CDR lock phase does depends on the width, as
+section 15 of the datasheet gives it. At 16 symbols CDR_STATUS is read every
+64 cycles in the skew and CDR lock phases and must show LOCKED and SETTLED
+clear, and phase 3 must time out. At 128 symbols phase 3 must complete. At
+the end STATUS.DONE must read set and SEQ_STATUS must match the phases seen.
 
 The tests are listed below. The runs of ``make test`` are short. The runs
 at 128 symbols and the other offsets are in ``dv/tests/bringup.txt``
@@ -1734,6 +1795,7 @@ gbk_tb_cal_reset_late_lock_s16        S=16                  +300      528   make
 gbk_tb_seq_long_run_s16               S=16                  +100      531   make test
 gbk_tb_seq_soft_reset_s16             S=16                  -100      532   make test
 gbk_tb_seq_clip_s16                   S=16                  0 ppm     533   make test
+gbk_tb_seq_clip_s128                  S=128                 0 ppm     534   make test
 gbk_tb_bringup_s16_p150               S=16                  +150      551   make bringup
 gbk_tb_bringup_s16_p210               S=16                  +210      552   make bringup
 gbk_tb_bringup_s16_m210               S=16                  -210      553   make bringup
