@@ -987,11 +987,17 @@ for offset and 0 to 20 for gain:
 One trim step is 16 offset residue steps, exactly, and 20.48 gain residue
 steps, which the factor 41/8192 approximates to within 0.1 %.
 
-A loop is live in a cycle when its enable (CAL_CTRL.OFS_EN or GAIN_EN) is set
-in that cycle and in the two before. The stored values of a loop are the
-codes on its trim outputs and the residues in its RES fields. In every cycle
-in which the loop is not live, its accumulators are loaded from them at the
-end of the cycle:
+A loop is live in cycle ``x`` when its enable (CAL_CTRL.OFS_EN or GAIN_EN) is
+set in cycles ``x-2``, ``x-1`` and ``x``, and the loop either was live in
+cycle ``x-1`` or was live in none of the cycles ``x-6`` to ``x-2``. The
+second condition only matters when a loop is enabled again soon after it was
+live, and it holds the loop back until its residue delay has emptied
+(section 9.8).
+
+The stored values of a loop are the codes on its trim outputs and the
+residues in its RES fields. In every cycle in which the loop is not live, its
+accumulators are loaded from them at the end of the cycle, a residue change
+that lands at the end of that cycle included:
 
 .. code-block:: text
 
@@ -1000,12 +1006,15 @@ end of the cycle:
 
 While its enable is set, the loop owns its trim codes and residues (section
 7.2), and they keep the stored values until the interleave's first update.
-An update written at the end of cycle ``e+5+k`` puts the new trim code on
-``o_trim_offset`` or ``o_trim_gain`` from cycle ``e+7+k`` (section 3.3). The
-new residue is applied at the end of cycle ``e+10+k``, if the loop is live in
-that cycle, so it reaches the words offered from cycle ``e+11+k`` on, the
-same words that the new trim code reaches. A residue always moves with this
-delay, whether or not its trim code changed.
+An update written at the end of cycle ``c = e+5+k`` puts the new trim code
+on ``o_trim_offset`` or ``o_trim_gain`` from cycle ``c+2`` (section 3.3).
+The new residue waits in the residue delay and lands at the end of cycle
+``c+5``, so it reaches the words offered from cycle ``c+6`` on, the same
+words that the new trim code reaches. A residue always moves with this
+delay, whether or not its trim code changed. The change lands in cycle
+``c+5`` also when the loop is no longer enabled or live in that cycle, and
+through a soft reset. Only a hard reset and the hand writes of section 9.8
+cancel it.
 
 The cycles of one update of interleave ``k`` are listed below.
 
@@ -1014,8 +1023,9 @@ Cycle          Event
 =============  ============================================================
 ``e+5+k``      Accumulator written at the end of the cycle
 ``e+7+k``      New trim code on the trim output, and read by TRIM from here
-``e+10+k``     New residue applied at the end of the cycle
-``e+11+k``     First word offered with both the new code and the new residue
+``e+10+k``     New residue lands at the end of the cycle
+``e+11+k``     First word offered with both the new code and the new residue,
+               and RES reads the new residue from here
 =============  ============================================================
 
 9.7 Status
@@ -1075,22 +1085,55 @@ WIN_LOG2, SUB_LOG2, both floors and GEAR_EN are taken in the restart cycle
 of a window and hold for the whole window. The shifts of CAL_GAIN, GEAR_EN,
 OFS_BOUND and GAIN_BOUND are taken in cycle ``e`` for the window's pass.
 
+Clearing a loop's enable clears its stage and settled bit. Let ``d`` be the
+last cycle in which the enable is set. The register file keeps the trim
+codes and residues that the loop holds at the end of cycle ``d``, including
+a trim update made in that cycle, whose code reaches the trim output in
+cycle ``d+2`` (section 3.3). The trim outputs then hold. The residue changes
+of the updates made in cycles ``d-4`` to ``d`` are still waiting in the
+residue delay. Each of them lands in the cycle of section 9.6, five cycles
+after its update, into the residue that the register file keeps, so the
+correction of the interleave is never left a trim step off.
+
+A TRIM or RES write to interleave ``k`` whose access phase completes in
+cycle ``w`` and which is not ignored (section 7.2) cancels the waiting
+changes of interleave ``k`` that would land at the end of cycle ``w`` or
+later, in the loops whose fields it writes. A write that sets the strobe of
+the offset field of TRIM or of RES cancels the waiting offset change, and a
+write that sets the strobe of a gain field cancels the waiting gain change.
+The delay field and the strobes left clear cancel nothing, and a change of
+another interleave still lands. After a cancel the residue keeps its value,
+which for a RES write is the written one, until the next write or the next
+update of the loop. For example, with OFS_EN cleared by a write completing
+in cycle ``t`` (``d = t``) and interleave ``k`` updated at the end of cycle
+``t``, a TRIM[k] write completing in cycle ``t+2`` cancels the offset
+residue change that would have landed at the end of cycle ``t+5``, and a
+RES[k] write completing in cycle ``t+4`` then sets the residue.
+
+Setting an enable leaves every trim output and residue unchanged. A loop
+whose enable is set from cycle ``r`` on is live from cycle ``r+2``, or from
+cycle ``p+7`` if that is later, where ``p`` is the last cycle in which the
+loop was live (section 9.6). By then every waiting change of the loop has
+landed or been cancelled, so the accumulators of the first live cycle hold
+the trim code and residue in force. For example, with OFS_EN cleared by a
+write completing in cycle ``t`` and set by one completing in cycle ``t+2``,
+the loop is live from cycle ``t+7``, and a residue change of an update at
+the end of cycle ``t`` lands at the end of cycle ``t+5``, before the last
+load. In the cycles in which the enable is set and the loop is not yet live,
+the loop updates no accumulator, so no trim code, residue or saturation bit
+moves, and its gear stage stays 0. Its settled bit follows section 9.7 as in
+any other enabled cycle, and it reads clear throughout the wait, because the
+enable was clear before it and no pass judged with the enable set can end
+within it.
+
 Hard reset clears every accumulator, output register, count, stage and
-status bit, so the trims and residues start from zero. Soft reset makes the
-calibration inactive, which abandons the open window and the unfinished part
-of a pass, and clears the stages, the settled bits, the judged windows and
-DISCARDED. It keeps the accumulators, the trim codes, the residues and any
-residue change that is waiting for its cycle, and no trim output changes
-when it starts or ends. Clearing a loop's enable clears its stage and
-settled bit. The register file keeps the trim codes and residues that the
-loop holds at the end of its last enabled cycle, including a trim update or
-residue change made in that cycle, and the loop starts again from those
-when it is enabled again. Note that a residue change still waiting for its
-cycle when the enable clears is dropped, so the residue keeps its old value
-beside the new trim code. A trim update made in the last enabled cycle
-reaches the trim output two cycles later, as in section 3.3, and the trim
-outputs then hold. Setting an enable leaves every trim output and residue
-unchanged.
+status bit, and the residue delay, so the trims and residues start from
+zero. Soft reset makes the calibration inactive, which abandons the open
+window and the unfinished part of a pass, and clears the stages, the settled
+bits, the judged windows and DISCARDED. It keeps the accumulators, the trim
+codes, the residues and every residue change that is waiting for its cycle,
+which lands as in section 9.6. No trim output changes when a soft reset
+starts or ends.
 
 10. Skew estimator
 ==================
