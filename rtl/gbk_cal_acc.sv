@@ -29,9 +29,18 @@ module gbk_cal_acc
     input step_t                                 i_step,
     input logic  [            1:0]               i_step_limit,
 
+    // Hand write of an interleave, a cycle after the write
+    input logic                  i_cancel,
+    input logic [INDEX_BITS-1:0] i_cancel_index,
+
     output trim_t [INTERLEAVES-1:0]               o_trim,
     output logic  [INTERLEAVES-1:0][RES_BITS-1:0] o_res,
-    output logic                                  o_saturated
+    output logic                                  o_saturated,
+
+    // Residue change landing at the end of the cycle
+    output logic                  o_land,
+    output logic [INDEX_BITS-1:0] o_land_index,
+    output logic [  RES_BITS-1:0] o_land_res
 );
 
   typedef logic signed [RES_BITS-1:0] res_t;
@@ -111,7 +120,9 @@ module gbk_cal_acc
   // and no select loads the update's first gates. While the loop is not live
   // the register takes the accumulator as loaded a cycle earlier. That is
   // the value the first live cycle needs, because the register file owns
-  // the stored values from the first of the two enabled cycles before it.
+  // the stored values from the first of the two enabled cycles before it,
+  // and the loop goes live only after its last residue change has landed
+  // at least a cycle earlier.
   logic ahead_same;
 
   assign ahead_same = update && i_index == i_index_ahead;
@@ -138,27 +149,51 @@ module gbk_cal_acc
   // A residue moves TRIM_LATENCY cycles after its trim code reaches the port,
   // so that both reach the same words. The register file adds a cycle
   // between this module's trim code and the port, so the line is one stage
-  // longer than TRIM_LATENCY. Soft reset keeps the changes in flight. The
-  // line holds the accumulator's fraction, and the residue is formed on the
-  // way out to keep the scaling off the update path.
-  localparam int RES_DELAY = TRIM_LATENCY + 1;
+  // longer than TRIM_LATENCY. The line holds the accumulator's fraction, and
+  // the residue is formed on the way out to keep the scaling off the update
+  // path.
+  //
+  // A change lands in its own cycle whether or not the loop is still live,
+  // and the register file stores it once the loop no longer drives the
+  // residues. Soft reset keeps the changes in flight. A hand write removes
+  // the changes of its interleave a cycle late, and the register file drops
+  // one that lands in the write's own cycle.
+  localparam int LAST = RES_DELAY - 1;
 
   logic      [RES_DELAY-1:0]                 pending_valid_r;
   logic      [RES_DELAY-1:0][INDEX_BITS-1:0] pending_index_r;
   fraction_t [RES_DELAY-1:0]                 pending_fraction_r;
+  logic      [RES_DELAY-1:0]                 cancelled;
+  logic      [RES_DELAY-1:0]                 pending_kept;
+  logic                                      land;
+  res_t                                      land_res;
+
+  always_comb begin
+    for (int stage = 0; stage < RES_DELAY; stage++) begin
+      cancelled[stage] = i_cancel && pending_index_r[stage] == i_cancel_index;
+    end
+  end
+
+  assign pending_kept = pending_valid_r & ~cancelled;
+  assign land = pending_kept[LAST];
+  assign land_res = residue(pending_fraction_r[LAST]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_valid_r <= '0;
     end else begin
-      pending_valid_r <= {pending_valid_r[RES_DELAY-2:0], update};
+      pending_valid_r <= {pending_kept[LAST-1:0], update};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    pending_index_r <= {pending_index_r[RES_DELAY-2:0], i_index};
-    pending_fraction_r <= {pending_fraction_r[RES_DELAY-2:0], acc_new[ACC_FRAC-1:0]};
+    pending_index_r <= {pending_index_r[LAST-1:0], i_index};
+    pending_fraction_r <= {pending_fraction_r[LAST-1:0], acc_new[ACC_FRAC-1:0]};
   end
+
+  assign o_land       = land;
+  assign o_land_index = pending_index_r[LAST];
+  assign o_land_res   = land_res;
 
   // ---------------------------------------------------------------------------
   // Accumulators and outputs
@@ -221,22 +256,31 @@ module gbk_cal_acc
     end
   end
 
+  // A load takes the residue that lands in the same cycle, so that a loop
+  // going live finds the pair in force in its accumulators
+  res_t [INTERLEAVES-1:0] res_next;
+
+  always_comb begin
+    for (int k = 0; k < INTERLEAVES; k++) begin
+      res_next[k] = land && pending_index_r[LAST] == INDEX_BITS'(k) ? land_res : o_res[k];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       acc_r  <= '0;
       trim_r <= '0;
       res_r  <= '0;
-    end else if (!i_live) begin
-      for (int k = 0; k < INTERLEAVES; k++) begin
-        acc_r[k]  <= load(o_trim[k], o_res[k]);
-        trim_r[k] <= o_trim[k];
-        res_r[k]  <= o_res[k];
-      end
     end else begin
-      acc_r  <= acc_view;
-      trim_r <= trim_view;
-      if (pending_valid_r[RES_DELAY-1]) begin
-        res_r[pending_index_r[RES_DELAY-1]] <= residue(pending_fraction_r[RES_DELAY-1]);
+      res_r <= res_next;
+      if (!i_live) begin
+        for (int k = 0; k < INTERLEAVES; k++) begin
+          acc_r[k]  <= load(o_trim[k], res_next[k]);
+          trim_r[k] <= o_trim[k];
+        end
+      end else begin
+        acc_r  <= acc_view;
+        trim_r <= trim_view;
       end
     end
   end
@@ -282,8 +326,45 @@ module gbk_cal_acc
 
   a_no_x_outputs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {o_trim, o_res, o_saturated}
+      {o_trim, o_res, o_saturated, o_land}
   ));
+
+  // Hand writes are ignored while the loop is enabled, so a cancel never
+  // meets a live loop
+  a_cancel_not_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cancel |-> !i_live);
+
+  // A loop goes live with its residue line empty and no change landed in
+  // the cycle before, so the read-ahead register saw every landing
+  a_live_after_landing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && i_live && !live_r |-> pending_valid_r == '0 && !$past(
+      land
+  ));
+
+  // While the loop is live, every interleave without a change in flight has
+  // the trim code on its port (i_trim) and the residue in force that its
+  // accumulator gives. An interleave loaded and not updated since may hold a
+  // hand-written residue outside the range, so it matches its load instead.
+  logic [INTERLEAVES-1:0] in_flight;
+  logic [INTERLEAVES-1:0] in_force;
+
+  always_comb begin
+    for (int k = 0; k < INTERLEAVES; k++) begin
+      in_flight[k] = write_r && write_index_r == INDEX_BITS'(k);
+      for (int stage = 0; stage < RES_DELAY; stage++) begin
+        if (pending_valid_r[stage] && pending_index_r[stage] == INDEX_BITS'(k)) begin
+          in_flight[k] = 1'b1;
+        end
+      end
+      in_force[k] = (i_trim[k] == trim_of(acc_r[k]) && o_res[k] ==
+                     residue(acc_r[k][ACC_FRAC-1:0])) || acc_r[k] == load(i_trim[k], o_res[k]);
+    end
+  end
+
+  a_live_in_force :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_live |-> &(in_flight | in_force));
 `endif
 
 endmodule

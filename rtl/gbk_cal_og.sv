@@ -34,6 +34,10 @@ module gbk_cal_og
     output res_offset_t [INTERLEAVES-1:0] o_res_offset,
     output res_gain_t   [INTERLEAVES-1:0] o_res_gain,
 
+    // Residue changes to the register file, and hand writes that cancel them
+    output res_land_t   o_res_land,
+    input  res_cancel_t i_res_cancel,
+
     // Window shared with the skew estimator
     output logic      o_win_word,
     output logic      o_win_close,
@@ -65,7 +69,6 @@ module gbk_cal_og
 
   assign active = (i_cfg.ofs_en || i_cfg.gain_en || i_cfg.skew_en) && !i_soft_rst;
   assign enable = {i_cfg.gain_en, i_cfg.ofs_en};
-  assign live   = enable & enable_r & enable_rr;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -74,6 +77,33 @@ module gbk_cal_og
     end else begin
       enable_r  <= enable;
       enable_rr <= enable_r;
+    end
+  end
+
+  // A loop enabled again within LIVE_WAIT cycles of its last live cycle is
+  // held back until its residue changes have landed, with one spare cycle
+  // for the read-ahead register. The wait follows the live history alone,
+  // so it does not depend on what the pass wrote.
+  localparam int LIVE_WAIT = RES_DELAY + 1;
+
+  logic [LOOPS-1:0][LIVE_WAIT-1:0] live_past_r;
+  logic [LOOPS-1:0]                drained;
+
+  always_comb begin
+    for (int loop = 0; loop < LOOPS; loop++) begin
+      drained[loop] = live_past_r[loop][0] || live_past_r[loop][LIVE_WAIT-1:1] == '0;
+    end
+  end
+
+  assign live = enable & enable_r & enable_rr & drained;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_past_r <= '0;
+    end else begin
+      for (int loop = 0; loop < LOOPS; loop++) begin
+        live_past_r[loop] <= {live_past_r[loop][LIVE_WAIT-2:0], live[loop]};
+      end
     end
   end
 
@@ -471,50 +501,75 @@ module gbk_cal_og
   // ---------------------------------------------------------------------------
   // Accumulators
   // ---------------------------------------------------------------------------
+  logic [INDEX_BITS-1:0] cancel_index;
+  logic [INDEX_BITS-1:0] land_offset_index;
+  logic [INDEX_BITS-1:0] land_gain_index;
+
+  assign cancel_index = i_res_cancel.index[INDEX_BITS-1:0];
+
   gbk_cal_acc #(
       .SYMBOLS(SYMBOLS),
       .GAIN   (1'b0)
   ) u_offset (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_en         (enable[LOOP_OFFSET]),
-      .i_live       (live[LOOP_OFFSET]),
-      .i_trim       (i_trim_offset),
-      .i_res        (i_res_offset),
-      .i_slot       (slot),
-      .i_write      (write[LOOP_OFFSET]),
-      .i_index      (scale_index_r),
-      .i_index_ahead(index_r),
-      .i_step       (scale_ofs_step_r),
-      .i_step_limit (2'b00),
-      .o_trim       (o_trim_offset),
-      .o_res        (o_res_offset),
-      .o_saturated  (o_saturated[LOOP_OFFSET])
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_en          (enable[LOOP_OFFSET]),
+      .i_live        (live[LOOP_OFFSET]),
+      .i_trim        (i_trim_offset),
+      .i_res         (i_res_offset),
+      .i_slot        (slot),
+      .i_write       (write[LOOP_OFFSET]),
+      .i_index       (scale_index_r),
+      .i_index_ahead (index_r),
+      .i_step        (scale_ofs_step_r),
+      .i_step_limit  (2'b00),
+      .i_cancel      (i_res_cancel.offset),
+      .i_cancel_index(cancel_index),
+      .o_trim        (o_trim_offset),
+      .o_res         (o_res_offset),
+      .o_saturated   (o_saturated[LOOP_OFFSET]),
+      .o_land        (o_res_land.offset),
+      .o_land_index  (land_offset_index),
+      .o_land_res    (o_res_land.res_offset)
   );
 
   gbk_cal_acc #(
       .SYMBOLS(SYMBOLS),
       .GAIN   (1'b1)
   ) u_gain (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_en         (enable[LOOP_GAIN]),
-      .i_live       (live[LOOP_GAIN]),
-      .i_trim       (i_trim_gain),
-      .i_res        (i_res_gain),
-      .i_slot       (slot),
-      .i_write      (write[LOOP_GAIN]),
-      .i_index      (scale_index_r),
-      .i_index_ahead(index_r),
-      .i_step       (scale_gain_step_r),
-      .i_step_limit (scale_gain_limit_r),
-      .o_trim       (o_trim_gain),
-      .o_res        (o_res_gain),
-      .o_saturated  (o_saturated[LOOP_GAIN])
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_en          (enable[LOOP_GAIN]),
+      .i_live        (live[LOOP_GAIN]),
+      .i_trim        (i_trim_gain),
+      .i_res         (i_res_gain),
+      .i_slot        (slot),
+      .i_write       (write[LOOP_GAIN]),
+      .i_index       (scale_index_r),
+      .i_index_ahead (index_r),
+      .i_step        (scale_gain_step_r),
+      .i_step_limit  (scale_gain_limit_r),
+      .i_cancel      (i_res_cancel.gain),
+      .i_cancel_index(cancel_index),
+      .o_trim        (o_trim_gain),
+      .o_res         (o_res_gain),
+      .o_saturated   (o_saturated[LOOP_GAIN]),
+      .o_land        (o_res_land.gain),
+      .o_land_index  (land_gain_index),
+      .o_land_res    (o_res_land.res_gain)
   );
 
+  // Both lines carry the pass's interleave in every cycle, so either index
+  // serves the register file
+  always_comb begin
+    o_res_land.index = '0;
+    o_res_land.index[INDEX_BITS-1:0] = land_offset_index;
+  end
+
   logic unused;
-  assign unused = ^{i_cfg.skew_shift, i_cfg.fast_shift, i_cfg.fast_windows, i_cfg.skew_bound};
+  assign unused = ^{
+    i_cfg.skew_shift, i_cfg.fast_shift, i_cfg.fast_windows, i_cfg.skew_bound, i_res_cancel.index
+  };
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -533,6 +588,10 @@ module gbk_cal_og
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     enable[LOOP_OFFSET] && !live[LOOP_OFFSET]
     |-> o_trim_offset == i_trim_offset && o_res_offset == i_res_offset);
+
+  a_land_index_shared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_res_land.gain |-> land_gain_index == land_offset_index);
 
   a_no_x_status :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

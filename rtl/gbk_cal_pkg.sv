@@ -54,6 +54,10 @@ package gbk_cal_pkg;
   localparam int OFS_UPDATE_SHIFT = 11;
   localparam int GAIN_UPDATE_SHIFT = 20;
 
+  // A residue change lands this many cycles after its update, one more than
+  // TRIM_LATENCY because the register file puts a cycle before the trim port
+  localparam int RES_DELAY = TRIM_LATENCY + 1;
+
   // Settle bounds are in 1/16 of a trim code
   localparam int SETTLE_BOUND_SHIFT = ACC_FRAC - 4;
 
@@ -82,5 +86,31 @@ package gbk_cal_pkg;
   function automatic logic acc_outside(logic signed [STEP_BITS:0] value);
     return value > (STEP_BITS + 1)'(ACC_MAX) || value < (STEP_BITS + 1)'(ACC_MIN);
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Residue hand-over
+  // ---------------------------------------------------------------------------
+  // Sized for the widest build, 64 interleaves
+  localparam int LAND_INDEX_BITS = 6;
+
+  typedef logic [LAND_INDEX_BITS-1:0] land_index_t;
+
+  // Residue changes landing at the end of the cycle, from the loops to the
+  // register file. Both loops land on the same interleave, because their
+  // delay lines carry the same pass.
+  typedef struct packed {
+    logic        offset;
+    logic        gain;
+    land_index_t index;
+    res_offset_t res_offset;
+    res_gain_t   res_gain;
+  } res_land_t;
+
+  // Hand writes that cancel waiting changes, a cycle after the write
+  typedef struct packed {
+    logic        offset;
+    logic        gain;
+    land_index_t index;
+  } res_cancel_t;
 
 endpackage

@@ -57,6 +57,10 @@ module gbk_regs
     input res_gain_t   [INTERLEAVES-1:0] i_cal_res_gain,
     input pi_code_t                      i_pi_code_live,
 
+    // Residue changes of the estimators, and hand writes that cancel them
+    input  gbk_cal_pkg::res_land_t   i_cal_res_land,
+    output gbk_cal_pkg::res_cancel_t o_cal_res_cancel,
+
     // Settings and status of the units beside the main path
     output cal_cfg_t      o_cal_cfg,
     output cdr_cfg_t      o_cdr_cfg,
@@ -609,6 +613,51 @@ module gbk_regs
   assign takes_gain   = owns_gain || owned_gain_r;
   assign takes_delay  = owns_delay || owned_delay_r;
 
+  // A residue change from a loop lands here in its own cycle, also after the
+  // loop is disabled. A TRIM or RES write cancels the changes of its
+  // interleave in the fields it writes. This register file drops a change
+  // that lands in the write's own cycle, and the loops drop the later ones
+  // from the registered cancel.
+  localparam int LAND_INDEX_BITS = gbk_cal_pkg::LAND_INDEX_BITS;
+
+  logic                                       cancel_offset;
+  logic                                       cancel_gain;
+  logic                     [INTERLEAVES-1:0] land_offset;
+  logic                     [INTERLEAVES-1:0] land_gain;
+  gbk_cal_pkg::land_index_t                   cancel_index;
+  gbk_cal_pkg::res_cancel_t                   res_cancel_r;
+
+  assign cancel_offset = !owns_offset && (write_id == REG_TRIM && wmask[TRIM_OFFSET_LSB]
+                                       || write_id == REG_RES && wmask[RES_OFFSET_LSB]);
+  assign cancel_gain = !owns_gain && (write_id == REG_TRIM && wmask[TRIM_GAIN_LSB]
+                                   || write_id == REG_RES && wmask[RES_GAIN_LSB]);
+
+  always_comb begin
+    cancel_index = '0;
+    cancel_index[ILV_INDEX_BITS-1:0] = ilv_index;
+  end
+
+  always_comb begin
+    for (int k = 0; k < INTERLEAVES; k++) begin
+      land_offset[k] = i_cal_res_land.offset && i_cal_res_land.index == LAND_INDEX_BITS'(k)
+                     && !(cancel_offset && ilv_index == ILV_INDEX_BITS'(k));
+      land_gain[k] = i_cal_res_land.gain && i_cal_res_land.index == LAND_INDEX_BITS'(k)
+                   && !(cancel_gain && ilv_index == ILV_INDEX_BITS'(k));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      res_cancel_r <= '0;
+    end else begin
+      res_cancel_r.offset <= cancel_offset;
+      res_cancel_r.gain   <= cancel_gain;
+      res_cancel_r.index  <= cancel_index;
+    end
+  end
+
+  assign o_cal_res_cancel = res_cancel_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       trim_offset_r <= '0;
@@ -627,6 +676,10 @@ module gbk_regs
       end
       if (takes_delay) begin
         trim_delay_r <= i_cal_trim_delay;
+      end
+      for (int k = 0; k < INTERLEAVES; k++) begin
+        if (land_offset[k]) res_offset_r[k] <= i_cal_res_land.res_offset;
+        if (land_gain[k]) res_gain_r[k] <= i_cal_res_land.res_gain;
       end
       if (write_id == REG_TRIM) begin
         if (!owns_offset) begin
@@ -985,6 +1038,23 @@ module gbk_regs
   a_delay_trims_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !takes_delay && !trim_write |=> $stable(
       o_trim_delay
+  ));
+
+  // A residue moves only to follow its loop, at a landing or by a hand write
+  logic res_write;
+
+  assign res_write = write_id == REG_RES;
+
+  a_offset_residues_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !takes_offset && !res_write && land_offset == '0 |=> $stable(
+      o_res_offset
+  ));
+
+  a_gain_residues_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !takes_gain && !res_write && land_gain == '0 |=> $stable(
+      o_res_gain
   ));
 
   // At an enable the loop starts from the codes in force

@@ -5,6 +5,8 @@
 module gbk_top
   import gbk_pkg::*;
   import gbk_regs_pkg::*;
+  import gbk_cal_pkg::res_land_t;
+  import gbk_cal_pkg::res_cancel_t;
 #(
     parameter int SYMBOLS     = 128,
     parameter bit HAS_MLSE    = 1'b1,
@@ -84,6 +86,8 @@ module gbk_top
   mon_status_t                     mon_status;
   seq_status_t                     seq_status;
   seq_drive_t                      seq_drive;
+  res_land_t                       cal_res_land;
+  res_cancel_t                     cal_res_cancel;
 
   gbk_regs #(
       .SYMBOLS    (SYMBOLS),
@@ -124,6 +128,8 @@ module gbk_top
       .i_cal_res_offset  (cal_res_offset),
       .i_cal_res_gain    (cal_res_gain),
       .i_pi_code_live    (pi_code),
+      .i_cal_res_land    (cal_res_land),
+      .o_cal_res_cancel  (cal_res_cancel),
       .o_cal_cfg         (cal_cfg),
       .o_cdr_cfg         (cdr_cfg),
       .o_adapt_cfg       (adapt_cfg),
@@ -377,6 +383,8 @@ module gbk_top
       .o_trim_gain  (cal_trim_gain),
       .o_res_offset (cal_res_offset),
       .o_res_gain   (cal_res_gain),
+      .o_res_land   (cal_res_land),
+      .i_res_cancel (cal_res_cancel),
       .o_win_word   (win_word),
       .o_win_close  (win_close),
       .o_win_keep   (win_keep),
