@@ -285,9 +285,6 @@ package gbk_test_bringup_pkg;
                       final_status[14:8],
                       expected
                       ));
-      if (final_status[22:16] != 0)
-        env.log.error($sformatf(
-                      "SEQ_STATUS %h: phases timed out %b", final_status, final_status[22:16]));
 
       env.log.checks++;
       if (lock_cycle < 0 || lock_wait() > LOCK_BUDGET)
@@ -316,7 +313,22 @@ package gbk_test_bringup_pkg;
       if (value[MODE_MLSE_BIT] != cfg.has_mlse)
         env.log.error($sformatf("ACT_MODE %h: MLSE_EN not switched on by the sequence", value));
       check_irq_bit(IRQ_SEQ_DONE, final_status[SEQ_DONE_BIT], "SEQ_DONE");
-      check_irq_bit(IRQ_SEQ_TIMEOUT, final_status[22:16] != 0, "SEQ_TIMEOUT");
+      check_no_timeout("end of the sequence");
+    endtask
+
+    // A phase that ended on its timeout fails the run, as SEQ_STATUS and
+    // IRQ_STATUS read now show it
+    task check_no_timeout(string where);
+      bit [31:0] status;
+      bit [31:0] irq;
+      read(ADDR_SEQ_STATUS, status);
+      read(ADDR_IRQ_STATUS, irq);
+      env.log.checks += 2;
+      if (status[22:16] != 0)
+        env.log.error($sformatf(
+                      "%s: SEQ_STATUS %h, phases timed out %b", where, status, status[22:16]));
+      if (irq[IRQ_SEQ_TIMEOUT])
+        env.log.error($sformatf("%s: IRQ_STATUS %h, SEQ_TIMEOUT set", where, irq));
     endtask
 
     // -------------------------------------------------------------------------
@@ -563,6 +575,9 @@ package gbk_test_bringup_pkg;
   // Bring-up from reset as above. The residuals are taken 65,536 cycles
   // after the first cycle in which CAL_CTRL.OFS_EN is set, whatever phase the
   // sequencer is in by then, and checked against the calibration targets.
+  // With +SPANS=n they are taken at the end of each of n spans of CAL_CYCLES,
+  // and every span must meet the targets. A timed-out phase, read at the end
+  // of the sequence or at a residual point, fails the run.
   // +CORNER=long_run holds the ADC at one level for RUN_CYCLES from the
   // first read of STATUS that shows the CDR locked in the skew phase, so
   // that every window in the run is discarded. +CORNER=late_lock moves the
@@ -579,6 +594,7 @@ package gbk_test_bringup_pkg;
     localparam real LATE_PPM = 1500.0;
 
     longint cal_cycles;
+    int     spans;
     string  corner;
     int     run_cycles;
     longint run_start;
@@ -598,6 +614,7 @@ package gbk_test_bringup_pkg;
     virtual function void configure();
       super.configure();
       if (!$value$plusargs("CAL_CYCLES=%d", cal_cycles)) cal_cycles = CAL_TARGET_CYCLES;
+      if (!$value$plusargs("SPANS=%d", spans)) spans = 1;
       if (!$value$plusargs("CORNER=%s", corner)) corner = "none";
       if (!$value$plusargs("RUN_CYCLES=%d", run_cycles)) run_cycles = 3000;
     endfunction
@@ -693,13 +710,12 @@ package gbk_test_bringup_pkg;
     endfunction
 
     task body();
-      bit        [31:0] status;
-      bit        [31:0] value;
-      bit               busy;
-      longint           enable_cycle;
-      longint           measure_cycle;
-      longint           next_progress;
-      residual_t        r;
+      bit     [31:0] status;
+      bit     [31:0] value;
+      bit            busy;
+      bit            ended;
+      longint        enable_cycle;
+      longint        next_progress;
 
       begin_run();
       fork
@@ -708,46 +724,58 @@ package gbk_test_bringup_pkg;
       join_none
       write_start();
       enable_cycle  = start_cycle + OFFSET_ENABLE_LAG;
-      measure_cycle = enable_cycle + cal_cycles;
       next_progress = enable_cycle + PROGRESS_CYCLES;
-      $display("cal: offset loop enabled from cycle %0d, residuals at cycle %0d", enable_cycle,
-               measure_cycle);
+      $display("cal: offset loop enabled from cycle %0d, residuals every %0d cycles to cycle %0d",
+               enable_cycle, cal_cycles, enable_cycle + spans * cal_cycles);
 
       // The enable must read set from the datasheet's cycle on
       read(ADDR_CAL_CTRL, value);
       env.log.checks++;
       if (!value[0]) env.log.error($sformatf("CAL_CTRL %h after START: OFS_EN clear", value));
 
-      while (env.cycle < measure_cycle - POLL_CYCLES) begin
-        poll_sequence(status, busy);
-        if (env.cycle >= next_progress) begin
-          $display("cal: %6d cycles from the enable, phase %0d%s, skew %.4f ps rms on the port",
-                   env.cycle - enable_cycle, status[2:0], busy ? "" : " (sequence ended)",
-                   port_skew());
-          next_progress += PROGRESS_CYCLES;
+      for (int span = 1; span <= spans; span++) begin
+        longint    measure_cycle = enable_cycle + span * cal_cycles;
+        string     when = $sformatf("after %0d cycles from the offset enable", span * cal_cycles);
+        residual_t r;
+
+        while (env.cycle < measure_cycle - POLL_CYCLES) begin
+          poll_sequence(status, busy);
+          if (!busy && !ended) begin
+            ended = 1'b1;
+            $display("cal: sequence ended at cycle %0d, SEQ_STATUS %h", end_cycle, status);
+            check_no_timeout("end of the sequence");
+          end
+          if (env.cycle >= next_progress) begin
+            $display("cal: %6d cycles from the enable, phase %0d%s, skew %.4f ps rms on the port",
+                     env.cycle - enable_cycle, status[2:0], busy ? "" : " (sequence ended)",
+                     port_skew());
+            next_progress += PROGRESS_CYCLES;
+          end
+          env.wait_cycles(POLL_CYCLES);
         end
-        env.wait_cycles(POLL_CYCLES);
+        while (env.cycle < measure_cycle) @(posedge env.lane.clk);
+
+        errors.take_snapshot($sformatf("span %0d", span));
+        r = errors.residual();
+        $display("cal: snapshot from cycle %0d to %0d", measure_cycle, env.cycle);
+        errors.report($sformatf("%s at %.0f ppm", when, ppm), r);
+        poll_sequence(status, busy);
+        $display("cal: SEQ_STATUS %h at the snapshot (phase %0d, completed %b, timed out %b)",
+                 status, status[2:0], status[14:8], status[22:16]);
+        read(ADDR_CAL_CTRL, value);
+        $display("cal: CAL_CTRL %h, CAL_GAIN read next", value);
+        post_read(ADDR_CAL_GAIN);
+        post_read(ADDR_CAL_STATUS);
+        env.apb.wait_all();
+        check_no_timeout($sformatf("residuals %s", when));
+
+        if (span == 1 && corner != "none") check_corner();
+        errors.check_below($sformatf("offset residual %s, LSB rms", when), r.offset_lsb,
+                           TARGET_OFFSET_LSB);
+        errors.check_below($sformatf("gain residual %s, %% rms", when), r.gain_pct,
+                           TARGET_GAIN_PCT);
+        errors.check_below($sformatf("skew residual %s, ps rms", when), r.skew_ps, TARGET_SKEW_PS);
       end
-      while (env.cycle < measure_cycle) @(posedge env.lane.clk);
-
-      errors.take_snapshot("target");
-      r = errors.residual();
-      $display("cal: snapshot from cycle %0d to %0d", measure_cycle, env.cycle);
-      errors.report($sformatf("after %0d cycles from the offset enable at %.0f ppm", cal_cycles, ppm
-                    ), r);
-      poll_sequence(status, busy);
-      $display("cal: SEQ_STATUS %h at the snapshot (phase %0d, completed %b, timed out %b)",
-               status, status[2:0], status[14:8], status[22:16]);
-      read(ADDR_CAL_CTRL, value);
-      $display("cal: CAL_CTRL %h, CAL_GAIN read next", value);
-      post_read(ADDR_CAL_GAIN);
-      post_read(ADDR_CAL_STATUS);
-      env.apb.wait_all();
-
-      if (corner != "none") check_corner();
-      errors.check_below("offset residual, LSB rms", r.offset_lsb, TARGET_OFFSET_LSB);
-      errors.check_below("gain residual, % rms", r.gain_pct, TARGET_GAIN_PCT);
-      errors.check_below("skew residual, ps rms", r.skew_ps, TARGET_SKEW_PS);
     endtask
   endclass
 
