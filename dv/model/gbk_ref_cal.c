@@ -22,6 +22,9 @@
 #define PASS_DELAY     4
 #define RESIDUE_DELAY  5
 #define RESTART_DELAY  1
+#define LIVE_HOLD      5
+#define ADDR_TRIM      0x1000u
+#define ADDR_RES       0x1100u
 #define ACC_MIN        (-(1 << 17))
 #define ACC_MAX        ((1 << 17) - 1)
 #define GEAR_EN_BIT    4
@@ -54,6 +57,10 @@ typedef struct {
   int      active_prev;
   int      enable_prev[3];
   int      enable_prev2[3];
+
+  // Live in this cycle, and in the cycles before it from bit 0 on
+  int      live[LOOPS];
+  unsigned live_history[LOOPS];
 
   // Open window, from its restart to the end of its pass
   int      open;
@@ -173,9 +180,14 @@ static int slice(int z) { return (z & 0xFF) >> 6; }
 
 static int enable_bit(int loop) { return (int)((gbk_m.r.cal_ctrl >> loop) & 1); }
 
-// Enable set in this cycle and the two before
-static int live_now(int loop) {
-  return enable_bit(loop) && cal.enable_prev[loop] && cal.enable_prev2[loop];
+static int live_now(int loop) { return cal.live[loop]; }
+
+// Enable set in this cycle and the two before, and either live in the cycle
+// before or live in none of the five cycles before that
+static int live_next(int loop) {
+  unsigned earlier = (1u << (LIVE_HOLD + 1)) - 2;
+  if (!(enable_bit(loop) && cal.enable_prev[loop] && cal.enable_prev2[loop])) return 0;
+  return (cal.live_history[loop] & 1) || !(cal.live_history[loop] & earlier);
 }
 
 // -----------------------------------------------------------------------------
@@ -335,6 +347,30 @@ static void finish_pass(void) {
     if (!enable_bit(loop) || !cal.judged[loop]) continue;
     cal.settled[loop] = cal.below[loop] && cal.last_below[loop];
     cal.last_below[loop] = cal.below[loop];
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Hand writes
+// -----------------------------------------------------------------------------
+// A TRIM or RES write of interleave k that lands in this cycle cancels the
+// waiting residue changes of k in the loops whose fields it strobes. A TRIM
+// write is also ignored in the first cycle after its loop's enable clears,
+// because the trim register still takes the loop's code in that cycle.
+static void cancel_changes(uint64_t cycle) {
+  unsigned address = gbk_m.apb_addr;
+  int interleaves = gbk_m.interleaves;
+  int trim = address >= ADDR_TRIM && address < ADDR_TRIM + 4u * (unsigned)interleaves;
+  int res = address >= ADDR_RES && address < ADDR_RES + 4u * (unsigned)interleaves;
+  int k;
+
+  if (!gbk_m.apb_valid || !gbk_m.apb_write || gbk_m.pslverr || !(trim || res)) return;
+  k = (int)((address - (trim ? ADDR_TRIM : ADDR_RES)) / 4);
+  for (int loop = 0; loop < LOOPS; loop++) {
+    int strobe = (gbk_m.apb_strb >> (trim ? loop : 2 * loop)) & 1;
+    int owned = enable_bit(loop) || (trim && cal.enable_prev[loop]);
+    if (!strobe || owned) continue;
+    if (cal.pending[loop][k] && cal.pending_cycle[loop][k] >= cycle) cal.pending[loop][k] = 0;
   }
 }
 
@@ -528,6 +564,7 @@ void gbk_cal_clock(int soft) {
   uint64_t clip_now = 0;
 
   for (int loop = 0; loop < 3; loop++) enables[loop] = (int)((r->cal_ctrl >> loop) & 1);
+  for (int loop = 0; loop < LOOPS; loop++) cal.live[loop] = live_next(loop);
   active = (enables[0] || enables[1] || enables[2]) && !soft;
   offset_settled = cal.settled[LOOP_OFFSET] && enables[LOOP_OFFSET] && !soft;
 
@@ -598,15 +635,17 @@ void gbk_cal_clock(int soft) {
   }
 
   skew_clock(cycle, soft, offset_settled);
+  cancel_changes(cycle);
 
   for (int loop = 0; loop < LOOPS; loop++) {
-    int live = enables[loop] && cal.enable_prev[loop] && cal.enable_prev2[loop];
+    int live = cal.live[loop];
 
-    // Residue changes due this cycle, if the loop is live
+    // Residue changes due this cycle land whether or not the loop is still
+    // enabled, and through a soft reset
     for (int k = 0; k < interleaves; k++) {
       if (!cal.pending[loop][k] || cal.pending_cycle[loop][k] != cycle) continue;
       cal.pending[loop][k] = 0;
-      if (live) *stored_residue(loop, k) = cal.pending_value[loop][k];
+      *stored_residue(loop, k) = cal.pending_value[loop][k];
     }
 
     // A loop that is not live reloads its accumulators from the codes on its
@@ -633,6 +672,8 @@ void gbk_cal_clock(int soft) {
 
   cal.clip_ring[cycle % CLIP_RING] = clip_now;
   cal.active_prev = active;
+  for (int loop = 0; loop < LOOPS; loop++)
+    cal.live_history[loop] = ((cal.live_history[loop] << 1) | (unsigned)cal.live[loop]) & 63u;
   for (int loop = 0; loop < 3; loop++) {
     cal.enable_prev2[loop] = cal.enable_prev[loop];
     cal.enable_prev[loop] = enables[loop];
