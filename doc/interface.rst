@@ -1034,35 +1034,57 @@ Bit    Name          Value
 9      GAIN_SAT      A gain accumulator was clamped, sticky
 =====  ============  ==================================================
 
-A settled bit tells that the loop has converged, which it judges from the
-largest correction that a window asks for. For interleave ``k`` of a window,
-the corrections before the gain shift are those of section 9.5 with ``so``
-and ``sg`` at zero:
+A settled bit tells that the loop has converged. It is judged on the
+corrections that the loop's windows ask for, summed over blocks of four
+windows, because the correction of a single window varies too much from
+window to window to be held against a bound below the start error. For
+interleave ``k`` of a window, the corrections before the gain shift are
+those of section 9.5 with ``so`` and ``sg`` at zero, taken in 1/16 of a trim
+code and clamped:
 
 .. code-block:: text
 
    po[k]   = (SUM[k] * 2^11) >>> L
    pg[k]   = ((n * ABS[k] - T) * 2^20) >>> (lead(T) + 1)
-
-Interleave ``k`` is above the offset bound when ``|po[k]| > 256 * OFS_BOUND``
-and above the gain bound when ``|pg[k]| > 256 * GAIN_BOUND``, so both bounds
-are in units of 1/16 of a trim code (CAL_BOUND). A heavily clipped
-interleave is left out of the test, as it is left out of the update, so a
-sub-ADC held at full scale does not keep the other interleaves from
-settling. A window is below a loop's bound when none of its other
-interleaves is above it. A window in which every interleave is heavily
-clipped is above both bounds, and a window with ``T`` of 0 is above the
-gain bound.
+   qo[k]   = clamp(po[k] >>> 8, -8191, 8191)
+   qg[k]   = clamp(pg[k] >>> 8, -8191, 8191)
 
 A loop judges every kept window whose pass runs to its end, if the loop's
-enable is set in every cycle from ``e+5`` to ``e+I+4``. At the end of cycle
-``e+I+4`` its settled bit is set when the window and the window that the
-loop judged before it are both below the bound, and cleared otherwise. In
-every cycle in which the loop's enable is clear, and at either reset, the
-settled bit is cleared and the loop forgets its judged windows, so it needs
-two more below the bound. A discarded window, and a pass that is abandoned,
-leave the settled bit and the judged windows as they were. The gear stage
-plays no part in the test.
+enable is set in every cycle from ``e+5`` to ``e+I+4``. The first window
+that a loop judges after its enable is set, or after either reset, is
+measured before any update of the loop and only holds the start error, so
+it is left out of the test. The windows that the loop judges after it form
+blocks of four in the order of their closes. The loop keeps for every
+interleave a block sum ``Q[k]`` of ``qo[k]`` or ``qg[k]`` over the judged
+windows of the current block, and a heavily clipped interleave adds
+nothing in a window in which it is heavily clipped, as it is left out of the
+update. The sums are exact in 16 bits.
+
+At the end of cycle ``e+I+5`` of the fourth window of a block the loop
+writes its settled bit and starts a new block. The bit is set when
+
+.. code-block:: text
+
+   |Q[k]| <= 4 * BOUND      for every interleave k
+
+and no window of the block had every interleave heavily clipped, with
+BOUND the loop's field of CAL_BOUND (OFS_BOUND or GAIN_BOUND) taken in
+cycle ``e`` of that fourth window. For the gain loop, no window of the block
+may have had ``T`` of 0 either. Otherwise the bit is cleared. Both bounds
+are in units of 1/16 of a trim code, so a loop is settled when the mean
+correction of every interleave over the block lies within its bound. The
+settled bit keeps its value between the ends of blocks. The gear stage plays
+no part in the test, and the windows of a block need not have the same
+length.
+
+In every cycle in which the loop's enable is clear, and at either reset, the
+settled bit is cleared, the block sums are cleared and the loop forgets
+every judged window, so that the next window it judges is again left out.
+This takes precedence over a write of the settled bit in the same cycle.
+A discarded window, and a pass that is abandoned, leave the settled bit, the
+block sums and the count of judged windows as they were. With the reset
+windows a loop that has removed its start error in its first update sets
+its settled bit at the end of the fifth window that it judges.
 
 DISCARDED takes its new value in cycle ``e`` of every window, together with
 ``o_win_close``, and is clear in every cycle in which the calibration is not
@@ -1188,9 +1210,8 @@ A close in cycle ``e`` is accepted when every condition below holds.
 
 Any other close is discarded. A discarded window changes no delay code, does
 not advance the gear count of section 10.5 and is not judged by the settle
-test of section 10.6. It also makes the estimator forget its previous
-update, so settling needs two accepted windows in a row. Adaptation plays no
-part in acceptance. With the FFE taps in force, adapted or not, the residual
+test of section 10.6. It also restarts the block of updates of that test.
+Adaptation plays no part in acceptance. With the FFE taps in force, adapted or not, the residual
 intersymbol interference is the same for every interleave and cancels
 against interleave 0.
 
@@ -1284,22 +1305,36 @@ Bit    Name           Value
 =====  =============  ====================================================
 
 SKEW_SETTLED tells that the skew loop has converged, by the same kind of
-test as the offset and gain loops (section 9.7). An update is below the
-bound when ``|est[k]| <= SKEW_BOUND`` for every interleave ``k``, with
-SKEW_BOUND of CAL_BOUND taken in cycle ``e``, so the bound is in units of
-1/16 of a delay code on the scale of ``v``. SKEW_SETTLED is written at the
-end of cycle ``e+7`` of every update. It is set when the update is below the
-bound and the estimator still holds a previous update that was below the
-bound, and cleared otherwise.
+test as the offset and gain loops (section 9.7), on the estimates of its
+updates. The first update after SKEW_EN is set, or after either reset,
+which is the update made with the count ``c`` of section 10.5 at 0, is made
+from the start error and is left out of the test. The updates after it
+form blocks of four, and the estimator keeps for every interleave a block
+sum ``E[k]`` of ``est[k]`` (section 10.5) over the updates of the current
+block, which is exact in 16 bits. At the end of cycle ``e+8`` of the fourth
+update of a block, SKEW_SETTLED is written and a new block starts. It is set
+when
 
-The estimator holds an update from the end of its cycle ``e+7`` until the
-next update. It forgets it at the end of the close cycle of a discarded
-window, and in every cycle in which SKEW_EN is clear or either reset is in
-force. A discarded window leaves SKEW_SETTLED as it was.
-In every cycle in which SKEW_EN is clear or either reset is in force,
-SKEW_SETTLED is cleared. The sequencer's skew phase (section 15.1) therefore
-ends only after two accepted windows in a row are below the bound, or on
-its timeout, which counts cycles whether or not windows are accepted.
+.. code-block:: text
+
+   |E[k]| <= 4 * SKEW_BOUND      for every interleave k
+
+with SKEW_BOUND of CAL_BOUND taken in cycle ``e`` of that fourth update, and
+cleared otherwise. The bound is in units of 1/16 of a delay code on the
+scale of ``v``, so the skew loop is settled when the mean estimate of every
+interleave over the block lies within it. SKEW_SETTLED keeps its value
+between the ends of blocks.
+
+A discarded window breaks the run of accepted windows. At the end of its
+close cycle the block sums are cleared and the next update starts a new
+block, while the update count of section 10.5 and SKEW_SETTLED are kept. In
+every cycle in which SKEW_EN is clear or either reset is in force, the block
+sums are cleared and SKEW_SETTLED is cleared, and the update count is
+cleared as section 10.5 gives, so that the next update is again left out.
+This takes precedence over a write of SKEW_SETTLED in the same cycle. The
+sequencer's skew phase (section 15.1) therefore ends only after five
+accepted updates since SKEW_EN was set, the last four of them in a row,
+or on its timeout, which counts cycles whether or not windows are accepted.
 
 While SKEW_EN is set the estimator drives the delay codes and the register
 file stores them (section 7.2). The estimator's delay codes equal the stored
