@@ -31,7 +31,10 @@ package gbk_test_handback_pkg;
   // ===========================================================================
   // Follows the window rules of the datasheet from the port samples alone.
   // When a window is close to full, every following word is offered valid,
-  // so that its close cycle is known some forty cycles ahead.
+  // so that its close cycle is known some forty cycles ahead. A test sets
+  // blind over a soft reset, which the tracker takes as an inactive
+  // calibration, and clears it only with CAL_CTRL zero, so that the next
+  // restart is the CAL_CTRL write that follows.
   class gbk_window_tracker;
     localparam int LOOKAHEAD = 40;
 
@@ -41,6 +44,7 @@ package gbk_test_handback_pkg;
     event         stepped;
 
     bit     [7:0] cal_ctrl;
+    bit           blind;
     bit           active_before;
     longint       restart;
     longint       next_restart;
@@ -143,7 +147,7 @@ package gbk_test_handback_pkg;
 
       offered[c%HISTORY]  = s.adc_valid === 1'b1;
       in_reset[c%HISTORY] = s.rst_n !== 1'b1;
-      active              = cal_ctrl[2:0] != 0 && s.rst_n === 1'b1;
+      active              = cal_ctrl[2:0] != 0 && s.rst_n === 1'b1 && !blind;
       check_moves(s);
       if (c >= env.cfg.trace_from && c <= env.cfg.trace_to) begin
         string line = $sformatf("track %0d: CAL_CTRL %h, delay codes", c, cal_ctrl);
@@ -368,6 +372,7 @@ package gbk_test_handback_pkg;
       gbk_apb_item        res_after;
       gbk_apb_item        status_after;
       bit          [31:0] data;
+      bit          [31:0] kept;
       int                 held_trim    [3];
       int                 held_res     [2];
       int                 pause;
@@ -464,6 +469,9 @@ package gbk_test_handback_pkg;
         end
         tried[index][offset+1]++;
         if (moved) exercised[index][offset+1]++;
+        // A residue change made while the loop was live lands even after the
+        // clear, so only trim and delay codes must hold
+        if (kind == UPDATE_RES) continue;
         env.log.checks++;
         if (moved && offset < 0)
           env.log.error(
@@ -483,6 +491,17 @@ package gbk_test_handback_pkg;
         if (software && kind == UPDATE_RES && mask[loop])
           expect_value($sformatf("%s: RES field %0d after the write", what, loop), held_res[loop],
                        res_field(data, loop));
+      end
+
+      // The kept residues, once every change still waiting at the clear has
+      // landed. A RES write cancels the change of the fields it writes.
+      wait_cycle((update > clear_at ? update : clear_at) + 6);
+      read(ADDR_RES + 16'(4 * k), kept);
+      for (int loop = 0; loop < 2; loop++) begin
+        if (software && kind == UPDATE_RES && mask[loop])
+          expect_value($sformatf("%s: RES field %0d kept after the write", what, loop), res_field(
+                       kept, loop), held_res[loop]);
+        held_res[loop] = res_field(kept, loop);
       end
 
       // Enabled again, the loops start from the held values
@@ -584,14 +603,298 @@ package gbk_test_handback_pkg;
   endclass
 
   // ===========================================================================
+  // Residue changes in flight at a clear, a toggle or a soft reset
+  // ===========================================================================
+  // Offset and gain loops with loop gains of 2^-1, so that most updates carry
+  // into the trim code. Each case puts the access phase of one event in cycle
+  // e+p of a tracked window, for every p from the first cycle of the update
+  // pass to the cycle after the last residue lands. The events are a clear of
+  // OFS_EN, GAIN_EN or both, the same clear with the set 2 to 6 cycles later,
+  // and a soft reset of 2 to 6 cycles. Every other clear is followed by TRIM
+  // and RES writes, back to back, to interleaves whose residue change is
+  // still waiting. RES of those interleaves is read as the changes land and
+  // again after them, and the scoreboard compares every trim port, read and
+  // symbol with the model.
+  class gbk_handover_test extends gbk_handback_test;
+    localparam int FIRST_POSITION = 3;
+    localparam int LAND_DELAY = 5;
+    localparam int PASS_OFFSET = 5;
+
+    typedef enum int {
+      EVENT_CLEAR,
+      EVENT_TOGGLE,
+      EVENT_SOFT
+    } event_e;
+    localparam int EVENTS = 3;
+
+    bit all_masks;
+    int planned     [EVENTS];
+    int watched     [EVENTS];
+    int carried     [EVENTS];
+    int hand_writes;
+    int clears;
+
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      all_masks = $test$plusargs("ALL_MASKS");
+    endfunction
+
+    // Interleave whose update is made in cycle c of the pass after close, or
+    // -1 outside the pass
+    function int updated_in(longint close, longint c);
+      longint k = c - close - PASS_OFFSET;
+      return k >= 0 && k < cfg.interleaves ? int'(k) : -1;
+    endfunction
+
+    // Interleaves whose change still waits at the end of cycle c, updated in
+    // cycle at_most or earlier
+    function void waiting(longint close, longint c, longint at_most, ref int found[$]);
+      found.delete();
+      for (longint u = c - LAND_DELAY; u <= at_most; u++) begin
+        int k = updated_in(close, u);
+        if (k >= 0) found.push_back(k);
+      end
+    endfunction
+
+    function int pick(ref int found[$]);
+      if (found.size() == 0) return $urandom_range(cfg.interleaves - 1);
+      return found[$urandom_range(found.size()-1)];
+    endfunction
+
+    // TRIM or RES write of interleave k with random strobes over the offset
+    // and gain fields, values near the trim port or within the residue range
+    function gbk_apb_item hand_write(bit to_res, int k);
+      bit [31:0] data;
+      bit [ 3:0] strobes;
+      if (to_res) begin
+        data    = {8'd0, 8'($urandom_range(20)), 8'd0, 8'($urandom_range(15))};
+        strobes = 4'($urandom) | ($urandom_range(1) ? 4'b0001 : 4'b0100);
+      end else begin
+        for (int field = 0; field < 3; field++)
+        data[8*field+:6] = 6'(clamp_trim(port_trim(field, k) + $urandom_range(4) - 2));
+        strobes = 4'($urandom) | ($urandom_range(1) ? 4'b0001 : 4'b0010);
+      end
+      hand_writes++;
+      return env.apb.post(1'b1, (to_res ? ADDR_RES : ADDR_TRIM) + 16'(4 * k), data, strobes, 0);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // One event
+    // -------------------------------------------------------------------------
+    task run_event(event_e kind, int mask, int position);
+      string       what;
+      longint      close;
+      longint      event_at;
+      longint      landed;
+      int          gap;
+      bit          software;
+      int          found    [$];
+      int          watch    [$];
+      gbk_apb_item first;
+      gbk_apb_item second;
+      gbk_apb_item reads    [$];
+
+      gap = 2 + $urandom_range(4);
+      software = kind == EVENT_CLEAR && clears++ % 2 == 1;
+      what = $sformatf(
+          "event %0d (%s, enables %0d, e+%0d, gap %0d%s)",
+          cases,
+          kind.name(),
+          mask,
+          position,
+          gap,
+          software ? ", hand writes" : ""
+      );
+      settle_agent();
+      wait_close(UPDATE_TRIM, mask, close);
+      if (close < 0) return;
+      event_at = close + position;
+      wait_cycle(event_at - 1);
+      if (env.cycle != event_at - 1 || !agent_idle()) begin
+        env.log.error($sformatf("%s: the agent is not free in cycle %0d", what, event_at - 1));
+        return;
+      end
+
+      // The event and its second edge
+      case (kind)
+        EVENT_CLEAR: first = env.apb.post(1'b1, ADDR_CAL_CTRL, ctrl_word(loops & ~mask), 4'hF, 0);
+        EVENT_TOGGLE: begin
+          first  = env.apb.post(1'b1, ADDR_CAL_CTRL, ctrl_word(loops & ~mask), 4'hF, 0);
+          second = env.apb.post(1'b1, ADDR_CAL_CTRL, ctrl_word(loops), 4'hF, gap - 2);
+        end
+        default: begin
+          tracker.blind = 1'b1;
+          first         = env.apb.post(1'b1, ADDR_CTRL, 32'h1, 4'hF, 0);
+          second        = env.apb.post(1'b1, ADDR_CTRL, 32'h0, 4'hF, gap - 2);
+        end
+      endcase
+
+      // Hand writes to interleaves still in the residue delay, the earliest
+      // that APB allows after the clear
+      if (software) begin
+        bit res_first = $urandom_range(1);
+        waiting(close, event_at + 2, event_at, found);
+        watch = found;
+        void'(hand_write(res_first, pick(found)));
+        waiting(close, event_at + 4, event_at, found);
+        void'(hand_write(!res_first, pick(found)));
+      end
+
+      // RES of the interleaves in the delay as their changes land
+      waiting(close, event_at, event_at, found);
+      foreach (found[i]) begin
+        bit seen = 1'b0;
+        foreach (watch[j]) if (watch[j] == found[i]) seen = 1'b1;
+        if (!seen) watch.push_back(found[i]);
+      end
+      foreach (watch[i])
+        reads.push_back(env.apb.post(1'b0, ADDR_RES + 16'(4 * watch[i]), 0, 4'h0, 0));
+      env.apb.wait_all();
+      cases++;
+      watched[kind]++;
+      env.log.checks++;
+      if (first.done_cycle != event_at || (second != null && second.done_cycle != event_at + gap)) begin
+        env.log.error($sformatf(
+                      "%s: event completed in cycles %0d and %0d, planned %0d and %0d",
+                      what,
+                      first.done_cycle,
+                      second == null ? -1 : second.done_cycle,
+                      event_at,
+                      event_at + gap
+                      ));
+        return;
+      end
+      $display("handover: %s, close %0d, event %0d, %0d interleaves in the delay", what, close,
+               event_at, watch.size());
+
+      // Did a trim code carry in an update whose residue was still waiting
+      begin
+        bit carry = 1'b0;
+        foreach (watch[i]) begin
+          longint update = close + PASS_OFFSET + watch[i];
+          if (update > event_at || update + LAND_DELAY < event_at) continue;
+          for (int loop = 0; loop < 2; loop++)
+          if ((kind == EVENT_SOFT || mask[loop]) && tracker.port_at(
+                  update + 2, loop, watch[i]
+              ) != tracker.port_at(
+                  update + 1, loop, watch[i]
+              ))
+            carry = 1'b1;
+        end
+        if (carry) carried[kind]++;
+      end
+
+      // Trims and residues once every change has landed
+      landed = close + PASS_OFFSET + cfg.interleaves + LAND_DELAY;
+      if (landed < event_at + gap + LAND_DELAY) landed = event_at + gap + LAND_DELAY;
+      wait_cycle(landed + 1);
+      foreach (watch[i]) begin
+        bit [31:0] seen;
+        gbk_apb_item trim_read = env.apb.post(1'b0, ADDR_TRIM + 16'(4 * watch[i]), 0, 4'h0, 0);
+        read(ADDR_RES + 16'(4 * watch[i]), seen);
+        check_trim_read(trim_read, watch[i], {what, ", after the changes landed"});
+      end
+
+      // Back to the loops of the run. A soft reset ends with CAL_CTRL at zero
+      // for the tracker.
+      case (kind)
+        EVENT_CLEAR: begin
+          gbk_apb_item on;
+          repeat ($urandom_range(16)) next_cycle();
+          on = env.apb.post(1'b1, ADDR_CAL_CTRL, ctrl_word(loops), 4'hF, 0);
+          env.apb.wait_done(on);
+          for (int loop = 0; loop < 2; loop++) if (mask[loop]) enabled_at[loop] = on.done_cycle;
+        end
+        EVENT_TOGGLE:
+        for (int loop = 0; loop < 2; loop++) if (mask[loop]) enabled_at[loop] = second.done_cycle;
+        default: begin
+          write(ADDR_CAL_CTRL, ctrl_word(0));
+          next_cycle();
+          next_cycle();
+          tracker.blind = 1'b0;
+          write(ADDR_CAL_CTRL, ctrl_word(loops));
+          enabled_at = '{env.cycle, env.cycle, -1};
+        end
+      endcase
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Test
+    // -------------------------------------------------------------------------
+    task body();
+      int masks[3] = '{1 << CAL_OFS, 1 << CAL_GAIN, 3};
+      int last = PASS_OFFSET + cfg.interleaves + LAND_DELAY;
+      string names[EVENTS] = '{"clear", "clear and set", "soft reset"};
+
+      loops = loops & 3;
+      start_channel();
+      tracker = new(env, win_log2);
+      fork
+        tracker.run();
+      join_none
+      write_loop_settings();
+      write(ADDR_CAL_GAIN, 32'h311);
+      take_snapshot("start");
+      start_residual = residual();
+      report("at start", start_residual);
+
+      enable_loops(loops);
+      enabled_at = '{env.cycle, env.cycle, -1};
+      run_cycles(8 << win_log2);
+
+      for (int position = FIRST_POSITION; position <= last; position++)
+        for (int kind = 0; kind < EVENTS; kind++)
+          if (all_masks && kind != EVENT_SOFT)
+            foreach (masks[m]) begin
+              planned[kind]++;
+              run_event(event_e'(kind), masks[m], position);
+            end
+          else begin
+            planned[kind]++;
+            run_event(event_e'(kind), masks[(position+kind)%3], position);
+          end
+
+      stop_loops();
+      take_snapshot("end");
+      require_progress("end");
+
+      $display("handover: %0d events, %0d hand writes, %0d windows", cases, hand_writes,
+               tracker.windows);
+      $display("handover: %0d trim moves at their update cycle, %0d elsewhere",
+               tracker.aligned_moves, tracker.stray_moves);
+      for (int kind = 0; kind < EVENTS; kind++) begin
+        $display("handover: %s, %0d of %0d events watched, %0d with a trim carry in the delay",
+                 names[kind], watched[kind], planned[kind], carried[kind]);
+        env.log.checks += 2;
+        if (watched[kind] != planned[kind])
+          env.log.error($sformatf(
+                        "%s: %0d of %0d events watched", names[kind], watched[kind], planned[kind]
+                        ));
+        if (carried[kind] == 0)
+          env.log.error($sformatf("%s: no event met a trim carry in the residue delay", names[kind]
+                        ));
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
   // Test by name
   // ===========================================================================
   function automatic gbk_test create_test(string name, gbk_env env);
     gbk_handback_test handback;
+    gbk_handover_test handover;
     case (name)
       "cal_handback": begin
         handback = new(env);
         return handback;
+      end
+      "cal_handover": begin
+        handover = new(env);
+        return handover;
       end
       default: return null;
     endcase
