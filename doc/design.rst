@@ -214,22 +214,72 @@ value it already holds, and at a disable it takes the loop's last code,
 which the loop shows for one more cycle. Soft reset changes neither the
 enables nor the registers. No trim port moves in any of these cycles, and
 ``gbk_regs`` asserts that a port holds whenever no loop owns it and no TRIM
-write arrives. A loop is live only after two enabled cycles, so the register
-that reads the accumulator ahead of the write can take the loaded
-accumulator while the loop is not live. In those two cycles the register
-file already owns the stored values, which therefore cannot change under
-the load.
+write arrives.
 
 The trim register puts one cycle between a loop's update and its port. A
 residue change therefore waits in a delay line of ``TRIM_LATENCY + 1``
-entries (five) of interleave number and value, which suffices because the
-pass writes at most one interleave per cycle. Only hard reset clears it, so
-a soft reset in the middle of a pass never leaves a trim code without its
-residue. For the same reason the window after a pass restarts one cycle
-later than the pass alone would need, so that the last interleave's new
-code is on its port at the restart. Residues stay inside the block and
-reach the correction through the register file's ownership select, which is
-timed as an internal path.
+entries (five) of interleave number and accumulator fraction, which
+suffices because the pass writes at most one interleave per cycle. Only hard
+reset clears it, so a soft reset in the middle of a pass never leaves a trim
+code without its residue. For the same reason the window after a pass
+restarts one cycle later than the pass alone would need, so that the last
+interleave's new code is on its port at the restart. Residues stay inside
+the block and reach the correction through the register file's ownership
+select, which is timed as an internal path.
+
+A change leaves the line in its own cycle whether or not its loop is still
+live. The loops and the register file exchange the signals below for it.
+Both lines shift the pass's interleave in every cycle, so the landing
+changes of the two loops always share one interleave, which ``gbk_cal_og``
+asserts.
+
+====================  ==========  ==============================================
+Signal                Source      Content
+====================  ==========  ==============================================
+``o_res_land``        gbk_cal_og  One valid bit per loop, the interleave, and
+                                  the residue of each loop, landing at the end
+                                  of the cycle
+``o_cal_res_cancel``  gbk_regs    One bit per loop and the interleave of a TRIM
+                                  or RES write that was not ignored, a cycle
+                                  after the write
+====================  ==========  ==============================================
+
+The register file writes a landing change into its residue after it takes
+the loop's outputs and before a hand write, so a RES write of the same cycle
+wins. While the register file follows the loop, the same value arrives once
+from the landing and again a cycle later from the loop's outputs. A TRIM or
+RES write that is not ignored drops a change of its interleave that lands in
+its own cycle, in the fields it writes. The cancel is then registered, and
+each loop compares it with every entry of its line, the last one included,
+so the later changes are removed before they can land. Registering keeps
+the APB decode off the line. A cancel never reaches a live loop, because
+hand writes are ignored while the loop is enabled, and ``gbk_cal_acc``
+asserts it.
+
+Every load of the accumulators and of the loop's residue registers takes the
+change that lands in the same cycle. A loop is live only after two enabled
+cycles, and a loop that was live shortly before is held back further, to the
+seventh cycle after its last live cycle. The last change of that cycle lands
+at the end of the fifth cycle after it, inside a load. The sixth cycle is
+kept for the register that reads the accumulator ahead of the write, which
+takes the accumulator as loaded a cycle earlier while the loop is not live.
+The wait comes from a six-cycle history of each loop's live flag, not from
+the contents of the line, so its length does not depend on which
+interleaves the pass wrote or a hand write cancelled. During the wait the
+register file already owns the stored values, which therefore cannot change
+under the load except by a landing change. The settle test follows the
+enable and is not held back.
+
+While a loop is live, ``gbk_cal_acc`` asserts that every interleave without
+a change in flight has the trim code on its port and the residue in force
+that its accumulator gives. An interleave loaded and not updated since must
+instead have an accumulator equal to the load of that pair, because a
+hand-written residue may lie outside the loop's range. It also asserts that
+a loop goes live with an empty line and with no change landed in the cycle
+before, and ``gbk_regs`` asserts that a residue holds unless its loop owns
+it, a change lands or a RES write arrives. The top-level tests
+gbk_tb_cal_handover_s16 and _s128 check the hand-over against the model in
+every cycle of an update pass (make test).
 
 The skew estimator has no live delay of its own, so it drives the stored
 codes in its first enabled cycle and loads its accumulators from them at the
