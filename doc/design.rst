@@ -258,13 +258,13 @@ asserts it.
 
 Every load of the accumulators and of the loop's residue registers takes the
 change that lands in the same cycle. A loop is live only after two enabled
-cycles, and a loop that was live shortly before is held back further, to the
-seventh cycle after its last live cycle. The last change of that cycle lands
-at the end of the fifth cycle after it, inside a load. The sixth cycle is
-kept for the register that reads the accumulator ahead of the write, which
-takes the accumulator as loaded a cycle earlier while the loop is not live.
-The wait comes from a six-cycle history of each loop's live flag, not from
-the contents of the line, so its length does not depend on which
+cycles, and a loop that was live shortly before is held back further, until
+the seventh cycle after its last live cycle. The last change of that cycle
+lands at the end of the fifth cycle after it, inside a load. The sixth cycle
+is kept for the register that reads the accumulator ahead of the write,
+which takes the accumulator as loaded a cycle earlier while the loop is not
+live. The wait comes from a six-cycle history of each loop's live flag, not
+from the contents of the line, so its length does not depend on which
 interleaves the pass wrote or a hand write cancelled. During the wait the
 register file already owns the stored values, which therefore cannot change
 under the load except by a landing change. The settle test follows the
