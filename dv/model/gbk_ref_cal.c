@@ -48,6 +48,8 @@
 #define ADDR_CDR_FREQ  0x30Cu
 #define ADDR_CDR_STAT  0x310u
 #define UPDATE_COUNT_MAX 255
+#define BLOCK_WINDOWS  4
+#define SETTLE_MAX     8191
 
 // -----------------------------------------------------------------------------
 // State
@@ -88,8 +90,10 @@ typedef struct {
   int      any_heavy;
   int      reference_count;
   int64_t  reference;
-  int      below[LOOPS];
   int      judged[LOOPS];
+  int      bound[LOOPS];
+  int      unjudgeable[LOOPS];
+  int      correction[LOOPS][MAX_INTERLEAVES];
 
   // Loops
   int32_t  acc[LOOPS][MAX_INTERLEAVES];
@@ -101,7 +105,12 @@ typedef struct {
 
   // Status and events
   int      settled[LOOPS];
-  int      last_below[LOOPS];
+  int      started[LOOPS];
+  int      block_windows[LOOPS];
+  int      block_bad[LOOPS];
+  int      block_sum[LOOPS][MAX_INTERLEAVES];
+  int      settle_due[LOOPS];
+  int      settle_value[LOOPS];
   int      discarded;
   uint32_t sticky;
   uint32_t raised;
@@ -122,9 +131,17 @@ typedef struct {
   int64_t  step[MAX_INTERLEAVES];
   int64_t  acc[MAX_INTERLEAVES];
   int      settled;
-  int      below;
-  int      last_below;
   int      updates;
+
+  // Settle blocks of updates, the first update after an enable left out
+  int      left_out;
+  int      bound;
+  int64_t  estimate[MAX_INTERLEAVES];
+  int      block_updates;
+  int      block_sum[MAX_INTERLEAVES];
+  int      settle_due;
+  uint64_t settle_cycle;
+  int      settle_value;
 
   // Decision-directed sums, fed seven cycles after the word is counted
   int64_t  dd_sum[MAX_INTERLEAVES];
@@ -177,6 +194,10 @@ static int *stored_residue(int loop, int k) {
 static int stage_of(int loop, int gear) { return gear ? cal.stage[loop] : STAGES - 1; }
 
 static int slice(int z) { return (z & 0xFF) >> 6; }
+
+static int clamp_settle(int64_t v) {
+  return v > SETTLE_MAX ? SETTLE_MAX : v < -SETTLE_MAX ? -SETTLE_MAX : (int)v;
+}
 
 static int enable_bit(int loop) { return (int)((gbk_m.r.cal_ctrl >> loop) & 1); }
 
@@ -256,26 +277,27 @@ static void count_word(const word_t *w, uint64_t clip_mask) {
 // -----------------------------------------------------------------------------
 // Update pass
 // -----------------------------------------------------------------------------
-// Largest corrections of the window before the gain shift, against the
-// bounds of CAL_BOUND in 1/16 of a trim code
+// Corrections of the window before the gain shift, in 1/16 of a trim code,
+// and the bounds of CAL_BOUND in force at the close. A heavily clipped
+// interleave adds nothing to the block.
 static void judge_window(void) {
-  int64_t bound[LOOPS];
-  bound[LOOP_OFFSET] = 256 * (int64_t)(gbk_m.r.cal_bound & 0xFF);
-  bound[LOOP_GAIN] = 256 * (int64_t)((gbk_m.r.cal_bound >> 8) & 0xFF);
-  // A heavily clipped interleave is left out, unless every one is
-  cal.below[LOOP_OFFSET] = cal.reference_count > 0;
-  cal.below[LOOP_GAIN] = cal.reference_count > 0 && cal.reference != 0;
+  cal.bound[LOOP_OFFSET] = (int)(gbk_m.r.cal_bound & 0xFF);
+  cal.bound[LOOP_GAIN] = (int)((gbk_m.r.cal_bound >> 8) & 0xFF);
+  cal.unjudgeable[LOOP_OFFSET] = cal.reference_count == 0;
+  cal.unjudgeable[LOOP_GAIN] = cal.reference_count == 0 || cal.reference == 0;
 
   for (int k = 0; k < gbk_m.interleaves; k++) {
     int64_t po, pg;
+    cal.correction[LOOP_OFFSET][k] = 0;
+    cal.correction[LOOP_GAIN][k] = 0;
     if (cal.heavy[k]) continue;
     po = floor_shift(cal.sum[k] * ((int64_t)1 << 11), cal.log2);
-    if (po > bound[LOOP_OFFSET] || -po > bound[LOOP_OFFSET]) cal.below[LOOP_OFFSET] = 0;
+    cal.correction[LOOP_OFFSET][k] = clamp_settle(floor_shift(po, 8));
     if (cal.reference == 0) continue;
     pg = floor_shift(((int64_t)cal.reference_count * cal.abs_sum[k] - cal.reference) *
                          ((int64_t)1 << 20),
                      lead(cal.reference) + 1);
-    if (pg > bound[LOOP_GAIN] || -pg > bound[LOOP_GAIN]) cal.below[LOOP_GAIN] = 0;
+    cal.correction[LOOP_GAIN][k] = clamp_settle(floor_shift(pg, 8));
   }
 }
 
@@ -340,14 +362,42 @@ static void update_interleave(int k, uint64_t cycle) {
   }
 }
 
-// A loop whose enable held from e+5 judges the window, settled after two
-// judged windows below its bound
+// A loop whose enable held from e+5 judges the window. The first window it
+// judges after an enable or a reset is left out, and the others are summed
+// in blocks of four, whose settled bit is written at the end of e+I+5.
 static void finish_pass(void) {
   for (int loop = 0; loop < LOOPS; loop++) {
+    int below;
     if (!enable_bit(loop) || !cal.judged[loop]) continue;
-    cal.settled[loop] = cal.below[loop] && cal.last_below[loop];
-    cal.last_below[loop] = cal.below[loop];
+    if (!cal.started[loop]) {
+      cal.started[loop] = 1;
+      continue;
+    }
+
+    for (int k = 0; k < gbk_m.interleaves; k++) cal.block_sum[loop][k] += cal.correction[loop][k];
+    if (cal.unjudgeable[loop]) cal.block_bad[loop] = 1;
+    if (++cal.block_windows[loop] < BLOCK_WINDOWS) continue;
+
+    below = !cal.block_bad[loop];
+    for (int k = 0; k < gbk_m.interleaves; k++) {
+      int sum = cal.block_sum[loop][k];
+      if (sum > BLOCK_WINDOWS * cal.bound[loop] || -sum > BLOCK_WINDOWS * cal.bound[loop]) below = 0;
+    }
+    cal.settle_due[loop] = 1;
+    cal.settle_value[loop] = below;
+    cal.block_windows[loop] = 0;
+    cal.block_bad[loop] = 0;
+    memset(cal.block_sum[loop], 0, sizeof(cal.block_sum[loop]));
   }
+}
+
+static void forget_judged(int loop) {
+  cal.settled[loop] = 0;
+  cal.started[loop] = 0;
+  cal.block_windows[loop] = 0;
+  cal.block_bad[loop] = 0;
+  cal.settle_due[loop] = 0;
+  memset(cal.block_sum[loop], 0, sizeof(cal.block_sum[loop]));
 }
 
 // -----------------------------------------------------------------------------
@@ -391,12 +441,13 @@ static void solve(uint64_t cycle, const int64_t *estimates) {
   int shift = fast ? (int)(r->cal_skew_gear & 15) : (int)((r->cal_gain >> 8) & 15);
   int64_t bound = (int64_t)((r->cal_bound >> 16) & 0xFF);
 
-  skew.below = 1;
+  skew.left_out = skew.updates == 0;
+  skew.bound = (int)bound;
   for (int k = 0; k < gbk_m.interleaves; k++) {
     int64_t estimate = estimates[k];
     if (estimate > ESTIMATE_MAX) estimate = ESTIMATE_MAX;
     if (estimate < -ESTIMATE_MAX) estimate = -ESTIMATE_MAX;
-    if (estimate > bound || -estimate > bound) skew.below = 0;
+    skew.estimate[k] = estimate;
     skew.step[k] = floor_shift(16 * estimate, shift);
   }
   skew.pending = 1;
@@ -412,10 +463,29 @@ static void apply_steps(uint64_t cycle) {
     skew.acc[k] = next < SKEW_ACC_MIN ? SKEW_ACC_MIN : next > SKEW_ACC_MAX ? SKEW_ACC_MAX : next;
     gbk_m.r.trim[2][k] = (int)floor_shift(skew.acc[k], 8);
   }
-  skew.settled = skew.below && skew.last_below;
-  skew.last_below = skew.below;
   if (skew.updates < UPDATE_COUNT_MAX) skew.updates++;
   if (clamped) cal.sat_ring[(cycle + 1) % EVENT_RING] |= SKEW_SAT;
+  if (skew.left_out) return;
+
+  // Estimates summed over blocks of four updates, SKEW_SETTLED written at
+  // the end of e+8 of the fourth
+  for (int k = 0; k < gbk_m.interleaves; k++) skew.block_sum[k] += (int)skew.estimate[k];
+  if (++skew.block_updates < BLOCK_WINDOWS) return;
+  skew.settle_value = 1;
+  for (int k = 0; k < gbk_m.interleaves; k++)
+    if (skew.block_sum[k] > BLOCK_WINDOWS * skew.bound ||
+        -skew.block_sum[k] > BLOCK_WINDOWS * skew.bound)
+      skew.settle_value = 0;
+  skew.settle_due = 1;
+  skew.settle_cycle = cycle + 1;
+  skew.block_updates = 0;
+  memset(skew.block_sum, 0, sizeof(skew.block_sum));
+}
+
+static void forget_updates(void) {
+  skew.block_updates = 0;
+  skew.settle_due = 0;
+  memset(skew.block_sum, 0, sizeof(skew.block_sum));
 }
 
 // Own timing of each interleave, less k/S of the CDR's phase step per word
@@ -509,8 +579,8 @@ static void skew_clock(uint64_t cycle, int soft, int offset_settled) {
     skew.dd_ready[cycle % DD_RING] = 0;
     skew.pending = 0;
     skew.settled = 0;
-    skew.last_below = 0;
     skew.updates = 0;
+    forget_updates();
     skew.offset_ok = 0;
     skew.dd_run = span_locked;
 
@@ -528,14 +598,18 @@ static void skew_clock(uint64_t cycle, int soft, int offset_settled) {
       estimate_decision(estimates);
       solve(cycle, estimates);
     } else if (closing) {
-      // A discarded window breaks the run of accepted ones that settle needs
-      skew.last_below = 0;
+      // A discarded window restarts the block, keeping the update count
+      forget_updates();
     }
     add_decision_terms(cycle, closing);
     skew.dd_run = closing ? span_locked : skew.dd_run && locked;
     if (closing) skew.missed = 0;
     if (offset_settled || !(r->cal_ctrl & 1)) skew.offset_ok = 1;
 
+    if (skew.settle_due && cycle == skew.settle_cycle) {
+      skew.settle_due = 0;
+      skew.settled = skew.settle_value;
+    }
     if (skew.pending && cycle == skew.update) {
       skew.pending = 0;
       apply_steps(cycle);
@@ -625,10 +699,15 @@ void gbk_cal_clock(int soft) {
       if (cal.full && cal.keep && cycle == cal.close + PASS_DELAY + (uint64_t)interleaves)
         finish_pass();
 
-      // The next window begins with a restart in cycle e+I+6, once the last
-      // interleave's trim is on its output
-      if (cal.full && cycle == cal.close + PASS_DELAY + (uint64_t)interleaves + RESTART_DELAY)
+      // Settled bits of a block that ended with this window, and the next
+      // window's restart in cycle e+I+6, once the last interleave's trim is
+      // on its output
+      if (cal.full && cycle == cal.close + PASS_DELAY + (uint64_t)interleaves + RESTART_DELAY) {
+        for (int loop = 0; loop < LOOPS; loop++)
+          if (cal.settle_due[loop]) cal.settled[loop] = cal.settle_value[loop];
+        memset(cal.settle_due, 0, sizeof(cal.settle_due));
         cal.open = 0;
+      }
     } else if (cal.full) {
       start_window(cycle);
     }
@@ -661,12 +740,12 @@ void gbk_cal_clock(int soft) {
       }
     }
 
-    // Stage and settled bit clear while the enable is clear or in soft reset
+    // Stage, settled bit and judged windows clear while the enable is clear
+    // or in soft reset, ahead of a settled bit written in the same cycle
     if (!enables[loop] || soft) {
       cal.stage[loop] = 0;
       cal.stage_windows[loop] = 0;
-      cal.settled[loop] = 0;
-      cal.last_below[loop] = 0;
+      forget_judged(loop);
     }
   }
 
