@@ -793,7 +793,7 @@ package gbk_test_bringup_pkg;
   // rules put them.
   class gbk_seq_corner_test extends gbk_bringup_test;
     localparam int FRACTIONS = 5;
-    localparam int SETTLE_WINDOWS = 6;
+    localparam int KEEP_WINDOWS = 3;
     localparam int SETTLE_POLL = 64;
     localparam int CAL_SKEW_SETTLED_BIT = 2;
 
@@ -876,31 +876,29 @@ package gbk_test_bringup_pkg;
     // -------------------------------------------------------------------------
     // Runs of one level after the sequence
     // -------------------------------------------------------------------------
-    // The window that holds a run is discarded, so the skew estimator forgets
-    // its last update and the next accepted update must clear SKEW_SETTLED.
-    // Two accepted windows later it may be set again.
+    // A discarded window keeps SKEW_SETTLED and restarts the block of four
+    // updates, so the bit must read set from the end of the run until three
+    // windows later
     task settle_after_run(int run, int window);
       bit     [31:0] status;
-      bit            cleared;
+      bit            held = 1'b1;
+      int            reads;
       longint        start = env.cycle;
-      while (env.cycle - start < SETTLE_WINDOWS * window) begin
+      while (env.cycle - start < KEEP_WINDOWS * window) begin
         read(ADDR_CAL_STATUS, status);
-        if (!status[CAL_SKEW_SETTLED_BIT]) cleared = 1'b1;
-        if (cleared && status[CAL_SKEW_SETTLED_BIT]) break;
+        reads++;
+        if (!status[CAL_SKEW_SETTLED_BIT]) held = 1'b0;
         env.wait_cycles(SETTLE_POLL);
       end
-      $display(
-          "bringup: run %0d: SKEW_SETTLED %s after the run, %0d cycles watched", run,
-          cleared ? (status[CAL_SKEW_SETTLED_BIT] ? "read clear, then set again" : "read clear, not set again") : "never read clear",
-          env.cycle - start);
+      $display("bringup: run %0d: SKEW_SETTLED %s in %0d reads over %0d cycles after the run", run,
+               held ? "held" : "read clear", reads, env.cycle - start);
       settle_checks++;
       env.log.checks++;
-      if (!cleared)
-        env.log.error($sformatf(
-                      "run %0d: SKEW_SETTLED never read clear in %0d windows after the run",
-                      run,
-                      SETTLE_WINDOWS
-                      ));
+      if (!held)
+        env.log.error(
+            $sformatf(
+            "run %0d: SKEW_SETTLED read clear within %0d windows after the run", run, KEEP_WINDOWS
+            ));
     endtask
 
     task long_runs();
