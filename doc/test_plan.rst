@@ -653,8 +653,12 @@ Besides the scoreboard, which compares every trim port and every read with
 the model, the test checks that TRIM reads equal the trim ports in their setup
 cycle, that the software write lands on the fields that the clear freed, that
 the settled bits of the cleared loops read clear, that the held values read
-the same after the enable is set again, and that no field moves when its loop
-was cleared one cycle before its update. A run also fails unless, for every
+the same after the enable is set again, and that no trim or delay code moves
+when its loop was cleared one cycle before its update. A residue change made
+while the loop was live still lands five cycles after its update
+(Grosbeak-RXDSP Interface Datasheet, section 9.8), so the held residue is
+read once every change of the case has landed, and a RES write must still
+read back then, because it cancels the change of the fields it writes. A run also fails unless, for every
 field of its loops, at least one clear in the update cycle found the field
 moving in that update. The tests are listed below.
 
@@ -672,6 +676,57 @@ gbk_tb_cal_handback_og_s16        S=16    Offset and gain loops only, with the s
                                           cases, both enables forming the set cleared at once
 gbk_tb_cal_handback_s128          S=128   As gbk_tb_cal_handback_s16 on four interleaves,
                                           0, 63 and two drawn from the seed (+INTERLEAVES=4)
+================================  ======  ==================================================
+
+Residue changes in flight
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The hand-over tests place an event in every cycle of an update pass, with
+residue changes still waiting in the residue delay (Grosbeak-RXDSP Interface
+Datasheet, sections 9.6 and 9.8). The offset and gain loops run with the
+window settings of the hand-back tests and CAL_GAIN 0x311, so that most
+updates carry into the trim code. With ``e`` the close cycle that the window
+tracker predicts, the access phase of the event is placed in cycle ``e+p``
+for every ``p`` from 3 to ``I+10``, which covers the pass and the cycle in
+which the last residue lands. The events are listed below.
+
+==================  ==============================================================
+Event               Stimulus
+==================  ==============================================================
+Clear               CAL_CTRL write clearing OFS_EN, GAIN_EN or both. Every other
+                    clear is followed by a TRIM write and a RES write, back to
+                    back in either order and with random strobes, to interleaves
+                    whose change is still waiting at the write. The enables are
+                    set again 0 to 16 cycles after the last read
+Clear and set       The same clear, and the write that sets the enables again 2 to
+                    6 cycles after it
+Soft reset          CTRL.SOFT_RESET written to 1 and, 2 to 6 cycles later, to 0.
+                    CAL_CTRL is then cleared and set again, so that the tracker
+                    knows the next restart
+==================  ==============================================================
+
+RES of every interleave whose change is waiting at the event is read back to
+back from the event on, so that the reads fall in the cycles in which the
+changes land, and TRIM and RES of the same interleaves are read again once
+every change has landed. The scoreboard compares every read, every trim port
+and every symbol with the model, which carries the landing, cancel and
+re-enable rules, so the corrected samples are checked on every word through
+the decisions. Besides the scoreboard, the test checks that TRIM reads equal
+the trim ports, that no trim port moves outside the tracked update cycles and
+the cycle after a TRIM write, that every planned event was placed in its
+cycle, and that for each kind of event at least one event met a trim code
+that changed in an update whose residue was still waiting. The tests are
+listed below.
+
+================================  ======  ==================================================
+Test                              Build   Content
+================================  ======  ==================================================
+gbk_tb_cal_handover_s16           S=16    Every cycle from ``e+3`` to ``e+18``, the clears
+                                          and the clears with a set for each of OFS_EN,
+                                          GAIN_EN and both (+ALL_MASKS), 112 events
+gbk_tb_cal_handover_s128          S=128   Every cycle from ``e+3`` to ``e+74``, one event of
+                                          each kind per cycle with the enables taken in
+                                          turn, 216 events
 ================================  ======  ==================================================
 
 Trim outputs held through hand-overs
@@ -1621,8 +1676,9 @@ an upper bound. The checks are listed below.
 Check           Pass condition
 ==============  ==================================================================
 Sequence        Every phase completed within its reset timeout (phase 6 ends at
-                once without the MLSE), none timed out, DONE set, and BUSY clear
-                within the sum of the phase timeouts and 1,000 cycles
+                once without the MLSE), DONE set, and BUSY clear within the sum
+                of the phase timeouts and 1,000 cycles. SEQ_STATUS, read again
+                after the end, holds no TIMED_OUT bit
 CDR lock        STATUS.3 reads 1 within 4,000 cycles of CDR_CTRL.EN
 End state       STATUS reads done and locked, the calibration, CDR and
                 adaptation enables are left set and the adaptation freeze bits
@@ -1667,7 +1723,15 @@ of section 3.8 65,536 cycles after the first cycle in which CAL_CTRL.OFS_EN
 is set, which is two cycles after the access phase of the START write
 (Grosbeak-RXDSP Interface Datasheet, sections 15.1 and 15.2), whatever phase
 the sequencer has reached by then. CAL_CTRL is read after START and must
-show OFS_EN set. Each run fails above 0.25 LSB, 0.5 % or 0.2 ps rms.
+show OFS_EN set. Each run fails above 0.25 LSB, 0.5 % or 0.2 ps rms. It also
+fails on a phase that ended on its timeout. SEQ_STATUS and IRQ_STATUS are
+read at the residual point, and at the end of the sequence when it ends
+before, and any TIMED_OUT bit or IRQ_STATUS.SEQ_TIMEOUT fails the run.
+
+Three of these runs hold the block for nine spans of 65,536 cycles from the
+offset enable (+SPANS=9), at 0, +300 and -300 ppm from random start errors.
+The residuals are taken at the end of every span, the first being the
+target point of the other runs, and every span must meet all three targets.
 
 Two corners of these runs answer row 23 of the design review. With
 +CORNER=long_run the ADC is held at one level for +RUN_CYCLES (3,000) from
@@ -1687,11 +1751,11 @@ by the model's window position, and last three sub-windows and a guard plus
 up to two windows. From one sub-window and a guard after the start to the
 end no trim port moves, the delay codes included, and every residue reads
 the same at both ends. Where SKEW_SETTLED reads set at the start of a run,
-it must read clear within a bounded number of windows after the run,
-because the window that holds the run is discarded and the next accepted
-update must clear it, and it must have read set at the start of at least one
-run. The soft reset falls 50 to 450 cycles into the first adaptation phase.
-SEQ_STATUS reads zero in it, no trim port moves during it, the trims and
+it must read set in every read from the end of the run to three windows
+later, because a discarded window keeps it and restarts the block of four
+updates that the settle test needs, and it must have read set at the start
+of at least one run. The soft reset falls 50 to 450 cycles into the first
+adaptation phase. SEQ_STATUS reads zero in it, no trim port moves during it, the trims and
 residues read the same before and after it, and a new START must then
 complete every phase with the CDR locked within 4,000 cycles. The clip test
 holds one interleave at code 0 or 63 from before START. Its offset and gain
@@ -1760,6 +1824,9 @@ gbk_tb_cal_reset_random2_m300_s128    S=128                 -300      352   make
 gbk_tb_cal_reset_long_run_m300_s128   S=128                 -300      353   make cal-residual
 gbk_tb_cal_reset_late_lock_p300_s128  S=128                 +300      354   make cal-residual
 gbk_tb_cal_reset_late_lock_m300_s128  S=128                 -300      355   make cal-residual
+gbk_tb_cal_reset_spans_ppm0_s128       S=128                 0 ppm     356   make cal-residual
+gbk_tb_cal_reset_spans_p300_s128       S=128                 +300      357   make cal-residual
+gbk_tb_cal_reset_spans_m300_s128       S=128                 -300      358   make cal-residual
 ====================================  ====================  ========  ====  ==================
 
 The plusargs of these tests are listed below.
@@ -1775,6 +1842,8 @@ Plusarg             Default      Meaning
                                  none, long_run or late_lock in the calibration
                                  residual runs, where none is the default
 +RUN_CYCLES=<n>     3000         Length of the calibration residual runs' corner
++SPANS=<n>          1            Spans of +CAL_CYCLES at whose ends the residuals
+                                 are taken and checked
 ==================  ===========  ==================================================
 
 Each run also prints the cycles of every phase, the lock time, the
