@@ -295,18 +295,32 @@ module gbk_cal_og
   assign ofs_amount = OFS_AMOUNT_BITS'(o_win_log2) + OFS_AMOUNT_BITS'(shift_r[LOOP_OFFSET]);
   assign diff_nxt   = product_sum_r + product_carry_r - diff_t'(total);
 
+  localparam int PART_BITS = 14;
+  localparam int PART_LIMIT = 2 ** (PART_BITS - 1) - 1;
+  localparam int BLOCK_SUM_BITS = PART_BITS + 2;
+
+  typedef logic signed [PART_BITS-1:0] part_t;
+  typedef logic signed [BLOCK_SUM_BITS-1:0] block_sum_t;
+
+  localparam gain_wide_t PART_HIGH = GAIN_WIDE_BITS'(PART_LIMIT);
+
+  // Correction before the loop gain in 1/16 of a trim code, clamped
+  function automatic part_t settle_part(gain_wide_t value);
+    gain_wide_t sixteenths;
+    sixteenths = value >>> SETTLE_BOUND_SHIFT;
+    return sixteenths > PART_HIGH ? part_t'(PART_LIMIT)
+         : sixteenths < -PART_HIGH ? -part_t'(PART_LIMIT) : part_t'(sixteenths);
+  endfunction
+
   logic                       read_r;
   logic      [INDEX_BITS-1:0] index_r;
   logic                       heavy_r;
   step_t                      ofs_step_r;
   diff_t                      diff_r;
-  logic                       ofs_above_r;
+  part_t                      ofs_part_r;
   ofs_wide_t                  ofs_whole;
-  ofs_wide_t                  ofs_bound;
 
-  // Offset correction before the loop gain, against the settle bound
   assign ofs_whole = ofs_scaled >>> o_win_log2;
-  assign ofs_bound = ofs_wide_t'(bound_r[LOOP_OFFSET]) <<< SETTLE_BOUND_SHIFT;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -321,7 +335,7 @@ module gbk_cal_og
     heavy_r <= product_heavy_r;
     ofs_step_r <= clamp_step(GAIN_WIDE_BITS'(ofs_scaled >>> ofs_amount));
     diff_r <= diff_nxt;
-    ofs_above_r <= count == '0 || (!product_heavy_r && (ofs_whole > ofs_bound || ofs_whole < -ofs_bound));
+    ofs_part_r <= settle_part(GAIN_WIDE_BITS'(ofs_whole));
   end
 
   // The gain shift is registered a cycle ahead of the scale stage, from the
@@ -370,7 +384,6 @@ module gbk_cal_og
   gain_wide_t [AMOUNT_COPIES-1:0] gain_shifted_copy;
   gain_wide_t                     gain_shifted;
   gain_wide_t                     gain_whole;
-  gain_wide_t                     gain_bound;
 
   assign gain_scaled = gain_wide_t'(diff_r) <<< GAIN_UPDATE_SHIFT;
 
@@ -383,9 +396,7 @@ module gbk_cal_og
     end
   end
 
-  // Gain correction before the loop gain, against the settle bound
   assign gain_whole = gain_scaled >>> gain_lead_r;
-  assign gain_bound = gain_wide_t'(bound_r[LOOP_GAIN]) <<< SETTLE_BOUND_SHIFT;
 
   logic                   scale_r;
   logic  [INDEX_BITS-1:0] scale_index_r;
@@ -394,7 +405,8 @@ module gbk_cal_og
   step_t                  scale_ofs_step_r;
   step_t                  scale_gain_step_r;
   logic  [           1:0] scale_gain_limit_r;
-  logic  [     LOOPS-1:0] scale_above_r;
+  part_t [     LOOPS-1:0] scale_part_r;
+  logic  [     LOOPS-1:0] scale_void_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -413,9 +425,10 @@ module gbk_cal_og
     scale_ofs_step_r <= ofs_step_r;
     scale_gain_step_r <= step_t'(gain_shifted);
     scale_gain_limit_r <= {gain_shifted > STEP_HIGH, gain_shifted < STEP_LOW};
-    scale_above_r[LOOP_OFFSET] <= ofs_above_r;
-    scale_above_r[LOOP_GAIN]   <= total == '0
-                                || (!heavy_r && (gain_whole > gain_bound || gain_whole < -gain_bound));
+    scale_part_r[LOOP_OFFSET] <= ofs_part_r;
+    scale_part_r[LOOP_GAIN] <= settle_part(gain_whole);
+    scale_void_r[LOOP_OFFSET] <= count == '0;
+    scale_void_r[LOOP_GAIN] <= total == '0;
   end
 
   // ---------------------------------------------------------------------------
@@ -431,36 +444,97 @@ module gbk_cal_og
   // ---------------------------------------------------------------------------
   // Settle test
   // ---------------------------------------------------------------------------
-  // A loop has settled when the largest correction of each of two judged
-  // windows in a row, before the loop gain, lies within its bound. Heavily
-  // clipped interleaves are left out, as they are from the update. A loop
-  // that is disabled during a pass marks the pass as above the bound, which
-  // has the effect of not judging it, because disabling has already
-  // cleared the loop's settled bit and forgotten its last window.
   localparam logic [INDEX_BITS-1:0] INDEX_LAST = INDEX_BITS'(INTERLEAVES - 1);
+  localparam int BLOCK_WINDOWS = 4;
 
-  logic [LOOPS-1:0] seen_above_r;
-  logic [LOOPS-1:0] below_prev_r;
-  logic [LOOPS-1:0] settled_r;
-  logic [LOOPS-1:0] below;
+  typedef logic [$clog2(BLOCK_WINDOWS)-1:0] block_count_t;
 
+  block_sum_t   [     LOOPS-1:0][INTERLEAVES-1:0] block_sum_r;
+  block_sum_t   [     LOOPS-1:0]                  block_read_r;
+  block_sum_t   [     LOOPS-1:0]                  block_total;
+  block_sum_t   [     LOOPS-1:0]                  total_r;
+  logic         [     LOOPS-1:0]                  void_r;
+  logic                                           judge_r;
+  logic         [INDEX_BITS-1:0]                  judge_index_r;
+  logic         [     LOOPS-1:0]                  whole_r;
+  logic         [     LOOPS-1:0]                  judged_r;
+  block_count_t [     LOOPS-1:0]                  block_count_r;
+  logic         [     LOOPS-1:0]                  block_above_r;
+  logic         [     LOOPS-1:0]                  above;
+  logic         [     LOOPS-1:0]                  settled_r;
+
+  // Block sum of the interleave, read a cycle ahead of the write stage
+  always_ff @(posedge i_clk) begin
+    for (int loop = 0; loop < LOOPS; loop++) begin
+      block_read_r[loop] <= block_sum_r[loop][index_r];
+    end
+  end
+
+  // A block starts from zero, so the sums left by a first or partial
+  // window never need clearing
   always_comb begin
     for (int loop = 0; loop < LOOPS; loop++) begin
-      below[loop] = !scale_above_r[loop] && !(scale_index_r != '0 && seen_above_r[loop]);
+      block_total[loop] = (block_count_r[loop] != '0 ? block_read_r[loop] : '0)
+                        + (scale_heavy_r ? '0 : block_sum_t'(scale_part_r[loop]));
     end
   end
 
   always_ff @(posedge i_clk) begin
+    total_r       <= block_total;
+    void_r        <= scale_void_r;
+    judge_index_r <= scale_index_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      judge_r <= 1'b0;
+    end else begin
+      judge_r <= slot;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (judge_r) begin
+      for (int loop = 0; loop < LOOPS; loop++) begin
+        block_sum_r[loop][judge_index_r] <= total_r[loop];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int loop = 0; loop < LOOPS; loop++) begin
+      above[loop] = void_r[loop]
+                 || total_r[loop] > (block_sum_t'(bound_r[loop]) <<< 2)
+                 || total_r[loop] < -(block_sum_t'(bound_r[loop]) <<< 2);
+    end
+  end
+
+  // whole: the loop's enable has held since the write of interleave 0, so
+  // the pass is judged
+  always_ff @(posedge i_clk) begin
     for (int loop = 0; loop < LOOPS; loop++) begin
       if (!i_rst_n || i_soft_rst || !enable[loop]) begin
-        seen_above_r[loop] <= 1'b1;
-        below_prev_r[loop] <= 1'b0;
-        settled_r[loop]    <= 1'b0;
-      end else if (slot) begin
-        seen_above_r[loop] <= !below[loop];
-        if (scale_index_r == INDEX_LAST) begin
-          below_prev_r[loop] <= below[loop];
-          settled_r[loop]    <= below[loop] && below_prev_r[loop];
+        whole_r[loop]       <= 1'b0;
+        judged_r[loop]      <= 1'b0;
+        block_count_r[loop] <= '0;
+        block_above_r[loop] <= 1'b0;
+        settled_r[loop]     <= 1'b0;
+      end else begin
+        if (slot && scale_index_r == '0) begin
+          whole_r[loop] <= 1'b1;
+        end
+        if (judge_r && whole_r[loop] && judged_r[loop]) begin
+          block_above_r[loop] <= block_above_r[loop] || above[loop];
+        end
+        if (judge_r && whole_r[loop] && judge_index_r == INDEX_LAST) begin
+          judged_r[loop] <= 1'b1;
+          if (judged_r[loop]) begin
+            block_count_r[loop] <= block_count_r[loop] + block_count_t'(1);
+            if (block_count_r[loop] == block_count_t'(BLOCK_WINDOWS - 1)) begin
+              settled_r[loop]     <= !block_above_r[loop] && !above[loop];
+              block_above_r[loop] <= 1'b0;
+            end
+          end
         end
       end
     end
@@ -533,6 +607,13 @@ module gbk_cal_og
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     enable[LOOP_OFFSET] && !live[LOOP_OFFSET]
     |-> o_trim_offset == i_trim_offset && o_res_offset == i_res_offset);
+
+  a_settled_at_block_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      settled_r[LOOP_GAIN]
+  ) |-> $past(
+      judge_r && judge_index_r == INDEX_LAST
+  ));
 
   a_no_x_status :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

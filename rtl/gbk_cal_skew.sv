@@ -213,8 +213,8 @@ module gbk_cal_skew
   // Solution
   // ---------------------------------------------------------------------------
   logic                         est_valid;
+  skew_est_t  [INTERLEAVES-1:0] est;
   skew_step_t [INTERLEAVES-1:0] step;
-  logic                         above;
 
   gbk_cal_skew_solve #(
       .SYMBOLS(SYMBOLS)
@@ -226,11 +226,10 @@ module gbk_cal_skew
       .i_cdr_freq(i_cdr_freq),
       .i_dd      (dd),
       .i_shift   (shift),
-      .i_bound   (i_cfg.skew_bound),
       .i_run     (run),
       .o_valid   (est_valid),
-      .o_step    (step),
-      .o_above   (above)
+      .o_est     (est),
+      .o_step    (step)
   );
 
   // ---------------------------------------------------------------------------
@@ -265,7 +264,6 @@ module gbk_cal_skew
   // Delay codes and status
   // ---------------------------------------------------------------------------
   // Soft reset keeps the accumulators
-  logic below_prev_r;
   logic settled_r;
   logic saturated_r;
 
@@ -283,17 +281,67 @@ module gbk_cal_skew
     end
   end
 
-  // Settled: this update and the one before lie within the bound, with no
-  // discarded window between them
+  // ---------------------------------------------------------------------------
+  // Settle test
+  // ---------------------------------------------------------------------------
+  // The first update since the enable is left out, and the later ones are
+  // summed in blocks of four. A block starts from zero, so the sums are
+  // never cleared.
+  localparam int BLOCK_WINDOWS = 4;
+  localparam int BLOCK_SUM_BITS = SKEW_EST_BITS + 2;
+
+  typedef logic [$clog2(BLOCK_WINDOWS)-1:0] block_count_t;
+  typedef logic signed [BLOCK_SUM_BITS-1:0] block_sum_t;
+
+  block_sum_t   [INTERLEAVES-1:0] block_sum_r;
+  block_count_t                   block_count_r;
+  logic                           block_end_r;
+  logic         [            7:0] bound_r;
+  logic         [INTERLEAVES-1:0] above;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bound_r <= '0;
+    end else if (start) begin
+      bound_r <= i_cfg.skew_bound;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (update && update_count_r != '0) begin
+      for (int k = 0; k < INTERLEAVES; k++) begin
+        block_sum_r[k] <= (block_count_r != '0 ? block_sum_r[k] : '0) + block_sum_t'(est[k]);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !run) begin
-      below_prev_r <= 1'b0;
-      settled_r    <= 1'b0;
-    end else if (update) begin
-      below_prev_r <= !above;
-      settled_r    <= !above && below_prev_r;
+      block_count_r <= '0;
+      block_end_r   <= 1'b0;
+    end else if (update && update_count_r != '0) begin
+      block_count_r <= block_count_r + block_count_t'(1);
+      block_end_r   <= block_count_r == block_count_t'(BLOCK_WINDOWS - 1);
     end else if (discard) begin
-      below_prev_r <= 1'b0;
+      block_count_r <= '0;
+      block_end_r   <= 1'b0;
+    end else begin
+      block_end_r <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < INTERLEAVES; k++) begin
+      above[k] = block_sum_r[k] > (block_sum_t'(bound_r) <<< 2)
+              || block_sum_r[k] < -(block_sum_t'(bound_r) <<< 2);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !run) begin
+      settled_r <= 1'b0;
+    end else if (block_end_r) begin
+      settled_r <= !(|above);
     end
   end
 
@@ -336,6 +384,9 @@ module gbk_cal_skew
   ) && $past(
       i_cdr_locked, 3
   ));
+
+  a_settled_at_block_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(settled_r) |-> $past(block_end_r));
 
   a_discard_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(update && discard));

@@ -20,16 +20,14 @@ module gbk_cal_skew_solve
     input logic signed    [CDR_FREQ_BITS-1:0] i_cdr_freq,
     input skew_dd_parts_t [  INTERLEAVES-1:0] i_dd,
     input logic           [    LOG2_BITS-1:0] i_shift,
-    input logic           [              7:0] i_bound,
 
     // Low in any cycle drops the solution in flight
     input logic i_run,
 
-    // Code step of each interleave, the estimate scaled by 2^-i_shift, and
-    // whether any estimate lies beyond i_bound
+    // Estimate of each interleave and its code step, scaled by 2^-i_shift
     output logic                         o_valid,
-    output skew_step_t [INTERLEAVES-1:0] o_step,
-    output logic                         o_above
+    output skew_est_t  [INTERLEAVES-1:0] o_est,
+    output skew_step_t [INTERLEAVES-1:0] o_step
 );
 
   localparam int LOG2_S = $clog2(SYMBOLS);
@@ -48,7 +46,6 @@ module gbk_cal_skew_solve
   logic  [STAGES:1] valid_r;
   log2_t [     2:1] log2_r;
   log2_t            shift_r;
-  logic  [     7:0] bound_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -65,10 +62,8 @@ module gbk_cal_skew_solve
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       shift_r <= '0;
-      bound_r <= '0;
     end else if (i_start) begin
       shift_r <= i_shift;
-      bound_r <= i_bound;
     end
   end
 
@@ -242,23 +237,21 @@ module gbk_cal_skew_solve
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 7: step of each interleave, and the settle test
+  // Stage 7: step of each interleave
   // ---------------------------------------------------------------------------
-  // The interleaves' bound checks are combined after the registers, in the
-  // update cycle.
   skew_step_t [INTERLEAVES-1:0] step_r;
-  logic       [INTERLEAVES-1:0] above_r;
+  skew_est_t  [INTERLEAVES-1:0] est7_r;
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < INTERLEAVES; k++) begin
-      step_r[k]  <= (skew_step_t'(est6_r[k]) <<< (SKEW_ACC_FRAC - SKEW_EST_FRAC)) >>> shift_r;
-      above_r[k] <= est6_r[k] > skew_est_t'(bound_r) || est6_r[k] < -skew_est_t'(bound_r);
+      step_r[k] <= (skew_step_t'(est6_r[k]) <<< (SKEW_ACC_FRAC - SKEW_EST_FRAC)) >>> shift_r;
     end
+    est7_r <= est6_r;
   end
 
   assign o_valid = valid_r[STAGES];
+  assign o_est   = est7_r;
   assign o_step  = step_r;
-  assign o_above = |above_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
