@@ -696,7 +696,6 @@ package gbk_test_handback_pkg;
       int          watch    [$];
       gbk_apb_item first;
       gbk_apb_item second;
-      gbk_apb_item reads    [$];
 
       gap = 2 + $urandom_range(4);
       software = kind == EVENT_CLEAR && clears++ % 2 == 1;
@@ -751,8 +750,7 @@ package gbk_test_handback_pkg;
         foreach (watch[j]) if (watch[j] == found[i]) seen = 1'b1;
         if (!seen) watch.push_back(found[i]);
       end
-      foreach (watch[i])
-        reads.push_back(env.apb.post(1'b0, ADDR_RES + 16'(4 * watch[i]), 0, 4'h0, 0));
+      foreach (watch[i]) void'(env.apb.post(1'b0, ADDR_RES + 16'(4 * watch[i]), 0, 4'h0, 0));
       env.apb.wait_all();
       cases++;
       watched[kind]++;
