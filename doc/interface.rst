@@ -1515,26 +1515,30 @@ it holds 128 symbols at every word width. Blocks are counted from the
 acquisition start, in every cycle in which the update of section 11.4 is
 made. In each such cycle ``c`` the detector takes the word of the update
 (the word whose ``D`` was registered in cycle ``c - 1``), with its sum ``E``
-and ambiguous count ``A`` (section 11.3), and the running means as they stand
-at the start of the cycle:
+and ambiguous count ``A`` (section 11.3), and the running means and
+normalization shifts as they stand at the start of the cycle:
 
 .. code-block:: text
 
    G     = sum of E over the words of the block            raw sums, no 2^W
    H     = sum of A over the words of the block            0..128
    Z     = 16 * H - MA
-   n(v, m) = min(max((16 * v) >>> lz(m), -127), 127)       lz(m) = floor(log2 m), 0 for m = 0
-   Gn    = n(G, MG),  Zn = n(Z, MZ)
+   n(v, k) = min(max((16 * v) >>> k, -127), 127)
+   Gn    = n(G, KG),  Zn = n(Z, KZ)
    X     = Gp * Zn - Gn * Zp      if this block and the block before it are good, otherwise 0
+   KG'   = lz(MG),  KZ' = lz(MZ)                           lz(m) = floor(log2 m), 0 for m = 0
    MA'   = MA + ((16 * H - MA) >>> MEAN_SHIFT)
    MG'   = MG + ((|G| - MG) >>> MEAN_SHIFT)
    MZ'   = MZ + ((|Z| - MZ) >>> MEAN_SHIFT)
    Gp'   = Gn,  Zp' = Zn
 
 A block is good when the update of every one of its cycles took a used word
-(section 11.2). ``G``, ``H``, ``X``, the means and ``Gp``, ``Zp`` are formed in
-the block's last cycle, and only for a good block are the means, ``Gp`` and
-``Zp`` updated. The detector records whether the block before was good. ``X``
+(section 11.2). ``G``, ``H``, ``X``, the shifts, the means and ``Gp``, ``Zp``
+are formed in the block's last cycle, and only for a good block are the
+shifts, the means, ``Gp`` and ``Zp`` updated. The shifts KG and KZ take the
+leading one of MG and MZ as they stand before the update, so a mean formed at
+the end of one good block first scales the sums of the second good block
+after it. The detector records whether the block before was good. ``X``
 is registered at the end of the block's last cycle and is zero at the end of
 every other cycle, so ``F`` applies once per block, in the cycle after the
 block ends. ``|X|`` is at most 32,258. The means stay within the range of
@@ -1619,7 +1623,7 @@ cycle after any cycle in which CDR_CTRL.EN is clear or the soft reset is in
 force: LOCKED and SETTLED clear, ``f = 0``, no slew cycles left and the next
 slew positive, a new window with no judged words and all four sums zero, a new
 block with zero sums, the block before marked not good, and ``Gp``, ``Zp``,
-``X``, MA, MG and MZ zero. A soft reset therefore clears the frequency
+``X``, KG, KZ, MA, MG and MZ zero. A soft reset therefore clears the frequency
 accumulator and restarts acquisition, and keeps the phase register, so the
 PI code does not jump.
 

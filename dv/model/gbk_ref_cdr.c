@@ -77,6 +77,8 @@ typedef struct {
   int64_t  mean_a;
   int64_t  mean_d;
   int64_t  mean_e;
+  int      shift_d;
+  int      shift_e;
   int      last_valid;
   int64_t  last_d;
   int64_t  last_e;
@@ -246,6 +248,8 @@ static void acquisition_start(void) {
   cdr.mean_a         = 0;
   cdr.mean_d         = 0;
   cdr.mean_e         = 0;
+  cdr.shift_d        = 0;
+  cdr.shift_e        = 0;
   cdr.last_valid     = 0;
   cdr.last_d         = 0;
   cdr.last_e         = 0;
@@ -273,14 +277,16 @@ static int leading_one(int64_t v) {
   return n;
 }
 
-// Value scaled to about 16 to 32 times its ratio to the mean, in 8 bits
-static int normalize(int64_t v, int64_t mean) {
-  return (int)clamp64(asr(v * 16, leading_one(mean)), -127, 127);
+// Value scaled to about 16 to 32 times its ratio to a mean, in 8 bits
+static int normalize(int64_t v, int shift) {
+  return (int)clamp64(asr(v * 16, shift), -127, 127);
 }
 
 // Blocks of 2^W loop cycles, 128 symbols at every width. A closing block
 // registers its cross product with the previous block for the next cycle's
-// frequency update, then updates the running means.
+// frequency update, then updates the running means. The shifts take the
+// leading one of the means from before the update, so a new mean first
+// scales the block after next.
 static void frequency_detector(const term_t *word, int mean_shift) {
   int64_t d, a, e, dn, en;
 
@@ -297,11 +303,13 @@ static void frequency_detector(const term_t *word, int mean_shift) {
   a = cdr.block_a;
   if (cdr.block_ok) {
     e  = a * 16 - cdr.mean_a;
-    dn = normalize(d, cdr.mean_d);
-    en = normalize(e, cdr.mean_e);
+    dn = normalize(d, cdr.shift_d);
+    en = normalize(e, cdr.shift_e);
     cdr.cross = cdr.last_valid ? cdr.last_d * en - dn * cdr.last_e : 0;
     cdr.last_d = dn;
     cdr.last_e = en;
+    cdr.shift_d = leading_one(cdr.mean_d);
+    cdr.shift_e = leading_one(cdr.mean_e);
     cdr.mean_a += asr(a * 16 - cdr.mean_a, mean_shift);
     cdr.mean_d += asr((d < 0 ? -d : d) - cdr.mean_d, mean_shift);
     cdr.mean_e += asr((e < 0 ? -e : e) - cdr.mean_e, mean_shift);
