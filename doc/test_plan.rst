@@ -1315,7 +1315,11 @@ gbk_tb_adapt_cdr_hold_s16         S=16                CDR locked at 0, +300 and 
                                                       force (read back every 250 cycles), with no
                                                       slip, CDR_STATUS.LOCKED read 1 at every poll
                                                       inside the windows and some loop in tracking at
-                                                      the end
+                                                      the end. The symbol error rate of the windows
+                                                      clear of the soft reset and the forced loss of
+                                                      lock must be within twice that of the float
+                                                      twin on the same samples, by the rule given
+                                                      below for make adapt-cdr-hold
 gbk_tb_adapt_cdr_hold_s128        S=128               As above at -300 ppm alone. The runs at all       12, 27
                                                       three points with three more windows, at both
                                                       widths, are make adapt-cdr-hold
@@ -1360,6 +1364,33 @@ The runs of ``make adapt-cdr-hold`` are listed below. Each runs the test of
 gbk_tb_adapt_cdr_hold_s16 at 0, +300 and -300 ppm with three more windows
 with every loop running (+WINDOWS=3), so that 24 windows are measured, and
 each of them must meet the checks of that test.
+
+The symbol error bound of these tests holds the block to the BER target of
+the requirements. Beside the block, the floating-point twin of ``make
+adapt-snr`` decides every sample of the channel, with the MMSE taps, cursor
+and DFE tap of the same search, made for the case's amplitude, noise and
+jitter. The twin therefore sees the same noise, jitter and sampling phase as
+the block, which the block's own PI code sets. The block's decisions are
+counted against the transmitted symbols. Each window counts the same words
+for both, the block's as they leave it and the twin's lagged by the block's
+latency. The windows after the soft reset and after the forced loss of lock
+are reported and not bounded. The counts are then pooled over the bounded
+windows of the run (18 with +WINDOWS=3), because at the case's noise of
+0.5 LSB a single window holds few twin errors. The rule below was fixed
+before any run of the bound.
+
+=================================  ==============================================
+Twin errors in the pooled windows  Pass condition
+=================================  ==============================================
+50 or more                         Block SER at most 2 times the twin's SER
+Fewer than 50                      Block SER at most 100 over the twin's symbol
+                                   count
+=================================  ==============================================
+
+Below 50 twin errors a factor of two between two counts is not resolved. A
+block exactly as good as the twin would exceed twice the twin's count by
+chance in about 1 run in 2,400 at 50 errors, and in about 1 in 60 at 20. A
+window in which either count has no symbols fails the test.
 
 ================================  ======  ===============================================
 Test                              Build   Content
@@ -2142,7 +2173,9 @@ make cdr-acquire        Long measurement, RTL  Every acquisition locks within 4,
 make cdr-lock-hold      Long measurement, RTL  LOCKED set at every poll over 200,000 cycles, no
                                                slip, rms phase error below 1/64 UI
 make adapt-cdr-hold     Long measurement, RTL  Every one of the 24 windows of each run below
-                                               1/64 UI rms, with the checks of
+                                               1/64 UI rms, and the symbol errors of its 18
+                                               bounded windows within the bound of section
+                                               3.11, with the checks of
                                                gbk_tb_adapt_cdr_hold_s16
 make adapt-snr          Long measurement,      Slicer SNR within 0.5 dB of the floating-point
                         model                  twin and BER within two times the twin's over

@@ -52,7 +52,8 @@ adapt-snr:
 	echo "adapt-snr: $$(( $$(date +%s) - start )) s"; exit $$rc
 
 # -----------------------------------------------------------------------------
-# Locked CDR with every loop adapting, four windows at each offset
+# Locked CDR with every loop adapting, eight windows at each offset, symbol
+# errors against the float twin
 # -----------------------------------------------------------------------------
 .PHONY: adapt-cdr-hold
 
@@ -63,5 +64,5 @@ adapt-cdr-hold:
 	@mkdir -p $(ADAPT_DIR)
 	@rc=0; $(PYTHON) dv/run_tests.py --sim "$(SIM)" --list $(ADAPT_CDR_LIST) \
 	  --timeout $(ADAPT_CDR_TIMEOUT) --jobs 2 --logdir $(ADAPT_DIR) || rc=1; \
-	grep -H 'rms phase error\|locked cycles' $(ADAPT_DIR)/gbk_tb_adapt_cdr_hold_*.log \
+	grep -H 'rms phase error\|locked cycles\|symbol errors' $(ADAPT_DIR)/gbk_tb_adapt_cdr_hold_*.log \
 	  | sed 's|^$(ADAPT_DIR)/||' | tee $(ADAPT_DIR)/cdr_hold.txt; exit $$rc

@@ -14,6 +14,20 @@ package gbk_test_adapt_pkg;
   import "DPI-C" function longint unsigned gbk_ref_adapt_update_cycle();
   import "DPI-C" function longint unsigned gbk_ref_adapt_capture_cycle();
 
+  // Float twin on the channel stream
+  import "DPI-C" function int gbk_float_stream_start(
+    input real amplitude,
+    input real noise,
+    input real jitter
+  );
+  import "DPI-C" function int gbk_float_stream_cursor();
+  import "DPI-C" function void gbk_float_stream_word(input int symbols);
+  import "DPI-C" function void gbk_float_stream_counts(
+    input  int     lag,
+    output longint symbols,
+    output longint errors
+  );
+
   // ---------------------------------------------------------------------------
   // Register fields
   // ---------------------------------------------------------------------------
@@ -1718,7 +1732,8 @@ package gbk_test_adapt_pkg;
   // Locked CDR while the adaptation loops start phase by phase (FFE taps and
   // levels, DFE tap, alpha with the MLSE on), through a soft reset and a
   // forced loss of lock: windows of 20,000 cycles against 1/64 UI rms, from
-  // each phase start and from each relock
+  // each phase start and from each relock, and the symbol errors of the
+  // windows against the float twin on the same samples
   // ===========================================================================
   class gbk_adapt_cdr_hold_test extends gbk_test_cdr_pkg::gbk_cdr_adapt_phase_test;
     localparam bit [31:0] ADAPT_RUN = 32'h0000_0641;
@@ -1726,23 +1741,75 @@ package gbk_test_adapt_pkg;
     localparam bit [31:0] MODE_MLSE = 32'h0000_0002;
     localparam bit [31:0] TRACKING_MASK = 32'h00F0_0000;
     localparam int RELOCK_POLL = 32;
+    localparam int NO_SOLUTION = -1000;
+
+    // Symbol error bound against the float twin
+    localparam real SER_RATIO = 2.0;
+    localparam int FLOAT_FLOOR = 50;
 
     int     period;
     int     lost;
     int     polls;
     longint cycles;
     int     windows_run;
-    real    results     [$];
-    string  names       [$];
+    real    results         [$];
+    string  names           [$];
+
+    // Symbol counts of the bounded windows, pooled over the run
+    bit     float_on;
+    int     bounded_windows;
+    longint design_symbols;
+    longint design_errors;
+    longint float_symbols;
+    longint float_errors;
 
     function new(gbk_env env);
       super.new(env);
     endfunction
 
-    // One window from now, the optimum following the taps in force
-    task measure_window(string name);
+    // The twin takes every word of the channel from the cycle after its
+    // start. Restarts of the channel happen only inside the acquisitions,
+    // while the twin is off.
+    task feed_float();
+      forever begin
+        @(env.lane.mon_cb);
+        if (float_on) gbk_float_stream_word(cfg.symbols);
+      end
+    endtask
+
+    // MMSE equalizer of the twin for the channel settings of the case
+    function void start_float(string what);
+      int offset = gbk_float_stream_start(amplitude, noise, jitter);
+      float_on = offset != NO_SOLUTION;
+      env.log.checks++;
+      if (!float_on) begin
+        env.log.error($sformatf("%s: no MMSE solution for the float twin", what));
+        return;
+      end
+      $display("adapt: %s: float twin with MMSE taps at PI code offset %0d, cursor %0d", what,
+               offset, gbk_float_stream_cursor());
+    endfunction
+
+    // Design counts of the words now leaving the block, and the twin's
+    // counts of the same words
+    function void symbol_counts(output longint design_count, output longint design_wrong,
+                                output longint float_count, output longint float_wrong);
+      design_count = env.ser_symbols;
+      design_wrong = env.ser_errors;
+      gbk_float_stream_counts(cfg.latency, float_count, float_wrong);
+    endfunction
+
+    // One window from now, the optimum following the taps in force. Only
+    // the windows clear of the soft reset and the forced loss of lock add
+    // to the symbol error bound.
+    task measure_window(string name, bit bounded = 1'b1);
       longint slips_before = slips;
       longint window_end = tick + WINDOW;
+      longint design_count_start, design_wrong_start, float_count_start, float_wrong_start;
+      longint design_count_end, design_wrong_end, float_count_end, float_wrong_end;
+      longint design_count, design_wrong, float_count, float_wrong;
+
+      symbol_counts(design_count_start, design_wrong_start, float_count_start, float_wrong_start);
       start_measure();
       while (tick + period <= window_end) begin
         bit [31:0] cdr;
@@ -1760,7 +1827,51 @@ package gbk_test_adapt_pkg;
       env.log.checks++;
       if (slips != slips_before)
         env.log.error($sformatf("%s: %0d slips", name, slips - slips_before));
+
+      // Symbol errors of the window
+      symbol_counts(design_count_end, design_wrong_end, float_count_end, float_wrong_end);
+      design_count = design_count_end - design_count_start;
+      design_wrong = design_wrong_end - design_wrong_start;
+      float_count  = float_count_end - float_count_start;
+      float_wrong  = float_wrong_end - float_wrong_start;
+      $display("adapt: %s: symbol errors %0d of %0d, float twin %0d of %0d%s", name, design_wrong,
+               design_count, float_wrong, float_count, bounded ? "" : ", not bounded");
+      env.log.checks++;
+      if (!float_on || float_count_start < 0 || float_count <= 0 || design_count <= 0)
+        env.log.error(
+            $sformatf(
+            "%s: symbols not counted (design %0d, float twin %0d)", name, design_count, float_count
+            ));
+      if (bounded) begin
+        bounded_windows++;
+        design_symbols += design_count;
+        design_errors += design_wrong;
+        float_symbols += float_count;
+        float_errors += float_wrong;
+      end
     endtask
+
+    // Pooled over the bounded windows. Below FLOAT_FLOOR twin errors the
+    // ratio of two counts is too noisy to decide a factor of two, so the
+    // twin's count is taken as FLOAT_FLOOR.
+    function void check_symbol_errors();
+      real float_rate, design_rate, bound;
+      longint floor_count = float_errors < FLOAT_FLOOR ? FLOAT_FLOOR : float_errors;
+      env.log.checks++;
+      if (bounded_windows == 0 || design_symbols <= 0 || float_symbols <= 0) begin
+        env.log.error("no window counted for the symbol error bound");
+        return;
+      end
+      float_rate  = real'(float_errors) / real'(float_symbols);
+      design_rate = real'(design_errors) / real'(design_symbols);
+      bound       = SER_RATIO * real'(floor_count) / real'(float_symbols);
+      $display(
+          "adapt: symbol errors in %0d bounded windows: design %0d of %0d (%.3e), float twin %0d of %0d (%.3e), bound %.3e",
+          bounded_windows, design_errors, design_symbols, design_rate, float_errors, float_symbols,
+          float_rate, bound);
+      if (design_rate > bound)
+        env.log.error($sformatf("symbol error rate %.3e over the bound %.3e", design_rate, bound));
+    endfunction
 
     // Relock after the loop restarted from its acquisition state, judged by
     // the channel phase and by CDR_STATUS.LOCKED, within the lock budget
@@ -1810,6 +1921,9 @@ package gbk_test_adapt_pkg;
       // so the optimum is found again four times as often
       if (!$value$plusargs("TAP_PERIOD=%d", period)) period = TAP_PERIOD / 4;
       setup_channel();
+      fork
+        feed_float();
+      join_none
 
       foreach (points[i]) begin
         bit locked;
@@ -1819,8 +1933,10 @@ package gbk_test_adapt_pkg;
 
         if (!load_case(cfg.case_file)) return;
         find_optimum();
+        float_on = 1'b0;
         lock_for_test(points[i], 1'b1, what, locked);
         if (!locked) continue;
+        start_float(what);
         wait_ticks(gbk_test_cdr_pkg::SETTLE);
         if ($value$plusargs("ADAPT_STEP=%h", value)) write(ADDR_ADAPT_STEP, value);
         if ($value$plusargs("ADAPT_GEAR=%d", value)) write(ADDR_ADAPT_GEAR, value);
@@ -1847,7 +1963,7 @@ package gbk_test_adapt_pkg;
         env.wait_cycles(cfg.latency + $urandom_range(16));
         write(ADDR_CTRL, 32'h0, 4'hF, 0);
         relock($sformatf("soft reset at %s", what), locked);
-        if (locked) measure_window($sformatf("relock after soft reset at %s", what));
+        if (locked) measure_window($sformatf("relock after soft reset at %s", what), 1'b0);
 
         // Loss of lock forced by half a UI written to PI_CODE with the loop
         // disabled for a few cycles
@@ -1861,7 +1977,7 @@ package gbk_test_adapt_pkg;
         wait_ticks(2);
         clamp_check = 1'b1;
         relock($sformatf("loss of lock at %s", what), locked);
-        if (locked) measure_window($sformatf("relock after loss of lock at %s", what));
+        if (locked) measure_window($sformatf("relock after loss of lock at %s", what), 1'b0);
 
         read(ADDR_ADAPT_STATUS, status);
         read(PHASE_ADDR, phase);
@@ -1892,6 +2008,7 @@ package gbk_test_adapt_pkg;
         env.log.error($sformatf("only %0d locked cycles measured with adaptation on", cycles));
       $display("adapt: %0d windows, %0d locked cycles measured with adaptation on", windows_run,
                cycles);
+      check_symbol_errors();
       report_symbols();
     endtask
   endclass

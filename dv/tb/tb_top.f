@@ -24,3 +24,6 @@ dv/model/gbk_ref_cdr.c
 dv/model/gbk_ref_adapt.c
 dv/model/gbk_ref_mon.c
 dv/model/gbk_chan.c
+dv/model/gbk_float.c
+dv/model/gbk_meas.c
+dv/model/gbk_float_stream.c
