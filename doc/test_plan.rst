@@ -1315,20 +1315,21 @@ gbk_tb_adapt_cdr_hold_s16         S=16                CDR locked at 0, +300 and 
                                                       force (read back every 250 cycles), with no
                                                       slip, CDR_STATUS.LOCKED read 1 at every poll
                                                       inside the windows and some loop in tracking at
-                                                      the end. The symbol error rate of the windows
-                                                      clear of the soft reset and the forced loss of
-                                                      lock must be within twice that of the float
-                                                      twin on the same samples, by the rule given
-                                                      below for make adapt-cdr-hold
+                                                      the end. The symbol errors of every window are
+                                                      counted beside those of the float twin on the
+                                                      same samples, and with +SER_BOUND they are
+                                                      bounded by the rule given below for make
+                                                      adapt-cdr-hold
 gbk_tb_adapt_cdr_hold_s128        S=128               As above at -300 ppm alone. The runs at all       12, 27
                                                       three points with three more windows, at both
                                                       widths, are make adapt-cdr-hold
 ================================  ==================  ================================================  ======
 
-Six plusargs belong to these tests: +MLSE sets MODE.MLSE_EN in the channel
+Seven plusargs belong to these tests: +MLSE sets MODE.MLSE_EN in the channel
 test, +NO_CDR leaves out the freeze phase with the CDR on, +WINDOWS sets the
 windows with every loop running after the alpha start in the locked runs (1
-by default), +PPM=<ppm> runs those at one frequency offset alone, and in the
+by default), +PPM=<ppm> runs those at one frequency offset alone, +SER_BOUND
+applies the symbol error bound in the locked runs, and in the
 lock-loss tests +EVENTS and +WINDOW_EVENTS set the number of losses of lock
 by a CDR disable and by a failing window (24 and 8 by default).
 
@@ -1363,7 +1364,8 @@ update.
 The runs of ``make adapt-cdr-hold`` are listed below. Each runs the test of
 gbk_tb_adapt_cdr_hold_s16 at 0, +300 and -300 ppm with three more windows
 with every loop running (+WINDOWS=3), so that 24 windows are measured, and
-each of them must meet the checks of that test.
+each of them must meet the checks of that test. Both runs apply the symbol
+error bound (+SER_BOUND).
 
 The symbol error bound of these tests holds the block to the BER target of
 the requirements. Beside the block, the floating-point twin of ``make
