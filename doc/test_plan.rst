@@ -791,7 +791,19 @@ gbk_tb_mlse_falling_s16           S=16                200 commits of LEVELS with
                                                       random) and ALPHA in MLSE traffic, each set
                                                       read back from ACT_LEVELS and carried by at
                                                       least 40 output words
+gbk_tb_mlse_reorder_s16           S=16                200 sets of 100 words without noise, each
+                                                      with the channel's four levels in an order
+                                                      that has a falling pair and ALPHA 1.0, read
+                                                      back from ACT_LEVELS, ACT_ALPHA and ACT_MODE
 ================================  ==================  ============================================  ======
+
+At alpha 1.0 every reference is the sum of two levels, so ``ref[j][i]``
+equals ``ref[i][j]``, and without noise the FFE outputs take only a few
+values. Competing paths then often tie or differ by one branch metric step.
+gbk_tb_mlse_reorder_s16 joins this to level orders with a falling pair,
+because the detector's second-best compare (mutant m69) was seen to decide
+only with such orders, and in only a few of the sets of the test with random
+falling levels. The noise is 0 unless ``+NOISE`` is given.
 
 The window tests (``+WINDOW``) also take every output word's symbols, as
 level indices, and the model's FFE outputs of that word, run the model's
@@ -2099,7 +2111,7 @@ m67    gbk_cdr_loop.sv       356    Window sum limits swapped at    gbk_tb_cdr_s
                                      saturation
 m68    gbk_cdr_loop.sv       495    False-lock judged and held      gbk_tb_cdr_acquire_s16
                                      tests swapped
-m69    gbk_mlse_pkg.sv       201    Second-best compare inverted    gbk_mlse_s16
+m69    gbk_mlse_pkg.sv       201    Second-best compare inverted    gbk_tb_mlse_reorder_s16
 m70    gbk_mlse_pkg.sv       208    End-vector bound clamp          gbk_tb_mlse_chan_a05_s16
                                      inverted
 =====  ====================  =====  ==============================  =================================  ====================================

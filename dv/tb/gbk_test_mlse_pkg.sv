@@ -497,6 +497,93 @@ package gbk_test_mlse_pkg;
   endclass
 
   // ===========================================================================
+  // Reordered channel levels at alpha 1.0 on a noise-free channel
+  // ===========================================================================
+  class gbk_mlse_reorder_test extends gbk_mlse_test;
+    localparam int ALPHA_ONE = 64;
+    localparam int SET_WORDS = 100;
+
+    int     counted_id;
+    longint counted_words;
+
+    function new(gbk_env env);
+      super.new(env);
+      counted_id = -1;
+      if (!$test$plusargs("NOISE=")) noise = 0.0;
+    endfunction
+
+    task count_set_words();
+      forever begin
+        @(negedge env.lane.clk);
+        if (env.sb.exp_valid && env.sb.exp_set_id == counted_id) counted_words++;
+      end
+    endtask
+
+    // The channel's own levels in an order with at least one falling pair.
+    // Alpha 1.0 makes every reference the sum of two levels, so that
+    // ref[j][i] equals ref[i][j] and competing paths often differ by one
+    // branch metric step or tie outright.
+    function gbk_coef_set reorder_set();
+      gbk_coef_set set = channel_set(1'b1);
+      int order[$] = '{0, 1, 2, 3};
+      do order.shuffle(); while (order[0] < order[1] && order[1] < order[2] && order[2] < order[3]);
+      foreach (set.level[l]) set.level[l] = level[order[l]];
+      for (int i = 0; i < THRESHOLDS; i++) set.thresh[i] = (set.level[i] + set.level[i+1]) >>> 1;
+      set.alpha = ALPHA_ONE;
+      return set;
+    endfunction
+
+    task body();
+      int        rounds = cfg.words / SET_WORDS;
+      int        sets_run;
+      bit [31:0] data;
+      if (rounds < 8) rounds = 8;
+      env.adc.gap_pct = 0;
+      start_channel();
+      program_set(channel_set(1'b1), 5'h1F);
+      fork
+        count_set_words();
+      join_none
+
+      for (int round = 0; round < rounds; round++) begin
+        gbk_coef_set set = reorder_set();
+        int          active              [LEVELS];
+        program_set(set, 5'(1 << GROUP_MLSE | 1 << GROUP_SLICER));
+
+        // The set in force must be the one written, with the detector on
+        read(ADDR_SET_ID, data);
+        counted_id    = int'(data[4:0]);
+        counted_words = 0;
+        read(ADDR_ACT_LEVELS, data);
+        foreach (active[l]) active[l] = int'($signed(data[8*l+:8]));
+        env.log.checks++;
+        if (active != set.level || !gbk_mlse_commit_test::has_falling_pair(active))
+          env.log.error($sformatf("reorder: ACT_LEVELS %h, levels %p written", data, set.level));
+        expect_read(ADDR_ACT_ALPHA, ALPHA_ONE, "reorder: ACT_ALPHA");
+        read(ADDR_ACT_MODE, data);
+        env.log.checks++;
+        if (cfg.has_mlse && !data[1]) env.log.error("reorder: ACT_MODE has MLSE_EN clear");
+
+        run_words(SET_WORDS);
+        env.wait_cycles(cfg.latency + 2);
+        env.log.checks++;
+        if (counted_words < SET_WORDS)
+          env.log.error($sformatf(
+                        "reorder: set %0d carried %0d words, fewer than %0d",
+                        counted_id,
+                        counted_words,
+                        SET_WORDS
+                        ));
+        else sets_run++;
+      end
+      counted_id = -1;
+      $display("reorder: %0d of %0d reordered level sets at alpha 1.0 ran at least %0d words",
+               sets_run, rounds, SET_WORDS);
+      expect_words(1'b0, 1'b0);
+    endtask
+  endclass
+
+  // ===========================================================================
   // MLSE_EN switched by commits in traffic
   // ===========================================================================
   class gbk_mlse_enable_test extends gbk_mlse_test;
@@ -707,6 +794,7 @@ package gbk_test_mlse_pkg;
     gbk_mlse_off_test     off;
     gbk_mlse_bubble_test  bubble;
     gbk_mlse_reset_test   reset;
+    gbk_mlse_reorder_test reorder;
     case (name)
       "mlse_channel": begin
         channel = new(env);
@@ -723,6 +811,10 @@ package gbk_test_mlse_pkg;
       "mlse_commit_falling": begin
         commit = new(env, 1'b1);
         return commit;
+      end
+      "mlse_reorder": begin
+        reorder = new(env);
+        return reorder;
       end
       "mlse_enable": begin
         enable = new(env);
