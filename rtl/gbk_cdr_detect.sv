@@ -118,11 +118,6 @@ module gbk_cdr_detect
     return result;
   endfunction
 
-  // Levels -3 and +3
-  function automatic logic is_outer(dec_t decision);
-    return decision[1] == decision[0];
-  endfunction
-
   // The plain slice compares 2y + 1 with the sum of the thresholds of slicers
   // 1 and 2, which is y >= their midpoint without the midpoint's own add.
   // Neither side can overflow the sum's width, so the compare is exact.
@@ -181,11 +176,13 @@ module gbk_cdr_detect
   localparam int SAMPLE_WEIGHT[SAMPLE_WEIGHTS] = '{1, 2, 3, 4, 6, -1, -2, -3, -4, -6};
 
   typedef logic signed [WEIGHT_BITS-1:0] weight_t;
+  typedef weight_t [SAMPLE_WEIGHTS-1:0] weight_list_t;
+  typedef term_t [SAMPLE_WEIGHTS-1:0] multiple_list_t;
 
-  function automatic term_t [SAMPLE_WEIGHTS-1:0] sample_multiples(sample_t y);
-    term_t [SAMPLE_WEIGHTS-1:0] multiple;
-    term_t                      one;
-    term_t                      three;
+  function automatic multiple_list_t sample_multiples(sample_t y);
+    multiple_list_t multiple;
+    term_t          one;
+    term_t          three;
     one         = term_t'(y);
     three       = one + (one <<< 1);
     multiple[0] = one;
@@ -206,20 +203,29 @@ module gbk_cdr_detect
         weight_t'(level_of(previous)) * weight_t'(level_of(previous));
   endfunction
 
-  function automatic term_t weigh_sample(weight_t weight, term_t [SAMPLE_WEIGHTS-1:0] multiple);
+  // Both weight lists have the sample list's length. The tap list is padded
+  // with weight 0, whose multiple is zero.
+  function automatic weight_list_t listed_weights(logic tap);
+    weight_list_t listed;
+    listed = '0;
+    for (int i = 0; i < SAMPLE_WEIGHTS; i++) begin
+      if (!tap) begin
+        listed[i] = weight_t'(SAMPLE_WEIGHT[i]);
+      end else if (i < TAP_WEIGHTS) begin
+        listed[i] = weight_t'(TAP_WEIGHT[i]);
+      end
+    end
+    return listed;
+  endfunction
+
+  localparam weight_list_t SAMPLE_LIST = listed_weights(1'b0);
+  localparam weight_list_t TAP_LIST = listed_weights(1'b1);
+
+  function automatic term_t weigh(weight_t weight, weight_list_t listed, multiple_list_t multiple);
     term_t row;
     row = '0;
     for (int i = 0; i < SAMPLE_WEIGHTS; i++) begin
-      row |= {TERM_BITS{weight == weight_t'(SAMPLE_WEIGHT[i])}} & multiple[i];
-    end
-    return row;
-  endfunction
-
-  function automatic term_t weigh_tap(weight_t weight, term_t [TAP_WEIGHTS-1:0] multiple);
-    term_t row;
-    row = '0;
-    for (int i = 0; i < TAP_WEIGHTS; i++) begin
-      row |= {TERM_BITS{weight == weight_t'(TAP_WEIGHT[i])}} & multiple[i];
+      row |= {TERM_BITS{weight == listed[i]}} & multiple[i];
     end
     return row;
   endfunction
@@ -228,8 +234,11 @@ module gbk_cdr_detect
   // y[-1] to y[S-1]
   localparam int ADDENDS = 2 * SYMBOLS + 1;
 
-  term_t [SPAN-1:HISTORY-1][SAMPLE_WEIGHTS-1:0] sample_multiple;
-  term_t [     ADDENDS-1:0]                     addend_nxt;
+  multiple_list_t [SPAN-1:HISTORY-1] sample_multiple;
+  multiple_list_t                    tap_multiple;
+  term_t          [     ADDENDS-1:0] addend_nxt;
+
+  assign tap_multiple = multiple_list_t'(prepared_r.tap_multiple);
 
   always_comb begin
     for (int k = HISTORY - 1; k < SPAN; k++) begin
@@ -237,18 +246,18 @@ module gbk_cdr_detect
     end
     for (int n = 0; n < SYMBOLS; n++) begin
       automatic int k = n + HISTORY;
-      addend_nxt[n] = i_dfe_sub ? weigh_tap(
-          tap_weight(tentative[k-2], tentative[k-1], tentative[k]), prepared_r.tap_multiple) : '0;
+      addend_nxt[n] = i_dfe_sub ? weigh(tap_weight(tentative[k-2], tentative[k-1], tentative[k]),
+                                        TAP_LIST, tap_multiple) : '0;
     end
     addend_nxt[SYMBOLS] =
-        weigh_sample(-weight_t'(level_of(tentative[HISTORY])), sample_multiple[HISTORY-1]);
+        weigh(-weight_t'(level_of(tentative[HISTORY])), SAMPLE_LIST, sample_multiple[HISTORY-1]);
     for (int m = 0; m < SYMBOLS - 1; m++) begin
       automatic int k = m + HISTORY;
       addend_nxt[SYMBOLS+1+m] =
-          weigh_sample(sample_weight(tentative[k-1], tentative[k+1]), sample_multiple[k]);
+          weigh(sample_weight(tentative[k-1], tentative[k+1]), SAMPLE_LIST, sample_multiple[k]);
     end
     addend_nxt[ADDENDS-1] =
-        weigh_sample(weight_t'(level_of(tentative[SPAN-2])), sample_multiple[SPAN-1]);
+        weigh(weight_t'(level_of(tentative[SPAN-2])), SAMPLE_LIST, sample_multiple[SPAN-1]);
   end
 
   term_t [ADDENDS-1:0] addend_r;
@@ -272,9 +281,9 @@ module gbk_cdr_detect
   // Cycle 8: sum over the word
   // ---------------------------------------------------------------------------
   // All rows go through one carry-save tree down to SUM_ROWS rows, which the
-  // loop completes in cycle 9. One tree to SUM_ROWS rows is a level or two
-  // shallower than separate trees to two rows each. The word sum fits the
-  // width, so the rows add modulo 2^20 to the exact sum.
+  // loop adds in cycle 9. gbk_csa_tree cannot serve here, because it always
+  // ends at two rows, four 3:2 levels deeper. The word sum fits the width, so
+  // the rows add modulo 2^20 to the exact sum.
   function automatic int rows_after(int rows);
     return 2 * (rows / 3) + rows % 3;
   endfunction
