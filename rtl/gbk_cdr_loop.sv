@@ -114,32 +114,19 @@ module gbk_cdr_loop
 
   step_t         proportional_shifted;
   proportional_t proportional_nxt;
-
-  assign proportional_shifted = step_t'(scaled) >>> kp;
-
-  always_comb begin
-    if (proportional_shifted > PROPORTIONAL_LIMIT) begin
-      proportional_nxt = proportional_t'(PROPORTIONAL_LIMIT);
-    end else if (proportional_shifted < -PROPORTIONAL_LIMIT) begin
-      proportional_nxt = proportional_t'(-PROPORTIONAL_LIMIT);
-    end else begin
-      proportional_nxt = proportional_t'(proportional_shifted);
-    end
-  end
-
-  // The same term held to the step clamp feeds the window's step sum, so the
-  // slip test of cycle 10 starts from a register
   proportional_t proportional_clamped_nxt;
 
-  always_comb begin
-    if (proportional_shifted > STEP_LIMIT) begin
-      proportional_clamped_nxt = proportional_t'(STEP_LIMIT);
-    end else if (proportional_shifted < -STEP_LIMIT) begin
-      proportional_clamped_nxt = proportional_t'(-STEP_LIMIT);
-    end else begin
-      proportional_clamped_nxt = proportional_t'(proportional_shifted);
-    end
-  end
+  function automatic proportional_t clamp_step(step_t step, step_t bound);
+    if (step > bound) return proportional_t'(bound);
+    if (step < -bound) return proportional_t'(-bound);
+    return proportional_t'(step);
+  endfunction
+
+  // A copy held to the step clamp itself feeds the window's step sum, so the
+  // slip test of cycle 10 starts from a register
+  assign proportional_shifted     = step_t'(scaled) >>> kp;
+  assign proportional_nxt         = clamp_step(proportional_shifted, PROPORTIONAL_LIMIT);
+  assign proportional_clamped_nxt = clamp_step(proportional_shifted, STEP_LIMIT);
 
   logic       [MAGNITUDE_BITS-1:0] magnitude_nxt;
   ambiguous_t                      ambiguous_nxt;
@@ -458,9 +445,9 @@ module gbk_cdr_loop
     return sum - share <= bound_t'(limit_sum) && -sum - share <= bound_t'(limit_sum);
   endfunction
 
-  // The sums are negative exactly when sum_r + D - share - limit <= 0, when
-  // -(sum_r + D) - share - limit <= 0, when the add overflows upwards and
-  // when it overflows downwards.
+  // high is negative exactly when sum_r + D - share - limit <= 0, and low
+  // when -(sum_r + D) - share - limit <= 0. over is negative unless the add
+  // overflows upwards, and under is negative when it overflows downwards.
   function automatic logic bounded_added(window_sum_t sum, detect_t addend, bound_t share,
                                          allowance_t limit_sum);
     fast_t high;
