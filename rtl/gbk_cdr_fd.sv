@@ -108,34 +108,6 @@ module gbk_cdr_fd
   end
 
   // ---------------------------------------------------------------------------
-  // Adders
-  // ---------------------------------------------------------------------------
-  // The cross product, the magnitudes and the new means are added with a
-  // parallel prefix carry network. Synthesis builds a plain add here as a
-  // ripple chain, which missed the clock behind the products and ahead of the
-  // leading-one detection.
-  localparam int ADD_BITS = SUM_MEAN_BITS + 1;
-
-  typedef logic [ADD_BITS-1:0] add_t;
-
-  function automatic add_t prefix_add(add_t a, add_t b, logic carry_in);
-    add_t generate_bits;
-    add_t propagate_bits;
-    generate_bits    = a & b;
-    propagate_bits   = a ^ b;
-    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
-    for (int span = 1; span < ADD_BITS; span *= 2) begin
-      generate_bits  = generate_bits | (propagate_bits & (generate_bits << span));
-      propagate_bits = propagate_bits & (propagate_bits << span);
-    end
-    return a ^ b ^ {generate_bits[ADD_BITS-2:0], carry_in};
-  endfunction
-
-  function automatic add_t add_three(add_t a, add_t b, add_t c, logic carry_in);
-    return prefix_add(a ^ b ^ c, ((a & b) | (a & c) | (b & c)) << 1, carry_in);
-  endfunction
-
-  // ---------------------------------------------------------------------------
   // Cross product and running means
   // ---------------------------------------------------------------------------
   // The two products are one carry-save sum of partial products. The rows
@@ -173,24 +145,24 @@ module gbk_cdr_fd
   );
 
   assign cross_product = previous_good_r && block_good ? cross_t'(prefix_add(
-      add_t'(cross_sum), add_t'(cross_carry), 1'b0
+      fast_t'(cross_sum), fast_t'(cross_carry)
   )) : '0;
 
   // Each mean moves by a floor of part of its distance to the input, so it
   // stays within the input's range and needs no saturation. The floor of
   // (x - m) / 2^s is taken as (x >> s) - (m >> s), less one where the low s
-  // bits of x are below those of m, so each new mean is one add of four terms
-  // instead of a subtract and an add in series.
+  // bits of x are below those of m, so each new mean is a single add of three
+  // terms and a carry.
+  detect_t                         sum_ones;
   logic        [SUM_MEAN_BITS-1:0] sum_magnitude;
   logic        [     EYE_BITS-1:0] spread_magnitude;
   logic signed [       EYE_BITS:0] spread_ones;
   logic signed [       EYE_BITS:0] eye_distance;
 
-  assign sum_magnitude = SUM_MEAN_BITS'(prefix_add(
-      add_t'(block_sum < 0 ? ~block_sum : block_sum), '0, block_sum < 0
-  ));
+  assign sum_ones = block_sum < 0 ? ~block_sum : block_sum;
+  assign sum_magnitude = SUM_MEAN_BITS'(prefix_add(fast_t'(sum_ones), fast_t'(block_sum < 0)));
   assign spread_ones = spread_r < 0 ? ~spread_r : spread_r;
-  assign spread_magnitude = EYE_BITS'(prefix_add(add_t'(spread_ones), '0, spread_r < 0));
+  assign spread_magnitude = EYE_BITS'(prefix_add(fast_t'(spread_ones), fast_t'(spread_r < 0)));
   assign eye_distance = spread_r;
 
   // The means are formed for every MEAN_SHIFT and the setting selects one, so
@@ -205,17 +177,17 @@ module gbk_cdr_fd
     for (int shift = 0; shift < MEAN_SHIFTS; shift++) begin
       automatic logic [SUM_MEAN_BITS-1:0] sum_low_mask = SUM_MEAN_BITS'((1 << shift) - 1);
       automatic logic [EYE_BITS-1:0] spread_low_mask = EYE_BITS'((1 << shift) - 1);
-      sum_mean_by_shift[shift] = SUM_MEAN_BITS'(add_three(
-        add_t'(sum_mean_r),
-        add_t'(sum_magnitude) >> shift,
-        ~(add_t'(sum_mean_r) >> shift),
+      sum_mean_by_shift[shift] = SUM_MEAN_BITS'(add3_carry(
+        fast_t'(sum_mean_r),
+        fast_t'(sum_magnitude) >> shift,
+        ~(fast_t'(sum_mean_r) >> shift),
         (sum_magnitude & sum_low_mask) >= (sum_mean_r & sum_low_mask)
       ));
       eye_mean_by_shift[shift] = EYE_BITS'($signed({1'b0, eye_mean_r}) + (eye_distance >>> shift));
-      spread_mean_by_shift[shift] = EYE_BITS'(add_three(
-        add_t'(spread_mean_r),
-        add_t'(spread_magnitude) >> shift,
-        ~(add_t'(spread_mean_r) >> shift),
+      spread_mean_by_shift[shift] = EYE_BITS'(add3_carry(
+        fast_t'(spread_mean_r),
+        fast_t'(spread_magnitude) >> shift,
+        ~(fast_t'(spread_mean_r) >> shift),
         (spread_magnitude & spread_low_mask) >= (spread_mean_r & spread_low_mask)
       ));
     end

@@ -79,11 +79,12 @@ package gbk_cdr_pkg;
   // ---------------------------------------------------------------------------
   // Sums of the last loop cycle
   // ---------------------------------------------------------------------------
-  // The clamp and window-end tests are sums of a few rows whose sign or low
-  // bits are wanted. They are written as carry-save steps and a parallel
-  // prefix carry network, because synthesis builds plain adds there as ripple
-  // chains that miss the clock. Every row is sign-extended to FAST_BITS, wide
-  // enough that no sum of the loop overflows.
+  // The loop's clamp and window-end tests and the frequency detector's adds
+  // are sums of a few rows whose sign or low bits are wanted. They are written
+  // as carry-save steps and a parallel prefix carry network, because synthesis
+  // builds plain adds there as ripple chains that miss the clock. Every row is
+  // extended to FAST_BITS, wide enough that no sum of the loop overflows.
+  // Synthesis drops the carries above the bits that a caller keeps.
   localparam int FAST_BITS = 36;
 
   typedef logic signed [FAST_BITS-1:0] fast_t;
@@ -111,10 +112,16 @@ package gbk_cdr_pkg;
     return a ^ b ^ (generate_bits << 1);
   endfunction
 
-  function automatic fast_t add3(fast_t a, fast_t b, fast_t c);
+  // The carry row of a compress step leaves bit 0 free for a carry in
+  function automatic fast_t add3_carry(fast_t a, fast_t b, fast_t c, logic carry_in);
     fast_pair_t rows;
-    rows = compress(a, b, c);
+    rows          = compress(a, b, c);
+    rows.carry[0] = carry_in;
     return prefix_add(rows.sum, rows.carry);
+  endfunction
+
+  function automatic fast_t add3(fast_t a, fast_t b, fast_t c);
+    return add3_carry(a, b, c, 1'b0);
   endfunction
 
   function automatic fast_t add4(fast_t a, fast_t b, fast_t c, fast_t d);
