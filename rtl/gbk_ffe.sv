@@ -43,9 +43,9 @@ module gbk_ffe
   localparam int PARTS = 3;
 
   // A code bit selects nine row bits in every symbol, over a thousand loads
-  // at 128 symbols, and its buffer tree sat at the head of the product cycle.
-  // Each group of CODE_GROUP symbols therefore reads its own copy of the
-  // codes and of the constant row.
+  // at 128 symbols. Each group of CODE_GROUP symbols reads its own copy of
+  // the codes and of the constant row, to keep that buffer tree out of the
+  // product cycle.
   localparam int CODE_GROUP = 8;
   localparam int CODE_COPIES = (SYMBOLS + CODE_GROUP - 1) / CODE_GROUP;
 
@@ -87,8 +87,8 @@ module gbk_ffe
   end
 
   // The window shifts in binary steps of the cursor, and only the boundary
-  // slots decode it. Each window select drives over a thousand bits, and the
-  // boundary codes sat behind that buffer tree when they shared a decoder.
+  // slots decode it. Each window select drives over a thousand bits, so the
+  // boundary codes take their own decoder (cursor_hot) to stay off that tree.
   sample_t [STREAM-1:0] shifted;
   logic                 cursor_over;
 
@@ -148,7 +148,7 @@ module gbk_ffe
     stage4_select_r <= ahead_nxt;
   end
 
-  // Tap and constant copies. keep stops synthesis from merging them again.
+  // Tap and constant copies. keep stops synthesis from merging them.
   (* keep *) booth_code_t [CODE_COPIES-1:0][FFE_TAPS-1:0] stage4_code_r;
   (* keep *) acc_t [CODE_COPIES-1:0] stage4_constant_r;
 

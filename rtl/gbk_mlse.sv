@@ -40,9 +40,9 @@ module gbk_mlse
   // Reference copies, cycle 6
   // ---------------------------------------------------------------------------
   // Each segment tree, and each neighbour word's segment, reads a copy of its
-  // own, loaded from the set one cycle ahead of the samples. One register
-  // reading every symbol of the word missed timing on its wires, so the
-  // copies carry keep to stop synthesis from joining them again.
+  // own, loaded from the set one cycle ahead of the samples, so that no one
+  // register drives the wires to every symbol of the word. The copies carry
+  // keep to stop synthesis from joining them.
   localparam int PREV_COPY = BLOCKS;
   localparam int NEXT_COPY = BLOCKS + 1;
   localparam int COPIES = BLOCKS + 2;
