@@ -181,15 +181,14 @@ module gbk_cdr_loop
   assign phase_up   = phase_r + phase_t'(STEP_LIMIT);
   assign phase_down = phase_r - phase_t'(STEP_LIMIT);
 
-  always_comb begin
-    if (!step_above[FAST_BITS-1]) begin
-      phase_tracked = phase_up;
-    end else if (step_below[FAST_BITS-1]) begin
-      phase_tracked = phase_down;
-    end else begin
-      phase_tracked = phase_free;
-    end
-  end
+  function automatic phase_t clamp(fast_t above, fast_t below, phase_t up, phase_t down,
+                                   phase_t free);
+    if (!above[FAST_BITS-1]) return up;
+    if (below[FAST_BITS-1]) return down;
+    return free;
+  endfunction
+
+  assign phase_tracked = clamp(step_above, step_below, phase_up, phase_down, phase_free);
 
   // A slew replaces the proportional term by a full step, which moves the
   // phase half a UI away from a false lock point of the detector without
@@ -208,18 +207,8 @@ module gbk_cdr_loop
   assign slew_above        = add3(fast_t'(freq_r), fast_t'(slew_step), CLAMP_ABOVE);
   assign slew_below        = add3(fast_t'(freq_r), fast_t'(slew_step), CLAMP_BELOW);
   assign phase_slewed_free = phase_t'(add3(fast_t'(phase_r), fast_t'(freq_r), fast_t'(slew_step)));
-
-  always_comb begin
-    if (!slew_above[FAST_BITS-1]) begin
-      phase_slewed = phase_up;
-    end else if (slew_below[FAST_BITS-1]) begin
-      phase_slewed = phase_down;
-    end else begin
-      phase_slewed = phase_slewed_free;
-    end
-  end
-
-  assign phase_step = slewing ? phase_slewed : phase_tracked;
+  assign phase_slewed      = clamp(slew_above, slew_below, phase_up, phase_down, phase_slewed_free);
+  assign phase_step        = slewing ? phase_slewed : phase_tracked;
 
   // ---------------------------------------------------------------------------
   // Cycle 10: frequency detector and accumulator
