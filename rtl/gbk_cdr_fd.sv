@@ -79,9 +79,12 @@ module gbk_cdr_fd
   // so that the cross product starts from a register.
   logic signed [       EYE_BITS:0] spread_r;
 
-  // The leading-one positions of the means are kept one-hot in registers
-  // beside them. Each position has its own shifted and clamped value, and the
-  // register picks one, so no shifter or compare stands ahead of the products.
+  // The leading-one positions of the means are kept one-hot in registers. A
+  // good block close loads them from the means as registered before it, so a
+  // new mean scales the block after next, and the leading-one logic starts
+  // from a register instead of following the mean adds. Each position has its
+  // own shifted and clamped value, and the register picks one, so no shifter
+  // or compare stands ahead of the products.
   logic        [SUM_MEAN_BITS-1:0] sum_shift_r;
   logic        [     EYE_BITS-1:0] spread_shift_r;
 
@@ -262,8 +265,8 @@ module gbk_cdr_fd
         sum_mean_r        <= sum_mean_next;
         eye_mean_r        <= eye_mean_next;
         spread_mean_r     <= spread_mean_next;
-        sum_shift_r       <= leading_hot(sum_mean_next);
-        spread_shift_r    <= EYE_BITS'(leading_hot(SUM_MEAN_BITS'(spread_mean_next)));
+        sum_shift_r       <= leading_hot(sum_mean_r);
+        spread_shift_r    <= EYE_BITS'(leading_hot(SUM_MEAN_BITS'(spread_mean_r)));
         sum_previous_r    <= sum_normal;
         spread_previous_r <= spread_normal;
       end
@@ -302,19 +305,33 @@ module gbk_cdr_fd
     return position;
   endfunction
 
+  // Means as they stood before the last good block close
+  logic [SUM_MEAN_BITS-1:0] check_sum_mean_r;
+  logic [     EYE_BITS-1:0] check_spread_mean_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      check_sum_mean_r    <= '0;
+      check_spread_mean_r <= '0;
+    end else if (block_last && block_good) begin
+      check_sum_mean_r    <= sum_mean_r;
+      check_spread_mean_r <= spread_mean_r;
+    end
+  end
+
   a_shifts_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       sum_shift_r == SUM_MEAN_BITS'(1) << leading_one(
-      sum_mean_r
+      check_sum_mean_r
   ) && spread_shift_r == EYE_BITS'(1) << leading_one(
-      SUM_MEAN_BITS'(spread_mean_r)
+      SUM_MEAN_BITS'(check_spread_mean_r)
   ));
 
   a_normals_picked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sum_normal == clamp_normal(
-      (SCALED_SUM_BITS'(block_sum) <<< 4) >>> leading_one(sum_mean_r)
+      (SCALED_SUM_BITS'(block_sum) <<< 4) >>> leading_one(check_sum_mean_r)
   ) && spread_normal == clamp_normal(
-      (SCALED_SUM_BITS'(spread_r) <<< 4) >>> leading_one(SUM_MEAN_BITS'(spread_mean_r))
+      (SCALED_SUM_BITS'(spread_r) <<< 4) >>> leading_one(SUM_MEAN_BITS'(check_spread_mean_r))
   ));
 
   a_cross_product :
