@@ -923,17 +923,21 @@ rotational frequency detector of ``gbk_cdr_fd`` feeds the accumulator
 instead. It sums the word sums and the ambiguous counts over blocks of 128
 symbols, normalizes both by running means, and adds the cross product of
 consecutive blocks to the accumulator once per block. The normalization
-takes the position of the leading one of each mean and shifts the scaled
-block value by it, so the detector has no divider. The block sum is the
-registered sum of the block so far plus the word sum of cycle 10, and the
-leading-one shifts and the means come from registers. The product is
-registered and applied to the accumulator in the next update. The eye metric, the block's ambiguous count
+shifts the scaled block value right by the position of the leading one of a
+mean, so the detector has no divider. The two shifts (KG and KZ in the
+interface datasheet, section 11.5) are held in registers, and at every good
+block close they take the leading ones of the means as registered before
+that close. A mean formed at one close therefore first scales the second
+good block after it, and the leading-one logic starts from the mean
+registers instead of following the mean update. A restart clears the shifts
+with the means. The block sum is the registered sum of the block so far plus
+the word sum of cycle 10. The product is registered and applied to the
+accumulator in the next update. The eye metric, the block's ambiguous count
 less its running mean, is formed one cycle ahead from the count of the next
-update and the mean as this update leaves it, and registered, because the
-subtraction in front of the shift, the clamp and the products was the
-longest path of the CDR. The means are formed for all eight values of
-MEAN_SHIFT and the setting selects one, so the setting meets only a
-multiplexer.
+update and the mean as this update leaves it, and registered, so that no
+subtraction stands in front of the shift, the clamp and the products. The
+means are formed for all eight values of MEAN_SHIFT and the setting selects
+one, so the setting meets only a multiplexer.
 
 The lock detector judges one window of DWELL cycles at a time, with the
 ambiguous test scaled per 16 symbols. Each window also sums the judged word
@@ -1025,8 +1029,12 @@ updates after a restart (``make formal``). The step property also runs as a
 concurrent assertion inside ``gbk_cdr`` at every width with that width's
 clamp. ``gbk_cdr_loop`` also asserts that SETTLED implies LOCKED, that
 the lock detector's counts stay within the window and that each limit sum
-stays within its setting's largest value times the judged count, and
-``gbk_cdr_fd`` that its means and cross product stay within their ranges.
+stays within its setting's largest value times the judged count.
+``gbk_cdr_fd`` asserts that its means and cross product stay within their
+ranges, that each shift register holds the leading one of its mean as it
+stood before the last good block close (``a_shifts_ahead``), and that the
+normalized values are the block values shifted by those positions and
+clamped (``a_normals_picked``).
 
 9.6 Timing
 ----------
@@ -1051,10 +1059,11 @@ the detector in the cycle after it completes.
 
 The detector's second cycle (cycle 8) is a single carry-save tree from all
 2S + 1 rows of the word straight to the eight rows that the loop takes. At
-128 symbols that is nine levels of 3:2 compressors, where the earlier four
-trees of 129 rows to two rows each took eleven. The full-adder cells of the
-library drive their wire load slowly, so the depth of this tree, not its
-width, sets the layout estimate of the cycle. The assertion
+128 symbols that is nine levels of 3:2 compressors. The tree is written out
+in the detector because ``gbk_csa_tree`` always reduces to two rows, which
+would take four more levels. The full-adder cells of the library drive their
+wire load slowly, so the depth of this tree, not its width, sets the layout
+estimate of the cycle. The assertion
 ``a_regrouped_sum`` compares the sum of the rows with the term of section 9.1
 summed symbol by symbol, and ``a_tree_sum`` compares the sum of the eight
 rows with the rows they came from.
@@ -1075,26 +1084,25 @@ the overflow of ``SUM + D`` selects between these and the tests of the two
 saturation values.
 
 These sums are written as 3:2 carry-save steps and a Kogge-Stone carry
-network (``gbk_cdr_pkg``), because synthesis built the plain adds of the loop
-as ripple chains of full adders that missed the clock. The window sums
-themselves are added the same way before they saturate.
+network (``gbk_cdr_pkg``), because synthesis builds plain adds there as
+ripple chains of full adders, which miss the clock. The window sums
+themselves are added the same way before they saturate, and the frequency
+detector takes the same functions for its adds.
 
 In the frequency detector the leading-one positions of the two means are
-registered one-hot. Each position has its own shifted and clamped block
-value, formed in parallel from the block sums, and the one-hot register picks
-one with an AND-OR, so the 8-bit products start without a shifter or a
-compare ahead of them (assertion ``a_normals_picked`` compares the pick with
-the shift and clamp of the binary position). The two products are summed as
+registered one-hot. Because a block close loads them from the mean
+registers, the leading-one detection follows a register alone, and the block
+sum and the mean update end at the mean registers. Each position has its own
+shifted and clamped block value, formed in parallel from the block sums, and
+the one-hot register picks one with an AND-OR, so the 8-bit products start
+without a shifter or a compare ahead of them. The two products are summed as
 partial-product rows in one carry-save tree, with the subtracted product and
 the sign rows taken by inversion and their ones collected in one more row
 (assertion ``a_cross_product``). Each running mean moves by the floor of its
-distance over ``2^s``, which is taken as ``(x >> s) - (m >> s)`` less a borrow
-of the low ``s`` bits, so the new mean is one add of three terms and a carry ahead of the
-leading-one detection instead of a subtract and an add in series. The final
-adds of the cross product, the magnitudes and the means are written as
-parallel prefix carry networks, because synthesis builds a plain add as a
-ripple chain of full-adder cells. Every result is the same in every cycle
-and bit as that of the plain adds.
+distance over ``2^s``, which is taken as ``(x >> s) - (m >> s)`` less a
+borrow of the low ``s`` bits, so the new mean is a single add of three terms
+and a carry. Every result of these adds is the same in every cycle and bit as
+that of the plain adds.
 
 The CDR's worst endpoints in each shipped build are listed in section 12.1.
 
