@@ -114,32 +114,19 @@ module gbk_cdr_loop
 
   step_t         proportional_shifted;
   proportional_t proportional_nxt;
-
-  assign proportional_shifted = step_t'(scaled) >>> kp;
-
-  always_comb begin
-    if (proportional_shifted > PROPORTIONAL_LIMIT) begin
-      proportional_nxt = proportional_t'(PROPORTIONAL_LIMIT);
-    end else if (proportional_shifted < -PROPORTIONAL_LIMIT) begin
-      proportional_nxt = proportional_t'(-PROPORTIONAL_LIMIT);
-    end else begin
-      proportional_nxt = proportional_t'(proportional_shifted);
-    end
-  end
-
-  // The same term held to the step clamp feeds the window's step sum, so the
-  // slip test of cycle 10 starts from a register
   proportional_t proportional_clamped_nxt;
 
-  always_comb begin
-    if (proportional_shifted > STEP_LIMIT) begin
-      proportional_clamped_nxt = proportional_t'(STEP_LIMIT);
-    end else if (proportional_shifted < -STEP_LIMIT) begin
-      proportional_clamped_nxt = proportional_t'(-STEP_LIMIT);
-    end else begin
-      proportional_clamped_nxt = proportional_t'(proportional_shifted);
-    end
-  end
+  function automatic proportional_t clamp_step(step_t step, step_t bound);
+    if (step > bound) return proportional_t'(bound);
+    if (step < -bound) return proportional_t'(-bound);
+    return proportional_t'(step);
+  endfunction
+
+  // A copy held to the step clamp itself feeds the window's step sum, so the
+  // slip test of cycle 10 starts from a register
+  assign proportional_shifted     = step_t'(scaled) >>> kp;
+  assign proportional_nxt         = clamp_step(proportional_shifted, PROPORTIONAL_LIMIT);
+  assign proportional_clamped_nxt = clamp_step(proportional_shifted, STEP_LIMIT);
 
   logic       [MAGNITUDE_BITS-1:0] magnitude_nxt;
   ambiguous_t                      ambiguous_nxt;
@@ -194,15 +181,14 @@ module gbk_cdr_loop
   assign phase_up   = phase_r + phase_t'(STEP_LIMIT);
   assign phase_down = phase_r - phase_t'(STEP_LIMIT);
 
-  always_comb begin
-    if (!step_above[FAST_BITS-1]) begin
-      phase_tracked = phase_up;
-    end else if (step_below[FAST_BITS-1]) begin
-      phase_tracked = phase_down;
-    end else begin
-      phase_tracked = phase_free;
-    end
-  end
+  function automatic phase_t clamp(fast_t above, fast_t below, phase_t up, phase_t down,
+                                   phase_t free);
+    if (!above[FAST_BITS-1]) return up;
+    if (below[FAST_BITS-1]) return down;
+    return free;
+  endfunction
+
+  assign phase_tracked = clamp(step_above, step_below, phase_up, phase_down, phase_free);
 
   // A slew replaces the proportional term by a full step, which moves the
   // phase half a UI away from a false lock point of the detector without
@@ -221,18 +207,8 @@ module gbk_cdr_loop
   assign slew_above        = add3(fast_t'(freq_r), fast_t'(slew_step), CLAMP_ABOVE);
   assign slew_below        = add3(fast_t'(freq_r), fast_t'(slew_step), CLAMP_BELOW);
   assign phase_slewed_free = phase_t'(add3(fast_t'(phase_r), fast_t'(freq_r), fast_t'(slew_step)));
-
-  always_comb begin
-    if (!slew_above[FAST_BITS-1]) begin
-      phase_slewed = phase_up;
-    end else if (slew_below[FAST_BITS-1]) begin
-      phase_slewed = phase_down;
-    end else begin
-      phase_slewed = phase_slewed_free;
-    end
-  end
-
-  assign phase_step = slewing ? phase_slewed : phase_tracked;
+  assign phase_slewed      = clamp(slew_above, slew_below, phase_up, phase_down, phase_slewed_free);
+  assign phase_step        = slewing ? phase_slewed : phase_tracked;
 
   // ---------------------------------------------------------------------------
   // Cycle 10: frequency detector and accumulator
@@ -458,9 +434,9 @@ module gbk_cdr_loop
     return sum - share <= bound_t'(limit_sum) && -sum - share <= bound_t'(limit_sum);
   endfunction
 
-  // The sums are negative exactly when sum_r + D - share - limit <= 0, when
-  // -(sum_r + D) - share - limit <= 0, when the add overflows upwards and
-  // when it overflows downwards.
+  // high is negative exactly when sum_r + D - share - limit <= 0, and low
+  // when -(sum_r + D) - share - limit <= 0. over is negative unless the add
+  // overflows upwards, and under is negative when it overflows downwards.
   function automatic logic bounded_added(window_sum_t sum, detect_t addend, bound_t share,
                                          allowance_t limit_sum);
     fast_t high;
