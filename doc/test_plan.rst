@@ -903,7 +903,19 @@ gbk_tb_mlse_falling_s16           S=16                200 commits of LEVELS with
                                                       random) and ALPHA in MLSE traffic, each set
                                                       read back from ACT_LEVELS and carried by at
                                                       least 40 output words
+gbk_tb_mlse_reorder_s16           S=16                200 sets of 100 words without noise, each
+                                                      with the channel's four levels in an order
+                                                      that has a falling pair and ALPHA 1.0, read
+                                                      back from ACT_LEVELS, ACT_ALPHA and ACT_MODE
 ================================  ==================  ============================================  ======
+
+At alpha 1.0 every reference is the sum of two levels, so ``ref[j][i]``
+equals ``ref[i][j]``, and without noise the FFE outputs take only a few
+values. Competing paths then often tie or differ by one branch metric step.
+gbk_tb_mlse_reorder_s16 joins this to level orders with a falling pair,
+because the detector's second-best compare (mutant m69) was seen to decide
+only with such orders, and in only a few of the sets of the test with random
+falling levels. The noise is 0 unless ``+NOISE`` is given.
 
 The window tests (``+WINDOW``) also take every output word's symbols, as
 level indices, and the model's FFE outputs of that word, run the model's
@@ -1427,16 +1439,21 @@ gbk_tb_adapt_cdr_hold_s16         S=16                CDR locked at 0, +300 and 
                                                       force (read back every 250 cycles), with no
                                                       slip, CDR_STATUS.LOCKED read 1 at every poll
                                                       inside the windows and some loop in tracking at
-                                                      the end
+                                                      the end. The symbol errors of every window are
+                                                      counted beside those of the float twin on the
+                                                      same samples, and with +SER_BOUND they are
+                                                      bounded by the rule given below for make
+                                                      adapt-cdr-hold
 gbk_tb_adapt_cdr_hold_s128        S=128               As above at -300 ppm alone. The runs at all       12, 27
                                                       three points with three more windows, at both
                                                       widths, are make adapt-cdr-hold
 ================================  ==================  ================================================  ======
 
-Six plusargs belong to these tests: +MLSE sets MODE.MLSE_EN in the channel
+Seven plusargs belong to these tests: +MLSE sets MODE.MLSE_EN in the channel
 test, +NO_CDR leaves out the freeze phase with the CDR on, +WINDOWS sets the
 windows with every loop running after the alpha start in the locked runs (1
-by default), +PPM=<ppm> runs those at one frequency offset alone, and in the
+by default), +PPM=<ppm> runs those at one frequency offset alone, +SER_BOUND
+applies the symbol error bound in the locked runs, and in the
 lock-loss tests +EVENTS and +WINDOW_EVENTS set the number of losses of lock
 by a CDR disable and by a failing window (24 and 8 by default).
 
@@ -1471,7 +1488,35 @@ update.
 The runs of ``make adapt-cdr-hold`` are listed below. Each runs the test of
 gbk_tb_adapt_cdr_hold_s16 at 0, +300 and -300 ppm with three more windows
 with every loop running (+WINDOWS=3), so that 24 windows are measured, and
-each of them must meet the checks of that test.
+each of them must meet the checks of that test. Both runs apply the symbol
+error bound (+SER_BOUND).
+
+The symbol error bound of these tests holds the block to the BER target of
+the requirements. Beside the block, the floating-point twin of ``make
+adapt-snr`` decides every sample of the channel, with the MMSE taps, cursor
+and DFE tap of the same search, made for the case's amplitude, noise and
+jitter. The twin therefore sees the same noise, jitter and sampling phase as
+the block, which the block's own PI code sets. The block's decisions are
+counted against the transmitted symbols. Each window counts the same words
+for both, the block's as they leave it and the twin's lagged by the block's
+latency. The windows after the soft reset and after the forced loss of lock
+are reported and not bounded. The counts are then pooled over the bounded
+windows of the run (18 with +WINDOWS=3), because at the case's noise of
+0.5 LSB a single window holds few twin errors. The rule below was fixed
+before any run of the bound.
+
+=================================  ==============================================
+Twin errors in the pooled windows  Pass condition
+=================================  ==============================================
+50 or more                         Block SER at most 2 times the twin's SER
+Fewer than 50                      Block SER at most 100 over the twin's symbol
+                                   count
+=================================  ==============================================
+
+Below 50 twin errors a factor of two between two counts is not resolved. A
+block exactly as good as the twin would exceed twice the twin's count by
+chance in about 1 run in 2,400 at 50 errors, and in about 1 in 60 at 20. A
+window in which either count has no symbols fails the test.
 
 ================================  ======  ===============================================
 Test                              Build   Content
@@ -2197,7 +2242,7 @@ m67    gbk_cdr_loop.sv       356    Window sum limits swapped at    gbk_tb_cdr_s
                                      saturation
 m68    gbk_cdr_loop.sv       495    False-lock judged and held      gbk_tb_cdr_acquire_s16
                                      tests swapped
-m69    gbk_mlse_pkg.sv       201    Second-best compare inverted    gbk_mlse_s16
+m69    gbk_mlse_pkg.sv       201    Second-best compare inverted    gbk_tb_mlse_reorder_s16
 m70    gbk_mlse_pkg.sv       208    End-vector bound clamp          gbk_tb_mlse_chan_a05_s16
                                      inverted
 =====  ====================  =====  ==============================  =================================  ====================================
@@ -2273,7 +2318,9 @@ make cdr-acquire        Long measurement, RTL  Every acquisition locks within 4,
 make cdr-lock-hold      Long measurement, RTL  LOCKED set at every poll over 200,000 cycles, no
                                                slip, rms phase error below 1/64 UI
 make adapt-cdr-hold     Long measurement, RTL  Every one of the 24 windows of each run below
-                                               1/64 UI rms, with the checks of
+                                               1/64 UI rms, and the symbol errors of its 18
+                                               bounded windows within the bound of section
+                                               3.11, with the checks of
                                                gbk_tb_adapt_cdr_hold_s16
 make adapt-snr          Long measurement,      Slicer SNR within 0.5 dB of the floating-point
                         model                  twin and BER within two times the twin's over
