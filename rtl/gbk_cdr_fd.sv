@@ -79,9 +79,12 @@ module gbk_cdr_fd
   // so that the cross product starts from a register.
   logic signed [       EYE_BITS:0] spread_r;
 
-  // The leading-one positions of the means are kept one-hot in registers
-  // beside them. Each position has its own shifted and clamped value, and the
-  // register picks one, so no shifter or compare stands ahead of the products.
+  // The leading-one positions of the means are kept one-hot in registers. A
+  // good block close loads them from the means as registered before it, so a
+  // new mean scales the block after next, and the leading-one logic starts
+  // from a register instead of following the mean adds. Each position has its
+  // own shifted and clamped value, and the register picks one, so no shifter
+  // or compare stands ahead of the products.
   logic        [SUM_MEAN_BITS-1:0] sum_shift_r;
   logic        [     EYE_BITS-1:0] spread_shift_r;
 
@@ -106,34 +109,6 @@ module gbk_cdr_fd
       spread_normal |= {NORMAL_BITS{spread_shift_r[shift]}} & spread_normal_at[shift];
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // Adders
-  // ---------------------------------------------------------------------------
-  // The cross product, the magnitudes and the new means are added with a
-  // parallel prefix carry network. Synthesis builds a plain add here as a
-  // ripple chain, which missed the clock behind the products and ahead of the
-  // leading-one detection.
-  localparam int ADD_BITS = SUM_MEAN_BITS + 1;
-
-  typedef logic [ADD_BITS-1:0] add_t;
-
-  function automatic add_t prefix_add(add_t a, add_t b, logic carry_in);
-    add_t generate_bits;
-    add_t propagate_bits;
-    generate_bits    = a & b;
-    propagate_bits   = a ^ b;
-    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
-    for (int span = 1; span < ADD_BITS; span *= 2) begin
-      generate_bits  = generate_bits | (propagate_bits & (generate_bits << span));
-      propagate_bits = propagate_bits & (propagate_bits << span);
-    end
-    return a ^ b ^ {generate_bits[ADD_BITS-2:0], carry_in};
-  endfunction
-
-  function automatic add_t add_three(add_t a, add_t b, add_t c, logic carry_in);
-    return prefix_add(a ^ b ^ c, ((a & b) | (a & c) | (b & c)) << 1, carry_in);
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Cross product and running means
@@ -173,24 +148,24 @@ module gbk_cdr_fd
   );
 
   assign cross_product = previous_good_r && block_good ? cross_t'(prefix_add(
-      add_t'(cross_sum), add_t'(cross_carry), 1'b0
+      fast_t'(cross_sum), fast_t'(cross_carry)
   )) : '0;
 
   // Each mean moves by a floor of part of its distance to the input, so it
   // stays within the input's range and needs no saturation. The floor of
   // (x - m) / 2^s is taken as (x >> s) - (m >> s), less one where the low s
-  // bits of x are below those of m, so each new mean is one add of four terms
-  // instead of a subtract and an add in series.
+  // bits of x are below those of m, so each new mean is a single add of three
+  // terms and a carry.
+  detect_t                         sum_ones;
   logic        [SUM_MEAN_BITS-1:0] sum_magnitude;
   logic        [     EYE_BITS-1:0] spread_magnitude;
   logic signed [       EYE_BITS:0] spread_ones;
   logic signed [       EYE_BITS:0] eye_distance;
 
-  assign sum_magnitude = SUM_MEAN_BITS'(prefix_add(
-      add_t'(block_sum < 0 ? ~block_sum : block_sum), '0, block_sum < 0
-  ));
+  assign sum_ones = block_sum < 0 ? ~block_sum : block_sum;
+  assign sum_magnitude = SUM_MEAN_BITS'(prefix_add(fast_t'(sum_ones), fast_t'(block_sum < 0)));
   assign spread_ones = spread_r < 0 ? ~spread_r : spread_r;
-  assign spread_magnitude = EYE_BITS'(prefix_add(add_t'(spread_ones), '0, spread_r < 0));
+  assign spread_magnitude = EYE_BITS'(prefix_add(fast_t'(spread_ones), fast_t'(spread_r < 0)));
   assign eye_distance = spread_r;
 
   // The means are formed for every MEAN_SHIFT and the setting selects one, so
@@ -205,17 +180,17 @@ module gbk_cdr_fd
     for (int shift = 0; shift < MEAN_SHIFTS; shift++) begin
       automatic logic [SUM_MEAN_BITS-1:0] sum_low_mask = SUM_MEAN_BITS'((1 << shift) - 1);
       automatic logic [EYE_BITS-1:0] spread_low_mask = EYE_BITS'((1 << shift) - 1);
-      sum_mean_by_shift[shift] = SUM_MEAN_BITS'(add_three(
-        add_t'(sum_mean_r),
-        add_t'(sum_magnitude) >> shift,
-        ~(add_t'(sum_mean_r) >> shift),
+      sum_mean_by_shift[shift] = SUM_MEAN_BITS'(add3_carry(
+        fast_t'(sum_mean_r),
+        fast_t'(sum_magnitude) >> shift,
+        ~(fast_t'(sum_mean_r) >> shift),
         (sum_magnitude & sum_low_mask) >= (sum_mean_r & sum_low_mask)
       ));
       eye_mean_by_shift[shift] = EYE_BITS'($signed({1'b0, eye_mean_r}) + (eye_distance >>> shift));
-      spread_mean_by_shift[shift] = EYE_BITS'(add_three(
-        add_t'(spread_mean_r),
-        add_t'(spread_magnitude) >> shift,
-        ~(add_t'(spread_mean_r) >> shift),
+      spread_mean_by_shift[shift] = EYE_BITS'(add3_carry(
+        fast_t'(spread_mean_r),
+        fast_t'(spread_magnitude) >> shift,
+        ~(fast_t'(spread_mean_r) >> shift),
         (spread_magnitude & spread_low_mask) >= (spread_mean_r & spread_low_mask)
       ));
     end
@@ -290,8 +265,8 @@ module gbk_cdr_fd
         sum_mean_r        <= sum_mean_next;
         eye_mean_r        <= eye_mean_next;
         spread_mean_r     <= spread_mean_next;
-        sum_shift_r       <= leading_hot(sum_mean_next);
-        spread_shift_r    <= EYE_BITS'(leading_hot(SUM_MEAN_BITS'(spread_mean_next)));
+        sum_shift_r       <= leading_hot(sum_mean_r);
+        spread_shift_r    <= EYE_BITS'(leading_hot(SUM_MEAN_BITS'(spread_mean_r)));
         sum_previous_r    <= sum_normal;
         spread_previous_r <= spread_normal;
       end
@@ -330,19 +305,33 @@ module gbk_cdr_fd
     return position;
   endfunction
 
+  // Means as they stood before the last good block close
+  logic [SUM_MEAN_BITS-1:0] check_sum_mean_r;
+  logic [     EYE_BITS-1:0] check_spread_mean_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      check_sum_mean_r    <= '0;
+      check_spread_mean_r <= '0;
+    end else if (block_last && block_good) begin
+      check_sum_mean_r    <= sum_mean_r;
+      check_spread_mean_r <= spread_mean_r;
+    end
+  end
+
   a_shifts_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       sum_shift_r == SUM_MEAN_BITS'(1) << leading_one(
-      sum_mean_r
+      check_sum_mean_r
   ) && spread_shift_r == EYE_BITS'(1) << leading_one(
-      SUM_MEAN_BITS'(spread_mean_r)
+      SUM_MEAN_BITS'(check_spread_mean_r)
   ));
 
   a_normals_picked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sum_normal == clamp_normal(
-      (SCALED_SUM_BITS'(block_sum) <<< 4) >>> leading_one(sum_mean_r)
+      (SCALED_SUM_BITS'(block_sum) <<< 4) >>> leading_one(check_sum_mean_r)
   ) && spread_normal == clamp_normal(
-      (SCALED_SUM_BITS'(spread_r) <<< 4) >>> leading_one(SUM_MEAN_BITS'(spread_mean_r))
+      (SCALED_SUM_BITS'(spread_r) <<< 4) >>> leading_one(SUM_MEAN_BITS'(check_spread_mean_r))
   ));
 
   a_cross_product :
