@@ -152,7 +152,7 @@ or in the setup cycle ``s``                         completes in the second cycl
                                                     (section 8), however long the reset. A write is applied
                                                     to the reset contents
 Soft reset coming into force in cycle ``s``         The read returns the contents of cycle ``s``, before the
-(CTRL write completing in cycle ``s-1``)            soft reset clears any state at the end of that cycle
+(CTRL write completing in cycle ``s-3``)            soft reset clears any state at the end of that cycle
                                                     (section 6.2). STATUS.0 already reads one
 Setup phase not followed by its access phase        No effect. Nothing is written, and the response of the
                                                     setup phase is driven in cycle ``s+1`` and ignored
@@ -181,7 +181,7 @@ Sample x                8-bit two's complement, quarter-LSB units, x = 4c - 126
 Corrected sample z      8-bit two's complement, quarter-LSB units
 FFE coefficient         8-bit two's complement, six fraction bits (64 is 1.0)
 FFE output y            8-bit two's complement, quarter-LSB units
-Decision                2-bit level index, 0 for the lowest level
+Decision                2-bit index k of slicer level Lk, whatever the level order
 Slicer level, DFE tap   8-bit two's complement, y units
 Programmed threshold    8-bit two's complement, y units
 Speculative threshold   10-bit two's complement, y units
@@ -369,7 +369,9 @@ PI_CODE                  With the CDR disabled, new code on ``o_pi_code`` from c
 CDR_LOCK, CDR_SETTLE     Lock detector uses the new fields from cycle t+1, and the
                          settle and false-lock limits of the window take the new
                          MEAN_LIMIT and LIMIT for words judged from t+1 (section 11.5)
-CTRL.SOFT_RESET          Soft reset in force from cycle t+1 while the bit is set
+CTRL.SOFT_RESET          Setting the bit puts soft reset in force from cycle t+3,
+                         and clearing it ends soft reset after cycle t+2
+                         (section 6.2)
 Shadow registers         No effect on traffic until committed
 =======================  ====================================================
 
@@ -403,7 +405,17 @@ with ``i_rst_n`` high accepts an APB setup phase and a valid ADC word.
 --------------
 
 CTRL.SOFT_RESET resets the data path and the loops while keeping calibration
-and coefficients. The table below lists what it resets and what it keeps.
+and coefficients. The bit reaches every unit through two register stages, so
+soft reset is in force in cycle ``c`` when CTRL.SOFT_RESET holds one in cycle
+``c-2``, and the whole block enters and leaves it in the same cycle. A CTRL
+write whose access phase completes in cycle ``t`` and sets the bit puts soft
+reset in force from cycle ``t+3``. A write completing in cycle ``t`` that
+clears the bit leaves it in force up to cycle ``t+2``, and not from cycle
+``t+3``. CTRL reads the written bit from cycle ``t+1``, while STATUS.0 reads
+one in the cycles in which soft reset is in force. A hard reset clears the
+bit and both stages together.
+
+The table below lists what soft reset resets and what it keeps.
 
 ==========================================  ===========================
 State                                       Soft reset
@@ -436,6 +448,12 @@ and only if, neither reset is in force in any cycle from ``t`` to
 it. Note that a word delivered in cycle ``t + LATENCY`` has no reset in force
 from ``t`` on, so its next neighbour is counted by the rule of section 3.2
 even if a later reset discards that neighbour itself.
+
+For a soft reset set by a CTRL write completing in cycle ``t1`` and cleared
+by one completing in cycle ``t2``, soft reset is in force from cycle
+``t1+3`` to ``t2+2`` (section 6.2). The last word delivered before it is the
+word offered in cycle ``t1 + 3 - LATENCY``, and the first word delivered
+after it is the word offered in cycle ``t2+3``.
 
 7. Coefficient sets
 ===================
@@ -825,7 +843,7 @@ stage. A word reaches that cycle if it was offered with ``i_adc_valid`` high
 and no reset was in force in cycles ``t`` to ``t+2``.
 
 The calibration is active in a cycle when at least one of CAL_CTRL.OFS_EN,
-GAIN_EN and SKEW_EN is set, CTRL.SOFT_RESET is clear and ``i_rst_n`` is high.
+GAIN_EN and SKEW_EN is set, soft reset is not in force and ``i_rst_n`` is high.
 A cycle ``r`` in which the calibration is active, following a cycle in which
 it was not, is a restart. Every window begins at a restart, and the window
 then counts the words that reach the estimators in cycles ``r+7`` and later,
@@ -2458,6 +2476,13 @@ waits until the CDR has geared itself to tracking (CDR_STATUS.SETTLED,
 section 11.5). A CDR that locked during the skew phase is not restarted. The
 CDR phase enables the CDR itself only when the skew phase is skipped. Phase
 6 is treated as skipped in a build without the MLSE.
+
+The CDR takes the samples of an interleave held at full scale like any
+other (section 11.2), and they add large terms to the phase detector's sum.
+At 128 symbols they are 2 of 128 terms, the CDR locks and settles, and the
+CDR lock phase completes, while at 16 symbols they are 2 of 16, every lock
+window of the reset CDR_LOCK fails (section 11.5), LOCKED never sets, and the
+CDR lock phase ends on its timeout like the skew phase (section 10.3).
 
 The adaptation phases clear the freeze bits of their loops, which the
 adaptation then runs from the acquisition gear (section 12). The sequencer
