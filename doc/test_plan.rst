@@ -2025,6 +2025,9 @@ r4     2     Every statement line                          Sequencer (m59 and m6
 r5     10    Lines changed since commit ``b40aa89`` that   FFE, CDR detector, frequency detector and loop,
              add, shift, multiply, compare, select or      MLSE (m61 to m70)
              invert, two a group
+r6     5     Lines inside the CDR package adders           CDR package (m75 to m79)
+             (``prefix_add``, ``add3``, ``add4``,
+             ``add5`` and ``compress``)
 =====  ====  ============================================  ================================================
 
 The rows are listed below with the unit file and line that each changes and
@@ -2131,6 +2134,15 @@ m68    gbk_cdr_loop.sv       495    False-lock judged and held      gbk_tb_cdr_a
 m69    gbk_mlse_pkg.sv       201    Second-best compare inverted    gbk_mlse_s16
 m70    gbk_mlse_pkg.sv       208    End-vector bound clamp          gbk_tb_mlse_chan_a05_s16
                                      inverted
+m75    gbk_cdr_pkg.sv        99     Carry-save carries shifted two  gbk_tb_cdr_acquire_s16
+                                    bits
+m76    gbk_cdr_pkg.sv        106    Generate bits taken from one    gbk_tb_cdr_acquire_s16
+                                    operand
+m77    gbk_cdr_pkg.sv        109    Generate step of the prefix     gbk_tb_cdr_acquire_s16
+                                    dropped
+m78    gbk_cdr_pkg.sv        110    Propagate step of the prefix    gbk_tb_cdr_acquire_s16
+                                    dropped
+m79    gbk_cdr_pkg.sv        112    Sum carries shifted two bits    gbk_tb_cdr_acquire_s16
 =====  ====================  =====  ==============================  =================================  ====================================
 
 5.2 Results
