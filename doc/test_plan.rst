@@ -2132,7 +2132,7 @@ m67    gbk_cdr_loop.sv       356    Window sum limits swapped at    gbk_tb_cdr_s
 m68    gbk_cdr_loop.sv       495    False-lock judged and held      gbk_tb_cdr_acquire_s16
                                      tests swapped
 m69    gbk_mlse_pkg.sv       201    Second-best compare inverted    gbk_mlse_s16
-m70    gbk_mlse_pkg.sv       208    End-vector bound clamp          gbk_tb_mlse_chan_a05_s16
+m70    gbk_mlse_pkg.sv       208    End-vector bound clamp          gbk_mlse_s16
                                      inverted
 m75    gbk_cdr_pkg.sv        99     Carry-save carries shifted two  gbk_tb_cdr_acquire_s16
                                     bits
