@@ -2154,8 +2154,14 @@ with ``SYNTHESIS`` defined in the copies and in the clean baseline, which
 leaves out every assertion block of the RTL, so that a kill there comes from
 the scoreboard, the model comparison or the testbench's own checks. It
 applies the same rule, so a row that only an RTL assertion catches survives
-there and fails it. ``make mutants-tb`` is not part of ``make ci``. The
-results of both targets are given in the README, section 4.
+there and fails it. The one exception is a row whose line is read by an RTL
+assertion and by nothing else, which the eighth column of the table
+(assertion_only) marks with its reason, and which may survive there. Rows
+m15 and m16 are marked, because they change the reference address decode of
+the register file (``decode()`` and the ``array_entry()`` that it calls),
+which is called only by the assertion that compares it with the read
+decode. ``make mutants-tb`` is not part of ``make ci``. The results of both
+targets are given in the README, section 4.
 
 6. Continuous integration
 =========================
