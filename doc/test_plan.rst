@@ -85,6 +85,9 @@ Slices of the input         With a unit main tap, no DFE tap, level midpoints an
                             the sample offered LATENCY cycles before
 Datasheet values            Reset values, unmapped addresses, clamped fields and
                             read-only registers, in the register test
+Access after soft reset     The access that a test queues behind the CTRL write
+                            ending a soft reset is set up in the first cycle with
+                            soft reset out of force, as the latency checker follows it
 Watchdog                    The test fails after a bounded number of cycles
 ==========================  ==========================================================
 
@@ -1321,8 +1324,9 @@ gbk_tb_adapt_sat_all_s16          S=16                Uniform random codes and s
 gbk_tb_adapt_reset_soft_s16       S=16                Soft reset at a random point of a capture in
                                                       flight, with a commit during it in every second
                                                       round. TRIM, RES and PI_CODE read their written
-                                                      values, UPDATES reads 0, an access in the first
-                                                      cycle after the release, UPDATES advances again
+                                                      values, UPDATES reads 0 once the soft reset is
+                                                      in force, an access in the first cycle after
+                                                      the release, UPDATES advances again
 gbk_tb_adapt_reset_hard_s16       S=16                Hard reset of 1 to 5 cycles at a random point of
                                                       a capture in flight, with a read or an
                                                       ADAPT_CTRL write in the first cycle after it.

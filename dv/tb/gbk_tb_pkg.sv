@@ -15,6 +15,9 @@ package gbk_tb_pkg;
   localparam int MAX_INTERLEAVES = MAX_SYMBOLS / 2;
   localparam int HISTORY = 64;
 
+  // Register stages between CTRL.SOFT_RESET and the units
+  localparam int SOFT_RESET_STAGES = 2;
+
   typedef enum int {
     SRC_UNIFORM,
     SRC_FULLSCALE,
@@ -115,6 +118,7 @@ package gbk_tb_pkg;
     bit     [APB_DATA_BITS/8-1:0] strb;
     int                           idle;
     bit                           abandon;
+    bit                           first_out;
     bit     [  APB_DATA_BITS-1:0] rdata;
     bit                           slverr;
     bit                           done;
@@ -902,6 +906,7 @@ package gbk_tb_pkg;
         if (last.psel && last.penable && last.pready === 1'b1) begin
           if (!apb.in_access())
             log.error($sformatf("cycle %0d: access completed outside the agent", cycle));
+          if (apb.in_access() && apb.current.first_out) check_first_out(cycle - 1);
           apb.complete(last.prdata, last.pslverr === 1'b1, cycle);
           if (cfg.verbose)
             $display(
@@ -953,6 +958,20 @@ package gbk_tb_pkg;
       end
     endfunction
 
+    // An access queued by post_soft_release must have its setup phase in the
+    // first cycle out of soft reset, or it checks nothing of that cycle
+    function void check_first_out(longint setup);
+      log.checks++;
+      if (lat.in_reset[setup%HISTORY] || !lat.in_reset[(setup-1)%HISTORY])
+        log.error($sformatf(
+                  "cycle %0d: access after the soft reset release set up in cycle %0d, %s",
+                  cycle,
+                  setup,
+                  lat.in_reset[setup%HISTORY] ? "with soft reset still in force" :
+                      "not the first cycle out of soft reset"
+                  ));
+    endfunction
+
     function void count_symbol_errors(const ref cycle_sample_t s);
       longint src = s.cycle - cfg.latency;
       if (s.sym_valid !== 1'b1 || src < ser_skip_until) return;
@@ -988,6 +1007,33 @@ package gbk_tb_pkg;
     task wait_reset_done();
       while (reset_left > 0 || lane.rst_n !== 1'b1) @(posedge lane.clk);
     endtask
+
+    // First cycle in which a CTRL.SOFT_RESET write completed in cycle `done`
+    // has come into force, or has ended soft reset
+    function longint soft_reset_turn(longint done);
+      return done + SOFT_RESET_STAGES + 1;
+    endfunction
+
+    // CTRL write of the soft reset bit, returning its completion cycle
+    task write_soft_reset(bit value, output longint done, input int idle = -1);
+      gbk_apb_item item = apb.post(1'b1, ADDR_CTRL, 32'(value), 4'hF, idle);
+      apb.wait_done(item);
+      done = item.done_cycle;
+    endtask
+
+    // Returns once a read posted now is set up in cycle `target` or later
+    task wait_until(longint target);
+      while (cycle < target) @(posedge lane.clk);
+    endtask
+
+    // Soft reset release with an access set up in the first cycle out of it
+    function gbk_apb_item post_soft_release(bit [15:0] addr, int idle = -1);
+      gbk_apb_item item;
+      void'(apb.post(1'b1, ADDR_CTRL, 32'h0, 4'hF, idle));
+      item           = apb.post(1'b0, addr, 0, 4'h0, SOFT_RESET_STAGES);
+      item.first_out = 1'b1;
+      return item;
+    endfunction
 
     // Stop traffic and let every word in flight come out
     task drain();

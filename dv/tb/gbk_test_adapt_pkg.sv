@@ -1260,8 +1260,7 @@ package gbk_test_adapt_pkg;
       write(ADDR_CTRL, 32'h1);
       post_read(ADDR_ADAPT_STATUS, 0);
       env.wait_cycles(4);
-      post_write(ADDR_CTRL, 32'h0);
-      post_read(ADDR_ADAPT_STATUS, 0);
+      void'(env.post_soft_release(ADDR_ADAPT_STATUS));
       env.apb.wait_all();
 
       // Inverted main tap, driven to the other end
@@ -1297,10 +1296,11 @@ package gbk_test_adapt_pkg;
     endfunction
 
     task body();
-      int        rounds = cfg.words / 400;
-      bit [31:0] trim                     [MAX_INTERLEAVES];
-      bit [31:0] res                      [MAX_INTERLEAVES];
-      bit [31:0] data;
+      int            rounds = cfg.words / 400;
+      bit     [31:0] trim                     [MAX_INTERLEAVES];
+      bit     [31:0] res                      [MAX_INTERLEAVES];
+      bit     [31:0] data;
+      longint        set_done;
       if (rounds < 6) rounds = 6;
 
       start_channel();
@@ -1328,10 +1328,11 @@ package gbk_test_adapt_pkg;
         wait_in_flight();
         env.wait_cycles($urandom_range(cfg.latency + cfg.symbols / 16));
 
-        write(ADDR_CTRL, 32'h1, 4'hF, 0);
+        env.write_soft_reset(1'b1, set_done, 0);
         post_read(ADDR_STATUS);
         if (round % 2 == 0) program_set(case_set(2), 5'($urandom_range(1, 15)));
         env.wait_cycles($urandom_range(cfg.latency + 4));
+        env.wait_until(env.soft_reset_turn(set_done));
 
         read_field(ADDR_ADAPT_STATUS, UPDATES_MASK, data);
         check(data == 0, $sformatf("UPDATES reads %0d during soft reset", data));
@@ -1343,8 +1344,7 @@ package gbk_test_adapt_pkg;
         read_active();
 
         // Release, then an access in the first cycle after it
-        post_write(ADDR_CTRL, 32'h0);
-        post_read(ADDR_ADAPT_STATUS, 0);
+        void'(env.post_soft_release(ADDR_ADAPT_STATUS));
         env.apb.wait_all();
         run_words(100 + $urandom_range(50));
         read_field(ADDR_ADAPT_STATUS, UPDATES_MASK, data);
@@ -1471,8 +1471,7 @@ package gbk_test_adapt_pkg;
           write(ADDR_CTRL, 32'h1);
           if ($urandom_range(1)) program_set(case_set(2), 5'($urandom_range(1, 31)));
           env.wait_cycles($urandom_range(25));
-          post_write(ADDR_CTRL, 32'h0);
-          post_read(ADDR_ADAPT_STATUS, 0);
+          void'(env.post_soft_release(ADDR_ADAPT_STATUS));
         end else if (choice < 65) begin
           env.hard_reset(1 + $urandom_range(3));
           post_write(ADDR_PI_CODE, 32'(pi_code), 4'hF, 0);
@@ -1689,8 +1688,7 @@ package gbk_test_adapt_pkg;
           // Soft reset in the middle of a burst or hold
           write(ADDR_CTRL, 32'h1);
           env.wait_cycles($urandom_range(20));
-          post_write(ADDR_CTRL, 32'h0);
-          post_read(PHASE_ADDR, 0);
+          void'(env.post_soft_release(PHASE_ADDR));
         end else if (choice < 56) begin
           check_hold_steady();
           short_settings();

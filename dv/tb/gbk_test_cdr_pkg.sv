@@ -706,8 +706,7 @@ package gbk_test_cdr_pkg;
                       ));
 
       // Release with an access in the first cycle after it, then relock
-      post_write(ADDR_CTRL, 32'h0);
-      post_read(ADDR_CDR_STATUS, 0);
+      void'(env.post_soft_release(ADDR_CDR_STATUS));
       env.apb.wait_all();
       release_tick = tick;
       inside_since = -1;

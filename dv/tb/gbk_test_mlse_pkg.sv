@@ -675,8 +675,7 @@ package gbk_test_mlse_pkg;
       read_active();
 
       // Release, then an access in the first cycle after it
-      post_write(ADDR_CTRL, 32'h0);
-      post_read(ADDR_ACT_MODE, 0);
+      void'(env.post_soft_release(ADDR_ACT_MODE));
       env.apb.wait_all();
     endtask
 
