@@ -1005,11 +1005,17 @@ for offset and 0 to 20 for gain:
 One trim step is 16 offset residue steps, exactly, and 20.48 gain residue
 steps, which the factor 41/8192 approximates to within 0.1 %.
 
-A loop is live in a cycle when its enable (CAL_CTRL.OFS_EN or GAIN_EN) is set
-in that cycle and in the two before. The stored values of a loop are the
-codes on its trim outputs and the residues in its RES fields. In every cycle
-in which the loop is not live, its accumulators are loaded from them at the
-end of the cycle:
+A loop is live in cycle ``x`` when its enable (CAL_CTRL.OFS_EN or GAIN_EN) is
+set in cycles ``x-2``, ``x-1`` and ``x``, and the loop either was live in
+cycle ``x-1`` or was live in none of the cycles ``x-6`` to ``x-2``. The
+second condition only matters when a loop is enabled again soon after it was
+live, and it holds the loop back until its residue delay has emptied
+(section 9.8).
+
+The stored values of a loop are the codes on its trim outputs and the
+residues in its RES fields. In every cycle in which the loop is not live, its
+accumulators are loaded from them at the end of the cycle, a residue change
+that lands at the end of that cycle included:
 
 .. code-block:: text
 
@@ -1018,12 +1024,15 @@ end of the cycle:
 
 While its enable is set, the loop owns its trim codes and residues (section
 7.2), and they keep the stored values until the interleave's first update.
-An update written at the end of cycle ``e+5+k`` puts the new trim code on
-``o_trim_offset`` or ``o_trim_gain`` from cycle ``e+7+k`` (section 3.3). The
-new residue is applied at the end of cycle ``e+10+k``, if the loop is live in
-that cycle, so it reaches the words offered from cycle ``e+11+k`` on, the
-same words that the new trim code reaches. A residue always moves with this
-delay, whether or not its trim code changed.
+An update written at the end of cycle ``c = e+5+k`` puts the new trim code
+on ``o_trim_offset`` or ``o_trim_gain`` from cycle ``c+2`` (section 3.3).
+The new residue waits in the residue delay and lands at the end of cycle
+``c+5``, so it reaches the words offered from cycle ``c+6`` on, the same
+words that the new trim code reaches. A residue always moves with this
+delay, whether or not its trim code changed. The change lands in cycle
+``c+5`` also when the loop is no longer enabled or live in that cycle, and
+through a soft reset. Only a hard reset and the hand writes of section 9.8
+cancel it.
 
 The cycles of one update of interleave ``k`` are listed below.
 
@@ -1032,8 +1041,9 @@ Cycle          Event
 =============  ============================================================
 ``e+5+k``      Accumulator written at the end of the cycle
 ``e+7+k``      New trim code on the trim output, and read by TRIM from here
-``e+10+k``     New residue applied at the end of the cycle
-``e+11+k``     First word offered with both the new code and the new residue
+``e+10+k``     New residue lands at the end of the cycle
+``e+11+k``     First word offered with both the new code and the new residue,
+               and RES reads the new residue from here
 =============  ============================================================
 
 9.7 Status
@@ -1052,35 +1062,57 @@ Bit    Name          Value
 9      GAIN_SAT      A gain accumulator was clamped, sticky
 =====  ============  ==================================================
 
-A settled bit tells that the loop has converged, which it judges from the
-largest correction that a window asks for. For interleave ``k`` of a window,
-the corrections before the gain shift are those of section 9.5 with ``so``
-and ``sg`` at zero:
+A settled bit tells that the loop has converged. It is judged on the
+corrections that the loop's windows ask for, summed over blocks of four
+windows, because the correction of a single window varies too much from
+window to window to be held against a bound below the start error. For
+interleave ``k`` of a window, the corrections before the gain shift are
+those of section 9.5 with ``so`` and ``sg`` at zero, taken in 1/16 of a trim
+code and clamped:
 
 .. code-block:: text
 
    po[k]   = (SUM[k] * 2^11) >>> L
    pg[k]   = ((n * ABS[k] - T) * 2^20) >>> (lead(T) + 1)
-
-Interleave ``k`` is above the offset bound when ``|po[k]| > 256 * OFS_BOUND``
-and above the gain bound when ``|pg[k]| > 256 * GAIN_BOUND``, so both bounds
-are in units of 1/16 of a trim code (CAL_BOUND). A heavily clipped
-interleave is left out of the test, as it is left out of the update, so a
-sub-ADC held at full scale does not keep the other interleaves from
-settling. A window is below a loop's bound when none of its other
-interleaves is above it. A window in which every interleave is heavily
-clipped is above both bounds, and a window with ``T`` of 0 is above the
-gain bound.
+   qo[k]   = clamp(po[k] >>> 8, -8191, 8191)
+   qg[k]   = clamp(pg[k] >>> 8, -8191, 8191)
 
 A loop judges every kept window whose pass runs to its end, if the loop's
-enable is set in every cycle from ``e+5`` to ``e+I+4``. At the end of cycle
-``e+I+4`` its settled bit is set when the window and the window that the
-loop judged before it are both below the bound, and cleared otherwise. In
-every cycle in which the loop's enable is clear, and at either reset, the
-settled bit is cleared and the loop forgets its judged windows, so it needs
-two more below the bound. A discarded window, and a pass that is abandoned,
-leave the settled bit and the judged windows as they were. The gear stage
-plays no part in the test.
+enable is set in every cycle from ``e+5`` to ``e+I+4``. The first window
+that a loop judges after its enable is set, or after either reset, is
+measured before any update of the loop and only holds the start error, so
+it is left out of the test. The windows that the loop judges after it form
+blocks of four in the order of their closes. The loop keeps for every
+interleave a block sum ``Q[k]`` of ``qo[k]`` or ``qg[k]`` over the judged
+windows of the current block, and a heavily clipped interleave adds
+nothing in a window in which it is heavily clipped, as it is left out of the
+update. The sums are exact in 16 bits.
+
+At the end of cycle ``e+I+5`` of the fourth window of a block the loop
+writes its settled bit and starts a new block. The bit is set when
+
+.. code-block:: text
+
+   |Q[k]| <= 4 * BOUND      for every interleave k
+
+and no window of the block had every interleave heavily clipped, with
+BOUND the loop's field of CAL_BOUND (OFS_BOUND or GAIN_BOUND) taken in
+cycle ``e`` of that fourth window. For the gain loop, no window of the block
+may have had ``T`` of 0 either. Otherwise the bit is cleared. Both bounds
+are in units of 1/16 of a trim code, so a loop is settled when the mean
+correction of every interleave over the block lies within its bound. The
+settled bit keeps its value between the ends of blocks. The gear stage plays
+no part in the test, and the windows of a block need not have the same
+length.
+
+In every cycle in which the loop's enable is clear, and at either reset, the
+settled bit is cleared, the block sums are cleared and the loop forgets
+every judged window, so that the next window it judges is again left out.
+This takes precedence over a write of the settled bit in the same cycle.
+A discarded window, and a pass that is abandoned, leave the settled bit, the
+block sums and the count of judged windows as they were. With the reset
+windows a loop that has removed its start error in its first update sets
+its settled bit at the end of the fifth window that it judges.
 
 DISCARDED takes its new value in cycle ``e`` of every window, together with
 ``o_win_close``, and is clear in every cycle in which the calibration is not
@@ -1093,22 +1125,55 @@ WIN_LOG2, SUB_LOG2, both floors and GEAR_EN are taken in the restart cycle
 of a window and hold for the whole window. The shifts of CAL_GAIN, GEAR_EN,
 OFS_BOUND and GAIN_BOUND are taken in cycle ``e`` for the window's pass.
 
+Clearing a loop's enable clears its stage and settled bit. Let ``d`` be the
+last cycle in which the enable is set. The register file keeps the trim
+codes and residues that the loop holds at the end of cycle ``d``, including
+a trim update made in that cycle, whose code reaches the trim output in
+cycle ``d+2`` (section 3.3). The trim outputs then hold. The residue changes
+of the updates made in cycles ``d-4`` to ``d`` are still waiting in the
+residue delay. Each of them lands in the cycle of section 9.6, five cycles
+after its update, into the residue that the register file keeps, so the
+correction of the interleave is never left a trim step off.
+
+A TRIM or RES write to interleave ``k`` whose access phase completes in
+cycle ``w`` and which is not ignored (section 7.2) cancels the waiting
+changes of interleave ``k`` that would land at the end of cycle ``w`` or
+later, in the loops whose fields it writes. A write that sets the strobe of
+the offset field of TRIM or of RES cancels the waiting offset change, and a
+write that sets the strobe of a gain field cancels the waiting gain change.
+The delay field and the strobes left clear cancel nothing, and a change of
+another interleave still lands. After a cancel the residue keeps its value,
+which for a RES write is the written one, until the next write or the next
+update of the loop. For example, with OFS_EN cleared by a write completing
+in cycle ``t`` (``d = t``) and interleave ``k`` updated at the end of cycle
+``t``, a TRIM[k] write completing in cycle ``t+2`` cancels the offset
+residue change that would have landed at the end of cycle ``t+5``, and a
+RES[k] write completing in cycle ``t+4`` then sets the residue.
+
+Setting an enable leaves every trim output and residue unchanged. A loop
+whose enable is set from cycle ``r`` on is live from cycle ``r+2``, or from
+cycle ``p+7`` if that is later, where ``p`` is the last cycle in which the
+loop was live (section 9.6). By then every waiting change of the loop has
+landed or been cancelled, so the accumulators of the first live cycle hold
+the trim code and residue in force. For example, with OFS_EN cleared by a
+write completing in cycle ``t`` and set by one completing in cycle ``t+2``,
+the loop is live from cycle ``t+7``, and a residue change of an update at
+the end of cycle ``t`` lands at the end of cycle ``t+5``, before the last
+load. In the cycles in which the enable is set and the loop is not yet live,
+the loop updates no accumulator, so no trim code, residue or saturation bit
+moves, and its gear stage stays 0. Its settled bit follows section 9.7 as in
+any other enabled cycle, and it reads clear throughout the wait, because the
+enable was clear before it and no pass judged with the enable set can end
+within it.
+
 Hard reset clears every accumulator, output register, count, stage and
-status bit, so the trims and residues start from zero. Soft reset makes the
-calibration inactive, which abandons the open window and the unfinished part
-of a pass, and clears the stages, the settled bits, the judged windows and
-DISCARDED. It keeps the accumulators, the trim codes, the residues and any
-residue change that is waiting for its cycle, and no trim output changes
-when it starts or ends. Clearing a loop's enable clears its stage and
-settled bit. The register file keeps the trim codes and residues that the
-loop holds at the end of its last enabled cycle, including a trim update or
-residue change made in that cycle, and the loop starts again from those
-when it is enabled again. Note that a residue change still waiting for its
-cycle when the enable clears is dropped, so the residue keeps its old value
-beside the new trim code. A trim update made in the last enabled cycle
-reaches the trim output two cycles later, as in section 3.3, and the trim
-outputs then hold. Setting an enable leaves every trim output and residue
-unchanged.
+status bit, and the residue delay, so the trims and residues start from
+zero. Soft reset makes the calibration inactive, which abandons the open
+window and the unfinished part of a pass, and clears the stages, the settled
+bits, the judged windows and DISCARDED. It keeps the accumulators, the trim
+codes, the residues and every residue change that is waiting for its cycle,
+which lands as in section 9.6. No trim output changes when a soft reset
+starts or ends.
 
 10. Skew estimator
 ==================
@@ -1206,9 +1271,8 @@ A close in cycle ``e`` is accepted when every condition below holds.
 
 Any other close is discarded. A discarded window changes no delay code, does
 not advance the gear count of section 10.5 and is not judged by the settle
-test of section 10.6. It also makes the estimator forget its previous
-update, so settling needs two accepted windows in a row. Adaptation plays no
-part in acceptance. With the FFE taps in force, adapted or not, the residual
+test of section 10.6. It also restarts the block of updates of that test.
+Adaptation plays no part in acceptance. With the FFE taps in force, adapted or not, the residual
 intersymbol interference is the same for every interleave and cancels
 against interleave 0.
 
@@ -1302,22 +1366,36 @@ Bit    Name           Value
 =====  =============  ====================================================
 
 SKEW_SETTLED tells that the skew loop has converged, by the same kind of
-test as the offset and gain loops (section 9.7). An update is below the
-bound when ``|est[k]| <= SKEW_BOUND`` for every interleave ``k``, with
-SKEW_BOUND of CAL_BOUND taken in cycle ``e``, so the bound is in units of
-1/16 of a delay code on the scale of ``v``. SKEW_SETTLED is written at the
-end of cycle ``e+7`` of every update. It is set when the update is below the
-bound and the estimator still holds a previous update that was below the
-bound, and cleared otherwise.
+test as the offset and gain loops (section 9.7), on the estimates of its
+updates. The first update after SKEW_EN is set, or after either reset,
+which is the update made with the count ``c`` of section 10.5 at 0, is made
+from the start error and is left out of the test. The updates after it
+form blocks of four, and the estimator keeps for every interleave a block
+sum ``E[k]`` of ``est[k]`` (section 10.5) over the updates of the current
+block, which is exact in 16 bits. At the end of cycle ``e+8`` of the fourth
+update of a block, SKEW_SETTLED is written and a new block starts. It is set
+when
 
-The estimator holds an update from the end of its cycle ``e+7`` until the
-next update. It forgets it at the end of the close cycle of a discarded
-window, and in every cycle in which SKEW_EN is clear or either reset is in
-force. A discarded window leaves SKEW_SETTLED as it was.
-In every cycle in which SKEW_EN is clear or either reset is in force,
-SKEW_SETTLED is cleared. The sequencer's skew phase (section 15.1) therefore
-ends only after two accepted windows in a row are below the bound, or on
-its timeout, which counts cycles whether or not windows are accepted.
+.. code-block:: text
+
+   |E[k]| <= 4 * SKEW_BOUND      for every interleave k
+
+with SKEW_BOUND of CAL_BOUND taken in cycle ``e`` of that fourth update, and
+cleared otherwise. The bound is in units of 1/16 of a delay code on the
+scale of ``v``, so the skew loop is settled when the mean estimate of every
+interleave over the block lies within it. SKEW_SETTLED keeps its value
+between the ends of blocks.
+
+A discarded window breaks the run of accepted windows. At the end of its
+close cycle the block sums are cleared and the next update starts a new
+block, while the update count of section 10.5 and SKEW_SETTLED are kept. In
+every cycle in which SKEW_EN is clear or either reset is in force, the block
+sums are cleared and SKEW_SETTLED is cleared, and the update count is
+cleared as section 10.5 gives, so that the next update is again left out.
+This takes precedence over a write of SKEW_SETTLED in the same cycle. The
+sequencer's skew phase (section 15.1) therefore ends only after five
+accepted updates since SKEW_EN was set, the last four of them in a row,
+or on its timeout, which counts cycles whether or not windows are accepted.
 
 While SKEW_EN is set the estimator drives the delay codes and the register
 file stores them (section 7.2). The estimator's delay codes equal the stored
