@@ -1643,6 +1643,25 @@ gbk_tb_seq_s16                S=16                  Only the FFE phase runs, wit
 gbk_tb_seq_nomlse_s16         S=16, HAS_MLSE=0      As above, where the MLSE phase is never run, so
                                                     no switch-on is made and FRZ_ALPHA stays driven
                                                     set
+gbk_tb_seq_gain_gap_s16       S=16                  A START whose phase 0 ends in its first cycle
+                                                    (SEQ_TIMEOUT[0] of 0, or the offset loop
+                                                    settled) clears GAIN_EN for exactly one cycle.
+                                                    CAL_CTRL clears GAIN_EN four cycles before the
+                                                    START and sets it two cycles before, in
+                                                    back-to-back transfers, so the gain loop is
+                                                    still waiting to go live when the gap comes,
+                                                    its wait from the last live cycle ends in the
+                                                    cycle after the gap, and the window's pass
+                                                    updates a gain trim in that cycle. The loop
+                                                    must not go live before the second cycle after
+                                                    the gap (Grosbeak-RXDSP Interface Datasheet,
+                                                    section 9.8), which the scoreboard sees on the
+                                                    gain trims. The transfers must complete in
+                                                    their planned cycles, and CAL_CTRL read in the
+                                                    gap must show GAIN_EN clear and two cycles
+                                                    later set. Four rounds, with gain errors of
+                                                    5 % so that one update moves a trim, and the
+                                                    trims and residues read after each
 ============================  ====================  ================================================
 
 3.14 Bring-up

@@ -17,6 +17,8 @@ package gbk_test_mon_pkg;
   localparam int MON_HIST_ENTRIES = LEVELS * MON_HIST_BINS;
   localparam int CHAN_PRBS31Q = 0;
 
+  import gbk_test_cal_pkg::gbk_ref_cal_window_left;
+
   function automatic bit [31:0] mon_ctrl(bit en, bit prbs_en, int mse_log2, int hist_shift);
     return {16'd0, 4'(hist_shift), 4'(mse_log2), 6'd0, prbs_en, en};
   endfunction
@@ -946,7 +948,8 @@ package gbk_test_mon_pkg;
       expect_status(seq_status(4, 0, 0, 0, 7'h10), "stop on timeout");
       check_irq_bit(IRQ_SEQ_TIMEOUT, 1'b1, "SEQ_TIMEOUT after stop");
       check_irq_bit(IRQ_SEQ_DONE, 1'b0, "SEQ_DONE after stop");
-      expect_read(ADDR_ADAPT_CTRL, ADAPT_CTRL_FFE, "ADAPT_CTRL left as the stopped FFE phase drove it");
+      expect_read(ADDR_ADAPT_CTRL, ADAPT_CTRL_FFE,
+                  "ADAPT_CTRL left as the stopped FFE phase drove it");
       expect_read(ADDR_CAL_CTRL, CAL_CTRL_RESET, "CAL_CTRL with the calibration phases skipped");
       expect_read(ADDR_CDR_CTRL, CDR_CTRL_RESET, "CDR_CTRL with the skew and CDR phases skipped");
       expect_read(ADDR_STATUS, 32'h0, "STATUS after stop");
@@ -998,7 +1001,8 @@ package gbk_test_mon_pkg;
       wait_idle(100, status);
       expect_read(ADDR_MODE, cfg.has_mlse ? 32'h2 : 32'h0, "MODE after the MLSE phase");
       expect_read(ADDR_ACT_MODE, cfg.has_mlse ? 32'h2 : 32'h0, "ACT_MODE after the MLSE phase");
-      expect_read(ADDR_SET_ID, cfg.has_mlse ? (value + 1) % 32 : value, "SET_ID after the MLSE phase");
+      expect_read(ADDR_SET_ID, cfg.has_mlse ? (value + 1) % 32 : value,
+                  "SET_ID after the MLSE phase");
       expect_read(ADDR_ADAPT_CTRL, cfg.has_mlse ? 32'h2F41 : ADAPT_CTRL_NONE,
                   "ADAPT_CTRL after the MLSE phase");
       write(ADDR_MODE, 32'h0);
@@ -1014,7 +1018,8 @@ package gbk_test_mon_pkg;
       write(ADDR_SEQ_CTRL, seq_ctrl(7'h7F, 1'b0, 1'b0));
       env.wait_cycles(8);
       expect_status(seq_status(6, 0, 1, 0, 0), "FFE phase skipped while in force");
-      expect_read(ADDR_ADAPT_CTRL, ADAPT_CTRL_NONE, "ADAPT_CTRL with every adaptation phase skipped");
+      expect_read(ADDR_ADAPT_CTRL, ADAPT_CTRL_NONE,
+                  "ADAPT_CTRL with every adaptation phase skipped");
       write(ADDR_SEQ_CTRL, seq_ctrl(7'h6F, 1'b1, 1'b1));
       env.wait_cycles(200 + $urandom_range(100));
       write(ADDR_SEQ_TIMEOUT + 16'(4 * 4), 32'd100);
@@ -1121,18 +1126,136 @@ package gbk_test_mon_pkg;
   endclass
 
   // ===========================================================================
+  // Gain enable clear for one cycle by a START
+  // ===========================================================================
+  class gbk_seq_gain_gap_test extends gbk_seq_test;
+    localparam bit [31:0] CAL_OFS_GAIN = 32'h13;
+    localparam bit [31:0] CAL_OFS = 32'h11;
+    localparam int GAIN_EN_BIT = 1;
+    localparam int COMPLETED_0_BIT = 8;
+    localparam int TIMED_OUT_0_BIT = 16;
+    localparam bit [6:0] SKIP_AFTER_GAIN = 7'h7C;
+    localparam int GAIN_PHASE_CYCLES = 4000;
+    localparam int UPDATE_DELAY = 7;
+    localparam int ROUNDS = 4;
+
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    task sync();
+      @(posedge env.lane.clk);
+      #1;
+    endtask
+
+    // Cycle in which the model's running window became full
+    task window_full(output longint full);
+      int left = gbk_ref_cal_window_left();
+      full = -1;
+      repeat (1 << 14) begin
+        sync();
+        if (left >= 0 && gbk_ref_cal_window_left() < 0) begin
+          full = env.cycle - 1;
+          return;
+        end
+        left = gbk_ref_cal_window_left();
+      end
+      env.log.error("no calibration window became full");
+    endtask
+
+    task body();
+      bit          [31:0] status;
+      longint             full;
+      int                 target;
+      gbk_apb_item        clear;
+      gbk_apb_item        set;
+      gbk_apb_item        start;
+      gbk_apb_item        in_gap;
+      gbk_apb_item        after_gap;
+
+      // Gain errors large enough that one update moves a gain trim
+      start_channel(0.5, 0);
+      for (int k = 0; k < cfg.interleaves; k++)
+        gbk_chan_set_error(k, 0.0, k % 2 ? 0.05 : -0.05, 0.0);
+
+      // Phase 0 ends in its first cycle, settled or timed out, so the
+      // sequence clears GAIN_EN for exactly one cycle
+      write(ADDR_SEQ_TIMEOUT, 32'h0);
+      write(ADDR_SEQ_TIMEOUT + 16'd4, 32'(GAIN_PHASE_CYCLES));
+      write(ADDR_CAL_CTRL, CAL_OFS_GAIN);
+
+      // The pass updates one interleave a cycle. A target away from both ends
+      // keeps cycle t+3 inside the pass if `full` is a cycle or two off.
+      for (int round = 0; round < ROUNDS; round++) begin
+        target = 2 + $urandom_range(cfg.interleaves - 5);
+        window_full(full);
+        if (full < 0) return;
+
+        // CAL_CTRL clear in cycle t-4 and set in t-2, START in t, with the
+        // gain update of interleave `target` in cycle t+3
+        while (env.cycle < full + target - 1) sync();
+        clear = env.apb.post(1'b1, ADDR_CAL_CTRL, CAL_OFS, 4'hF, 0);
+        set = env.apb.post(1'b1, ADDR_CAL_CTRL, CAL_OFS_GAIN, 4'hF, 0);
+        start = env.apb.post(1'b1, ADDR_SEQ_CTRL, seq_ctrl(SKIP_AFTER_GAIN, 1'b0, 1'b1), 4'hF, 0);
+        in_gap = env.apb.post(1'b0, ADDR_CAL_CTRL, 0, 4'h0, 1);
+        after_gap = env.apb.post(1'b0, ADDR_CAL_CTRL, 0, 4'h0, 0);
+        env.apb.wait_all();
+
+        // Placement and the gap as read back
+        env.log.checks++;
+        if (clear.done_cycle != full + target || set.done_cycle != clear.done_cycle + 2 ||
+            start.done_cycle != set.done_cycle + 2 || in_gap.done_cycle != start.done_cycle + 3 ||
+            after_gap.done_cycle != in_gap.done_cycle + 2)
+          env.log.error($sformatf(
+                        "round %0d: writes in cycles %0d %0d %0d and reads in %0d %0d, window full in %0d",
+                        round,
+                        clear.done_cycle,
+                        set.done_cycle,
+                        start.done_cycle,
+                        in_gap.done_cycle,
+                        after_gap.done_cycle,
+                        full
+                        ));
+        env.log.checks++;
+        if (in_gap.rdata[GAIN_EN_BIT] || !after_gap.rdata[GAIN_EN_BIT])
+          env.log.error($sformatf(
+                        "round %0d: CAL_CTRL %h in the gap and %h after it",
+                        round,
+                        in_gap.rdata,
+                        after_gap.rdata
+                        ));
+        $display(
+            "seq_gain_gap: round %0d, window full in cycle %0d, START in %0d, update of interleave %0d in %0d",
+            round, full, start.done_cycle, target, full + UPDATE_DELAY + target);
+
+        // Trims and residues once the residue delay has emptied
+        env.wait_cycles(12);
+        for (int k = 0; k < cfg.interleaves; k++) begin
+          post_read(ADDR_TRIM + 16'(4 * k));
+          post_read(ADDR_RES + 16'(4 * k));
+        end
+        wait_idle(GAIN_PHASE_CYCLES / 10, status);
+        env.log.checks++;
+        if (!status[SEQ_DONE_BIT] || !(status[COMPLETED_0_BIT] || status[TIMED_OUT_0_BIT]))
+          env.log.error($sformatf("round %0d: SEQ_STATUS %h after the sequence", round, status));
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
   // Test by name
   // ===========================================================================
   function automatic gbk_test create_test(string name, gbk_env env);
-    gbk_mon_prbs_test    prbs;
-    gbk_mon_sat_test     sat;
-    gbk_mon_lol_test     lol;
-    gbk_mon_lol_cdr_test lol_cdr;
-    gbk_mon_resync_test  resync;
-    gbk_mon_reset_test   reset;
-    gbk_mon_absent_test  absent;
-    gbk_mon_random_test  random;
-    gbk_seq_test         sequencer;
+    gbk_mon_prbs_test     prbs;
+    gbk_mon_sat_test      sat;
+    gbk_mon_lol_test      lol;
+    gbk_mon_lol_cdr_test  lol_cdr;
+    gbk_mon_resync_test   resync;
+    gbk_mon_reset_test    reset;
+    gbk_mon_absent_test   absent;
+    gbk_mon_random_test   random;
+    gbk_seq_test          sequencer;
+    gbk_seq_gain_gap_test gain_gap;
     case (name)
       "mon_prbs": begin
         prbs = new(env);
@@ -1165,6 +1288,10 @@ package gbk_test_mon_pkg;
       "seq": begin
         sequencer = new(env);
         return sequencer;
+      end
+      "seq_gain_gap": begin
+        gain_gap = new(env);
+        return gain_gap;
       end
       "mon_absent": begin
         absent = new(env);
