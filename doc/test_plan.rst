@@ -85,6 +85,9 @@ Slices of the input         With a unit main tap, no DFE tap, level midpoints an
                             the sample offered LATENCY cycles before
 Datasheet values            Reset values, unmapped addresses, clamped fields and
                             read-only registers, in the register test
+Access after soft reset     The access that a test queues behind the CTRL write
+                            ending a soft reset is set up in the first cycle with
+                            soft reset out of force, as the latency checker follows it
 Watchdog                    The test fails after a bounded number of cycles
 ==========================  ==========================================================
 
@@ -1388,8 +1391,9 @@ gbk_tb_adapt_sat_all_s16          S=16                Uniform random codes and s
 gbk_tb_adapt_reset_soft_s16       S=16                Soft reset at a random point of a capture in
                                                       flight, with a commit during it in every second
                                                       round. TRIM, RES and PI_CODE read their written
-                                                      values, UPDATES reads 0, an access in the first
-                                                      cycle after the release, UPDATES advances again
+                                                      values, UPDATES reads 0 once the soft reset is
+                                                      in force, an access in the first cycle after
+                                                      the release, UPDATES advances again
 gbk_tb_adapt_reset_hard_s16       S=16                Hard reset of 1 to 5 cycles at a random point of
                                                       a capture in flight, with a read or an
                                                       ADAPT_CTRL write in the first cycle after it.
@@ -1739,6 +1743,25 @@ gbk_tb_seq_s16                S=16                  Only the FFE phase runs, wit
 gbk_tb_seq_nomlse_s16         S=16, HAS_MLSE=0      As above, where the MLSE phase is never run, so
                                                     no switch-on is made and FRZ_ALPHA stays driven
                                                     set
+gbk_tb_seq_gain_gap_s16       S=16                  A START whose phase 0 ends in its first cycle
+                                                    (SEQ_TIMEOUT[0] of 0, or the offset loop
+                                                    settled) clears GAIN_EN for exactly one cycle.
+                                                    CAL_CTRL clears GAIN_EN four cycles before the
+                                                    START and sets it two cycles before, in
+                                                    back-to-back transfers, so the gain loop is
+                                                    still waiting to go live when the gap comes,
+                                                    its wait from the last live cycle ends in the
+                                                    cycle after the gap, and the window's pass
+                                                    updates a gain trim in that cycle. The loop
+                                                    must not go live before the second cycle after
+                                                    the gap (Grosbeak-RXDSP Interface Datasheet,
+                                                    section 9.8), which the scoreboard sees on the
+                                                    gain trims. The transfers must complete in
+                                                    their planned cycles, and CAL_CTRL read in the
+                                                    gap must show GAIN_EN clear and two cycles
+                                                    later set. Four rounds, with gain errors of
+                                                    5 % so that one update moves a trim, and the
+                                                    trims and residues read after each
 ============================  ====================  ================================================
 
 3.14 Bring-up
@@ -2139,6 +2162,9 @@ r4     2     Every statement line                          Sequencer (m59 and m6
 r5     10    Lines changed since commit ``b40aa89`` that   FFE, CDR detector, frequency detector and loop,
              add, shift, multiply, compare, select or      MLSE (m61 to m70)
              invert, two a group
+r6     5     Lines inside the CDR package adders           CDR package (m75 to m79)
+             (``prefix_add``, ``add3``, ``add4``,
+             ``add5`` and ``compress``)
 =====  ====  ============================================  ================================================
 
 The rows are listed below with the unit file and line that each changes and
@@ -2243,8 +2269,17 @@ m67    gbk_cdr_loop.sv       356    Window sum limits swapped at    gbk_tb_cdr_s
 m68    gbk_cdr_loop.sv       495    False-lock judged and held      gbk_tb_cdr_acquire_s16
                                      tests swapped
 m69    gbk_mlse_pkg.sv       201    Second-best compare inverted    gbk_tb_mlse_reorder_s16
-m70    gbk_mlse_pkg.sv       208    End-vector bound clamp          gbk_tb_mlse_chan_a05_s16
+m70    gbk_mlse_pkg.sv       208    End-vector bound clamp          gbk_mlse_s16
                                      inverted
+m75    gbk_cdr_pkg.sv        99     Carry-save carries shifted two  gbk_tb_cdr_acquire_s16
+                                    bits
+m76    gbk_cdr_pkg.sv        106    Generate bits taken from one    gbk_tb_cdr_acquire_s16
+                                    operand
+m77    gbk_cdr_pkg.sv        109    Generate step of the prefix     gbk_tb_cdr_acquire_s16
+                                    dropped
+m78    gbk_cdr_pkg.sv        110    Propagate step of the prefix    gbk_tb_cdr_acquire_s16
+                                    dropped
+m79    gbk_cdr_pkg.sv        112    Sum carries shifted two bits    gbk_tb_cdr_acquire_s16
 =====  ====================  =====  ==============================  =================================  ====================================
 
 5.2 Results
@@ -2256,8 +2291,14 @@ with ``SYNTHESIS`` defined in the copies and in the clean baseline, which
 leaves out every assertion block of the RTL, so that a kill there comes from
 the scoreboard, the model comparison or the testbench's own checks. It
 applies the same rule, so a row that only an RTL assertion catches survives
-there and fails it. ``make mutants-tb`` is not part of ``make ci``. The
-results of both targets are given in the README, section 4.
+there and fails it. The one exception is a row whose line is read by an RTL
+assertion and by nothing else, which the eighth column of the table
+(assertion_only) marks with its reason, and which may survive there. Rows
+m15 and m16 are marked, because they change the reference address decode of
+the register file (``decode()`` and the ``array_entry()`` that it calls),
+which is called only by the assertion that compares it with the read
+decode. ``make mutants-tb`` is not part of ``make ci``. The results of both
+targets are given in the README, section 4.
 
 6. Continuous integration
 =========================
