@@ -278,7 +278,14 @@ and DFE tap scaled to match. It then runs the monitor, adaptation and the
 offset, gain and skew loops with windows of 256 words, with every interrupt
 cause enabled. Three soft resets of the locked link follow. IRQ_STATUS is read
 back to back through the entry, during the soft reset, through the exit and
-until the CDR has locked again, and must read zero throughout. From LATENCY +
+until the CDR has locked again, and must read zero throughout. It must still
+read zero 128 cycles after the relock, except for LOL if the model's CDR has
+lost lock again in that time. A soft reset restarts acquisition with the
+frequency detector's running means at zero, so its first cross products are at
+full scale and leave the frequency accumulator far from the offset. The lock
+detector can set LOCKED while the accumulator is still returning, and a later
+window can fail. By the interface datasheet, sections 11.5 and 14.5, that is a
+loss of lock, because the seen-lock flag was set by the relock. From LATENCY +
 4 cycles after the first cycle in force, ``o_trim_*`` and ``o_pi_code`` must
 hold still, and PI_CODE must read the same at two points of the soft reset.
 TRIM and RES of every few interleaves are read early in a calibration window
@@ -294,9 +301,13 @@ model. Before each commit the shadows are loaded from the active set, so that
 the commit writes back what adaptation has reached and the link stays locked.
 Because the commit and the CTRL write cannot complete less than two cycles
 apart, offsets +2 and +3 from a commit cannot be placed and are left out. Each
-offset must be reached within 20 tries. Between placements the soft reset is
-released with a read in the first cycle out of it, and IRQ_STATUS.LOL must
-stay clear until the relock.
+offset must be reached within 20 tries. IRQ_STATUS.LOL is cleared before each
+placement, and the model's LOCKED is watched from then to the entry. A
+placement at which the model's CDR loses lock before the soft reset is in
+force is not counted and is tried again, and the log gives the number of such
+tries. The soft reset is released with a read in the first cycle out of it,
+and IRQ_STATUS.LOL must read clear through the entry, the soft reset and the
+exit, until the CDR has locked again.
 
 3.4 Bubbles, clipping and registers
 -----------------------------------

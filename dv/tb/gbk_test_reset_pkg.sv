@@ -13,6 +13,7 @@ package gbk_test_reset_pkg;
   import "DPI-C" function longint unsigned gbk_ref_adapt_update_cycle();
   import "DPI-C" function int gbk_ref_cal_window_left();
   import "DPI-C" function int gbk_ref_cal_window_age();
+  import "DPI-C" function int unsigned gbk_ref_reg_value(input int unsigned addr);
 
   // ---------------------------------------------------------------------------
   // Registers of the access tests
@@ -395,9 +396,15 @@ package gbk_test_reset_pkg;
     localparam real LEVEL_SCALE = 0.8;
 
     // Window end from the model, measured on the first windows
-    int window_lag;
-    bit window_known;
-    int hits         [EVENTS][EARLY+LATE+1];
+    int     window_lag;
+    bit     window_known;
+    int     hits          [EVENTS][EARLY+LATE+1];
+
+    // First unlocked cycle of the model's CDR from lock_from on
+    bit     watching;
+    longint lock_from;
+    longint unlocked_from;
+    int     lost_before;
 
     function new(gbk_env env);
       super.new(env);
@@ -422,6 +429,16 @@ package gbk_test_reset_pkg;
     task sync();
       @(posedge env.lane.clk);
       #1;
+    endtask
+
+    task watch_lock();
+      bit [31:0] status;
+      forever begin
+        sync();
+        status = gbk_ref_reg_value(ADDR_CDR_STATUS);
+        if (!watching || env.cycle < lock_from || unlocked_from >= 0) continue;
+        if (!status[CDR_LOCKED_BIT]) unlocked_from = env.cycle;
+      end
     endtask
 
     // -------------------------------------------------------------------------
@@ -567,8 +584,15 @@ package gbk_test_reset_pkg;
       read_kept(trims, active);
       compare_kept({what, ", after"}, trims, active, trims_then, active_then);
       wait_relock(what, IRQ_ALL);
+
+      // The relocked CDR can lose lock again while the frequency accumulator
+      // still holds the detector's start-up kick, and LOL is then expected
+      unlocked_from = -1;
+      lock_from     = env.cycle;
+      watching      = 1'b1;
       env.wait_cycles(4 * STATUS_POLL);
-      check_irq({what, ", after the relock"}, IRQ_ALL);
+      watching = 1'b0;
+      check_irq({what, ", after the relock"}, unlocked_from < 0 ? IRQ_ALL : IRQ_ALL & ~IRQ_LOL);
     endtask
 
     // -------------------------------------------------------------------------
@@ -638,6 +662,14 @@ package gbk_test_reset_pkg;
 
       placed = 1'b0;
       env.apb.wait_all();
+
+      // A loss of lock of the running link before the entry voids the
+      // placement, so LOL is cleared here and the model's lock is watched
+      write(ADDR_IRQ_STATUS, IRQ_LOL);
+      unlocked_from = -1;
+      lock_from     = env.cycle - 2;
+      watching      = 1'b1;
+
       case (kind)
         EVENT_COMMIT: begin
           // A commit can complete two cycles after the CTRL write at the
@@ -683,8 +715,17 @@ package gbk_test_reset_pkg;
       post_read(ADDR_IRQ_STATUS, 0);
       env.apb.wait_all();
       at_cycle(first + cfg.latency + 4);
+      watching = 1'b0;
       watch_kept(what, 2 + $urandom_range(cfg.latency));
       release_soft();
+
+      // Entry, exit and relock on a link locked up to the entry
+      if (unlocked_from >= 0 && unlocked_from < first) begin
+        placed = 1'b0;
+        lost_before++;
+        wait_relock(what, 0);
+        return;
+      end
       wait_relock(what, IRQ_LOL);
     endtask
 
@@ -745,6 +786,9 @@ package gbk_test_reset_pkg;
       write(ADDR_CAL_CTRL, CAL_RUN);
       write(ADDR_IRQ_ENABLE, IRQ_ALL);
       env.wait_cycles(2000);
+      fork
+        watch_lock();
+      join_none
       for (int round = 0; round < 3; round++) entry_exit(round);
 
       measure_window();
@@ -770,6 +814,8 @@ package gbk_test_reset_pkg;
         line = {line, $sformatf(" %0d:%0d", i - EARLY, hits[kind][i])};
         $display("reset_link: %s offsets%s", event_name(kind), line);
       end
+      $display("reset_link: %0d placements tried again after a loss of lock before the entry",
+               lost_before);
       report_symbols();
     endtask
   endclass
