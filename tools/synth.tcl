@@ -128,12 +128,15 @@ proc paths_of {file} {
   return $paths
 }
 
-# Unit of a pin or port name: the longest unit that prefixes it, "port" for
+# Unit of a pin or port name: the longest unit that prefixes it (flattened
+# with a dot, or a kept instance with a slash), "port" for
 # a port of the top, "top" for a cell of the top itself.
 proc unit_of {name units} {
   set best ""
   foreach u $units {
-    if {[string first "$u." $name] == 0 && [string length $u] > [string length $best]} {
+    set next [string index $name [string length $u]]
+    if {[string first $u $name] == 0 && ($next eq "." || $next eq "/")
+        && [string length $u] > [string length $best]} {
       set best $u
     }
   }
@@ -159,13 +162,34 @@ proc pin_or_port {name} {
 array set worst_in {}
 array set worst_out {}
 set listed 0
+set listed_unparsed {}
 foreach line [split [read_text $out/endpoints_listed.txt] "\n"] {
-  if {![regexp {^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)} $line -> end slack start]} { continue }
+  if {[string trim $line] eq ""} { continue }
+  if {![regexp {^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)} $line -> end slack start]} {
+    lappend listed_unparsed $line
+    continue
+  }
   incr listed
   set u_end [unit_of $end $opt(units)]
   set u_start [unit_of $start $opt(units)]
   if {![info exists worst_in($u_end)]} { set worst_in($u_end) [list $start $end] }
   if {![info exists worst_out($u_start)]} { set worst_out($u_start) [list $start $end] }
+}
+
+# Units of this build: those with a register. A build without the MLSE or
+# the monitor has no cell of that unit, and its row says so.
+array set present {}
+set missing $opt(units)
+foreach cell [all_registers -cells] {
+  if {[llength $missing] == 0} { break }
+  set name [get_full_name $cell]
+  foreach u $missing {
+    set next [string index $name [string length $u]]
+    if {[string first $u $name] == 0 && ($next eq "." || $next eq "/")} {
+      set present($u) 1
+      set missing [lsearch -all -inline -not -exact $missing $u]
+    }
+  }
 }
 
 # One report of the full paths to every endpoint that the table names,
@@ -187,17 +211,25 @@ if {[llength $ends] > 0} {
 set rows {}
 foreach u [concat $opt(units) top port] {
   foreach {way table} {in worst_in out worst_out} {
+    if {[lsearch -exact $opt(units) $u] >= 0 && ![info exists present($u)]} {
+      lappend rows [format "%-20s %-3s not in this build" $u $way]
+      set unit_row($u,$way) absent
+      continue
+    }
     if {![info exists ${table}($u)]} {
       lappend rows [format "%-20s %-3s none below %s ps" $u $way $opt(listed)]
+      set unit_row($u,$way) none
       continue
     }
     lassign [set ${table}($u)] start end
     if {![dict exists $paths $end]} {
       lappend rows [format "%-20s %-3s no full path to %s in unit_paths.txt" $u $way $end]
+      set unit_row($u,$way) missing
       continue
     }
     lassign [dict get $paths $end] start slack levels
     lappend rows [format "%-20s %-3s %9.1f %6d  %s -> %s" $u $way $slack $levels $start $end]
+    set unit_row($u,$way) [list $slack $levels $start $end]
   }
 }
 
@@ -251,6 +283,89 @@ foreach port [all_outputs] {
 close $fh
 
 # -----------------------------------------------------------------------------
+# Layout estimate
+# -----------------------------------------------------------------------------
+# report_estimate has a section for the top and for each kept module (the
+# MLSE trees and blocks are built apart), with the latest paths of each kind
+# from a port or register to a port or register. Every line must be one of
+# the forms below; any other is counted as unparsed and fails the step.
+#
+# The margin is in the clock uncertainty while the estimate is taken, so a
+# path between registers, or to or from a port of the top, gets the margin
+# back at the constraints as written. A port of a kept module has a budget
+# that synthesis shares out across the border, of which the margin moves
+# only a part, so such a path is counted as built.
+
+set est_paths {}
+set est_unparsed {}
+set est_lines 0
+set top_section ""
+if {[file exists $out/estimate.txt]} {
+  set module ""
+  foreach line [split [read_text $out/estimate.txt] "\n"] {
+    incr est_lines
+    if {[regexp {^Module (\S+): period} $line -> module]} {
+      if {$top_section eq ""} { set top_section $module }
+      continue
+    }
+    if {[regexp {^Path from (\S+) to (\S+): starts at -?[0-9.]+, arrives at -?[0-9.]+, is needed at -?[0-9.]+, slack (-?[0-9.]+)$} \
+           $line -> from to slack]} {
+      if {$module eq ""} {
+        lappend est_unparsed $line
+        continue
+      }
+      set kept [expr {$module ne $top_section}]
+      set at_port [expr {[string first / $from] < 0 || [string first / $to] < 0}]
+      if {$kept && $at_port} {
+        set written $slack
+        set basis "built, kept module port"
+      } else {
+        set written [expr {$slack + $opt(margin)}]
+        set basis "margin added back"
+      }
+      lappend est_paths [list $module $from $to $slack $written $basis]
+      continue
+    }
+    if {[string trim $line] eq ""} { continue }
+    if {[regexp {^Figures \(ps, fF\): } $line]} { continue }
+    if {[regexp {^Times count from the edge at the registers\.} $line]} { continue }
+    if {[regexp {^Cells have no names here: } $line]} { continue }
+    if {[regexp {^\s+arrival\s+load\s+slew\s+pins\s+cell$} $line]} { continue }
+    if {[regexp {^\s+-?[0-9.]+\s+-?[0-9.]+\s+-?[0-9.]+\s+[0-9]+\s+\S+ \(.*\)$} $line]} { continue }
+    if {[regexp {^Operators that were built whole} $line]} { continue }
+    if {[regexp {^\s+[0-9.]+\s+-?[0-9.]+\s+-?[0-9.]+\s+[0-9]+ bits, } $line]} { continue }
+    lappend est_unparsed $line
+  }
+  set fh [open $out/estimate_unparsed.txt w]
+  foreach line $est_unparsed { puts $fh $line }
+  close $fh
+}
+
+# Least of each module, and of the top's paths that end in each unit
+array set est_module {}
+array set est_unit {}
+foreach path $est_paths {
+  lassign $path module from to slack written
+  if {![info exists est_module($module)] || $written < [lindex $est_module($module) 4]} {
+    set est_module($module) $path
+  }
+  if {$module eq $top_section} {
+    set u [unit_of $to $opt(units)]
+    if {![info exists est_unit($u)] || $written < [lindex $est_unit($u) 4]} {
+      set est_unit($u) $path
+    }
+  }
+}
+set est none
+set est_written none
+foreach path $est_paths {
+  lassign $path module from to slack written
+  if {$est eq "none" || $slack < $est} { set est $slack }
+  if {$est_written eq "none" || $written < $est_written} { set est_written $written }
+}
+if {$est_written ne "none"} { set est_written [format %.3f $est_written] }
+
+# -----------------------------------------------------------------------------
 # Summary
 # -----------------------------------------------------------------------------
 
@@ -259,31 +374,60 @@ regexp {cells\s+(\d+)} $res -> cells
 regexp {area\s+([0-9.]+)} $res -> area
 regexp {worst slack\s+(\S+)} $res -> wns
 
-# Worst slack by the layout estimate: the least of the paths listed.
-set est none
-if {[file exists $out/estimate.txt]} {
-  foreach {all s} [regexp -all -inline {slack (-?[0-9.]+)} [read_text $out/estimate.txt]] {
-    if {$est eq "none" || $s < $est} { set est $s }
-  }
+# Report names without the cell suffixes of synthesis, for the tables
+proc plain {name} {
+  regsub {\$_[A-Z0-9_]+_} $name {} name
+  regsub {/(CLK|QN|Q|D)$} $name {} name
+  return $name
 }
+
+# An RST simple table of rows of cells, the header first
+proc rst_table {rows} {
+  set widths {}
+  foreach row $rows {
+    set column 0
+    foreach cell $row {
+      set width [string length $cell]
+      if {$column >= [llength $widths]} {
+        lappend widths $width
+      } elseif {$width > [lindex $widths $column]} {
+        lset widths $column $width
+      }
+      incr column
+    }
+  }
+  set rule {}
+  foreach width $widths { lappend rule [string repeat = $width] }
+  set rule [join $rule "  "]
+  set lines [list $rule]
+  set first 1
+  foreach row $rows {
+    set cells {}
+    set column 0
+    foreach cell $row {
+      lappend cells [format "%-*s" [lindex $widths $column] $cell]
+      incr column
+    }
+    lappend lines [string trimright [join $cells "  "]]
+    if {$first} { lappend lines $rule; set first 0 }
+  }
+  lappend lines $rule
+  return [join $lines "\n"]
+}
+
+proc signed {value} { return [format %+.1f $value] }
 
 set sum [open $out/summary.txt w]
 puts $sum "top           $opt(top) ($opt(params))"
 puts $sum "cells         $cells"
 puts $sum "area_um2      $area"
 puts $sum "worst_slack   $wns ps (ideal clock, wires by fan-out, the SDC as written)"
-# report_estimate gives the figures that FLOW-040 rests on, taken while the
-# margin is in the clock uncertainty. The margin enters every required time
-# there and nowhere else, so the constraints as written add it back.
-if {$est eq "none"} {
-  set est_written none
-} else {
-  set est_written [format %.3f [expr {$est + $opt(margin)}]]
-}
-puts $sum "estimate      $est_written ps (layout estimate of wires, clock tree and port buffers, the SDC as written)"
+puts $sum "estimate      $est_written ps (least of the [llength $est_paths] paths that the layout estimate lists, the SDC as written)"
 puts $sum "estimate_built $est ps (the same paths with the margin in the clock uncertainty, estimate.txt)"
 puts $sum "margin        $opt(margin) ps kept in hand while the netlist was built"
 puts $sum "note          FLOW-040 in the log is taken while the margin is in force"
+puts $sum "estimate_lines $est_lines read, [llength $est_unparsed] unparsed (estimate_unparsed.txt)"
+foreach line [lrange $est_unparsed 0 4] { puts $sum "estimate_unparsed_line $line" }
 if {[llength $bad_bits] == 0} {
   puts $sum "outputs       all $outputs output bits from a flip-flop"
 } else {
@@ -293,7 +437,57 @@ if {[llength $bad_bits] == 0} {
       [llength $bad_bus($bus)] [lindex $bad_bus($bus) 0]]
   }
 }
-puts $sum "endpoints     $listed below $opt(listed) ps (endpoints_listed.txt)"
+puts $sum "endpoints     $listed below $opt(listed) ps (endpoints_listed.txt), [llength $listed_unparsed] lines unparsed"
+foreach line [lrange $listed_unparsed 0 4] { puts $sum "endpoints_unparsed_line $line" }
 puts $sum [format "path %-20s %-3s %9s %6s  %s" unit way slack levels "start -> end"]
 foreach row $rows { puts $sum "path $row" }
+
+# Every path of the estimate, for the check of each one
+puts $sum [format "estimate_path %-28s %9s %9s  %s" module written built "from, to (basis)"]
+foreach path $est_paths {
+  lassign $path module from to slack written basis
+  puts $sum [format "estimate_path %-28s %9.1f %9.1f  %s -> %s (%s)" $module $written $slack $from $to $basis]
+}
+
+# Per-unit table: the worst path ending in each unit with an ideal clock,
+# and the least of the estimate's paths of the top that end in it
+set table [list [list Unit "Ideal clock, ps" Levels "Start point" "End point" "Estimate, ps"]]
+foreach u $opt(units) {
+  set row $unit_row($u,in)
+  if {[info exists est_unit($u)]} {
+    set estimate [signed [lindex $est_unit($u) 4]]
+  } else {
+    set estimate "not listed"
+  }
+  switch -- $row {
+    absent  { lappend table [list $u "not in this build" "" "" "" ""] }
+    none    { lappend table [list $u "above +$opt(listed)" "" "" "" $estimate] }
+    missing { lappend table [list $u "no full path" "" "" "" $estimate] }
+    default {
+      lassign $row slack levels start end
+      lappend table [list $u [signed $slack] $levels "``[plain $start]``" "``[plain $end]``" $estimate]
+    }
+  }
+}
+puts $sum ""
+puts $sum "Worst path ending in each unit, with an ideal clock, and the least slack"
+puts $sum "of the layout estimate's paths of the top that end in the unit (the"
+puts $sum "latest 4 paths of each kind, port or register to port or register, at the"
+puts $sum "constraints as written):"
+puts $sum ""
+puts $sum [rst_table $table]
+
+# Per-module table of the estimate
+set table [list [list Module "Paths listed" "Least, ps" "As built, ps" "Start point" "End point"]]
+foreach module [lsort [array names est_module]] {
+  set count 0
+  foreach path $est_paths { if {[lindex $path 0] eq $module} { incr count } }
+  lassign $est_module($module) m from to slack written
+  lappend table [list $module $count [signed $written] [signed $slack] "``[plain $from]``" "``[plain $to]``"]
+}
+puts $sum ""
+puts $sum "Least slack of the paths that the layout estimate lists for each module, at"
+puts $sum "the constraints as written (ports of kept modules as built):"
+puts $sum ""
+puts $sum [rst_table $table]
 close $sum

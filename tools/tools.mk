@@ -120,11 +120,17 @@ SYNTH_PARAMS_no_monitor := SYMBOLS=128,HAS_MLSE=1,HAS_MONITOR=0
 SYNTH_UNITS    := u_align u_corr u_ffe u_dfe u_symout g_mlse.u_mlse u_dec_y_delay g_mlse.u_dec_delay \
                   u_coef u_regs u_cal_og \
                   u_cal_skew u_cdr u_adapt g_mon.u_mon u_seq
+# Units that a build leaves out. Every other unit must have a register in
+# the netlist, and these must have none.
+SYNTH_ABSENT_default    :=
+SYNTH_ABSENT_no_mlse    := g_mlse.u_mlse g_mlse.u_dec_delay
+SYNTH_ABSENT_no_monitor := g_mon.u_mon
 SYNTH_DIR      := $(FLOW)/synth
 # ps that the netlist is built with in hand (GBK_SYNTH_MARGIN of the SDC).
 # Every report times the SDC as written, where each build must show
-# SYNTH_SLACK_GOAL ps of worst slack, with an ideal clock and by the layout
-# estimate alike. Endpoints below SYNTH_LISTED ps are listed by unit.
+# SYNTH_SLACK_GOAL ps of worst slack with an ideal clock, on the worst path
+# into every unit, and on every path that the layout estimate lists.
+# Endpoints below SYNTH_LISTED ps are listed by unit.
 SYNTH_MARGIN     ?= 200
 SYNTH_SLACK_GOAL := 100
 SYNTH_LISTED     := 500
@@ -147,9 +153,9 @@ synth:
 	  NF { last = $$0 } END { exit bad }' syn/*.sdc
 	@rc=0; for build in $(SYNTH_BUILDS); do \
 	  case $$build in \
-	    default) params=$(SYNTH_PARAMS_default);; \
-	    no_mlse) params=$(SYNTH_PARAMS_no_mlse);; \
-	    no_monitor) params=$(SYNTH_PARAMS_no_monitor);; \
+	    default) params=$(SYNTH_PARAMS_default); absent="$(SYNTH_ABSENT_default)";; \
+	    no_mlse) params=$(SYNTH_PARAMS_no_mlse); absent="$(SYNTH_ABSENT_no_mlse)";; \
+	    no_monitor) params=$(SYNTH_PARAMS_no_monitor); absent="$(SYNTH_ABSENT_no_monitor)";; \
 	    *) echo "synth: unknown build $$build"; rc=1; continue;; \
 	  esac; \
 	  dir=$(SYNTH_DIR)/$$build; log=$$dir/gatesyn.log; sum=$$dir/summary.txt; \
@@ -181,10 +187,45 @@ synth:
 	    echo "synth $$build: FAILED: output ports not driven by a flip-flop:"; grep '^not_from_flop' $$sum; rc=1; fi; \
 	  for unit in $(SYNTH_UNITS); do \
 	    for way in in out; do \
-	      grep -q -E "^path $$unit +$$way +(-?[0-9.]+ +[0-9]+ |none below )" $$sum || \
+	      grep -q -E "^path $$unit +$$way +(-?[0-9.]+ +[0-9]+ |none below |not in this build)" $$sum || \
 	        { echo "synth $$build: FAILED: no worst path $$way for $$unit in $$sum"; rc=1; }; \
 	    done; \
+	    row=$$(grep -E "^path $$unit +in " $$sum | head -n 1); \
+	    case " $$absent " in *" $$unit "*) left_out=1;; *) left_out=0;; esac; \
+	    if echo "$$row" | grep -q 'not in this build'; then \
+	      [ $$left_out = 1 ] || { echo "synth $$build: FAILED: $$unit has no register in the netlist"; rc=1; }; \
+	    elif [ $$left_out = 1 ]; then \
+	      echo "synth $$build: FAILED: $$unit is in the netlist of a build that leaves it out"; rc=1; \
+	    elif echo "$$row" | grep -q 'none below'; then \
+	      echo "synth $$build: unit $$unit: no path in below $(SYNTH_LISTED) ps"; \
+	    else \
+	      slack=$$(echo "$$row" | awk '{ print $$4 }'); \
+	      if ! [[ "$$slack" =~ ^-?[0-9]+(\.[0-9]+)?$$ ]]; then \
+	        echo "synth $$build: FAILED: unit $$unit: no slack in '$$row'"; rc=1; \
+	      elif awk -v v=$$slack -v g=$(SYNTH_SLACK_GOAL) 'BEGIN { exit !(v < g) }'; then \
+	        echo "synth $$build: FAILED: unit $$unit: worst path in $$slack ps, below the $(SYNTH_SLACK_GOAL) ps goal:"; \
+	        echo "  $$row"; rc=1; \
+	      else \
+	        echo "synth $$build: unit $$unit: worst path in $$slack ps"; fi; \
+	    fi; \
 	  done; \
+	  for key in estimate_lines endpoints; do \
+	    line=$$(grep -E "^$$key " $$sum); \
+	    if ! echo "$$line" | grep -q -E '[0-9]+ read, 0 unparsed|, 0 lines unparsed'; then \
+	      echo "synth $$build: FAILED: lines of a report not parsed, or no count: $${line:-no $$key line}"; rc=1; fi; \
+	  done; \
+	  paths=$$(grep -c '^estimate_path .* -> ' $$sum); \
+	  below=$$(awk -v g=$(SYNTH_SLACK_GOAL) '$$1 == "estimate_path" && $$3 ~ /^-?[0-9.]+$$/ && $$3 < g' $$sum); \
+	  odd=$$(awk '$$1 == "estimate_path" && $$2 != "module" && ($$3 !~ /^-?[0-9.]+$$/ || $$4 !~ /^-?[0-9.]+$$/)' $$sum); \
+	  if [ "$$paths" = 0 ]; then \
+	    echo "synth $$build: FAILED: no path of the layout estimate in $$sum"; rc=1; \
+	  elif [ -n "$$odd" ]; then \
+	    echo "synth $$build: FAILED: estimate paths without a slack:"; echo "$$odd"; rc=1; \
+	  elif [ -n "$$below" ]; then \
+	    echo "synth $$build: FAILED: $$(echo "$$below" | wc -l) of $$paths paths of the layout estimate below the $(SYNTH_SLACK_GOAL) ps goal:"; \
+	    echo "$$below"; rc=1; \
+	  else \
+	    echo "synth $$build: every one of $$paths paths of the layout estimate at least $(SYNTH_SLACK_GOAL) ps"; fi; \
 	done; exit $$rc
 
 # -----------------------------------------------------------------------------
