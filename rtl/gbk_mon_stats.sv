@@ -53,6 +53,7 @@ module gbk_mon_stats
   typedef logic [SQUARE_BITS-1:0] square_t;
   typedef logic [CODE_BITS-1:0] code_t;
   typedef logic [MSE_BITS-1:0] mse_t;
+  typedef logic [MSE_BITS+1:0] excess_t;
 
   // ---------------------------------------------------------------------------
   // Stage 1: error against the DFE target
@@ -251,13 +252,16 @@ module gbk_mon_stats
 
   assign take = valid4_r && i_en;
 
+  // The clear selects after the add, off the carry into the saturation flag.
+  // A cleared entry takes one word's count, which never reaches that bit.
   always_comb begin
     logic [HIST_BITS:0] sum;
     hist_saturated = 1'b0;
     for (int entry = 0; entry < HIST_ENTRIES; entry++) begin
-      sum = {1'b0, i_clear ? HIST_BITS'(0) : hist_r[entry]}
-          + (take ? (HIST_BITS + 1)'(word_count_r[entry]) : '0);
-      if (sum[HIST_BITS]) begin
+      sum = {1'b0, hist_r[entry]} + (take ? (HIST_BITS + 1)'(word_count_r[entry]) : '0);
+      if (i_clear) begin
+        hist_nxt[entry] = take ? HIST_BITS'(word_count_r[entry]) : '0;
+      end else if (sum[HIST_BITS]) begin
         hist_nxt[entry] = '1;
         hist_saturated  = 1'b1;
       end else begin
@@ -269,23 +273,37 @@ module gbk_mon_stats
   // ---------------------------------------------------------------------------
   // Stage 5: MSE window
   // ---------------------------------------------------------------------------
-  mse_t                         window_sum_r;
-  logic [WINDOW_COUNT_BITS-1:0] window_count_r;
-  mse_t                         mse_r;
+  mse_t                            window_sum_r;
+  logic    [WINDOW_COUNT_BITS-1:0] window_count_r;
+  mse_t                            mse_r;
 
-  logic [           MSE_BITS:0] window_total;
-  mse_t                         window_with_word;
-  logic                         window_saturated;
-  logic [WINDOW_COUNT_BITS-1:0] window_count_plus;
-  logic                         window_close;
+  logic    [           MSE_BITS:0] window_total;
+  mse_t                            window_with_word;
+  logic                            window_saturated;
+  mse_t                            inverse_limit;
+  excess_t                         window_excess;
+  logic                            window_above;
+  logic    [WINDOW_COUNT_BITS-1:0] window_count_plus;
+  logic                            window_close;
 
+  // The limit compare is taken on the unsaturated total, as one sum with the
+  // complement of the limit, so the add and the compare share a carry chain.
+  // The total is above the limit when that sum reaches 2^32. A saturated
+  // total is all ones, which is above every limit but all ones.
   always_comb begin
     window_total      = {1'b0, window_sum_r} + (MSE_BITS + 1)'(word_sum_r);
     window_saturated  = take && window_total[MSE_BITS];
     window_with_word  = window_total[MSE_BITS] ? '1 : window_total[MSE_BITS-1:0];
+    inverse_limit     = ~i_lol_limit;
+    window_excess     = excess_t'(window_sum_r) + excess_t'(word_sum_r) + excess_t'(inverse_limit);
+    window_above      = window_excess[MSE_BITS+1:MSE_BITS] != 2'b00 && i_lol_limit != '1;
     window_count_plus = window_count_r + 1'b1;
     window_close      = take && window_count_plus >= (WINDOW_COUNT_BITS'(1) << i_mse_log2);
   end
+
+  // Only the carries of the limit sum are read
+  logic unused_excess;
+  assign unused_excess = ^window_excess[MSE_BITS-1:0];
 
   // ---------------------------------------------------------------------------
   // Stage 5: loss of lock
@@ -299,7 +317,7 @@ module gbk_mon_stats
   always_comb begin
     mse_high_nxt = mse_high_r;
     if (window_close) begin
-      mse_high_nxt = window_with_word > i_lol_limit;
+      mse_high_nxt = window_above;
     end
     lol_nxt = i_en && (mse_high_nxt || (seen_lock_r && !i_cdr_locked));
   end
