@@ -118,15 +118,17 @@ module gbk_mlse_block
   // ---------------------------------------------------------------------------
   // Decisions
   // ---------------------------------------------------------------------------
-  dec_t [MLSE_BLOCK-1:0] dec_r;
+  // Held inverted, so that the flip-flops' inverting outputs drive o_dec
+  // without an inverter. The decision select outside reads the port late.
+  dec_t [MLSE_BLOCK-1:0] dec_n_r;
 
   always_ff @(posedge i_clk) begin
     for (int n = 0; n < MLSE_BLOCK; n++) begin
-      dec_r[n] <= decide(fwd_l4_r[n+1], bwd_l4_r[n+1]);
+      dec_n_r[n] <= ~decide(fwd_l4_r[n+1], bwd_l4_r[n+1]);
     end
   end
 
-  assign o_dec = dec_r;
+  assign o_dec = ~dec_n_r;
 
   // ---------------------------------------------------------------------------
   // Assertions

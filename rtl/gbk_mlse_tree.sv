@@ -41,10 +41,15 @@ module gbk_mlse_tree
   // ---------------------------------------------------------------------------
   // Products
   // ---------------------------------------------------------------------------
-  bm_mat_t [MLSE_BLOCK-1:0]                     bm_r;
-  p2_mat_t [   P2_HOLD-1:0][ SEGMENT_PAIRS-1:0] p2_r;
-  p4_mat_t [   P4_HOLD-1:0][ SEGMENT_QUADS-1:0] p4_r;
-  p8_mat_t [   P8_HOLD-1:0][SEGMENT_OCTETS-1:0] p8_r;
+  bm_mat_t [    MLSE_BLOCK-1:0]                     bm_r;
+  p2_mat_t [       P2_HOLD-2:0][ SEGMENT_PAIRS-1:0] p2_r;
+  p4_mat_t [       P4_HOLD-2:0][ SEGMENT_QUADS-1:0] p4_r;
+  p8_mat_t [       P8_HOLD-3:0][SEGMENT_OCTETS-1:0] p8_r;
+  // Port stages
+  p2_mat_t [ SEGMENT_PAIRS-1:0]                     p2_port_n_r;
+  p4_mat_t [ SEGMENT_QUADS-1:0]                     p4_port_n_r;
+  p8_mat_t [SEGMENT_OCTETS-1:0]                     p8_port_n_r;
+  p8_mat_t                                          p8_late_n_r;
 
   always_ff @(posedge i_clk) begin
     for (int n = 0; n < MLSE_BLOCK; n++) begin
@@ -61,21 +66,28 @@ module gbk_mlse_tree
       p8_r[0][o] <= narrow_p8(mat_mul(widen_p4(p4_r[0][2*o]), widen_p4(p4_r[0][2*o+1])));
     end
 
-    for (int h = 1; h < P2_HOLD; h++) begin
+    for (int h = 1; h < P2_HOLD - 1; h++) begin
       p2_r[h] <= p2_r[h-1];
     end
-    for (int h = 1; h < P4_HOLD; h++) begin
+    for (int h = 1; h < P4_HOLD - 1; h++) begin
       p4_r[h] <= p4_r[h-1];
     end
-    for (int h = 1; h < P8_HOLD; h++) begin
+    for (int h = 1; h < P8_HOLD - 2; h++) begin
       p8_r[h] <= p8_r[h-1];
     end
+    p2_port_n_r <= ~p2_r[P2_HOLD-2];
+    p4_port_n_r <= ~p4_r[P4_HOLD-2];
+    p8_port_n_r <= ~p8_r[P8_HOLD-3];
+    p8_late_n_r <= p8_port_n_r[SEGMENT_OCTETS-1];
   end
 
-  assign o_p2      = p2_r[P2_HOLD-1];
-  assign o_p4      = p4_r[P4_HOLD-1];
-  assign o_p8      = p8_r[P8_HOLD-2];
-  assign o_p8_late = p8_r[P8_HOLD-1][SEGMENT_OCTETS-1];
+  // Every register that drives an output is held inverted, so that the
+  // flip-flops' inverting outputs drive the ports without an inverter. The
+  // block reads each in a min-plus level, which leaves the ports little time.
+  assign o_p2      = ~p2_port_n_r;
+  assign o_p4      = ~p4_port_n_r;
+  assign o_p8      = ~p8_port_n_r;
+  assign o_p8_late = ~p8_late_n_r;
 
   // ---------------------------------------------------------------------------
   // Forward start vector
@@ -84,16 +96,16 @@ module gbk_mlse_tree
   vec_t fwd_span2_r;
   vec_t fwd_span4_r;
   vec_t fwd_span8_r;
-  vec_t fwd_span16_r;
+  vec_t fwd_span16_n_r;
 
   always_ff @(posedge i_clk) begin
-    fwd_span2_r  <= col_min(widen_p2(p2_r[0][0]));
-    fwd_span4_r  <= vec_mat(fwd_span2_r, widen_p2(p2_r[1][1]));
-    fwd_span8_r  <= vec_mat(fwd_span4_r, widen_p4(p4_r[1][1]));
-    fwd_span16_r <= vec_mat(fwd_span8_r, widen_p8(p8_r[1][1]));
+    fwd_span2_r    <= col_min(widen_p2(p2_r[0][0]));
+    fwd_span4_r    <= vec_mat(fwd_span2_r, widen_p2(p2_r[1][1]));
+    fwd_span8_r    <= vec_mat(fwd_span4_r, widen_p4(p4_r[1][1]));
+    fwd_span16_n_r <= ~vec_mat(fwd_span8_r, widen_p8(p8_r[1][1]));
   end
 
-  assign o_fwd_start = fwd_span16_r;
+  assign o_fwd_start = ~fwd_span16_n_r;
 
   // ---------------------------------------------------------------------------
   // Backward start vector
@@ -101,7 +113,7 @@ module gbk_mlse_tree
   vec_t bwd_span2_r;
   vec_t bwd_span4_r;
   vec_t bwd_span8_r;
-  vec_t bwd_span16_r;
+  vec_t bwd_span16_n_r;
 
   if (END_GIVEN) begin : g_end_given
     // The last symbol's row minimum comes with the branch metrics, so the
@@ -111,25 +123,25 @@ module gbk_mlse_tree
     mag_vec_t end_r;
 
     always_ff @(posedge i_clk) begin
-      end_r        <= i_end;
-      bwd_span2_r  <= mat_vec(widen_bm(bm_r[MLSE_BLOCK-2]), squares(end_r));
-      bwd_span4_r  <= mat_vec(widen_p2(p2_r[0][SEGMENT_PAIRS-2]), bwd_span2_r);
-      bwd_span8_r  <= mat_vec(widen_p4(p4_r[0][SEGMENT_QUADS-2]), bwd_span4_r);
-      bwd_span16_r <= mat_vec(widen_p8(p8_r[0][0]), bwd_span8_r);
+      end_r          <= i_end;
+      bwd_span2_r    <= mat_vec(widen_bm(bm_r[MLSE_BLOCK-2]), squares(end_r));
+      bwd_span4_r    <= mat_vec(widen_p2(p2_r[0][SEGMENT_PAIRS-2]), bwd_span2_r);
+      bwd_span8_r    <= mat_vec(widen_p4(p4_r[0][SEGMENT_QUADS-2]), bwd_span4_r);
+      bwd_span16_n_r <= ~mat_vec(widen_p8(p8_r[0][0]), bwd_span8_r);
     end
   end else begin : g_end_formed
     logic unused_end;
     assign unused_end = ^i_end;
 
     always_ff @(posedge i_clk) begin
-      bwd_span2_r  <= row_min(widen_p2(p2_r[0][SEGMENT_PAIRS-1]));
-      bwd_span4_r  <= mat_vec(widen_p2(p2_r[1][SEGMENT_PAIRS-2]), bwd_span2_r);
-      bwd_span8_r  <= mat_vec(widen_p4(p4_r[1][SEGMENT_QUADS-2]), bwd_span4_r);
-      bwd_span16_r <= mat_vec(widen_p8(p8_r[1][0]), bwd_span8_r);
+      bwd_span2_r <= row_min(widen_p2(p2_r[0][SEGMENT_PAIRS-1]));
+      bwd_span4_r <= mat_vec(widen_p2(p2_r[1][SEGMENT_PAIRS-2]), bwd_span2_r);
+      bwd_span8_r <= mat_vec(widen_p4(p4_r[1][SEGMENT_QUADS-2]), bwd_span4_r);
+      bwd_span16_n_r <= ~mat_vec(widen_p8(p8_r[1][0]), bwd_span8_r);
     end
   end
 
-  assign o_bwd_start = bwd_span16_r;
+  assign o_bwd_start = ~bwd_span16_n_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -192,12 +204,12 @@ module gbk_mlse_tree
 
   a_fwd_start_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[5] |-> vec_within(
-      fwd_span16_r, START_MAX
+      o_fwd_start, START_MAX
   ));
 
   a_bwd_start_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[END_GIVEN?4 : 5] |-> vec_within(
-      bwd_span16_r, START_MAX
+      o_bwd_start, START_MAX
   ));
 `endif
 
