@@ -1,17 +1,19 @@
 # =============================================================================
-# calnoise.mk : window corrections of the settle test on noise alone
+# calnoise.mk : settle measures of the calibration loops on noise alone
 # =============================================================================
 # Included by the Makefile at the repo root, and run from there.
 
-CAL_NOISE_DIR := build/cal_noise
+CAL_NOISE_DIR   := build/cal_noise
+CAL_NOISE_SEEDS ?= 8
 
 .PHONY: cal-noise
 
-# Largest offset and gain corrections of a window, before the loop gain, in
-# 1/16 of a trim code, on the 20 dB channel with no sub-ADC errors
+# Settle measures of the running offset, gain and skew loops on the 20 dB
+# channel, and the offset, gain and skew phases from their start errors
 cal-noise:
 	@mkdir -p $(CAL_NOISE_DIR)
 	gcc -std=c99 -O2 -Wall -Wextra -Idv/model -o $(CAL_NOISE_DIR)/gbk_settle_noise \
-	  dv/model/gbk_settle_noise.c dv/model/gbk_chan.c -lm
-	$(CAL_NOISE_DIR)/gbk_settle_noise > $(CAL_NOISE_DIR)/settle_noise.txt
+	  dv/model/gbk_settle_noise.c dv/model/gbk_meas.c dv/model/gbk_chan.c dv/model/gbk_float.c -lm
+	$(CAL_NOISE_DIR)/gbk_settle_noise dv/tests/cases/pulse_20db.txt $(CAL_NOISE_SEEDS) \
+	  > $(CAL_NOISE_DIR)/settle_noise.txt
 	cat $(CAL_NOISE_DIR)/settle_noise.txt
