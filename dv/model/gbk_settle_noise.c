@@ -304,7 +304,7 @@ typedef struct {
 // its timeout, then both loops to 65,536 cycles from the offset enable.
 // The common phase is a delay of every sub-ADC, as in the testbench.
 static void og_bringup(const errors_t *errors, double ppm, double phase_ui, unsigned seed,
-                       int kind, const long *timeout, og_result_t *result) {
+                       int kind, const long *timeout, int residual, og_result_t *result) {
   loops_t loops;
   history_t history[LOOPS];
   long cycles = 0;
@@ -337,6 +337,7 @@ static void og_bringup(const errors_t *errors, double ppm, double phase_ui, unsi
     result->timed_out[phase] = !settled;
     result->cycles[phase] = cycles - start;
   }
+  if (!residual) return;
   while (cycles < TARGET) {
     window_t win;
     run_window(&loops, -1, &win);
@@ -364,7 +365,7 @@ static void bringup_table(int seeds) {
         og_result_t result;
         draw_errors(pattern, (unsigned)seed, &errors);
         memset(errors.skew, 0, sizeof errors.skew);
-        og_bringup(&errors, 0.0, 0.0, (unsigned)(100 + seed), kind, release_timeout, &result);
+        og_bringup(&errors, 0.0, 0.0, (unsigned)(100 + seed), kind, release_timeout, 1, &result);
         for (int loop = 0; loop < LOOPS; loop++) {
           timed_out[loop] += result.timed_out[loop];
           if (result.cycles[loop] > longest[loop]) longest[loop] = result.cycles[loop];
@@ -396,7 +397,7 @@ static void og_sweep_table(void) {
         errors_t errors;
         og_result_t result;
         draw_errors(pattern, (unsigned)(1000 + 10 * pattern + phase), &errors);
-        og_bringup(&errors, ppm[p], -0.35 + 0.1 * phase, (unsigned)(300 + phase), BLOCK, none,
+        og_bringup(&errors, ppm[p], -0.35 + 0.1 * phase, (unsigned)(300 + phase), BLOCK, none, 0,
                    &result);
         for (int loop = 0; loop < LOOPS; loop++) {
           if (result.cycles[loop] > longest[loop]) longest[loop] = result.cycles[loop];
@@ -564,30 +565,30 @@ static void skew_noise_table(skew_t *skew, int seeds) {
   printf("on %d seeds. Largest measure over the interleaves, in 1/16 of a delay code.\n\n", seeds);
   printf("window  measure    mean     max  above bound\n");
   for (int length = 10; length <= 12; length++) {
-    for (int kind = 0; kind < MEASURES; kind++) {
-      double mean = 0.0, largest = 0.0;
-      int above = 0, judged = 0;
-      for (int seed = 1; seed <= seeds; seed++) {
-        history_t history;
-        memset(&history, 0, sizeof history);
-        skew_start(skew, (unsigned)seed, 0.0, none);
-        for (int w = 0; w < WARMUP + WINDOWS; w++) {
-          long est[INTERLEAVES];
-          double m;
-          skew_window(skew, length, 2, est);
-          m = skew_measure(est, &history, kind);
-          skew_remember(est, &history);
+    double mean[MEASURES] = {0}, largest[MEASURES] = {0};
+    int above[MEASURES] = {0}, judged[MEASURES] = {0};
+    for (int seed = 1; seed <= seeds; seed++) {
+      history_t history;
+      memset(&history, 0, sizeof history);
+      skew_start(skew, (unsigned)seed, 0.0, none);
+      for (int w = 0; w < WARMUP + WINDOWS; w++) {
+        long est[INTERLEAVES];
+        skew_window(skew, length, 2, est);
+        for (int kind = 0; kind < MEASURES; kind++) {
+          double m = skew_measure(est, &history, kind);
           if (w < WARMUP || m >= 1e9) continue;
-          mean += m;
-          judged++;
-          if (m > largest) largest = m;
-          above += m > SKEW_BOUND;
+          mean[kind] += m;
+          judged[kind]++;
+          if (m > largest[kind]) largest[kind] = m;
+          above[kind] += m > SKEW_BOUND;
         }
+        skew_remember(est, &history);
       }
-      printf("%6d  %-7s  %6.1f  %6.1f  %4d of %d\n", 1 << length, measure_name[kind],
-             mean / judged, largest, above, judged);
-      fflush(stdout);
     }
+    for (int kind = 0; kind < MEASURES; kind++)
+      printf("%6d  %-7s  %6.1f  %6.1f  %4d of %d\n", 1 << length, measure_name[kind],
+             mean[kind] / judged[kind], largest[kind], above[kind], judged[kind]);
+    fflush(stdout);
   }
 }
 
@@ -599,43 +600,49 @@ static int skew_schedule(int window) {
 }
 
 static void skew_bringup_table(skew_t *skew, int seeds) {
-  static const double ppm[5] = {0.0, 150.0, -150.0, 300.0, -300.0};
+  static const double ppm[3] = {0.0, 300.0, -300.0};
   printf("\nSkew updates from the start error to the settled bit, %d seeds, the gear\n", seeds);
   printf("schedule of the datasheet, window lengths from the gain loop's stage 1. Cycles\n");
   printf("are counted from the start of the first accepted window.\n\n");
   printf("pattern       ppm   measure  updates max  cycles max  unsettled\n");
   for (int pattern = 0; pattern < PATTERNS; pattern += pattern == 1 ? 3 : 1) {
-    for (int p = 0; p < 5; p++) {
-      for (int kind = SINGLE; kind < MEASURES; kind += BLOCK) {
-        int most = 0, unsettled = 0;
-        long longest = 0;
-        for (int seed = 1; seed <= seeds; seed++) {
-          errors_t errors;
-          history_t history;
-          int below_before = 0, settled = 0, window;
-          long cycles = 0;
-          draw_errors(pattern, (unsigned)(2000 + seed), &errors);
-          memset(&history, 0, sizeof history);
-          skew_start(skew, (unsigned)(200 + seed), ppm[p], errors.skew);
-          for (window = 0; window < 24 && !settled; window++) {
-            long est[INTERLEAVES];
-            double m;
-            int length = skew_schedule(window);
-            skew_window(skew, length, -1, est);
-            cycles += (1L << length) + WINDOW_GAP;
-            m = skew_measure(est, &history, kind);
-            skew_remember(est, &history);
-            settled = m <= SKEW_BOUND && (kind != SINGLE || below_before);
-            below_before = m <= SKEW_BOUND;
+    for (int p = 0; p < 3; p++) {
+      int most[MEASURES] = {0}, unsettled[MEASURES] = {0};
+      long longest[MEASURES] = {0};
+      for (int seed = 1; seed <= seeds; seed++) {
+        errors_t errors;
+        history_t history;
+        int below_before = 0, settled[MEASURES] = {0}, updates[MEASURES] = {0};
+        long cycles = 0, at[MEASURES] = {0};
+        draw_errors(pattern, (unsigned)(2000 + seed), &errors);
+        memset(&history, 0, sizeof history);
+        skew_start(skew, (unsigned)(200 + seed), ppm[p], errors.skew);
+        for (int window = 0; window < 24 && !(settled[SINGLE] && settled[BLOCK]); window++) {
+          long est[INTERLEAVES];
+          int length = skew_schedule(window);
+          skew_window(skew, length, -1, est);
+          cycles += (1L << length) + WINDOW_GAP;
+          for (int kind = SINGLE; kind < MEASURES; kind += BLOCK) {
+            double m = skew_measure(est, &history, kind);
+            if (!settled[kind] && m <= SKEW_BOUND && (kind != SINGLE || below_before)) {
+              settled[kind] = 1;
+              updates[kind] = window + 1;
+              at[kind] = cycles;
+            }
+            if (kind == SINGLE) below_before = m <= SKEW_BOUND;
           }
-          if (!settled) unsettled++;
-          if (window > most) most = window;
-          if (cycles > longest) longest = cycles;
+          skew_remember(est, &history);
         }
-        printf("%-12s  %+4.0f  %-7s  %11d  %10ld  %9d\n", pattern_name[pattern], ppm[p],
-               measure_name[kind], most, longest, unsettled);
-        fflush(stdout);
+        for (int kind = SINGLE; kind < MEASURES; kind += BLOCK) {
+          if (!settled[kind]) unsettled[kind]++;
+          if (updates[kind] > most[kind]) most[kind] = updates[kind];
+          if (at[kind] > longest[kind]) longest[kind] = at[kind];
+        }
       }
+      for (int kind = SINGLE; kind < MEASURES; kind += BLOCK)
+        printf("%-12s  %+4.0f  %-7s  %11d  %10ld  %9d\n", pattern_name[pattern], ppm[p],
+               measure_name[kind], most[kind], longest[kind], unsettled[kind]);
+      fflush(stdout);
     }
   }
 }
@@ -648,11 +655,11 @@ int main(int argc, char **argv) {
   if (seeds < 1) seeds = 1;
   if (!skew_only) {
     noise_table(seeds);
-    bringup_table(seeds);
+    bringup_table((seeds + 1) / 2);
     og_sweep_table();
   }
   if (!skew_setup(&skew)) return 1;
-  skew_noise_table(&skew, seeds);
-  skew_bringup_table(&skew, seeds);
+  skew_noise_table(&skew, (seeds + 1) / 2);
+  skew_bringup_table(&skew, (seeds + 1) / 2);
   return 0;
 }
