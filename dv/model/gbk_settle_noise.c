@@ -11,7 +11,9 @@
 #include "gbk_float.h"
 #include "gbk_meas.h"
 
+#ifndef SYMBOLS
 #define SYMBOLS      128
+#endif
 #define INTERLEAVES  (SYMBOLS / 2)
 #define LOOPS        2
 #define OFFSET       0
@@ -25,6 +27,7 @@
 #define TARGET       65536L
 
 static const char *pulse_file = "dv/tests/cases/pulse_20db.txt";
+static int win_log2 = 12;
 static const int reset_bound[LOOPS] = {128, 160};
 
 // -----------------------------------------------------------------------------
@@ -61,14 +64,14 @@ static int lowest_stage(const loops_t *loops) {
   return stage;
 }
 
-// One window with the reset settings: WIN_LOG2 12, both shifts 3, GEAR_EN
-// set. A fixed stage of 0 to 3 holds both loops there instead.
+// One window with both shifts at 3 and GEAR_EN set, and WIN_LOG2 12 unless
+// changed. A fixed stage of 0 to 3 holds both loops there instead.
 static void run_window(loops_t *loops, int fixed, window_t *win) {
   long long sum[INTERLEAVES] = {0}, magnitude[INTERLEAVES] = {0}, total = 0;
   long clips[INTERLEAVES] = {0};
   int offset_res[INTERLEAVES], gain_res[INTERLEAVES];
   int stage = fixed >= 0 ? fixed : lowest_stage(loops);
-  int length = 9 + stage, count = 0, lead = 0;
+  int length = win_log2 - 3 + stage, count = 0, lead = 0;
 
   win->length = length;
   for (int k = 0; k < INTERLEAVES; k++) {
@@ -592,59 +595,57 @@ static void skew_noise_table(skew_t *skew, int seeds) {
   }
 }
 
-// Window lengths from the gain loop's stage 1, where the gain phase ends,
-// with one window lost to the lock
-static int skew_schedule(int window) {
-  window += 2;
-  return window < 4 ? 10 : window < 8 ? 11 : 12;
-}
+// -----------------------------------------------------------------------------
+// Long tracking runs
+// -----------------------------------------------------------------------------
+// Both loops in their tracking stage for 2,000 windows from the random
+// pattern without skew, with the rms gain and offset residuals after every
+// window. Built with -DSYMBOLS=16 this is the 16-symbol case.
+#define LONG_WINDOWS 2000
+#define LONG_SETTLE  100
 
-static void skew_bringup_table(skew_t *skew, int seeds) {
-  static const double ppm[3] = {0.0, 300.0, -300.0};
-  printf("\nSkew updates from the start error to the settled bit, %d seeds, the gear\n", seeds);
-  printf("schedule of the datasheet, window lengths from the gain loop's stage 1. Cycles\n");
-  printf("are counted from the start of the first accepted window.\n\n");
-  printf("pattern       ppm   measure  updates max  cycles max  unsettled\n");
-  for (int pattern = 0; pattern < PATTERNS; pattern += pattern == 1 ? 3 : 1) {
-    for (int p = 0; p < 3; p++) {
-      int most[MEASURES] = {0}, unsettled[MEASURES] = {0};
-      long longest[MEASURES] = {0};
-      for (int seed = 1; seed <= seeds; seed++) {
-        errors_t errors;
-        history_t history;
-        int below_before = 0, settled[MEASURES] = {0}, updates[MEASURES] = {0};
-        long cycles = 0, at[MEASURES] = {0};
-        draw_errors(pattern, (unsigned)(2000 + seed), &errors);
-        memset(&history, 0, sizeof history);
-        skew_start(skew, (unsigned)(200 + seed), ppm[p], errors.skew);
-        for (int window = 0; window < 24 && !(settled[SINGLE] && settled[BLOCK]); window++) {
-          long est[INTERLEAVES];
-          int length = skew_schedule(window);
-          skew_window(skew, length, -1, est);
-          cycles += (1L << length) + WINDOW_GAP;
-          for (int kind = SINGLE; kind < MEASURES; kind += BLOCK) {
-            double m = skew_measure(est, &history, kind);
-            if (!settled[kind] && m <= SKEW_BOUND && (kind != SINGLE || below_before)) {
-              settled[kind] = 1;
-              updates[kind] = window + 1;
-              at[kind] = cycles;
-            }
-            if (kind == SINGLE) below_before = m <= SKEW_BOUND;
-          }
-          skew_remember(est, &history);
-        }
-        for (int kind = SINGLE; kind < MEASURES; kind += BLOCK) {
-          if (!settled[kind]) unsettled[kind]++;
-          if (updates[kind] > most[kind]) most[kind] = updates[kind];
-          if (at[kind] > longest[kind]) longest[kind] = at[kind];
-        }
+static void long_table(int seeds) {
+  printf("\nTracking at %d symbols, %d windows after %d on %d seeds, random pattern, no skew\n\n",
+         SYMBOLS, LONG_WINDOWS, LONG_SETTLE, seeds);
+  printf("WIN_LOG2  gain rms %%: mean  first quarter  last quarter  max  above 0.5 %%"
+         "  offset rms LSB: mean  max\n");
+  for (win_log2 = 10; win_log2 <= 12; win_log2 += 2) {
+    double mean = 0.0, first = 0.0, last = 0.0, largest = 0.0, offset_mean = 0.0, offset_max = 0.0;
+    long above = 0, count = 0;
+    for (int seed = 1; seed <= seeds; seed++) {
+      errors_t errors;
+      loops_t loops;
+      memset(&loops, 0, sizeof loops);
+      draw_errors(RANDOM, (unsigned)(3000 + seed), &errors);
+      gbk_chan_init(SYMBOLS, pulse_file, (unsigned)(400 + seed));
+      gbk_chan_config(GBK_CHAN_DEFAULT_AMPLITUDE, GBK_CHAN_DEFAULT_NOISE, GBK_CHAN_DEFAULT_JITTER,
+                      0.0, GBK_CHAN_DATA_PRBS31Q, 0);
+      for (int k = 0; k < INTERLEAVES; k++)
+        gbk_chan_set_error(k, errors.offset[k], errors.gain[k], 0.0);
+      loops.enabled[OFFSET] = loops.enabled[GAIN] = 1;
+      for (int w = 0; w < LONG_SETTLE + LONG_WINDOWS; w++) {
+        window_t win;
+        double gain, offset;
+        run_window(&loops, -1, &win);
+        if (w < LONG_SETTLE) continue;
+        gain = 100.0 * rms_error(&loops, GAIN, errors.gain);
+        offset = rms_error(&loops, OFFSET, errors.offset);
+        mean += gain;
+        count++;
+        if (w - LONG_SETTLE < LONG_WINDOWS / 4) first += gain;
+        if (w - LONG_SETTLE >= LONG_WINDOWS - LONG_WINDOWS / 4) last += gain;
+        if (gain > largest) largest = gain;
+        above += gain > 0.5;
+        offset_mean += offset;
+        if (offset > offset_max) offset_max = offset;
       }
-      for (int kind = SINGLE; kind < MEASURES; kind += BLOCK)
-        printf("%-12s  %+4.0f  %-7s  %11d  %10ld  %9d\n", pattern_name[pattern], ppm[p],
-               measure_name[kind], most[kind], longest[kind], unsettled[kind]);
-      fflush(stdout);
     }
+    printf("%8d  %20.3f  %13.3f  %12.3f  %4.3f  %6ld of %ld  %20.3f  %4.3f\n", win_log2,
+           mean / count, first / (count / 4), last / (count / 4), largest, above, count,
+           offset_mean / count, offset_max);
+    fflush(stdout);
   }
+  win_log2 = 12;
 }
 
 int main(int argc, char **argv) {
@@ -653,6 +654,10 @@ int main(int argc, char **argv) {
   int seeds = argc > 2 ? atoi(argv[2]) : 8;
   int skew_only = argc > 3 && !strcmp(argv[3], "skew");
   if (seeds < 1) seeds = 1;
+  if (argc > 3 && !strcmp(argv[3], "long")) {
+    long_table(seeds);
+    return 0;
+  }
   if (!skew_only) {
     noise_table(seeds);
     bringup_table((seeds + 1) / 2);
@@ -660,6 +665,5 @@ int main(int argc, char **argv) {
   }
   if (!skew_setup(&skew)) return 1;
   skew_noise_table(&skew, (seeds + 1) / 2);
-  skew_bringup_table(&skew, (seeds + 1) / 2);
   return 0;
 }
