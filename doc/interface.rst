@@ -762,22 +762,24 @@ Addr     Register        Bits    Access  Reset     Field
 0x604    SEQ_STATUS      4       RO      0         Done
 0x604    SEQ_STATUS      14:8    RO      0         Phase completed, one bit per phase
 0x604    SEQ_STATUS      22:16   RO      0         Phase timed out, one bit per phase
-0x620    SEQ_TIMEOUT[0]  23:0    RW      0x0011C8  Timeout of the offset phase in cycles
-0x624    SEQ_TIMEOUT[1]  23:0    RW      0x0022AC  Timeout of the gain phase in cycles
-0x628    SEQ_TIMEOUT[2]  23:0    RW      0x00CB8C  Timeout of the skew phase in cycles
+0x620    SEQ_TIMEOUT[0]  23:0    RW      0x002800  Timeout of the offset phase in cycles
+0x624    SEQ_TIMEOUT[1]  23:0    RW      0x002800  Timeout of the gain phase in cycles
+0x628    SEQ_TIMEOUT[2]  23:0    RW      0x00B000  Timeout of the skew phase in cycles
 0x62C    SEQ_TIMEOUT[3]  23:0    RW      0x001100  Timeout of the CDR lock phase in cycles
 0x630    SEQ_TIMEOUT[4]  23:0    RW      0x010000  Timeout of the FFE phase in cycles
 0x634    SEQ_TIMEOUT[5]  23:0    RW      0x010000  Timeout of the DFE phase in cycles
 0x638    SEQ_TIMEOUT[6]  23:0    RW      0x010000  Timeout of the MLSE phase in cycles
 =======  ==============  ======  ======  ========  =================================================
 
-The reset timeouts are the phase budgets of a bring-up from reset at 128
-symbols. The three calibration phases share the 65,536 cycles within which
-calibration must meet its target, counted from the cycle in which the
-sequencer enables the offset loop, in the split given in the
-Grosbeak-RXDSP Microarchitecture, section 5.6. The CDR lock phase allows the 4,000
-cycles within which the CDR must lock once enabled, and one lock detector
-window more for the change to tracking.
+The reset timeouts are set for a bring-up from reset at 128 symbols. The
+three calibration phases share the 65,536 cycles within which calibration
+must meet its target, counted from the cycle in which the sequencer enables
+the offset loop. The offset and gain phases get 10,240 cycles each, and the
+skew phase, which holds the CDR's lock, gets the remaining 45,056. The split
+and the sweep of bring-ups that it was taken from are given in the
+Grosbeak-RXDSP Microarchitecture, section 11.1. The CDR lock phase allows the 4,000 cycles
+within which the CDR must lock once enabled, and one lock detector window
+more for the change to tracking.
 
 8.9 Interrupt causes
 --------------------
