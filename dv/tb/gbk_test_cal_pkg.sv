@@ -702,8 +702,7 @@ package gbk_test_cal_pkg;
         take_snapshot("in the soft reset");
         compare("in the soft reset", kept, kept_res);
 
-        post_write(ADDR_CTRL, 32'h0);
-        post_read(ADDR_TRIM, 0);
+        void'(env.post_soft_release(ADDR_TRIM));
         env.apb.wait_all();
         take_snapshot("after the soft reset");
         compare("after the soft reset", kept, kept_res);

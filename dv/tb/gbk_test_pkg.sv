@@ -1080,8 +1080,7 @@ package gbk_test_pkg;
             program_set(set, 5'($urandom_range(1, 31)));
           end
           env.wait_cycles($urandom_range(25));
-          post_write(ADDR_CTRL, 32'h0);
-          post_read(ADDR_SET_ID, 0);
+          void'(env.post_soft_release(ADDR_SET_ID));
         end else if (choice < 67) begin
           env.hard_reset(1 + $urandom_range(3));
         end else if (choice < 75) begin
