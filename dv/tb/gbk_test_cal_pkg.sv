@@ -1379,6 +1379,7 @@ package gbk_test_cal_pkg;
       bit        loaded;
       bit        locked;
       bit [31:0] code;
+      longint    set_done;
 
       open_channel(loaded);
       if (!loaded) return;
@@ -1400,7 +1401,8 @@ package gbk_test_cal_pkg;
 
       // Soft reset, which clears the lock and keeps the phase register
       wait_window_fraction(50);
-      write(ADDR_CTRL, 32'h1);
+      env.write_soft_reset(1'b1, set_done);
+      env.wait_until(env.soft_reset_turn(set_done));
       expect_unlocked("soft reset");
       run_cycles($urandom_range(64, 16));
       write(ADDR_CTRL, 32'h0);
