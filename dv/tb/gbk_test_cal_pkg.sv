@@ -702,8 +702,7 @@ package gbk_test_cal_pkg;
         take_snapshot("in the soft reset");
         compare("in the soft reset", kept, kept_res);
 
-        post_write(ADDR_CTRL, 32'h0);
-        post_read(ADDR_TRIM, 0);
+        void'(env.post_soft_release(ADDR_TRIM));
         env.apb.wait_all();
         take_snapshot("after the soft reset");
         compare("after the soft reset", kept, kept_res);
@@ -1380,6 +1379,7 @@ package gbk_test_cal_pkg;
       bit        loaded;
       bit        locked;
       bit [31:0] code;
+      longint    set_done;
 
       open_channel(loaded);
       if (!loaded) return;
@@ -1401,7 +1401,8 @@ package gbk_test_cal_pkg;
 
       // Soft reset, which clears the lock and keeps the phase register
       wait_window_fraction(50);
-      write(ADDR_CTRL, 32'h1);
+      env.write_soft_reset(1'b1, set_done);
+      env.wait_until(env.soft_reset_turn(set_done));
       expect_unlocked("soft reset");
       run_cycles($urandom_range(64, 16));
       write(ADDR_CTRL, 32'h0);
