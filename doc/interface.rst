@@ -762,9 +762,9 @@ Addr     Register        Bits    Access  Reset     Field
 0x604    SEQ_STATUS      4       RO      0         Done
 0x604    SEQ_STATUS      14:8    RO      0         Phase completed, one bit per phase
 0x604    SEQ_STATUS      22:16   RO      0         Phase timed out, one bit per phase
-0x620    SEQ_TIMEOUT[0]  23:0    RW      0x002800  Timeout of the offset phase in cycles
-0x624    SEQ_TIMEOUT[1]  23:0    RW      0x002800  Timeout of the gain phase in cycles
-0x628    SEQ_TIMEOUT[2]  23:0    RW      0x00B000  Timeout of the skew phase in cycles
+0x620    SEQ_TIMEOUT[0]  23:0    RW      0x001E00  Timeout of the offset phase in cycles
+0x624    SEQ_TIMEOUT[1]  23:0    RW      0x002200  Timeout of the gain phase in cycles
+0x628    SEQ_TIMEOUT[2]  23:0    RW      0x00C000  Timeout of the skew phase in cycles
 0x62C    SEQ_TIMEOUT[3]  23:0    RW      0x001100  Timeout of the CDR lock phase in cycles
 0x630    SEQ_TIMEOUT[4]  23:0    RW      0x010000  Timeout of the FFE phase in cycles
 0x634    SEQ_TIMEOUT[5]  23:0    RW      0x010000  Timeout of the DFE phase in cycles
@@ -774,9 +774,9 @@ Addr     Register        Bits    Access  Reset     Field
 The reset timeouts are set for a bring-up from reset at 128 symbols. The
 three calibration phases share the 65,536 cycles within which calibration
 must meet its target, counted from the cycle in which the sequencer enables
-the offset loop. The offset and gain phases get 10,240 cycles each, and the
-skew phase, which holds the CDR's lock, gets the remaining 45,056. The split
-and the sweep of bring-ups that it was taken from are given in the
+the offset loop. The offset and gain phases get 7,680 and 8,704 cycles, and
+the skew phase, which holds the CDR's lock, gets the remaining 49,152. The
+split and the sweep of bring-ups that it was taken from are given in the
 Grosbeak-RXDSP Microarchitecture, section 11.1. The CDR lock phase allows the 4,000 cycles
 within which the CDR must lock once enabled, and one lock detector window
 more for the change to tracking.
