@@ -169,9 +169,9 @@ package gbk_regs_pkg;
   // Phase budgets of a bring-up from reset at 128 symbols
   function automatic word_t seq_timeout_reset(int index);
     case (index - CFG_SEQ_TIMEOUT)
-      0:       return 32'h0000_2800;
-      1:       return 32'h0000_2800;
-      2:       return 32'h0000_B000;
+      0:       return 32'h0000_1E00;
+      1:       return 32'h0000_2200;
+      2:       return 32'h0000_C000;
       3:       return 32'h0000_1100;
       default: return 32'h0001_0000;
     endcase

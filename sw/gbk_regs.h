@@ -508,8 +508,8 @@
 #define GBK_SEQ_PHASES                  7u
 #define GBK_SEQ_TIMEOUT(p)              (0x0620u + 4u * (unsigned)(p))
 /* Reset timeouts are the phase budgets of a bring-up from reset */
-#define GBK_SEQ_TIMEOUT_RESET(p)        ((p) == 0u ? 0x00002800u : (p) == 1u ? 0x00002800u : \
-                                         (p) == 2u ? 0x0000B000u : (p) == 3u ? 0x00001100u : \
+#define GBK_SEQ_TIMEOUT_RESET(p)        ((p) == 0u ? 0x00001E00u : (p) == 1u ? 0x00002200u : \
+                                         (p) == 2u ? 0x0000C000u : (p) == 3u ? 0x00001100u : \
                                          0x00010000u)
 #define GBK_SEQ_TIMEOUT_CYCLES_SHIFT    0
 #define GBK_SEQ_TIMEOUT_CYCLES_MASK     0x00FFFFFFu
