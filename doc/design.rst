@@ -144,7 +144,7 @@ once per window. The gain reference is formed in the three cycles after the
 close. Each group of eight masked sums is reduced to carry-save form in the
 close cycle, the groups are reduced to one carry-save pair in the next, and
 the pair is added in the third. The leading one of the reference is found
-in the cycle after that. The pass then has five stages per interleave,
+in the cycle after that. The pass then has six stages per interleave,
 listed below with the cycle of interleave ``k`` after a close in cycle
 ``e``.
 
@@ -153,12 +153,14 @@ Stage    Cycle    Work
 =======  =======  =========================================================
 Fetch    e+1+k    Select the interleave's sums
 Product  e+2+k    Form ``n * ABS`` in carry-save form
-Read     e+3+k    Shift the offset error, form ``n * ABS - T``, test the
-                  offset correction against its settle bound
-Scale    e+4+k    Shift the gain error by the leading one, test the gain
-                  correction against its settle bound
+Read     e+3+k    Shift the offset error, form ``n * ABS - T``, offset
+                  correction for the settle test
+Scale    e+4+k    Shift the gain error by the leading one, gain correction
+                  for the settle test
 Write    e+5+k    Add both updates to the accumulators, clamp, derive trim
-                  codes and residues
+                  codes and residues, add both corrections to their block sums
+Judge    e+6+k    Write the block sums back, compare them with four times the
+                  bounds
 =======  =======  =========================================================
 
 The sums hold still from two cycles after the window's last word, so the
@@ -181,12 +183,18 @@ constant product is formed on the way out of it, off the update path.
 
 The settle test takes the correction before the loop gain from a second
 shifter beside each loop's own, by the window length for the offset and by
-the leading one for the gain, and compares its magnitude with the bound.
-One flag per loop collects the interleaves of the pass that lie above the
-bound. It starts over at interleave 0 and is forced set while the loop is
-disabled, so a pass that the loop does not see whole is never taken as
-below the bound. A second flag holds the outcome of the previous judged
-window.
+the leading one for the gain, and clamps it to 14 bits. Each loop keeps a
+16-bit block sum per interleave, 2,048 flip-flops for both loops at 128
+symbols. The sum of the interleave is read a stage ahead into a register,
+so the addition at the write stage has only registers at its inputs, and
+its result is registered again before it is compared with the bound. The
+comparison therefore has a stage of its own, and the settled bits are
+written at the end of cycle ``e+I+5``, one cycle after the last write. A
+block starts by adding to zero instead of the stored sum, so the sums are
+never cleared and the sums left by a partial pass or by the first judged
+window do no harm. A flag per loop records that the enable held from the
+write of interleave 0, and only a pass seen whole is counted. Another
+collects the interleaves above the bound over the block.
 
 The write stage reads the slot's accumulator a cycle ahead into a register,
 so the selection of one of ``I`` accumulators stays off the update. The new
@@ -258,38 +266,71 @@ samples at the start. A count of a sixteenth of the window would freeze such
 an interleave for good, because it stops the very loop that would end its
 clipping, while an interleave held at full scale clips in every word.
 
-5.5 Settle bounds
------------------
+5.5 Settle test
+---------------
 
 A settled bit says that a loop has removed its start error down to the
-noise of its windows, so the bound has to lie above the largest correction
-that noise alone asks for at the window length where the loop is meant to
-settle, and below the start error. ``make cal-noise`` measures the largest
-offset and gain correction of a window, before the loop gain, on the 20 dB
-channel with no sub-ADC errors, over 64 windows of each length. The figures
-below are in 1/16 of a trim code, the unit of CAL_BOUND.
+noise of its windows, so the measure that it is judged on must have a
+window-to-window noise well below the bound, and the bound must lie below
+the start error. Release 1.0 judged the largest correction of a single
+window, and that correction of a running loop carries more noise than the
+window alone. At a shift of 0 the loop puts the noise of each window back
+into its error, so the next correction holds the noise of two windows. The
+gain corrections of the running loop at 512 and 1,024 words lay above the
+gain bound of 160 in most windows, and the gain phase of a bring-up from
+reset at 128 symbols ended on its timeout in 3 of the 15 residual runs.
 
-=======  ===========  ==========  ============  =========  ========  ==========
-Window   Offset mean  Offset max  Offset > 128  Gain mean  Gain max  Gain > 128
-=======  ===========  ==========  ============  =========  ========  ==========
-512      85.2         145.1       3 of 64       173.8      360.6     56 of 64
-1,024    64.8         122.6       0 of 64       127.2      209.2     28 of 64
-2,048    46.4         94.8        0 of 64       93.1       208.3     3 of 64
-4,096    34.5         84.9        0 of 64       65.2       125.3     0 of 64
-=======  ===========  ==========  ============  =========  ========  ==========
+The loops now judge the sum of their corrections over blocks of four
+windows, against four times the bound, as the interface datasheet gives in
+sections 9.7 and 10.6. The first window judged after an enable is left out.
+Over the windows of a running loop the corrections sum to the change of its
+error divided by its gain, so a block that held the first window would
+carry a quarter of the start error whatever the loop did after it. An
+offset start error of 6 LSB reads as 384, and a quarter of it lies below
+the offset bound of 128. Without the first window, the first block begins
+after the first update, which at a shift of 0 removes most of the start
+error. A sum over two windows was also tried and left the gain loop above
+its bound in 19 of 256 windows at 512 words.
 
-The running loop adds its own residue to these figures. The offset bound of
-128 (8 codes) lies far below the offset start error of up to 6 LSB, which
-reads as 384, so the offset loop settles at the end of its first gear stage
-or early in its second. The gain bound of 160 (10 codes) is about the
-largest start error, 6 %, and lies above most windows of 1,024 words, so the
-gain loop settles in its second or third stage, once the loop at a shift of
-0 has removed the start error. A gain bound of 128 was tried first and let
-the gain phase of a bring-up from reset at 128 symbols run into its timeout
-of 20,480 cycles (``gbk_tb_cal_reset_random_ppm0_s128``), because the running
-loop adds its residue to the noise. The skew bound of 48 (three delay codes,
-0.45 ps) is set by the same reasoning on the decision-directed estimate. It
-was not measured here.
+``make cal-noise`` runs the offset and gain loops on the 20 dB channel with
+no sub-ADC errors, held at each gear stage with its window and shift, and
+the skew loop at SKEW_SHIFT 2 on the reset coefficient set with an ideal
+CDR. The table below gives the largest measure over the interleaves of each
+window or block, in 1/16 of a trim or delay code, from ``make cal-noise``
+on commit ``1af803c`` (32 windows after 8, on 8 seeds for offset and gain
+and on 4 for skew). The single-window figure is the largest correction of a
+window, and the block figure is a block sum divided by four.
+
+======  =====  ======  ==========  ============  =========  ===========  =====
+Window  Shift  Loop    Single max  Single above  Block max  Block above  Bound
+======  =====  ======  ==========  ============  =========  ===========  =====
+512     0      Offset  269.0       82 of 256     48.2       0 of 64      128
+1,024   1      Offset  177.0       6 of 256      52.8       0 of 64      128
+2,048   2      Offset  123.0       0 of 256      33.8       0 of 64      128
+4,096   3      Offset  89.0        0 of 256      23.8       0 of 64      128
+512     0      Gain    447.0       255 of 256    95.2       0 of 64      160
+1,024   1      Gain    353.0       71 of 256     93.0       0 of 64      160
+2,048   2      Gain    209.0       7 of 256      54.8       0 of 64      160
+4,096   3      Gain    143.0       0 of 256      53.8       0 of 64      160
+1,024   2      Skew    57.0        5 of 128      31.2       0 of 32      48
+2,048   2      Skew    46.0        0 of 128      21.2       0 of 32      48
+4,096   2      Skew    39.0        0 of 128      14.8       0 of 32      48
+======  =====  ======  ==========  ============  =========  ===========  =====
+
+The reset bounds are kept. The largest block measure seen is 0.41 of the
+offset bound, 0.60 of the gain bound and 0.65 of the skew bound, and
+each bound still lies below its start error. An offset of 6 LSB reads as
+384, a gain error of 12 % against the average as 250 to 490, depending on
+where the gain reference lies between two powers of two, and a skew of 4 ps
+against interleave 0 as about 500. With the reset windows the offset and gain loops settle at
+the end of the fifth window that they judge, in stage 1, when the first
+block is below its bound. The same program runs the offset and gain phases
+from start errors at the ends of the ranges with both rules. With the
+release 1.0 timeouts the single-window rule let the gain phase time out in
+1 of 4 runs each of the random and gain_extreme patterns, and the block rule
+ended every phase on its settled bit at the end of its first block, in
+3,452 cycles. The program starts each phase at a restart, while in the
+block the gain phase starts with one longer window (section 5.6).
 
 5.6 Phase budget
 ----------------
@@ -301,28 +342,41 @@ valid word in every cycle, where a window of ``2^L`` words takes
 datasheet), so windows of 512, 1,024, 2,048 and 4,096 words take 588, 1,100,
 2,124 and 4,172 cycles.
 
-==============  ==========================================  ===========  ==========
-Phase           Windows                                     Cycles       Ends by
-==============  ==========================================  ===========  ==========
-Offset          4 of 512 words, 2 of 1,024                  4,552        4,552
-Gain            4 of 512, 4 of 1,024, 1 of 2,048            8,876        13,428
-CDR lock        Within the skew phase, from CDR_CTRL.EN     4,000        17,428
-First update    The window open at lock and one more        8,344        25,772
-Skew            At least 9 updates, the first 4 fast        39,764       65,536
-==============  ==========================================  ===========  ==========
+==============  ==================================================  ======  =======
+Phase           Windows                                             Cycles  Ends by
+==============  ==================================================  ======  =======
+Offset          First window and one block: 4 of 512, 1 of 1,024    3,452   3,452
+Gain            First window of 1,024, then 3 of 512 and 1 of       3,964   7,416
+                1,024
+Skew            CDR lock within 4,000 cycles, the window open at    36,828  44,244
+                lock, the first update and two blocks of four
+==============  ==================================================  ======  =======
 
-The gain loop sets the window length during the gain phase, because it is
-the lowest stage, and reaches its tracking stage at most about 19,800 cycles
-after OFS_EN, after which every window is 4,096 words long. A
-decision-directed window is accepted only when the CDR was locked from three
-cycles before the close before it, so the window that is open when lock
-comes is lost. The figures are worst cases for each phase, and the skew loop
-then has at least nine updates: four at a shift of 1, which remove about
-0.42 of the error each, and five at a shift of 2, which remove about 0.21
-each. Together they leave about 3 % of a start error of 1.6 ps rms, against
-interleave 0, or 0.05 ps. The floor study of section 8.1 puts the tracking
-floor near 0.07 ps, so the two add to below 0.1 ps against the target of 0.2
-ps.
+The gain phase starts with a window of the offset loop's length, because
+the settled bit is written in cycle ``e+I+5`` and GAIN_EN reaches the loops
+a cycle after the restart of the next window, which the offset loop alone
+has then set to 1,024 words. The gain loop then sets the window length,
+because it is the lowest stage, and it judges its first block at the end of
+its stage 0. In the skew phase the windows are 1,024 words long for three
+more windows, then 2,048 words for four and 4,096 words after that. A
+decision-directed window is accepted only when the CDR was locked from
+three cycles before the close before it, so the window that is open when
+lock comes is lost. With lock at 4,000 cycles that is the fourth window of
+the phase, the first update follows in the fifth, and the two blocks end
+with the ninth and the thirteenth window. The skew loop's first block holds
+the updates at a shift of 1, whose estimates still carry a large part of a
+start error of 4 ps against interleave 0, so the budget counts a second
+block, which is what the bring-up runs show (section 11.1).
+
+The residuals 65,536 cycles after OFS_EN do not depend on where the phases
+end, because every loop goes on running in its tracking stage after its
+phase. In the worst case above the skew loop has made nine updates by
+44,244 cycles and five more by the target, four at a shift of 1, which
+remove about 0.42 of the error each, and the rest at a shift of 2, which
+remove about 0.21 each. Together they leave about 1 % of a start error
+of 1.6 ps rms, against interleave 0, or 0.02 ps. The floor study of
+section 8.1 puts the tracking floor near 0.07 ps, so the two add to below
+0.1 ps against the target of 0.2 ps.
 
 The phase lengths of the bring-up runs (``make bringup``) and the residuals
 of the calibration runs 65,536 cycles after OFS_EN (``make cal-residual``),
@@ -749,10 +803,10 @@ e+3      Sums scaled by the window length, low halves of the multiples
 e+4      High halves of the multiples joined
 e+5      Sums clamped, drift term of every interleave
 e+6      Estimate with its drift, clamp
-e+7      Step scaled by the loop gain, bound check of every estimate
-e+8      Accumulators updated, new delay codes, settled bit written
-e+9      New codes on ``o_trim_delay`` from the register file's trim
-         registers
+e+7      Step scaled by the loop gain, estimate registered
+e+8      Accumulators updated, new delay codes, block sums updated
+e+9      Block sums compared with the bound, settled bit written. New
+         codes on ``o_trim_delay`` from the register file's trim registers
 =======  ==============================================================
 
 The solution holds the update at cycle ``e+7``, which the specification
@@ -784,17 +838,18 @@ the decisions still in the three-stage term pipeline, so those decisions
 belong to the new window and must have been taken in lock. A three-bit
 history of the qualifier is sampled at every close and every stopped cycle,
 and a single flag then records any cycle without lock up to the next close.
-A discarded window also clears the record of the previous update, so that
-the settle test only ever compares two accepted windows in a row. Without
-that, a loop that had one good window before a long run of discarded ones
-(a run of one level, or a CDR that loses lock) could settle on the first
-accepted window after them.
+A discarded window also restarts the block of the settle test, so that
+the test only ever sums accepted windows in a row. Without that, a loop
+that had three good windows before a long run of discarded ones (a run of
+one level, or a CDR that loses lock) could settle on the first accepted
+window after them.
 
 The gear count and the shift it selects are formed in the close cycle from
 registers, and the shift and the settle bound are held for the solution.
-The bound check of every estimate is registered beside its step, and the
-64 results are combined in the update cycle, so the wide OR stays off the
-estimate path. The heavy-clip flags are registered beside the clip counts,
+The estimate is registered beside its step and added into a 16-bit block
+sum per interleave in the update cycle. The sums are compared with the
+bound a cycle later, so the 64 comparisons and their OR have a cycle of
+their own. The heavy-clip flags are registered beside the clip counts,
 so that the close reads them from flip-flops and the window length never
 reaches the solution's start in the same cycle.
 
@@ -1191,26 +1246,53 @@ not switch the detector off unless software clears the bit.
 11.1 Phase budget
 -----------------
 
-The reset timeouts are the budget of a bring-up from reset at 128 symbols.
-The calibration phases take the split of section 5.6, which fills the
-65,536 cycles of the calibration target, and the CDR lock inside the skew
-phase is part of that split. The CDR phase itself allows the 4,000-cycle
-lock budget and one window of the reset lock DWELL of 128 cycles, which is
-what it needs when the skew phase is skipped. The adaptation phases have no
-budget in the datasheet, and each has a timeout of 65,536 cycles. The
-timeouts are listed below.
+The reset timeouts are set for a bring-up from reset at 128 symbols, from
+the phase lengths of ``make seq-sweep``. Its forty runs start from the
+gain_extreme and skew_extreme errors at 0, +-150 and +-300 ppm, four runs
+at each, and every run draws its own common sampling phase. Every register
+keeps its reset value and software writes START only. The offset and gain
+phases of the model study (section 5.5) cover the same offsets with four
+error patterns at the ends of the ranges and eight phases each, 160 runs in
+which every phase ended at the end of its first block.
 
-=====  ========  ================  ==========================================
-Phase  Name      Timeout (cycles)  Budget
-=====  ========  ================  ==========================================
-0      Offset    4,552             Section 5.6
-1      Gain      8,876             Section 5.6
-2      Skew      52,108            Rest of the 65,536-cycle target
-3      CDR lock  4,352             4,000-cycle lock and one 128-cycle window
-4      FFE       65,536            No datasheet budget
-5      DFE       65,536            No datasheet budget
-6      MLSE      65,536            No datasheet budget
-=====  ========  ================  ==========================================
+The offset and gain timeouts are twice the longest phase seen, rounded up
+to a multiple of 512 cycles. The skew phase takes the rest of the 65,536
+cycles of the calibration target. Its length depends on the window in which
+the CDR locks, and its timeout lies above the worst case of section 5.6,
+with the lock at the end of its 4,000-cycle budget and 4 % of bubbles, as
+well as above the longest phase seen. An offset or gain block above its
+bound would need a second block, 5,424 cycles more, and would end the phase
+on its timeout instead. The noise figures of section 5.5 make that
+unlikely on a healthy link, and the loop goes on running after the
+timeout. The CDR phase allows the
+4,000-cycle lock budget and one window of the reset lock DWELL of 128
+cycles, which is what it needs when the skew phase is skipped. The
+adaptation phases have no budget in the datasheet and keep a timeout of
+65,536 cycles each. The timeouts and the longest phases of ``make
+seq-sweep`` are listed below. The runs were made on commits ``9d8dcef``,
+``c3eea81`` and ``fc2ba27``, which differ in the reset timeouts of the
+calibration phases only, and no phase came near any of them.
+
+=====  ========  =======  ============  ==========================================
+Phase  Name      Timeout  Longest seen  Timeout set by
+=====  ========  =======  ============  ==========================================
+0      Offset    7,680    3,612         Twice the longest seen
+1      Gain      8,704    4,149         Twice the longest seen
+2      Skew      49,152   33,744        Rest of the 65,536-cycle target
+3      CDR lock  4,352    13            4,000-cycle lock and one 128-cycle window
+4      FFE       65,536   3,480         No datasheet budget
+5      DFE       65,536   3,472         No datasheet budget
+6      MLSE      65,536   10,395        No datasheet budget
+=====  ========  =======  ============  ==========================================
+
+Every phase of the forty runs ended on its settled bit, and every run
+reached DONE. In the longest skew phase the CDR locked at most 2,697 cycles
+after its enable, in the third window of the phase, so the first update
+came in the fourth and both blocks fell on longer windows. The skew phases
+with the lock in the first window took 25,042 to 25,152 cycles. The
+skew timeout is 1.46 times the longest skew phase seen and 1.28 times the
+worst case of section 5.6 with bubbles (38,301 cycles). The phase lengths
+are read every 8 cycles and hold to within 12 cycles.
 
 A timeout does not stop a loop. Unless STOP_ON_TIMEOUT is set, the loop of
 a phase that times out keeps running through the later phases, so a
