@@ -123,7 +123,7 @@ static void reset_set(coef_set_t *s) {
   memcpy(s->thresh, thresh, sizeof(thresh));
 }
 
-static const uint32_t seq_timeout_reset[SEQ_PHASES] = {0x002800, 0x002800, 0x00B000, 0x001100,
+static const uint32_t seq_timeout_reset[SEQ_PHASES] = {0x001E00, 0x002200, 0x00C000, 0x001100,
                                                        0x010000, 0x010000, 0x010000};
 
 static void reset_regs(void) {

@@ -49,9 +49,9 @@ package gbk_test_bringup_pkg;
   localparam int MODE_MLSE_BIT = 1;
   localparam bit [31:0] ADAPT_FREEZES = 32'h0000_3900;
   localparam int SEQ_TIMEOUT_RESET[SEQ_PHASES] = '{
-      32'h2800,
-      32'h2800,
-      32'hB000,
+      32'h1E00,
+      32'h2200,
+      32'hC000,
       32'h1100,
       32'h10000,
       32'h10000,

@@ -1117,7 +1117,7 @@ package gbk_test_mon_pkg;
         expect_status(round % 2 ? seq_status(6, 0, 1, 0, 0) : 0, "after hard reset in a sequence");
         expect_read(ADDR_SEQ_CTRL, 0, "SEQ_CTRL after hard reset");
         expect_read(ADDR_CAL_CTRL, CAL_CTRL_RESET, "CAL_CTRL after hard reset");
-        expect_read(ADDR_SEQ_TIMEOUT, 32'h002800, "SEQ_TIMEOUT[0] after hard reset");
+        expect_read(ADDR_SEQ_TIMEOUT, 32'h001E00, "SEQ_TIMEOUT[0] after hard reset");
         expect_read(ADDR_ACT_MODE, 32'h0, "ACT_MODE after hard reset");
         start_channel(0.5, 0);
         write(ADDR_IRQ_ENABLE, 32'h30);

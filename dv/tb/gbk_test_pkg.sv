@@ -583,7 +583,7 @@ package gbk_test_pkg;
       if (addr >= ADDR_MON_HIST && addr < ADDR_MON_HIST + 16'(4 * 16 * LEVELS)) return 1;
       if (addr >= ADDR_SEQ_TIMEOUT && addr < ADDR_SEQ_TIMEOUT + 16'(4 * SEQ_PHASES)) begin
         int phase = (addr - ADDR_SEQ_TIMEOUT) / 4;
-        value = phase == 0 ? 32'h2800 : phase == 1 ? 32'h2800 : phase == 2 ? 32'hB000 :
+        value = phase == 0 ? 32'h1E00 : phase == 1 ? 32'h2200 : phase == 2 ? 32'hC000 :
             phase == 3 ? 32'h1100 : 32'h1_0000;
         return 1;
       end
