@@ -51,6 +51,11 @@ module gbk_mlse_tree
   p8_mat_t [SEGMENT_OCTETS-1:0]                     p8_port_n_r;
   p8_mat_t                                          p8_late_n_r;
 
+  // The late stage loads from a copy, so that the port stage drives the port
+  // alone. Synthesis would join the equal registers again without the keep.
+  (* keep *)
+  p8_mat_t                                          p8_late_copy_n_r;
+
   always_ff @(posedge i_clk) begin
     for (int n = 0; n < MLSE_BLOCK; n++) begin
       bm_r[n] <= narrow_bm(i_bm[n]);
@@ -78,7 +83,8 @@ module gbk_mlse_tree
     p2_port_n_r <= ~p2_r[P2_HOLD-2];
     p4_port_n_r <= ~p4_r[P4_HOLD-2];
     p8_port_n_r <= ~p8_r[P8_HOLD-3];
-    p8_late_n_r <= p8_port_n_r[SEGMENT_OCTETS-1];
+    p8_late_copy_n_r <= ~p8_r[P8_HOLD-3][SEGMENT_OCTETS-1];
+    p8_late_n_r <= p8_late_copy_n_r;
   end
 
   // Every register that drives an output is held inverted, so that the
