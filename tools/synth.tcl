@@ -285,16 +285,17 @@ close $fh
 # -----------------------------------------------------------------------------
 # Layout estimate
 # -----------------------------------------------------------------------------
-# report_estimate has a section for the top and for each kept module (the
-# MLSE trees and blocks are built apart), with the latest paths of each kind
-# from a port or register to a port or register. Every line must be one of
-# the forms below; any other is counted as unparsed and fails the step.
+# report_estimate has a section for the top and for each module built apart
+# (repeated ones, such as the MLSE trees and blocks), with the latest paths
+# of each kind from a port or register to a port or register. Every line
+# must be one of the forms below; any other is counted as unparsed and fails
+# the step.
 #
 # The margin is in the clock uncertainty while the estimate is taken, so a
 # path between registers, or to or from a port of the top, gets the margin
-# back at the constraints as written. A port of a kept module has a budget
-# that synthesis shares out across the border, of which the margin moves
-# only a part, so such a path is counted as built.
+# back at the constraints as written. A port of a module built apart has a
+# budget that synthesis shares out across the border, which the margin need
+# not move in full, so such a path is counted as built.
 
 set est_paths {}
 set est_unparsed {}
