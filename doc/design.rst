@@ -1234,99 +1234,144 @@ Synthesis trades every picosecond of slack that it is not told to keep for
 area, and two runs of the same RTL differ by about 100 ps. ``make synth``
 therefore builds each shipped build with 200 ps added to the setup
 uncertainty of the constraints, then times the netlist with the constraints
-as written. Each build must show at least 100 ps of worst setup slack at the
-slow corner, both with an ideal clock and by the layout estimate, and the
-clock is never relaxed to reach it. Every output port must be driven by a
-flip-flop, with at most buffers and inverters between, so the step lists
-each output bit with its driver and fails on any other.
+as written. The clock is never relaxed to reach the goal. Every output port
+must be driven by a flip-flop, with at most buffers and inverters between,
+so the step lists each output bit with its driver and fails on any other.
 
 The constraints time every data port against a neighbour clocked by the same
 edge. The block keeps 60 % of the period for its own first and last stage.
 The one timing exception is the cut of ``i_rst_n`` before placement, which
 is taken back before clock tree synthesis, when the reset tree exists.
 
-The three shipped builds were synthesized at 128 symbols by ``make synth-at``
-on commit ``01e660d``, whose RTL is that of ``05e3304`` (a run on
-``05e3304`` gave the same netlists and figures, with the estimate reported
-as built). Their size and worst setup slack are given in the table below,
-each slack with the unit in which its path ends. The layout estimate is
-given at the constraints as written and, in parentheses after the unit, as
-built with the margin in the clock uncertainty.
+Each of the three shipped builds must meet both of the following at the
+slow corner, and ``make synth`` fails on any miss:
 
-==========  =========  =========  =====================  ==============================  ===============
-Build       Cells      Area, um2  Ideal clock, ps        Layout estimate, ps             Outputs from
-                                                                                         flip-flops
-==========  =========  =========  =====================  ==============================  ===============
-default     2,710,954  369,743.9  +143.5 (CDR)           +230.2 (adaptation, +30.2)      1,451 of 1,451
-no_mlse       729,739  102,329.9  -13.1 (CDR)            +203.3 (adaptation, +3.3)       1,451 of 1,451
-no_monitor  2,613,372  356,372.5  +43.8 (register file)  +214.5 (MLSE, +14.5)            1,451 of 1,451
-==========  =========  =========  =====================  ==============================  ===============
+* The worst path ending in each unit has at least +100 ps with an ideal
+  clock. A unit with no endpoint below +500 ps passes.
+* Every path that the layout estimate lists has at least +100 ps at the
+  constraints as written.
 
-Every build reaches the 100 ps goal by the layout estimate, and the default
-build with an ideal clock. The no-MLSE and no-monitor builds miss it with an
-ideal clock, so ``make synth-at`` fails on those two. The worst path of each
-build and measure is listed in the table below, with the estimate as built.
+The same RTL path has differed by more than 200 ps between builds, so a
+path that closes in one build and misses in another is open.
 
-==========  ===============  ====================================  ==================================================  =========
-Build       Measure          Start point                           End point                                           Slack, ps
-==========  ===============  ====================================  ==================================================  =========
-default     Ideal clock      ``u_cdr.u_loop.u_fd.spread_r[12]``    ``u_cdr.u_loop.u_fd.cross_r[16]``                      +143.5
-default     Layout estimate  ``u_adapt.select_r[10]``              ``u_adapt.u_sums.error_sign_r[16]``                     +30.2
-no_mlse     Ideal clock      ``u_cdr.u_loop.detect_r[19]``         ``u_cdr.u_loop.u_fd.sum_shift_r[0]``                    -13.1
-no_mlse     Layout estimate  ``u_adapt.select_r[27]``              ``u_adapt.u_sums.error_sign_r[28]``                      +3.3
-no_monitor  Ideal clock      ``i_pwrite``                          ``u_regs.trim_offset_r[12]``                            +43.8
-no_monitor  Layout estimate  ``g_mlse.u_mlse.target_copy_r[490]``  ``g_mlse.u_mlse.g_segment[3].u_tree.bm_r[1188]``        +14.5
-==========  ===============  ====================================  ==================================================  =========
+The layout estimate has a section for the top and one for each module that
+synthesis builds apart. A repeated module can be built apart, as the MLSE
+tree and block were on release 1.0, and small changes of the RTL can change
+that choice. Each section lists the four latest paths of each kind (port or
+register to port or register), so the estimate covers those paths only and
+is never the worst slack of a module. It is taken while the margin is in
+the clock uncertainty. A path between registers, or at a port of the top,
+gets the margin back at the constraints as written. At a port of a module
+built apart the required time is a budget that synthesis shares out across
+the border, so the margin need not move it in full, and such a path is
+counted as built.
 
-The table below gives the worst path ending in each unit with a path below
-+250 ps in the default build. Slack is with an ideal clock.
+Four paths were shortened for these goals, each without moving a cycle. The
+monitor and MLSE tests of the test list, the smoke test and the 16-symbol
+datapath test pass on the result. In the link
+monitor the clear now selects after the histogram sum, so it no longer
+reaches the saturation flag through the carry, and the loss-of-lock limit
+is compared in one sum of the window total, the word sum and the complement
+of the limit, instead of after the saturated total. In the MLSE tree and
+block every register that drives a module output holds the complement of
+its value, so the inverting output of the flip-flop drives the port with no
+inverter, and the late stage of the tree's span-8 products loads from a
+kept copy, so the port stage drives the port alone. On release 1.0 these
+paths had +7.0 ps and +14.5 ps in the no-MLSE build, and the tree's product
+outputs (``o_p8``) +70.3 ps and the block's decision outputs (``o_dec``)
++79.0 ps in both builds with the MLSE, all as built.
 
-==========  =============  =========  ======  ==============================================================
-From        To             Slack, ps  Levels  Path
-==========  =============  =========  ======  ==============================================================
-CDR         CDR               +143.5      28  Frequency detector's eye spread into its cross product
-APB port    Register file     +181.4      11  Write strobe (``i_pwrite``) to a configuration register
-MLSE        MLSE              +242.4      32  Sample register to a branch metric of the previous word's tree
-==========  =============  =========  ======  ==============================================================
+The default and no-MLSE builds were synthesized at 128 symbols by
+``make synth`` on the RTL of commit ``4b08e38``. The no-MLSE build ran on
+commit ``6d7e54b``, which changes only the synthesis notes, and the default
+build on the same RTL files just before ``4b08e38`` was committed. The
+no-monitor build was not measured on this RTL, because its run was stopped
+for lack of memory. The table below gives the size of each build, its worst
+setup slack with an ideal clock and the least slack of the paths that the
+layout estimate lists, at the constraints as written.
 
-Every other unit has more than 250 ps. The worst path ending in a unit has
-+289.0 ps in adaptation, +297.0 ps in offset and gain calibration,
-+344.3 ps in the link monitor, +366.5 ps in skew calibration and +475.1 ps
-in the sequencer. The FFE's worst path out has +318.5 ps (into the CDR
-detector), the decision delay line's +412.1 ps (into the MLSE blocks) and
-the register file's +428.3 ps (into the CDR loop). Alignment, correction,
-the DFE, symbol output and the coefficient bank have no path below +500 ps.
+=======  =========  =========  ===============  ===================  =======================
+Build    Cells      Area, um2  Ideal clock, ps  Layout estimate, ps  Outputs from flip-flops
+=======  =========  =========  ===============  ===================  =======================
+default  2,694,986  372,196.7  -25.5            +203.1 (12 paths)    1,451 of 1,451
+no_mlse  729,565    102,233.3  +21.4            +207.4 (12 paths)    1,451 of 1,451
+=======  =========  =========  ===============  ===================  =======================
 
-Paths of the same RTL differ between builds by more than the 100 ps
-expected between two runs. The frequency detector's leading-one
-register (``u_cdr.u_loop.u_fd.sum_shift_r[0]``) has +197.8 ps in the default
-build, +63.3 ps in the no-monitor build and -13.1 ps in the no-MLSE build.
-The APB write strobe reaches the register file with +181.4 ps in the default
-build, +258.7 ps in the no-MLSE build and +43.8 ps in the no-monitor build,
-where 57 endpoints of the offset trim lie below 100 ps.
+The tables below give the worst path ending in each unit, with an ideal
+clock, for each build. A unit marked above +500 has no endpoint below
++500 ps, and one marked not built is left out of that build. The table for
+the default build comes first.
 
-By the layout estimate the adaptation engine's block selection into the
-error signs of its sums is the worst path of the default and no-MLSE
-builds. The MLSE reference copies into the branch metrics of the segment
-trees follow at +36.9 ps in the default build and are the worst of the
-no-monitor build. In the no-MLSE build three more paths are below the goal:
-the link monitor's clear into its saturation flag (+7.0 ps), the CDR path
-that is worst with an ideal clock (+10.1 ps) and the link monitor's window
-sum into its loss-of-lock flag (+14.5 ps). The kept MLSE block and tree get
-estimates of their own, in which the tree's product outputs (``o_p8``,
-+70.3 ps) and the block's decision outputs (``o_dec``, +79.0 ps) fall below
-100 ps in both builds with the MLSE.
+===========================  ==========  ======  =======================================  ========================================
+Unit                         Slack, ps   Levels  Start point                              End point
+===========================  ==========  ======  =======================================  ========================================
+Alignment                    above +500
+Correction                   above +500
+FFE                          above +500
+DFE                          above +500
+Symbol output                above +500
+MLSE                         +191.1      30      ``g_mlse.u_mlse.y_r[936]``               ``g_mlse.u_mlse.u_prev_tree.bm_r[1174]``
+Sample delay line            above +500
+Decision delay line          above +500
+Coefficient bank             +423.2      23      ``u_coef.u_mlse_line.line_r[94]``        ``u_coef.mlse_post_r[39]``
+Register file                +169.2      18      ``i_paddr[15]``                          ``u_regs.u_apb.prdata_r[2]``
+Offset and gain calibration  +276.1      37      ``u_cal_og.u_sums.total_r[0]``           ``u_cal_og.diff_r[29]``
+Skew calibration             above +500
+CDR                          -25.5       32      ``u_cdr.u_loop.u_fd.spread_r[12]``       ``u_cdr.u_loop.u_fd.cross_r[16]``
+Adaptation                   +219.4      26      ``u_adapt.word_set_r[1]``                ``u_adapt.mlse_post_r[20]``
+Link monitor                 +197.1      34      ``g_mon.u_mon.u_stats.window_sum_r[0]``  ``g_mon.u_mon.u_stats.lol_event_r``
+Sequencer                    above +500
+===========================  ==========  ======  =======================================  ========================================
 
-The layout estimate is taken while the netlist is built, with the 200 ps
-margin in the clock uncertainty, and it cannot be taken again once the
-constraints are read without it. Its required times lie about 198 ps before
-those of the ideal-clock report for the same endpoint. For example, the
-no-MLSE build's ``u_cdr.u_loop.u_fd.sum_shift_r[0]`` is needed at
-2,061.0 ps by the estimate and at 2,258.7 ps with an ideal clock. The margin
-enters the estimate only as uncertainty, so the summary gives the least
-estimate slack with the margin added back as the figure at the constraints
-as written, and every path above 0 ps as built meets the goal once it is
-added. The figures as built are those quoted in this section.
+The table below gives the same for the no-MLSE build.
+
+===========================  ==========  ======  =======================================  ===================================
+Unit                         Slack, ps   Levels  Start point                              End point
+===========================  ==========  ======  =======================================  ===================================
+Alignment                    above +500
+Correction                   above +500
+FFE                          above +500
+DFE                          above +500
+Symbol output                above +500
+MLSE                         not built
+Sample delay line            above +500
+Decision delay line          not built
+Coefficient bank             above +500
+Register file                +214.2      14      ``i_psel``                               ``u_regs.trim_gain_r[142]``
+Offset and gain calibration  +305.9      14      ``u_cal_og.u_window.length_r[0]``        ``u_cal_og.ofs_step_r[2]``
+Skew calibration             above +500
+CDR                          +21.4       35      ``u_cdr.u_loop.detect_r[19]``            ``u_cdr.u_loop.u_fd.cross_r[16]``
+Adaptation                   +253.9      34      ``u_adapt.candidate_set_r[143]``         ``u_adapt.write_set_r[150]``
+Link monitor                 +124.6      38      ``g_mon.u_mon.u_stats.window_sum_r[0]``  ``g_mon.u_mon.u_stats.lol_event_r``
+Sequencer                    above +500
+===========================  ==========  ======  =======================================  ===================================
+
+The table below gives, for each build, the least slack of the paths that the
+layout estimate lists in each of its sections. Each figure covers only the
+latest four paths of each kind in that section.
+
+=======  =======  =====  =========  =============================  =================================
+Build    Module   Paths  Least, ps  Start point                    End point
+=======  =======  =====  =========  =============================  =================================
+default  gbk_top  12     +203.1     ``u_cdr.u_loop.detect_r[19]``  ``u_cdr.u_loop.u_fd.cross_r[16]``
+no_mlse  gbk_top  12     +207.4     ``i_paddr[3]``                 ``u_regs.u_apb.prdata_r[6]``
+=======  =======  =====  =========  =============================  =================================
+
+In both builds every unit but the CDR reaches the goal with an ideal clock,
+and every path that the estimate lists has at least +203.1 ps. The CDR's
+frequency detector misses the goal in both, so ``make synth`` fails on
+them. Its worst path ends in the cross product
+(``u_cdr.u_loop.u_fd.cross_r[16]``), from the eye spread at -25.5 ps in the
+default build and from the loop's detector register at +21.4 ps in the
+no-MLSE build. Of the other units, the link monitor's window sum into its
+loss-of-lock event comes closest, with +124.6 ps in the no-MLSE build.
+
+Synthesis built the MLSE tree and block flat in the default build of this
+commit. On commit ``dd0adfb``, which lacks only the kept copy of the late
+span-8 stage, it built them apart, and the default build of
+``make synth-at`` then failed only on the tree's span-8 product outputs of
+the last octet (``o_p8``, +93.5 ps as built). The CDR path had +182.8 ps in
+that run, so the same RTL path moved by more than 200 ps with the choice.
 
 12.2 Layout
 -----------
