@@ -117,9 +117,14 @@ module gbk_cdr_loop
   proportional_t proportional_clamped_nxt;
 
   function automatic proportional_t clamp_step(step_t step, step_t bound);
-    if (step > bound) return proportional_t'(bound);
-    if (step < -bound) return proportional_t'(-bound);
-    return proportional_t'(step);
+    proportional_t held;
+    held = proportional_t'(step);
+    if (step > bound) begin
+      held = proportional_t'(bound);
+    end else if (step < -bound) begin
+      held = proportional_t'(-bound);
+    end
+    return held;
   endfunction
 
   // A copy held to the step clamp itself feeds the window's step sum, so the
@@ -183,9 +188,14 @@ module gbk_cdr_loop
 
   function automatic phase_t clamp(fast_t above, fast_t below, phase_t up, phase_t down,
                                    phase_t free);
-    if (!above[FAST_BITS-1]) return up;
-    if (below[FAST_BITS-1]) return down;
-    return free;
+    phase_t phase;
+    phase = free;
+    if (!above[FAST_BITS-1]) begin
+      phase = up;
+    end else if (below[FAST_BITS-1]) begin
+      phase = down;
+    end
+    return phase;
   endfunction
 
   assign phase_tracked = clamp(step_above, step_below, phase_up, phase_down, phase_free);
