@@ -13,6 +13,7 @@ module gbk_cdr_fd
     input  logic             i_restart,
     input  logic             i_used,
     input  detect_t          i_detect,
+    input  detect_t          i_detect_next,
     input  ambiguous_t       i_ambiguous,
     input  ambiguous_t       i_ambiguous_next,
     input  logic       [2:0] i_mean_shift,
@@ -82,33 +83,31 @@ module gbk_cdr_fd
   // The leading-one positions of the means are kept one-hot in registers. A
   // good block close loads them from the means as registered before it, so a
   // new mean scales the block after next, and the leading-one logic starts
-  // from a register instead of following the mean adds. Each position has its
-  // own shifted and clamped value, and the register picks one, so no shifter
-  // or compare stands ahead of the products.
+  // from a register instead of following the mean adds.
   logic        [SUM_MEAN_BITS-1:0] sum_shift_r;
   logic        [     EYE_BITS-1:0] spread_shift_r;
 
-  normal_t     [SUM_MEAN_BITS-1:0] sum_normal_at;
-  normal_t     [     EYE_BITS-1:0] spread_normal_at;
-  normal_t                         sum_normal;
-  normal_t                         spread_normal;
+  // Each position has its own shifted and clamped value and the one-hot
+  // position picks one, so no shifter or compare stands ahead of the products
+  function automatic normal_t pick_normal(logic signed [SCALED_SUM_BITS-1:0] value,
+                                          logic [SUM_MEAN_BITS-1:0] hot);
+    normal_t picked;
+    picked = '0;
+    for (int shift = 0; shift < SUM_MEAN_BITS; shift++) begin
+      picked |= {NORMAL_BITS{hot[shift]}} & clamp_normal((value <<< 4) >>> shift);
+    end
+    return picked;
+  endfunction
 
-  always_comb begin
-    for (int shift = 0; shift < SUM_MEAN_BITS; shift++) begin
-      sum_normal_at[shift] = clamp_normal((SCALED_SUM_BITS'(block_sum) <<< 4) >>> shift);
-    end
-    for (int shift = 0; shift < EYE_BITS; shift++) begin
-      spread_normal_at[shift] = clamp_normal((SCALED_SUM_BITS'(spread_r) <<< 4) >>> shift);
-    end
-    sum_normal = '0;
-    for (int shift = 0; shift < SUM_MEAN_BITS; shift++) begin
-      sum_normal |= {NORMAL_BITS{sum_shift_r[shift]}} & sum_normal_at[shift];
-    end
-    spread_normal = '0;
-    for (int shift = 0; shift < EYE_BITS; shift++) begin
-      spread_normal |= {NORMAL_BITS{spread_shift_r[shift]}} & spread_normal_at[shift];
-    end
-  end
+  // The normals are picked a cycle ahead and registered, from the block sum
+  // and eye metric of the next cycle and the shifts that will be in force then
+  normal_t sum_normal_r;
+  normal_t spread_normal_r;
+  normal_t sum_normal;
+  normal_t spread_normal;
+
+  assign sum_normal    = sum_normal_r;
+  assign spread_normal = spread_normal_r;
 
   // ---------------------------------------------------------------------------
   // Cross product and running means
@@ -226,6 +225,36 @@ module gbk_cdr_fd
     spread_nxt = $signed({1'b0, eye_ahead}) - $signed({1'b0, eye_mean_ahead});
   end
 
+  // Block sum, shifts and normals that the next cycle starts from
+  detect_t                     word_sum_ahead;
+  detect_t                     block_sum_ahead;
+  logic    [SUM_MEAN_BITS-1:0] sum_shift_ahead;
+  logic    [     EYE_BITS-1:0] spread_shift_ahead;
+  normal_t                     sum_normal_nxt;
+  normal_t                     spread_normal_nxt;
+
+  always_comb begin
+    if (i_restart) begin
+      sum_shift_ahead    = SUM_MEAN_BITS'(1);
+      spread_shift_ahead = EYE_BITS'(1);
+    end else if (block_last && block_good) begin
+      sum_shift_ahead    = leading_hot(sum_mean_r);
+      spread_shift_ahead = EYE_BITS'(leading_hot(SUM_MEAN_BITS'(spread_mean_r)));
+    end else begin
+      sum_shift_ahead    = sum_shift_r;
+      spread_shift_ahead = spread_shift_r;
+    end
+    word_sum_ahead = i_detect_next >>> WORD_SHIFT;
+    if (i_restart || block_last) begin
+      block_sum_ahead = word_sum_ahead;
+    end else begin
+      block_sum_ahead = block_sum + word_sum_ahead;
+    end
+    sum_normal_nxt = pick_normal(SCALED_SUM_BITS'(block_sum_ahead), sum_shift_ahead);
+    spread_normal_nxt =
+        pick_normal(SCALED_SUM_BITS'(spread_nxt), SUM_MEAN_BITS'(spread_shift_ahead));
+  end
+
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
@@ -233,9 +262,13 @@ module gbk_cdr_fd
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      spread_r <= '0;
+      spread_r        <= '0;
+      sum_normal_r    <= '0;
+      spread_normal_r <= '0;
     end else begin
-      spread_r <= spread_nxt;
+      spread_r        <= spread_nxt;
+      sum_normal_r    <= sum_normal_nxt;
+      spread_normal_r <= spread_normal_nxt;
     end
   end
 
@@ -332,6 +365,13 @@ module gbk_cdr_fd
       (SCALED_SUM_BITS'(block_sum) <<< 4) >>> leading_one(check_sum_mean_r)
   ) && spread_normal == clamp_normal(
       (SCALED_SUM_BITS'(spread_r) <<< 4) >>> leading_one(SUM_MEAN_BITS'(check_spread_mean_r))
+  ));
+
+  a_normals_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sum_normal_r == pick_normal(
+      SCALED_SUM_BITS'(block_sum), sum_shift_r
+  ) && spread_normal_r == pick_normal(
+      SCALED_SUM_BITS'(spread_r), SUM_MEAN_BITS'(spread_shift_r)
   ));
 
   a_cross_product :

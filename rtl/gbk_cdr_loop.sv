@@ -233,6 +233,7 @@ module gbk_cdr_loop
       .i_restart       (restart),
       .i_used          (used_r),
       .i_detect        (detect_r),
+      .i_detect_next   (detect),
       .i_ambiguous     (ambiguous_r),
       .i_ambiguous_next(ambiguous_nxt),
       .i_mean_shift    (i_cfg.mean_shift),
