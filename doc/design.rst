@@ -1092,17 +1092,26 @@ detector takes the same functions for its adds.
 In the frequency detector the leading-one positions of the two means are
 registered one-hot. Because a block close loads them from the mean
 registers, the leading-one detection follows a register alone, and the block
-sum and the mean update end at the mean registers. Each position has its own
-shifted and clamped block value, formed in parallel from the block sums, and
-the one-hot register picks one with an AND-OR, so the 8-bit products start
-without a shifter or a compare ahead of them. The two products are summed as
-partial-product rows in one carry-save tree, with the subtracted product and
-the sign rows taken by inversion and their ones collected in one more row
-(assertion ``a_cross_product``). Each running mean moves by the floor of its
-distance over ``2^s``, which is taken as ``(x >> s) - (m >> s)`` less a
-borrow of the low ``s`` bits, so the new mean is a single add of three terms
-and a carry. Every result of these adds is the same in every cycle and bit as
-that of the plain adds.
+sum and the mean update end at the mean registers. The normalized block sum
+and eye metric are registered as well, so the 8-bit products start from
+registers. They are formed a cycle ahead from the block sum and eye metric
+of the next cycle and the positions that will be in force then. A restart
+takes position 0, a good block close the leading one of the mean register,
+and every other cycle keeps the register. The block sum of the next cycle
+takes the loop's detector sum before its cycle 9 register
+(``i_detect_next``) and, below 128 symbols, the block sum so far. Each
+position has its own shifted and clamped value, formed in parallel, and the
+one-hot position picks one with an AND-OR, so no shifter or compare stands
+in that cycle either. The assertion ``a_normals_registered`` compares the
+registered values with the pick from the current block sum, eye metric and
+position registers. The two products are summed as partial-product rows in
+one carry-save tree, with the subtracted product and the sign rows taken by
+inversion and their ones collected in one more row (assertion
+``a_cross_product``). Each running mean moves by the floor of its distance
+over ``2^s``, which is taken as ``(x >> s) - (m >> s)`` less a borrow of the
+low ``s`` bits, so the new mean is a single add of three terms and a carry.
+Every result of these adds is the same in every cycle and bit as that of the
+plain adds.
 
 The CDR's worst endpoints in each shipped build are listed in section 12.1.
 
