@@ -2155,28 +2155,31 @@ invert          A ``~`` or ``!`` is dropped
 The table is committed before any of its rows runs, and later rounds only
 add rows. A row leaves the table only when it no longer builds or its line
 is gone, and the table's header gives the reason for each row that left it
-(m10 and m25). A round after the first names its file groups and its line
+(m10, m25, m28, m53 and m57). A round after the first names its file groups and its line
 filter in a comment line of the table, so that it can be drawn again from
 the same RTL. The rounds are listed below.
 
-=====  ====  ============================================  ================================================
-Round  Rows  Lines                                         Units
-=====  ====  ============================================  ================================================
-1      26    Every statement line, shared out by code      Every unit (m01 to m30)
-             lines, six operators
-r2     16    Lines that add, shift, multiply, compare,     Alignment, correction, FFE, DFE, MLSE, symbol
-             select or invert, two a unit, eight           output, monitor statistics and PRBS checker
-             operators                                     (m31 to m46)
-r3     12    Lines changed since commit ``a048614``, two   CDR frequency detector and detector, adaptation,
-             a group                                       skew, calibration, register file (m47 to m58)
-r4     2     Every statement line                          Sequencer (m59 and m60)
-r5     10    Lines changed since commit ``b40aa89`` that   FFE, CDR detector, frequency detector and loop,
-             add, shift, multiply, compare, select or      MLSE (m61 to m70)
-             invert, two a group
-r6     5     Lines inside the CDR package adders           CDR package (m75 to m79)
-             (``prefix_add``, ``add3``, ``add4``,
-             ``add5`` and ``compress``)
-=====  ====  ============================================  ================================================
+========  ====  ============================================  ================================================
+Round     Rows  Lines                                         Units
+========  ====  ============================================  ================================================
+1         26    Every statement line, shared out by code      Every unit (m01 to m30)
+                lines, six operators
+r2        16    Lines that add, shift, multiply, compare,     Alignment, correction, FFE, DFE, MLSE, symbol
+                select or invert, two a unit, eight           output, monitor statistics and PRBS checker
+                operators                                     (m31 to m46)
+r3        12    Lines changed since commit ``a048614``, two   CDR frequency detector and detector, adaptation,
+                a group                                       skew, calibration, register file (m47 to m58)
+r4        2     Every statement line                          Sequencer (m59 and m60)
+r5        10    Lines changed since commit ``b40aa89`` that   FFE, CDR detector, frequency detector and loop,
+                add, shift, multiply, compare, select or      MLSE (m61 to m70)
+                invert, two a group
+handover  4     Lines changed since release 1.0 in the        Offset and gain calibration, register file
+                calibration loops and the register file, two  (m71 to m74)
+                a group
+r6        5     Lines inside the CDR package adders           CDR package (m75 to m79)
+                (``prefix_add``, ``add3``, ``add4``,
+                ``add5`` and ``compress``)
+========  ====  ============================================  ================================================
 
 The rows are listed below with the unit file and line that each changes and
 the test that must fail on it.
@@ -2185,49 +2188,48 @@ the test that must fail on it.
 Row    File                  Line   Fault                           Test                               Waiver
 =====  ====================  =====  ==============================  =================================  ====================================
 m01    gbk_align.sv          53     Clip flag taken when the code   gbk_tb_bubble_clip_s16
-                                    is not 0
+                                     is not 0
 m02    gbk_corr.sv           126    Flush condition inverted        gbk_tb_random_s16_1
 m03    gbk_corr.sv           129    Stage 1 valid held              gbk_tb_random_s16_1
 m04    gbk_ffe.sv            85     Cursor select compared unequal  gbk_tb_datapath_s16
 m05    gbk_ffe.sv            239    Stage 5 valid held at its       gbk_tb_random_s16_1
-                                    clear
+                                     clear
 m06    gbk_dfe.sv            114    Decision register held          gbk_tb_datapath_s16
 m07    gbk_dfe.sv            129    Partial-map valid held          gbk_tb_datapath_s16
 m08    gbk_symout.sv         74     Previous symbol held at its     gbk_tb_random_s16_1
-                                    clear
+                                     clear
 m09    gbk_coef.sv           130    Set identifier held             gbk_tb_commit_s16
-m11    gbk_regs.sv           153    W1C clear without the byte      gbk_tb_strobe_w1c_s16
-                                    strobes
-m12    gbk_regs.sv           532    Shadow held at its reset        gbk_tb_regs_s16
-m13    gbk_regs.sv           555    Commit mask held                gbk_tb_regs_s16
-m14    gbk_regs.sv           643    Field ownership test inverted   gbk_tb_regs_s16
+m11    gbk_regs.sv           157    W1C clear without the byte      gbk_tb_strobe_w1c_s16
+                                     strobes
+m12    gbk_regs.sv           504    Shadow held at its reset        gbk_tb_regs_s16
+m13    gbk_regs.sv           527    Commit mask held                gbk_tb_regs_s16
+m14    gbk_regs.sv           664    Field ownership test inverted   gbk_tb_regs_s16
 m15    gbk_regs_apb.sv       54     Offset 0 of an indexed          gbk_tb_regs_s16
-                                    register unmapped
+                                     register unmapped
 m16    gbk_regs_apb.sv       77     Histogram address decode        gbk_tb_regs_s16
-                                    inverted
-m17    gbk_cal_og.sv         336    Gain step one less in place of  gbk_tb_cal_gain_extreme_s16
-                                    one more
+                                     inverted
+m17    gbk_cal_og.sv         380    Gain step one less in place of  gbk_tb_cal_gain_extreme_s16
+                                     one more
 m18    gbk_cal_skew.sv       111    Estimator armed flag held       gbk_tb_cal_skew_dd_p300_short_s16
 m21    gbk_mlse.sv           65     Clear condition inverted        gbk_mlse_s16
 m22    gbk_mlse.sv           93     Start-stage valid shift held    gbk_mlse_s16
-m23    gbk_cdr_loop.sv       326    Judged count subtracted         gbk_tb_cdr_acquire_s16
-m24    gbk_cdr_loop.sv       613    Lock window register held       gbk_tb_cdr_acquire_s16
+m23    gbk_cdr_loop.sv       313    Judged count subtracted         gbk_tb_cdr_acquire_s16
+m24    gbk_cdr_loop.sv       600    Lock window register held       gbk_tb_cdr_acquire_s16
 m26    gbk_adapt.sv          594    Reset condition inverted        gbk_tb_adapt_random_s16_1
-m27    gbk_mon_stats.sv      198    Group hit count held            gbk_tb_mon_random_s16_1
-m28    gbk_mon_stats.sv      258    Bin cleared to 1                gbk_tb_mon_random_s16_1
-m29    gbk_mon_stats.sv      328    Window sum held at its clear    gbk_tb_mon_random_s16_1
+m27    gbk_mon_stats.sv      199    Group hit count held            gbk_tb_mon_random_s16_1
+m29    gbk_mon_stats.sv      346    Window sum held at its clear    gbk_tb_mon_random_s16_1
 m30    gbk_seq.sv            116    Timeout comparison turned       gbk_tb_seq_s16
-                                    round
+                                     round
 m31    gbk_align.sv          45     Sign bit of the sample not      gbk_tb_bubble_clip_s16
-                                    inverted
+                                     inverted
 m32    gbk_align.sv          52     Accepted and rejected samples   gbk_tb_bubble_clip_s16
-                                    swapped
+                                     swapped
 m33    gbk_corr.sv           66     Offset row shifted by three     gbk_tb_datapath_s16
-                                    bits a row
+                                     bits a row
 m34    gbk_corr.sv           104    Sample row shifted by three     gbk_tb_datapath_s16
-                                    bits a row
+                                     bits a row
 m35    gbk_ffe.sv            120    Look-ahead comparison turned    gbk_tb_datapath_s16
-                                    round
+                                     round
 m36    gbk_ffe.sv            123    Look-ahead code select swapped  gbk_tb_datapath_s16
 m37    gbk_dfe.sv            39     Slicer count taken downwards    gbk_dfe_s16
 m38    gbk_dfe.sv            111    Carry select swapped            gbk_dfe_s16
@@ -2235,22 +2237,20 @@ m39    gbk_mlse.sv           257    Backward start select swapped   gbk_tb_mlse_
 m40    gbk_mlse_pkg.sv       120    Target added to the error       gbk_tb_mlse_chan_a05_s16
 m41    gbk_symout.sv         46     Precoder inverse subtracts      gbk_tb_datapath_s16
 m42    gbk_symout.sv         61     Gray code bit not formed        gbk_tb_datapath_s16
-m43    gbk_mon_stats.sv      167    Square carry subtracted         gbk_tb_mon_random_s16_1
-m44    gbk_mon_stats.sv      187    Hit carry subtracted            gbk_tb_mon_random_s16_1
+m43    gbk_mon_stats.sv      168    Square carry subtracted         gbk_tb_mon_random_s16_1
+m44    gbk_mon_stats.sv      188    Hit carry subtracted            gbk_tb_mon_random_s16_1
 m45    gbk_mon_prbs.sv       191    Bit-error group carry           gbk_tb_mon_resync_s16
-                                    subtracted
+                                     subtracted
 m46    gbk_mon_prbs.sv       282    Bad-word comparison turned      gbk_tb_mon_prbs_gaps_s16
-                                    round
-m47    gbk_cdr_fd.sv         250    Eye count less the ambiguous    gbk_tb_cdr_acquire_s16
-                                    symbols
-m48    gbk_cdr_fd.sv         293    Normalizing shift held          gbk_tb_cdr_acquire_s16
+                                     round
+m47    gbk_cdr_fd.sv         224    Eye count less the ambiguous    gbk_tb_cdr_acquire_s16
+                                     symbols
+m48    gbk_cdr_fd.sv         301    Normalizing shift held          gbk_tb_cdr_acquire_s16
 m49    gbk_cdr_detect.sv     62     Tap multiple 8 taken as 16      gbk_tb_cdr_track_s16
-m50    gbk_cdr_detect.sv     267    Detector term valid held        gbk_tb_cdr_track_s16
+m50    gbk_cdr_detect.sv     276    Detector term valid held        gbk_tb_cdr_track_s16
 m51    gbk_adapt.sv          111    Age counter loaded with 2       gbk_tb_adapt_random_s16_1
 m52    gbk_adapt.sv          518    Restart on loss of lock         gbk_tb_adapt_lock_loss_s16
-                                    dropped
-m53    gbk_cal_skew.sv       296    Below-bound flag held at its    gbk_tb_seq_long_run_s16
-                                    clear
+                                     dropped
 m54    gbk_cal_skew_clip.sv  84     Clip count held in hard reset   gbk_tb_seq_clip_s16                Survives gbk_tb_seq_clip_s16 and
                                                                                                        gbk_tb_cal_skew_lock_loss_s16. Proof
                                                                                                        skew_m54 (section 3.7) shows by
@@ -2261,35 +2261,41 @@ m54    gbk_cal_skew_clip.sv  84     Clip count held in hard reset   gbk_tb_seq_c
                                                                                                        differs from the original, because
                                                                                                        locked_all_r stays clear until the
                                                                                                        counts are cleared or reloaded
-m55    gbk_cal_acc.sv        154    Residue pending valids held     gbk_tb_cal_handback_s16
-m56    gbk_cal_acc.sv        159    Residue pending index held      gbk_tb_cal_handback_s16
-m57    gbk_regs.sv           165    Configuration select compared   gbk_tb_regs_s16
-                                    unequal
-m58    gbk_regs_apb.sv       345    PREADY held at its clear        gbk_tb_reset_hard
+m55    gbk_cal_acc.sv        185    Residue pending valids held     gbk_tb_cal_handback_s16
+m56    gbk_cal_acc.sv        190    Residue pending index held      gbk_tb_cal_handback_s16
+m58    gbk_regs_apb.sv       360    PREADY held at its clear        gbk_tb_reset_hard
 m59    gbk_seq.sv            182    Reset condition inverted        gbk_tb_seq_s16
 m60    gbk_seq.sv            199    Acquired flag held              gbk_tb_seq_s16
 m61    gbk_ffe.sv            105    Cursor range test inverted      gbk_tb_datapath_s16
 m62    gbk_ffe.sv            106    Window select arms swapped      gbk_tb_datapath_s16
-m63    gbk_cdr_detect.sv     195    Tap multiple 6 taken as 12      gbk_tb_cdr_track_s16
-m64    gbk_cdr_detect.sv     246    Sample index offset negated     gbk_tb_cdr_track_s16
-m65    gbk_cdr_fd.sv         151    Cross-product row select        gbk_tb_cdr_acquire_s16
+m63    gbk_cdr_detect.sv     192    Tap multiple 6 taken as 12      gbk_tb_cdr_track_s16
+m64    gbk_cdr_detect.sv     255    Sample index offset negated     gbk_tb_cdr_track_s16
+m65    gbk_cdr_fd.sv         125    Cross-product row select        gbk_tb_cdr_acquire_s16
                                      swapped
-m66    gbk_cdr_fd.sv         154    Sign row shifted one bit short  gbk_tb_cdr_acquire_s16
-m67    gbk_cdr_loop.sv       356    Window sum limits swapped at    gbk_tb_cdr_steps_sat_s16
+m66    gbk_cdr_fd.sv         128    Sign row shifted one bit short  gbk_tb_cdr_acquire_s16
+m67    gbk_cdr_loop.sv       343    Window sum limits swapped at    gbk_tb_cdr_steps_sat_s16
                                      saturation
-m68    gbk_cdr_loop.sv       495    False-lock judged and held      gbk_tb_cdr_acquire_s16
+m68    gbk_cdr_loop.sv       482    False-lock judged and held      gbk_tb_cdr_acquire_s16
                                      tests swapped
 m69    gbk_mlse_pkg.sv       201    Second-best compare inverted    gbk_tb_mlse_reorder_s16
 m70    gbk_mlse_pkg.sv       208    End-vector bound clamp          gbk_mlse_s16
                                      inverted
+m71    gbk_cal_acc.sv        275    Residue register held at a      gbk_tb_cal_handover_s16
+                                     landing
+m72    gbk_cal_og.sv         98     Live without the enable of the  gbk_tb_seq_gain_gap_s16
+                                     cycle before
+m73    gbk_regs.sv           612    Gain landing compared unequal   gbk_tb_cal_handover_s16
+                                     to the interleave
+m74    gbk_regs.sv           618    Cancel register reset           gbk_tb_cal_handover_s16
+                                     inverted
 m75    gbk_cdr_pkg.sv        99     Carry-save carries shifted two  gbk_tb_cdr_acquire_s16
-                                    bits
+                                     bits
 m76    gbk_cdr_pkg.sv        106    Generate bits taken from one    gbk_tb_cdr_acquire_s16
-                                    operand
+                                     operand
 m77    gbk_cdr_pkg.sv        109    Generate step of the prefix     gbk_tb_cdr_acquire_s16
-                                    dropped
+                                     dropped
 m78    gbk_cdr_pkg.sv        110    Propagate step of the prefix    gbk_tb_cdr_acquire_s16
-                                    dropped
+                                     dropped
 m79    gbk_cdr_pkg.sv        112    Sum carries shifted two bits    gbk_tb_cdr_acquire_s16
 =====  ====================  =====  ==============================  =================================  ====================================
 
