@@ -251,3 +251,62 @@ No.   Failing case                        Severity  Fix                         
                                                     tap and tap P+1 faster than the CDR
                                                     follows.
 ====  ==================================  ========  ====================================  ========================================  ========================================
+
+6. Review of the plan for release 1.1
+=====================================
+
+For release 1.1 a waiting residue change lands when its loop is disabled, a
+healthy bring-up never times out a sequencer phase, the register file decodes
+in the APB setup phase, the soft reset reaches the units as registered
+copies, and every unit closes with 100 ps in all three builds. A reading of
+those changes found the five faults below. Each fix is a rule of the
+specification. The Result column gives the pass criterion of each test or
+run and the make target that runs it. The figures of the release commit are
+given in the README, section 4.
+
+====  ==================================  ========  ====================================  ========================================  ========================================
+No.   Failing case                        Severity  Fix in the plan                       Test or run                               Result
+====  ==================================  ========  ====================================  ========================================  ========================================
+28    Bring-up at +300 ppm and 128        Serious   Settle judges the corrections summed  make cal-noise (noise of the block        Every phase of every bring-up ends on
+      symbols: the gain phase needs two             per interleave over a block of four   measure against its bound); make          its settle bit, with no TIMED_OUT bit
+      windows in a row with every                   judged windows against four times     seq-sweep (40 bring-ups from the gain     and no SEQ_TIMEOUT cause, and the
+      interleave below GAIN_BOUND (160),            the bound, which leaves the noise     and skew extremes at 0, +-150 and +-300   residuals are met at every residual
+      but noise alone gives a largest               well below it. The reset timeouts     ppm) for the reset timeouts; make         point. A timed-out phase fails the run.
+      single-window estimate of about               come from a sweep over the error      bringup and make cal-residual at 128      make bringup, make cal-residual.
+      208, so the phase settles by                  ranges, phases and offsets, with the  symbols, with the three runs whose gain
+      chance and times out in 3 of 15               margin in the design document,        phase timed out on release 1.0 and nine
+      runs.                                         section 5.6.                          spans of 65,536 cycles at 0 and +-300
+                                                                                          ppm.
+29    OFS_EN cleared in cycle t while     Serious   A TRIM or RES write to an interleave  gbk_tb_cal_handover_s16 and _s128: each   TRIM and RES reads and the corrected
+      interleave k's update at the end              cancels that interleave's waiting     loop disabled in each cycle of a pass     samples equal the model on every word,
+      of t waits in the residue delay.              change in the fields it writes, and   with a trim carry in flight, TRIM and     and an RTL assertion checks that a live
+      Software restores TRIM[k] at t+2              a waiting change that is not          RES written back to back to the           loop's accumulator equals its trim and
+      and RES[k] at t+4, and the waiting            cancelled lands at its cycle in the   interleaves in the delay, clear and set   residue. Both tests fail on release 1.0,
+      change lands at t+5 over the                  residue that the register file        2 to 6 cycles apart, soft reset in the    which drops a waiting change. make test.
+      hand-written residue.                         keeps.                                same cycles.
+30    Soft reset of a locked link with    Moderate  Every soft-reset copy has the same    gbk_tb_reset_link_s16, _nomlse and        IRQ_STATUS stays clear through the entry
+      copies of different depth: the CDR            depth, two register stages after      _nomon: soft reset of a locked link with  and the exit of every soft reset of the
+      clears LOCKED a cycle or two                  CTRL, so the whole block enters and   every interrupt enabled, then soft reset  locked link, trims, residues, active set
+      before the monitor enters reset,              leaves soft reset in one cycle. Soft  at -3 to +3 cycles from an adaptation     and PI code are kept, and every word and
+      so the monitor sees the lock lost             reset is in force from the third      update, a window close and a trim         read equals the model. RTL assertions
+      and sets LOL, which soft reset                cycle after the CTRL write.           update, and at -3 to +1 from a commit.    check that every leaf copy equals the
+      keeps. A driver that answers LOL                                                                                              others and follows CTRL by two cycles.
+      with a soft reset loops.                                                                                                      make test.
+31    A COMMIT write whose setup phase    Serious   The select, the per-register write    gbk_tb_reset_apb_s16, _s16_2 and _s128:   The held write is applied to the reset
+      is in cycle s, with i_rst_n low in            strobes and the write data are        hard reset in the setup cycle and in      contents and COMMIT takes effect, a
+      s or s+1 and the access phase held            registered in every cycle in which    each held cycle of writes to a            setup phase without an access phase
+      by PREADY. A strobe registered                PSEL is high and no access phase      configuration register, a shadow and      writes nothing, and every read equals
+      only in the setup phase is cleared            completes, and a register is written  COMMIT; abandoned setup phases;           the register mirror and the model. make
+      by the reset, so the master sees              only when PSEL, PENABLE and PREADY    back-to-back transfers to one register,   test.
+      the write complete and nothing is             are all high.                         a read right after a write, a COMMIT
+      written.                                                                            right after a shadow write.
+32    OFS_EN cleared at t and set at      Moderate  A loop that is enabled again goes     gbk_tb_cal_handover_s16 and _s128 (clear  The accumulators load the trim and
+      t+2: the update at the end of t               live only once its residue delay has  and set 2 to 6 cycles apart);             residue in force, checked by the RTL
+      carried into the trim, the loads              emptied, from cycle max(r+2, p+7)     gbk_tb_seq_gain_gap_s16 (a one-cycle      assertion and against the model, and the
+      at t+1 to t+4 take the new trim               for an enable set again in cycle r    enable gap from a sequencer START just    gap test kills mutant m72. make test.
+      with the old residue, and the                 after a last live cycle p.            as the wait runs out).
+      residue lands at t+5 after the
+      loop is live, so the accumulator
+      is up to 15/16 of a step from the
+      correction in force.
+====  ==================================  ========  ====================================  ========================================  ========================================
