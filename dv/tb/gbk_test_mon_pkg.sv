@@ -829,7 +829,9 @@ package gbk_test_mon_pkg;
           repeat (1 + $urandom_range(8)) post_read(random_mon_address(), $urandom_range(2));
           if ($urandom_range(3) == 0) post_write(ADDR_IRQ_STATUS, 32'h1C0, 4'hF, 0);
         end else if (choice < 92) begin
-          write(ADDR_CTRL, 32'h1);
+          longint set_done;
+          env.write_soft_reset(1'b1, set_done);
+          env.wait_until(env.soft_reset_turn(set_done));
           post_read(random_mon_address(), 0);
           env.wait_cycles($urandom_range(20));
           void'(env.post_soft_release(random_mon_address()));
