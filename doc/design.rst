@@ -1431,53 +1431,50 @@ paths had +7.0 ps and +14.5 ps in the no-MLSE build, and the tree's product
 outputs (``o_p8``) +70.3 ps and the block's decision outputs (``o_dec``)
 +79.0 ps in both builds with the MLSE, all as built.
 
-The default and no-MLSE builds were synthesized at 128 symbols by
-``make synth`` on the RTL of commit ``4b08e38``. The no-MLSE build ran on
-commit ``6d7e54b``, which changes only the synthesis notes, and the default
-build on the same RTL files just before ``4b08e38`` was committed. The
-no-monitor build was not measured on this RTL, because its run was stopped
-for lack of memory. The table below gives the size of each build, its worst
-setup slack with an ideal clock and the least slack of the paths that the
-layout estimate lists, at the constraints as written.
+The three shipped builds were synthesized at 128 symbols by ``make synth``
+on commit ``7c1b3ab``. The table below gives the size of each build, its
+worst setup slack with an ideal clock and the least slack of the paths that
+the layout estimate lists, at the constraints as written.
 
-=======  =========  =========  ===============  ===================  =======================
-Build    Cells      Area, um2  Ideal clock, ps  Layout estimate, ps  Outputs from flip-flops
-=======  =========  =========  ===============  ===================  =======================
-default  2,694,986  372,196.7  -25.5            +203.1 (12 paths)    1,451 of 1,451
-no_mlse  729,565    102,233.3  +21.4            +207.4 (12 paths)    1,451 of 1,451
-=======  =========  =========  ===============  ===================  =======================
+==========  =========  =========  ===============  ===================  =======================
+Build       Cells      Area, um2  Ideal clock, ps  Layout estimate, ps  Outputs from flip-flops
+==========  =========  =========  ===============  ===================  =======================
+default     2,706,212  374,338.4  +193.5           +259.0 (12 paths)    1,451 of 1,451
+no_mlse     742,594    104,457.1  +143.9           +249.6 (12 paths)    1,451 of 1,451
+no_monitor  2,629,013  361,220.7  +137.4           +298.9 (12 paths)    1,451 of 1,451
+==========  =========  =========  ===============  ===================  =======================
 
 The tables below give the worst path ending in each unit, with an ideal
-clock, for each build. A unit marked above +500 has no endpoint below
-+500 ps, and one marked not built is left out of that build. The table for
-the default build comes first.
+clock, for each build. A unit marked above +500 has no endpoint below +500
+ps, and one marked not built is left out of that build. The table for the
+default build comes first.
 
-===========================  ==========  ======  =======================================  ========================================
-Unit                         Slack, ps   Levels  Start point                              End point
-===========================  ==========  ======  =======================================  ========================================
+===========================  ==========  ======  =====================================  ================================================
+Unit                         Slack, ps   Levels  Start point                            End point
+===========================  ==========  ======  =====================================  ================================================
 Alignment                    above +500
 Correction                   above +500
 FFE                          above +500
 DFE                          above +500
 Symbol output                above +500
-MLSE                         +191.1      30      ``g_mlse.u_mlse.y_r[936]``               ``g_mlse.u_mlse.u_prev_tree.bm_r[1174]``
+MLSE                         +225.9      33      ``u_ffe.g_mlse_copy.y_mlse_r[464]``    ``g_mlse.u_mlse.g_segment[3].u_tree.bm_r[2350]``
 Sample delay line            above +500
 Decision delay line          above +500
-Coefficient bank             +423.2      23      ``u_coef.u_mlse_line.line_r[94]``        ``u_coef.mlse_post_r[39]``
-Register file                +169.2      18      ``i_paddr[15]``                          ``u_regs.u_apb.prdata_r[2]``
-Offset and gain calibration  +276.1      37      ``u_cal_og.u_sums.total_r[0]``           ``u_cal_og.diff_r[29]``
+Coefficient bank             above +500
+Register file                +298.2      11      ``i_penable``                          ``u_regs.res_offset_r[1]``
+Offset and gain calibration  +317.8      35      ``u_cal_og.u_sums.total_r[0]``         ``u_cal_og.diff_r[29]``
 Skew calibration             above +500
-CDR                          -25.5       32      ``u_cdr.u_loop.u_fd.spread_r[12]``       ``u_cdr.u_loop.u_fd.cross_r[16]``
-Adaptation                   +219.4      26      ``u_adapt.word_set_r[1]``                ``u_adapt.mlse_post_r[20]``
-Link monitor                 +197.1      34      ``g_mon.u_mon.u_stats.window_sum_r[0]``  ``g_mon.u_mon.u_stats.lol_event_r``
-Sequencer                    above +500
-===========================  ==========  ======  =======================================  ========================================
+CDR                          +193.5      38      ``u_cdr.u_detect.sum_rows_r[23]``      ``u_cdr.u_loop.proportional_r[18]``
+Adaptation                   +263.8      32      ``u_adapt.candidate_set_r[143]``       ``u_adapt.write_set_r[149]``
+Link monitor                 +272.7      38      ``g_mon.u_mon.u_stats.square_r[590]``  ``g_mon.u_mon.u_stats.group_sum_r[52]``
+Sequencer                    +459.0      31      ``u_seq.phase_r[1]``                   ``u_seq.acquired_r[0]``
+===========================  ==========  ======  =====================================  ================================================
 
 The table below gives the same for the no-MLSE build.
 
-===========================  ==========  ======  =======================================  ===================================
-Unit                         Slack, ps   Levels  Start point                              End point
-===========================  ==========  ======  =======================================  ===================================
+===========================  ==========  ======  ==========================================  ========================================
+Unit                         Slack, ps   Levels  Start point                                 End point
+===========================  ==========  ======  ==========================================  ========================================
 Alignment                    above +500
 Correction                   above +500
 FFE                          above +500
@@ -1487,41 +1484,61 @@ MLSE                         not built
 Sample delay line            above +500
 Decision delay line          not built
 Coefficient bank             above +500
-Register file                +214.2      14      ``i_psel``                               ``u_regs.trim_gain_r[142]``
-Offset and gain calibration  +305.9      14      ``u_cal_og.u_window.length_r[0]``        ``u_cal_og.ofs_step_r[2]``
+Register file                +194.3      14      ``i_paddr[15]``                             ``u_regs.u_apb.error_r``
+Offset and gain calibration  +266.8      30      ``u_cal_og.u_gain.pending_fraction_r[53]``  ``u_cal_og.u_gain.acc_r[715]``
 Skew calibration             above +500
-CDR                          +21.4       35      ``u_cdr.u_loop.detect_r[19]``            ``u_cdr.u_loop.u_fd.cross_r[16]``
-Adaptation                   +253.9      34      ``u_adapt.candidate_set_r[143]``         ``u_adapt.write_set_r[150]``
-Link monitor                 +124.6      38      ``g_mon.u_mon.u_stats.window_sum_r[0]``  ``g_mon.u_mon.u_stats.lol_event_r``
-Sequencer                    above +500
-===========================  ==========  ======  =======================================  ===================================
+CDR                          +219.6      33      ``u_regs.g_cfg[30].g_built.value_r[4]``     ``u_cdr.u_loop.u_fd.spread_normal_r[1]``
+Adaptation                   +222.7      23      ``u_regs.g_cfg[25].g_built.value_r[1]``     ``u_adapt.step_sum_r[118]``
+Link monitor                 +143.9      37      ``g_mon.u_mon.u_stats.window_sum_r[0]``     ``g_mon.u_mon.u_stats.lol_event_r``
+Sequencer                    +390.2      29      ``u_seq.phase_r[0]``                        ``u_seq.timer_r[5]``
+===========================  ==========  ======  ==========================================  ========================================
+
+The table below gives the same for the no-monitor build.
+
+===========================  ==========  ======  ==================================================  ==================================================
+Unit                         Slack, ps   Levels  Start point                                         End point
+===========================  ==========  ======  ==================================================  ==================================================
+Alignment                    above +500
+Correction                   above +500
+FFE                          +430.6      23      ``u_ffe.stage4_select_r[10]``                       ``u_ffe.stage5_parts_r[6905]``
+DFE                          above +500
+Symbol output                above +500
+MLSE                         +278.1      27      ``g_mlse.u_mlse.g_block[6].u_block.fwd_l1_r[114]``  ``g_mlse.u_mlse.g_block[6].u_block.fwd_l2_r[314]``
+Sample delay line            above +500
+Decision delay line          above +500
+Coefficient bank             above +500
+Register file                +318.6      13      ``i_paddr[15]``                                     ``u_regs.u_apb.prdata_r[7]``
+Offset and gain calibration  +300.6      37      ``u_cal_og.u_sums.total_r[0]``                      ``u_cal_og.diff_r[29]``
+Skew calibration             above +500
+CDR                          +137.4      42      ``u_cdr.u_detect.sum_rows_r[23]``                   ``u_cdr.u_loop.u_fd.sum_normal_r[1]``
+Adaptation                   +280.2      30      ``u_adapt.candidate_set_r[159]``                    ``u_adapt.write_set_r[166]``
+Link monitor                 not built
+Sequencer                    +492.5      9       ``i_penable``                                       ``u_seq.phase_r[2]``
+===========================  ==========  ======  ==================================================  ==================================================
 
 The table below gives, for each build, the least slack of the paths that the
-layout estimate lists in each of its sections. Each figure covers only the
-latest four paths of each kind in that section.
+layout estimate lists. The estimate lists the latest four paths of each kind
+(port or register to port or register) of each section, so each figure
+covers those paths only.
 
-=======  =======  =====  =========  =============================  =================================
-Build    Module   Paths  Least, ps  Start point                    End point
-=======  =======  =====  =========  =============================  =================================
-default  gbk_top  12     +203.1     ``u_cdr.u_loop.detect_r[19]``  ``u_cdr.u_loop.u_fd.cross_r[16]``
-no_mlse  gbk_top  12     +207.4     ``i_paddr[3]``                 ``u_regs.u_apb.prdata_r[6]``
-=======  =======  =====  =========  =============================  =================================
+==========  ============  =====  =========  =====================================  ===================================
+Build       Section       Paths  Least, ps  Start point                            End point
+==========  ============  =====  =========  =====================================  ===================================
+default     gbk_top       12     +259.0     ``g_mon.u_mon.u_stats.word_sum_r[0]``  ``g_mon.u_mon.u_stats.lol_event_r``
+no_mlse     gbk_top       12     +249.6     ``u_cdr.u_detect.prepared_r[231]``     ``u_cdr.u_detect.addend_r[1387]``
+no_monitor  gbk_top       12     +298.9     ``u_adapt.select_r[16]``               ``u_adapt.u_sums.error_sign_r[4]``
+==========  ============  =====  =========  =====================================  ===================================
 
-In both builds every unit but the CDR reaches the goal with an ideal clock,
-and every path that the estimate lists has at least +203.1 ps. The CDR's
-frequency detector misses the goal in both, so ``make synth`` fails on
-them. Its worst path ends in the cross product
-(``u_cdr.u_loop.u_fd.cross_r[16]``), from the eye spread at -25.5 ps in the
-default build and from the loop's detector register at +21.4 ps in the
-no-MLSE build. Of the other units, the link monitor's window sum into its
-loss-of-lock event comes closest, with +124.6 ps in the no-MLSE build.
 
-Synthesis built the MLSE tree and block flat in the default build of this
-commit. On commit ``dd0adfb``, which lacks only the kept copy of the late
-span-8 stage, it built them apart, and the default build of
-``make synth-at`` then failed only on the tree's span-8 product outputs of
-the last octet (``o_p8``, +93.5 ps as built). The CDR path had +182.8 ps in
-that run, so the same RTL path moved by more than 200 ps with the choice.
+Every build meets the goal in every unit and on every path that the
+estimate lists, so ``make synth`` passes on commit ``7c1b3ab``. The least
+margins are the CDR's +137.4 ps in the no-monitor build and the link
+monitor's +143.9 ps in the no-MLSE build. The frequency detector's
+leading-one detection now starts from the registered mean, and its
+normalized block sum and eye metric are registered a cycle ahead, so the
+cross product starts from registers. On release 1.0 these paths had
+-13.1 ps in the no-MLSE build, and after the first of the two changes the
+cross product still had +21.4 to -25.5 ps.
 
 12.2 Layout
 -----------
@@ -1695,8 +1712,8 @@ register file with the results below, against those of section 12.2.
 =================  ========  =======  ========  =======  ===  =========  ===========
 Register file      WC setup  WC hold  BC setup  BC hold  DRC  Area, um2  Equivalence
 =================  ========  =======  ========  =======  ===  =========  ===========
-Release 1.0          +73.4    +53.3    +220.0    +12.0    0      1,205  equivalent
-Commit 70a726e      +184.1    +55.0    +273.3    +11.0    0      1,312  equivalent
+Release 1.0           +73.4    +53.3    +220.0    +12.0    0      1,205  equivalent
+Commit 70a726e       +184.1    +55.0    +273.3    +11.0    0      1,312  equivalent
 =================  ========  =======  ========  =======  ===  =========  ===========
 
 Its worst setup path now runs from ``i_penable`` to the START pulse
