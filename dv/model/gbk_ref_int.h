@@ -7,6 +7,12 @@
 
 #include <stdint.h>
 
+// C linkage also when the simulator compiles the model as C++, because the
+// testbench imports some of these functions through DPI-C
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 // -----------------------------------------------------------------------------
 // Constants
 // -----------------------------------------------------------------------------
@@ -154,5 +160,9 @@ void gbk_ref_mlse_decide(const word_t *w, const int *y, int *dec);
 
 // Read value of a register in the current cycle, 0 for an unmapped address
 uint32_t gbk_ref_reg_value(unsigned addr);
+
+#ifdef __cplusplus
+}
+#endif
 
 #endif
