@@ -2389,12 +2389,16 @@ make mlse-ber           Long measurement,      The criteria of section 3.9, over
 make cdr-sweep          Long measurement,      Every start locks within 4,000 cycles without a
                         model                  slip, and the loop-open curve winds once (section
                                                3.10)
-make mutants-tb         Mutant table without   Every row killed or waived (section 5.2)
-                        RTL assertions
+make mutants-tb         Mutant table without   Every row killed, waived or marked assertion-only
+                        RTL assertions         (section 5.2)
+make seq-sweep          Long measurement, RTL  Every run reaches DONE with no timed-out phase;
+                                               the longest phase of each kind is reported, and
+                                               other failures of a run do not fail the target
 make cdr-hold-study     Study, model           Every window below 1/64 UI and every relock found
                                                in the runs with ACQ_UPDATES at its reset value
 make skew-floor         Study, floating point  None, the floors are reported
-make cal-noise          Study, model           None, the window corrections are reported
+make cal-noise          Study, model           None, the settle measures and their noise are
+                                               reported
 make mlse-window-short  Study, model           None, it shows that the window check can fail
 ======================  =====================  ================================================
 
@@ -2407,6 +2411,15 @@ checks the residuals 65,536 cycles after the offset enable.
 gbk_tb_adapt_cdr_hold_s128 also runs for minutes, but it stays in ``make
 test`` as the one check at 128 symbols of the CDR's phase error with every
 adaptation loop running, and the runner starts it first.
+
+``dv/tests/seq_sweep.txt`` holds the 40 bring-ups of ``make seq-sweep``,
+``gbk_tb_seq_sweep_<pattern>_<offset>_<n>_s128``, from reset with START
+only at 128 symbols, for the patterns ``gain`` and ``skew`` (the gain and
+the skew extremes), the offsets ``ppm0``, ``p150``, ``m150``, ``p300`` and
+``m300`` and four runs ``n`` of each on seeds 601 to 640, each with its own
+sampling phase. They set the reset timeouts of the offset, gain and skew
+phases (design document, section 5.6), and they run the checks of
+``make bringup``, whose failures are listed in the README's known issues.
 
 6.3 Runs left out in Verilator
 ------------------------------
