@@ -1571,54 +1571,51 @@ recovery and removal checks are cut with the rest of the reset before clock
 tree synthesis and timed from then on, when the reset has its port delays.
 The layout check fails when a set or clear pin that is not tied off is left
 untimed or has negative recovery or removal slack. In the run below the
-clear has 1,068.4 ps of recovery slack and 88.3 ps of removal slack, the
+clear has 1,213.0 ps of recovery slack and 27.5 ps of removal slack, the
 worse of the two corners in each case. The equivalence check covers the
 clear. With the clear pin of PREADY tied high in a copy of that run's
 routed register file, it reports ``o_pready`` as different (a check run by
 hand on commit ``05e3304``, not a step of ``make pnr``).
 
-The table below gives every unit as laid out by ``make pnr-at`` on commit
-``05e3304``. Slack is in ps. Every unit routes every net, and its routed
-netlist was proved equal to its RTL.
+The table below gives every unit as laid out by ``make pnr`` on a clean
+checkout of commit ``7c1b3ab``. Slack is in ps. Every unit routes every net
+with no DRC violation, and its routed netlist was proved equal to its RTL.
 
-===========================  ========  =======  ========  =======  ===  =========  ===========
-Unit                         WC setup  WC hold  BC setup  BC hold  DRC  Area, um2  Equivalence
-===========================  ========  =======  ========  =======  ===  =========  ===========
-MLSE tree                      +687.5    +39.0   +1085.1     +7.6    0     21,372  equivalent
-MLSE tree, end given           +809.9    +40.9   +1082.4    +13.3    0     22,290  equivalent
-Adaptation                      +30.5    +53.1    +204.6    +15.5    0      3,489  equivalent
-Skew calibration               +705.8    +41.6   +1037.6    +13.3    0      2,415  equivalent
-CDR                            +245.2    +62.6    +883.3    +18.9    0      2,765  equivalent
-FFE                            +672.8    +62.6   +1137.1    +28.4    0      5,264  equivalent
-MLSE block                      +80.8    +48.5    +745.7    +15.9    0     14,564  equivalent
-Offset and gain calibration    +607.3    +50.2    +855.9    +15.3    0      1,799  equivalent
-Register file                   +73.4    +53.3    +220.0    +12.0    0      1,205  equivalent
-Sequencer                      +463.3    +40.2    +921.5    +13.9    0         70  equivalent
-Link monitor                   +161.3    +59.1    +856.3    +24.4    0      2,641  equivalent
-Correction                     +621.3    +67.0   +1002.5    +19.0    0      1,126  equivalent
-Alignment                     +1028.5    +30.4   +1188.9     +8.9    0         98  equivalent
-Coefficient bank                +37.0    +42.8    +193.8     +6.9    0        840  equivalent
-DFE                           +1123.5    +57.0   +1223.0    +15.4    0        585  equivalent
-Symbol output                 +1032.6    +21.6   +1187.2     +6.2    0         34  equivalent
-===========================  ========  =======  ========  =======  ===  =========  ===========
+===========================  ============  =======  ========  ============  ===  =========  ===========
+Unit                         WC setup      WC hold  BC setup  BC hold       DRC  Area, um2  Equivalence
+===========================  ============  =======  ========  ============  ===  =========  ===========
+MLSE tree                          +791.3     +7.8   +1083.1  -17.3 (fail)    0     21,831  equivalent
+MLSE tree, end given               +783.2    +32.2   +1088.2          +9.7    0     21,931  equivalent
+MLSE block                   -11.7 (fail)    +61.9    +690.9         +19.9    0     14,780  equivalent
+Adaptation                          +30.5    +53.1    +204.6         +15.5    0      3,489  equivalent
+Skew calibration                   +723.8    +42.0   +1037.5         +14.4    0      2,544  equivalent
+CDR                                +220.6    +52.6    +888.8         +16.2    0      2,767  equivalent
+FFE                                +672.8    +62.6   +1137.1         +28.4    0      5,264  equivalent
+Offset and gain calibration        +473.7    +56.5    +787.9         +19.9    0      1,993  equivalent
+Register file                      +134.2    +56.9    +246.6         +13.3    0      1,334  equivalent
+Sequencer                          +463.3    +40.2    +921.5         +13.9    0         70  equivalent
+Link monitor                       +386.3    +62.5    +963.5         +26.9    0      2,668  equivalent
+Correction                         +621.3    +67.0   +1002.5         +19.0    0      1,126  equivalent
+Alignment                         +1028.5    +30.4   +1188.9          +8.9    0         98  equivalent
+Coefficient bank                    +37.0    +42.8    +193.8          +6.9    0        840  equivalent
+DFE                               +1123.5    +57.0   +1223.0         +15.4    0        585  equivalent
+Symbol output                     +1032.6    +21.6   +1187.2          +6.2    0         34  equivalent
+===========================  ============  =======  ========  ============  ===  =========  ===========
 
-No unit misses timing. The four units with less than 100 ps of WC setup
-slack are listed below with their worst path. Three of these paths run from
-an input port to an output port through logic alone, so they get only what
-the two port budgets and the uncertainty leave of the period (361 ps). The
-first two also pass through three buffers that hold repair inserted (109 ps
-and 91 ps).
+Two units miss their corner. The MLSE block misses WC setup by 11.7 ps
+(TNS -288.5 ps) on inputs from the tree's products. Those ports are driven
+by registers that hold the complement of their value, so that the inverting
+output of the flip-flop drives the port (section 12.1), and the budget
+derivation counts the inverter of the RTL behind such a register as logic,
+so 290 of the block's 4,204 input bits keep 10 % and the rest get 40 %. The
+MLSE tree misses BC hold by 17.3 ps (TNS -2,875 ps) because hold repair
+stopped at its buffer limit after 29,264 buffers with 3,588 endpoints still
+short. The tree with a given end state passes at both corners. Every other
+unit meets both corners. The adaptation unit and the coefficient bank keep
+their release 1.0 figures, and the register file's worst WC setup path rose
+from +73.4 to +134.2 ps with the setup-phase decode.
 
-================  =========  ====================  ==========================
-Unit              Slack, ps  From                  To
-================  =========  ====================  ==========================
-Adaptation            +30.5  ``i_commit``          ``o_status[16]``
-Coefficient bank      +37.0  ``i_rst_n``           ``o_dfe_set_ahead[149]``
-Register file         +73.4  ``i_rst_n``           ``o_seq_cfg[200]``
-MLSE block            +80.8  ``i_fwd_start[1]``    ``fwd_l1_r[77]``
-================  =========  ====================  ==========================
-
-The whole block of the same run synthesizes to 536,916 cells. Its netlist
+The whole block of the same run synthesizes to 553,602 cells. Its netlist
 passes both gate-level benches. The table below gives each result with the
 number of checks that the bench made. The smoke test runs 500 words, and the
 reset bench starts every flip-flop from X.
