@@ -8,6 +8,12 @@
 #include "gbk_float.h"
 #include "gbk_meas.h"
 
+// C linkage also when the simulator compiles this file as C++, because the
+// testbench imports these functions through DPI-C
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 #define LEVEL_RING 1024
 #define COUNT_RING 256
 
@@ -80,3 +86,7 @@ void gbk_float_stream_counts(int lag, long long *symbols, long long *errors) {
   *symbols = twin.word_symbols[word % COUNT_RING];
   *errors  = twin.word_errors[word % COUNT_RING];
 }
+
+#ifdef __cplusplus
+}
+#endif
