@@ -24,6 +24,8 @@ package gbk_test_cdr_pkg;
   localparam real RMS_LIMIT = 1.0 / 64.0;
   localparam int LATENCY_LIMIT = 10;
   localparam real UI_PS = 1e12 / 53.125e9;
+  localparam int LEVEL_MIDPOINT[4] = '{-96, -32, 32, 96};
+  localparam int THRESH_MIDPOINT[3] = '{-64, 0, 64};
 
   // An acquisition counts as locked from the first cycle of a run of
   // LOCK_HOLD cycles whose word-centre phase error stays within LOCK_WINDOW
@@ -217,14 +219,15 @@ package gbk_test_cdr_pkg;
                real'(case_pi) / 128.0), case_pi);
     endfunction
 
-    // Case coefficients, level midpoints, no precoder
-    task program_case();
+    // Case coefficients, level midpoints, no precoder. A scale below 1
+    // matches a channel run below the case's amplitude.
+    task program_case(real scale = 1.0);
       gbk_coef_set set = new();
       set.cursor = cursor;
       foreach (taps[k]) set.tap[k] = taps[k];
-      set.dfe_tap = dfe_tap;
-      set.level = '{-96, -32, 32, 96};
-      set.thresh = '{-64, 0, 64};
+      set.dfe_tap = int'(scale * real'(dfe_tap));
+      foreach (set.level[i]) set.level[i] = int'(scale * real'(LEVEL_MIDPOINT[i]));
+      foreach (set.thresh[i]) set.thresh[i] = int'(scale * real'(THRESH_MIDPOINT[i]));
       set.alpha = 0;
       set.precode = 1'b0;
       set.thresh_prog = 1'b0;

@@ -744,20 +744,6 @@ package gbk_test_reset_pkg;
       env.apb.wait_all();
     endtask
 
-    task scaled_case();
-      gbk_coef_set set = new();
-      set.cursor = cursor;
-      foreach (taps[k]) set.tap[k] = taps[k];
-      set.dfe_tap = int'(LEVEL_SCALE * real'(dfe_tap));
-      set.level = '{-77, -26, 26, 77};
-      set.thresh = '{-51, 0, 51};
-      set.alpha = 0;
-      set.precode = 1'b0;
-      set.thresh_prog = 1'b0;
-      set.mlse_en = 1'b0;
-      program_set(set, 5'h1F);
-    endtask
-
     // -------------------------------------------------------------------------
     // Run
     // -------------------------------------------------------------------------
@@ -768,7 +754,7 @@ package gbk_test_reset_pkg;
       // the levels and the DFE tap scaled to match
       setup_channel();
       amplitude = LEVEL_SCALE * amplitude;
-      scaled_case();
+      program_case(LEVEL_SCALE);
       lock_for_test(0.0, 1'b0, "locked link", locked);
       if (!locked) begin
         env.log.error("the link never locked");
