@@ -129,10 +129,11 @@ phase completes (section 5.2).
 
 In the cycle after every cycle in which ``i_psel`` is high and no access
 phase completes, ``o_prdata`` and ``o_pslverr`` carry the response for the
-address and direction of that cycle. In every other cycle both are zero. The
-master samples them only in the cycle in which the access phase completes.
-``o_prdata`` is zero for a write and for an access that ends with
-``o_pslverr`` high.
+address and direction of that cycle. In every other cycle both are zero.
+The response registered in a cycle in which ``i_rst_n`` is low is formed
+from the reset contents. The master samples ``o_prdata`` and ``o_pslverr``
+only in the cycle in which the access phase completes. ``o_prdata`` is zero
+for a write and for an access that ends with ``o_pslverr`` high.
 
 The outcome of the cases that a testbench has to know is given in the table
 below. In it, the setup phase is in cycle ``s`` and the access phase in cycle
@@ -161,8 +162,9 @@ Setup phase not followed by its access phase        No effect. Nothing is writte
 An access to an address that is not in the register map (section 8) completes
 with ``o_pslverr`` high, read data zero and no side effect. The per-interleave
 arrays are mapped only for ``k < I``. The registers of a unit left out of the
-build remain mapped and read zero, and writes to them are ignored. A write to
-a read-only register or field is ignored without an error.
+build remain mapped and read zero, and writes to them are ignored, except
+ALPHA and ACT_ALPHA (section 8.3, note 2). A write to a read-only register
+or field is ignored without an error.
 
 3. Formats
 ==========
@@ -583,7 +585,7 @@ Addr     Register        Bits    Access  Reset        Field
 0x07C    THRESH          7:0     RW      0xC0         Threshold T0 (-64)
 0x07C    THRESH          15:8    RW      0x00         Threshold T1 (0)
 0x07C    THRESH          23:16   RW      0x40         Threshold T2 (64)
-0x080    ALPHA           7:0     RW      0            MLSE alpha
+0x080    ALPHA           7:0     RW      0            MLSE alpha, note 2
 0x084    MODE            0       RW      0            PRECODE, inverse precoder on
 0x084    MODE            1       RW      0            MLSE_EN, note 2
 0x084    MODE            2       RW      0            THRESH_PROG, programmed thresholds
@@ -592,7 +594,7 @@ Addr     Register        Bits    Access  Reset        Field
 0x0F4    ACT_DFE_TAP     7:0     RO      9            Active DFE tap
 0x0F8    ACT_LEVELS      31:0    RO      0x6020E0A0   Active levels
 0x0FC    ACT_THRESH      23:0    RO      0x4000C0     Active thresholds
-0x100    ACT_ALPHA       7:0     RO      0            Active alpha
+0x100    ACT_ALPHA       7:0     RO      0            Active alpha, note 2
 0x104    ACT_MODE        2:0     RO      0            Active mode bits
 =======  ==============  ======  ======  ===========  ==============================================
 
@@ -606,7 +608,7 @@ the loops.
 
 Note 2: MLSE_EN is read-only zero in a build without the MLSE. In the MLSE
 build it is read and written like the other MODE bits, in the shadow and in
-ACT_MODE.
+ACT_MODE. ALPHA and ACT_ALPHA are read and written as in the MLSE build.
 
 8.4 Calibration
 ---------------
@@ -625,7 +627,8 @@ Addr     Register        Bits    Access  Reset    Field
 0x200    CAL_CTRL        3       RO      0        Reserved, reads zero and ignores writes
 0x200    CAL_CTRL        4       RW      1        GEAR_EN, gear shifting
 0x204    CAL_WINDOW      3:0     RW      12       WIN_LOG2, window of 2^K words, range 8..15
-0x204    CAL_WINDOW      7:4     RW      8        SUB_LOG2, sub-window of 2^K words, range 4..WIN_LOG2
+0x204    CAL_WINDOW      7:4     RW      8        SUB_LOG2, sub-window of 2^K words, range 4..WIN_LOG2,
+                                                  the WIN_LOG2 stored by the same write
 0x208    CAL_GAIN        3:0     RW      3        OFS_SHIFT, offset loop gain 2^-n
 0x208    CAL_GAIN        7:4     RW      3        GAIN_SHIFT, gain loop gain 2^-n
 0x208    CAL_GAIN        11:8    RW      2        SKEW_SHIFT, skew tracking loop gain 2^-n (section 10.5)
@@ -1107,10 +1110,10 @@ settled bit keeps its value between the ends of blocks. The gear stage plays
 no part in the test, and the windows of a block need not have the same
 length.
 
-In every cycle in which the loop's enable is clear, and at either reset, the
-settled bit is cleared, the block sums are cleared and the loop forgets
-every judged window, so that the next window it judges is again left out.
-This takes precedence over a write of the settled bit in the same cycle.
+At the end of every cycle in which the loop's enable is clear, and at either
+reset, the settled bit is cleared, the block sums are cleared and the loop
+forgets every judged window, so that the next window it judges is again left
+out. This takes precedence over a write of the settled bit in the same cycle.
 A discarded window, and a pass that is abandoned, leave the settled bit, the
 block sums and the count of judged windows as they were. With the reset
 windows a loop that has removed its start error in its first update sets
@@ -1390,10 +1393,11 @@ between the ends of blocks.
 
 A discarded window breaks the run of accepted windows. At the end of its
 close cycle the block sums are cleared and the next update starts a new
-block, while the update count of section 10.5 and SKEW_SETTLED are kept. In
-every cycle in which SKEW_EN is clear or either reset is in force, the block
-sums are cleared and SKEW_SETTLED is cleared, and the update count is
-cleared as section 10.5 gives, so that the next update is again left out.
+block, while the update count of section 10.5 and SKEW_SETTLED are kept. At
+the end of every cycle in which SKEW_EN is clear or either reset is in
+force, the block sums are cleared and SKEW_SETTLED is cleared, and the
+update count is cleared as section 10.5 gives, so that the next update is
+again left out.
 This takes precedence over a write of SKEW_SETTLED in the same cycle. The
 sequencer's skew phase (section 15.1) therefore ends only after five
 accepted updates since SKEW_EN was set, the last four of them in a row,
@@ -2019,11 +2023,11 @@ every cycle ``c`` the first of the following rules that applies is taken:
 
 ACQ_UPDATES, WIN_LOG2 and LIMIT are read in cycle ``c``. An update that a
 commit or a condition of the write cycle drops (section 12.3) leaves its sums
-in the window. A loop
-that starts running therefore always starts in acquisition, and so does a
-loop restarted by software, while raising ACQ_UPDATES above ``K`` returns a
-loop to acquisition and lowering it to ``K`` or below moves it to tracking at
-once. With ACQ_UPDATES at zero a loop tracks from its first update.
+in the window. A loop that starts running therefore starts in acquisition
+while ACQ_UPDATES is above zero, and so does a loop restarted by software.
+Raising ACQ_UPDATES above ``K`` returns a loop to acquisition, and lowering
+it to ``K`` or below moves it to tracking at once. With ACQ_UPDATES at zero
+a loop tracks from its first update, and a RESTART leaves it in tracking.
 
 The reset values suit bring-up at every word width. With ACQ_UPDATES at its
 reset value of 0 every loop tracks from its first update, with bursts and
@@ -2121,8 +2125,8 @@ Burst, ``j < 2^BL``    Applies as in section 12.3 and adds to each coefficient's
 Burst, ``j = 2^BL``    Adds to the sums, then writes the held values below instead of the
                        values of section 12.3. Enters the hold with ``j = 0``
 Hold, ``j < 2^HL``     No coefficient or fraction of the loop changes. Stays in the hold
-Hold, ``j = 2^HL``     No coefficient or fraction of the loop changes. The next counted
-                       update starts a new burst with ``j = 1`` and its sums at 0
+Hold, ``j = 2^HL``     No coefficient or fraction of the loop changes. Enters a burst with
+                       ``j = 0``, whose next counted update is ``j = 1`` with its sums at 0
 =====================  ===================================================================
 
 Each coefficient of the loop has a sum ``A``, which is 0 when a burst
@@ -2154,14 +2158,15 @@ The rules above cover the other controls. A freeze of the whole loop,
 ADAPT_CTRL.EN clear and either reset stop the loop (section 12.4), so it
 leaves tracking and becomes plain, and it starts its next tracking with a
 burst. A write that one of these drops in cycle ``U+1`` therefore never
-leaves a loop in a burst or hold. So does a RESTART of the loop or an ACQ_UPDATES raised above ``K``. A
-capture abandoned by section 12.1 changes nothing.
+leaves a loop in a burst or hold. So does a RESTART of the loop while
+ACQ_UPDATES is above zero, or an ACQ_UPDATES raised above ``K``. A capture
+abandoned by section 12.1 changes nothing.
 
 ADAPT_PHASE shows each loop's phase from the cycle after the one in which it
 changed. With the reset values every loop uses bursts and holds in tracking,
-with bursts of 64 updates and holds of 256 updates. With captures 16 cycles
-apart (the reset N_LOG2 of 4, with a processing time ``D`` of at most 16
-cycles, section 12.1) that is a burst of 1,024 cycles every 5,120 cycles.
+with bursts of 64 updates and holds of 256 updates. At the reset N_LOG2 of 4
+captures are ``max(16, D)`` cycles apart (section 12.1), so at 128 symbols
+with the MLSE a burst lasts 1,728 cycles every 8,640 cycles.
 
 13. MLSE
 ========
@@ -2584,9 +2589,9 @@ SKIP and STOP_ON_TIMEOUT written by the START write itself apply to the
 sequence that it starts.
 
 Phase ``p`` that begins at the end of cycle ``s`` is in force from cycle
-``s+1``. In each cycle ``c`` of the phase, with ``n = c - s - 1`` the number
-of earlier cycles of the phase, exactly one of the following applies, in
-this order:
+``s+1``. In each cycle ``c`` of the phase in which soft reset is not in
+force (section 15.4), with ``n = c - s - 1`` the number of earlier cycles of
+the phase, exactly one of the following applies, in this order:
 
 * SKIP[p] is set, or ``p = 6`` and the build has no MLSE. The phase ends
   with no status.
@@ -2710,7 +2715,8 @@ IRQ_STATUS bit at the end of cycle ``c+1``, so reads return it from cycle
 Soft reset returns the sequencer to its reset state at the end of every
 cycle in which it is in force. In the first such cycle the bits of section
 15.2 are still driven from the phase in force, the register file stores
-them, and a switch-on due in that cycle is made. At the end of the cycle
+them, and a switch-on due in that cycle is made. No phase ends, times out or
+completes in a cycle in which soft reset is in force. At the end of the cycle
 BUSY, DONE, PHASE, COMPLETED, TIMED_OUT and the record of the tracking bits
 are cleared. The enables and freeze bits keep the values that were driven
 in the last busy cycle. Hard reset clears the sequencer and returns the
@@ -2731,5 +2737,6 @@ No MLSE          0         1            11
 No monitor       1         0            18
 ===============  ========  ===========  =========
 
-A left-out unit's registers read zero and its enables are read-only zero. CAP
-says which units are built.
+A left-out unit's registers read zero and its enables are read-only zero,
+except ALPHA and ACT_ALPHA (section 8.3, note 2). CAP says which units are
+built.
