@@ -822,8 +822,8 @@ cycles), with holds of 256 updates. Bursts of 16 updates spread from 0.22 to
 0.87 dB over five seeds, bursts of 64 from 0.29 to 0.53 dB over four, and a
 burst of 256 updates gave 0.61 dB on the seed where 64 gave 0.53 dB. The
 reset lengths of 64 and 256 updates were taken from this sweep. The CDR's
-phase detector therefore sees moving taps for a fifth of the updates, a
-burst of 1,024 cycles every 5,120 cycles with captures 16 cycles apart.
+phase detector therefore sees moving taps for a fifth of the updates
+(interface datasheet, section 12.5).
 
 The results of ``make adapt-snr`` with the reset settings and the CDR loop
 closed are given in the test plan, section 3.11.
@@ -1700,22 +1700,11 @@ phase of a COMMIT write in cycle ``s`` and the reset in cycle ``s`` or
 ``s+1``, the reset would clear it, and the master would see the write
 complete while nothing was written.
 
-The full-width figures of section 12.1, where the no-monitor build's worst
-path ran from ``i_pwrite`` to ``u_regs.trim_offset_r``, were measured before
-this change, and ``make synth`` has not been run on it since. ``make
-pnr-unit PNR_UNIT=regs`` on commit ``70a726e`` laid out the 16-symbol
-register file with the results below, against those of section 12.2.
-
-=================  ========  =======  ========  =======  ===  =========  ===========
-Register file      WC setup  WC hold  BC setup  BC hold  DRC  Area, um2  Equivalence
-=================  ========  =======  ========  =======  ===  =========  ===========
-Release 1.0           +73.4    +53.3    +220.0    +12.0    0      1,205  equivalent
-Commit 70a726e       +184.1    +55.0    +273.3    +11.0    0      1,312  equivalent
-=================  ========  =======  ========  =======  ===  =========  ===========
-
-Its worst setup path now runs from ``i_penable`` to the START pulse
-(``o_seq_cfg[200]``), a port-to-port path through the access qualifier and
-one strobe.
+The register file's figures with this write path are those of ``make
+synth`` and ``make pnr`` on commit ``7c1b3ab`` (sections 12.1 and 12.2). At
+full width its worst path runs from ``i_penable`` through the access
+qualifier to a residue register in the default build, and from the address
+to the read response in the other two.
 
 14.2 Soft reset copies
 ----------------------
