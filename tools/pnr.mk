@@ -6,14 +6,14 @@
 # -----------------------------------------------------------------------------
 # Whole block or unit by unit
 # -----------------------------------------------------------------------------
-# At 16 symbols the block synthesizes to some 537,000 cells, far past the
-# 40,000 up to which a block is laid out whole, and laid out whole it keeps
-# the router far longer than the step can wait. It is laid out unit by unit
-# instead (PNR_LAYOUT=units): each unit of PNR_UNITS is its own top, with
-# pnr/config.mk and syn/gbk_top.sdc as they are, and goes through the steps
-# below in build/pnr/units/<unit>/. The whole block is still synthesized, and
-# its netlist runs the gate-level benches. PNR_LAYOUT=whole lays out gbk_top
-# in one piece.
+# At 16 symbols the block synthesizes to far more than the 40,000 cells up to
+# which a block is laid out whole (the count of the last run is in the README,
+# section 4.4), and laid out whole it keeps the router far longer than the
+# step can wait. It is laid out unit by unit instead (PNR_LAYOUT=units): each
+# unit of PNR_UNITS is its own top, with pnr/config.mk and syn/gbk_top.sdc as
+# they are, and goes through the steps below in build/pnr/units/<unit>/. The
+# whole block is still synthesized, and its netlist runs the gate-level
+# benches. PNR_LAYOUT=whole lays out gbk_top in one piece.
 PNR_LAYOUT ?= units
 PNR_UNIT   ?=
 
