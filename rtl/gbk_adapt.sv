@@ -287,6 +287,7 @@ module gbk_adapt
       .i_clear      (capture),
       .i_block_valid(block_valid_r),
       .i_select     (select_r),
+      .i_abandon    (busy_r && !take),
       .o_sums       (sums)
   );
 

@@ -29,6 +29,8 @@ module gbk_adapt_sums
     input logic                                 i_clear,
     input logic                                 i_block_valid,
     input logic [BLOCKS-1:0][SELECT_COPIES-1:0] i_select,
+    // Abandon of the capture in flight, read by an assertion alone
+    input logic                                 i_abandon,
 
     output sums_t o_sums
 );
@@ -230,8 +232,18 @@ module gbk_adapt_sums
     else $fatal(1, "SYMBOLS must be a multiple of 16 that the sums can hold");
   end
 
+  // A capture abandoned while one of its blocks is in stage A can be followed
+  // by a capture in the next cycle, whose clear then drops that block. Any
+  // other block must reach the sums.
+  logic block_abandoned_r;
+
+  always_ff @(posedge i_clk) begin
+    block_abandoned_r <= i_block_valid && i_abandon;
+  end
+
   a_no_overlap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_clear && sum_valid_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_clear && sum_valid_r |-> block_abandoned_r);
 
   // One block at most, with every copy of its select alike
   logic [BLOCKS-1:0] selected;
