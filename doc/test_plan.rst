@@ -1361,6 +1361,34 @@ gbk_tb_adapt_lock_loss_s16        S=16                CDR locked with the case s
                                                       for 40 to 160 words after it
 gbk_tb_adapt_lock_loss_s128       S=128               As above with 12 losses by a CDR disable and 6    27
                                                       by a failing window
+gbk_tb_adapt_abandon_s16          S=16                Uniform random codes with every word valid,
+                                                      ADAPT_FLOOR at 0, ADAPT_CTRL at 0x0630 (EN
+                                                      clear, N_LOG2 of 3), ADAPT_TRACK at 0x5555 and
+                                                      every SEQ_TIMEOUT at 5,000. Each round starts
+                                                      the sequencer with phases 0 to 3 skipped
+                                                      (SEQ_CTRL 0x0F01), so that phase 4 sets EN six
+                                                      cycles after the START. A SEQ_CTRL write of
+                                                      0x1F00 then ends phase 4 by skip, and the drive
+                                                      of phase 5 leaves EN clear for one cycle, two
+                                                      cycles after the write. The write completes 1
+                                                      to ``D+3`` cycles after the second capture of
+                                                      phase 4 (at least 16), three times each, so
+                                                      that the gap meets every cycle of a flight.
+                                                      Every capture and abandon of the model must
+                                                      match the capture rule, which the testbench
+                                                      runs beside it. ADAPT_CTRL read in the gap
+                                                      must show EN clear and two cycles later set.
+                                                      At least three gaps must abandon a capture
+                                                      with the next capture in the cycle after.
+                                                      ADAPT_STATUS is read every other cycle through
+                                                      the next flight and the active set after it,
+                                                      and once phases 5 and 6 are skipped, SEQ_STATUS
+                                                      must read 0x16 and UPDATES the number of
+                                                      captures that reached their update cycle
+gbk_tb_adapt_abandon_nomlse       S=16, HAS_MLSE=0    As above, ``D`` of 13 cycles
+gbk_tb_adapt_abandon_nomon        S=16,               As above
+                                  HAS_MONITOR=0
+gbk_tb_adapt_abandon_s128         S=128               As above, ``D`` of 27 cycles
 gbk_tb_adapt_long_run_s16         S=16                Eight runs of one level of 400 words each (ADC    5
                                                       codes 2, 26, 38 and 61, with one code of dither)
                                                       during adaptation with ADAPT_FLOOR at 4. Every

@@ -13,6 +13,7 @@ package gbk_test_adapt_pkg;
   import "DPI-C" function int gbk_ref_adapt_in_flight();
   import "DPI-C" function longint unsigned gbk_ref_adapt_update_cycle();
   import "DPI-C" function longint unsigned gbk_ref_adapt_capture_cycle();
+  import "DPI-C" function int unsigned gbk_ref_reg_value(input int unsigned addr);
 
   // Float twin on the channel stream
   import "DPI-C" function int gbk_float_stream_start(
@@ -1016,6 +1017,295 @@ package gbk_test_adapt_pkg;
         check(lost_early > 0, "no loss of lock met a capture in flight");
       end
       check(gbk_ref_adapt_count(COUNT_HELD) > 0, "no burst ended with held values");
+    endtask
+  endclass
+
+  // ===========================================================================
+  // Capture abandoned by a one-cycle EN gap of the sequencer, and the next
+  // capture taken in the cycle after it
+  // ===========================================================================
+  class gbk_adapt_abandon_test extends gbk_adapt_test;
+    localparam bit [31:0] ABANDON_CTRL = 32'h0000_0630;
+    localparam bit [31:0] ABANDON_TRACK = 32'h0000_5555;
+    localparam bit [31:0] SEQ_FROM_FFE = 32'h0000_0F01;
+    localparam bit [31:0] SEQ_SKIP_FFE = 32'h0000_1F00;
+    localparam bit [31:0] SEQ_SKIP_ALL = 32'h0000_7F00;
+    localparam bit [31:0] SEQ_ENDED = 32'h0000_0016;
+    localparam int PHASE_TIMEOUT = 5000;
+    localparam int SPACING = 8;
+    localparam int FIRST_OFFSET = 1;
+    localparam int PASSES = 3;
+    localparam int TRIES = 4;
+    localparam int COUNT_ABANDONED = 1;
+
+    // START completing in cycle t runs phases 0 to 3 in t+1 to t+4, and
+    // phase 4 drives EN in t+5, so EN is set from t+6
+    localparam int ENABLE_LAG = 6;
+
+    // SKIP[4] written in cycle w ends phase 4 in w+1, whose drive clears EN,
+    // and phase 5 drives it set again, so EN is clear in w+2 alone
+    localparam int GAP_LAG = 2;
+
+    int     process;
+
+    // The sweep runs to a few cycles past the next capture, so that the gap
+    // meets every cycle of a flight and the write cycle after it
+    int     last_offset;
+
+    // Capture rule beside the model
+    bit     rule_flight;
+    bit     rule_have_last;
+    longint rule_last;
+    longint rule_updates;
+    bit     captured_at[longint];
+    longint model_captures;
+    longint model_abandons;
+
+    // One-cycle EN gaps, and those with a capture abandoned in the gap and
+    // a capture in the cycle after it
+    longint last_gap;
+    int     gaps;
+    int     reached;
+
+    int     rounds               [];
+    int     rounds_reached       [];
+
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    virtual function void configure();
+      env.adc.gap_pct = 0;
+    endfunction
+
+    function bit word_ok(longint c);
+      if (c < 3 || !env.lat.offered[(c-3)%HISTORY]) return 1'b0;
+      for (longint k = c - 3; k <= c; k++) if (env.lat.in_reset[k%HISTORY]) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // Capture, abandon and update in cycle c by the Interface Datasheet,
+    // section 12.1. The CDR stays disabled, so LOCKED plays no part.
+    function void rule_cycle(longint c, bit enable, output bit taken, output bit abandoned);
+      bit busy = rule_flight;
+      taken     = 1'b0;
+      abandoned = 1'b0;
+      if (rule_flight && !enable) begin
+        rule_flight = 1'b0;
+        abandoned   = 1'b1;
+      end else if (rule_flight && c == rule_last + process - 1) begin
+        rule_flight = 1'b0;
+        rule_updates++;
+      end
+      if (enable && !busy && (!rule_have_last || c - rule_last >= SPACING) && word_ok(c)) begin
+        rule_flight    = 1'b1;
+        rule_have_last = 1'b1;
+        rule_last      = c;
+        captured_at[c] = 1'b1;
+        taken          = 1'b1;
+      end
+    endfunction
+
+    // At the falling edge of cycle c+1 the model has closed cycle c, and its
+    // registers hold the values of cycle c+1
+    task follow_captures();
+      bit     enable           [3];
+      bit     enable_next;
+      bit     abandoned_before;
+      bit     primed;
+      longint c;
+      forever begin
+        @(negedge env.lane.clk);
+        if (primed) begin
+          bit taken;
+          bit abandoned;
+          longint model_taken = longint'(gbk_ref_adapt_count(COUNT_CAPTURES)) - model_captures;
+          longint model_abandoned = longint'(gbk_ref_adapt_count(COUNT_ABANDONED)) - model_abandons;
+          c         = env.cycle - 1;
+          enable[0] = enable[1];
+          enable[1] = enable[2];
+          enable[2] = enable_next;
+          rule_cycle(c, enable[2], taken, abandoned);
+          model_captures += model_taken;
+          model_abandons += model_abandoned;
+
+          env.log.checks++;
+          if (model_taken != longint'(taken) || model_abandoned != longint'(abandoned) ||
+              gbk_ref_adapt_in_flight() != int'(rule_flight))
+            env.log.error($sformatf(
+                          "cycle %0d: model took %0d captures and abandoned %0d, in flight %0d, capture rule %0d, %0d, %0d",
+                          c,
+                          model_taken,
+                          model_abandoned,
+                          gbk_ref_adapt_in_flight(),
+                          taken,
+                          abandoned,
+                          rule_flight
+                          ));
+
+          if (enable[0] && !enable[1] && enable[2]) begin
+            last_gap = c - 1;
+            gaps++;
+            if (abandoned_before && taken) reached++;
+          end
+          abandoned_before = abandoned;
+        end else begin
+          model_captures = longint'(gbk_ref_adapt_count(COUNT_CAPTURES));
+          model_abandons = longint'(gbk_ref_adapt_count(COUNT_ABANDONED));
+          primed         = 1'b1;
+        end
+
+        enable_next = 1'(gbk_ref_reg_value(ADDR_ADAPT_CTRL));
+        if (1'(gbk_ref_reg_value(ADDR_CDR_CTRL)))
+          env.log.error($sformatf("cycle %0d: CDR_CTRL.EN set in the model", env.cycle));
+      end
+    endtask
+
+    // One sequence from phase 4: the SKIP[4] write is aimed at cycle u +
+    // offset, with u the second capture of phase 4. Returns the offset at
+    // which it completed.
+    task run_round(int offset, output int seen);
+      gbk_apb_item        start;
+      gbk_apb_item        skip;
+      gbk_apb_item        gap_read;
+      gbk_apb_item        after_read;
+      bit          [31:0] status;
+      longint             first;
+      longint             capture;
+      longint             target;
+      longint             gap;
+      int                 reached_before = reached;
+
+      env.apb.wait_all();
+      start = env.apb.post(1'b1, ADDR_SEQ_CTRL, SEQ_FROM_FFE, 4'hF, 0);
+      env.apb.wait_done(start);
+      first   = start.done_cycle + ENABLE_LAG;
+      capture = first + process;
+      target  = capture + offset;
+
+      // Posted after the agent's step at this edge, so that the write is set
+      // up in the next cycle and completes in the target cycle
+      while (env.cycle < target - 2) @(negedge env.lane.clk);
+      #1;
+      skip       = env.apb.post(1'b1, ADDR_SEQ_CTRL, SEQ_SKIP_FFE, 4'hF, 0);
+      gap_read   = env.apb.post(1'b0, ADDR_ADAPT_CTRL, 0, 4'h0, 1);
+      after_read = env.apb.post(1'b0, ADDR_ADAPT_CTRL, 0, 4'h0, 0);
+
+      // UPDATES in every other cycle up to the write of the capture after
+      // the gap, from either parity
+      post_read(ADDR_ADAPT_STATUS, $urandom_range(1));
+      for (int i = 0; i < process / 2 + 2; i++) post_read(ADDR_ADAPT_STATUS, 0);
+      for (int k = 0; k < FFE_TAPS; k++) post_read(ADDR_ACT_FFE_TAP + 16'(4 * k), 0);
+      post_read(ADDR_ACT_LEVELS, 0);
+      post_read(ADDR_ACT_DFE_TAP, 0);
+      post_read(ADDR_ACT_ALPHA, 0);
+      post_read(ADDR_SET_ID, 0);
+      post_read(ADDR_ADAPT_STATUS, 0);
+      post_read(PHASE_ADDR, 0);
+      env.apb.wait_all();
+      seen = int'(skip.done_cycle - capture);
+      gap  = skip.done_cycle + GAP_LAG;
+
+      check(captured_at.exists(first), $sformatf(
+            "no capture in cycle %0d, the first cycle of phase 4 with EN set (START in cycle %0d)",
+            first,
+            start.done_cycle
+            ));
+      check(captured_at.exists(capture), $sformatf(
+            "no capture in cycle %0d, %0d cycles after the first of phase 4", capture, process));
+      check(last_gap == gap, $sformatf(
+            "SKIP[4] written in cycle %0d: one-cycle EN gap in cycle %0d, expected %0d",
+            skip.done_cycle,
+            last_gap,
+            gap
+            ));
+      check(gap_read.done_cycle == gap + 1 && gap_read.rdata[0] == 1'b0, $sformatf(
+            "ADAPT_CTRL read set up in cycle %0d, gap in cycle %0d: EN reads %b",
+            gap_read.done_cycle - 1,
+            gap,
+            gap_read.rdata[0]
+            ));
+      check(after_read.done_cycle == gap + 3 && after_read.rdata[0] == 1'b1, $sformatf(
+            "ADAPT_CTRL read set up in cycle %0d, gap in cycle %0d: EN reads %b",
+            after_read.done_cycle - 1,
+            gap,
+            after_read.rdata[0]
+            ));
+
+      // The capture after the gap writes in cycle gap + process + 1
+      while (env.cycle <= gap + process + 2) @(negedge env.lane.clk);
+      read_active();
+      post_read(ADDR_ADAPT_STATUS);
+      post_read(PHASE_ADDR);
+
+      // Phases 5 and 6 end by skip, and EN stays clear once BUSY clears
+      write(ADDR_SEQ_CTRL, SEQ_SKIP_ALL, 4'hF, 0);
+      env.wait_cycles(process + 4);
+      expect_read(ADDR_SEQ_STATUS, SEQ_ENDED, "SEQ_STATUS after phases 5 and 6 skipped");
+      read_field(ADDR_ADAPT_STATUS, UPDATES_MASK, status);
+      check(
+          !rule_flight && status == 32'(rule_updates > UPDATES_MASK ? UPDATES_MASK : rule_updates),
+          $sformatf(
+          "ADAPT_STATUS.UPDATES %0d with EN clear, %0d captures reached their update",
+          status,
+          rule_updates
+          ));
+      read_active();
+
+      $display("adapt: SKIP[4] %0d cycles after the capture of cycle %0d, gap in cycle %0d%0s",
+               seen, capture, gap, reached > reached_before ? ", abandoned and recaptured" : "");
+      if (seen >= FIRST_OFFSET && seen <= last_offset) begin
+        rounds[seen-FIRST_OFFSET]++;
+        if (reached > reached_before) rounds_reached[seen-FIRST_OFFSET]++;
+      end
+    endtask
+
+    task body();
+      process        = cfg.latency + cfg.symbols / 16 + 1;
+      last_offset    = process + 3 > 16 ? process + 3 : 16;
+      rounds         = new[last_offset - FIRST_OFFSET + 1];
+      rounds_reached = new[last_offset - FIRST_OFFSET + 1];
+      fork
+        follow_captures();
+      join_none
+
+      write(ADDR_ADAPT_FLOOR, 32'd0);
+      write(ADDR_ADAPT_TRACK, ABANDON_TRACK);
+      write(ADDR_ADAPT_CTRL, ABANDON_CTRL);
+      for (int p = 0; p < SEQ_PHASES; p++) write(ADDR_SEQ_TIMEOUT + 16'(4 * p), PHASE_TIMEOUT);
+      read_active();
+
+      for (int pass = 0; pass < PASSES; pass++) begin
+        for (int offset = FIRST_OFFSET; offset <= last_offset; offset++) begin
+          int seen;
+          int tries;
+          do begin
+            run_round(offset, seen);
+            tries++;
+          end while (seen != offset && tries < TRIES);
+        end
+      end
+
+      $display(
+          "adapt: processing time %0d cycles, %0d one-cycle EN gaps, %0d with a capture abandoned in the gap and one taken after it",
+          process, gaps, reached);
+      for (int offset = FIRST_OFFSET; offset <= last_offset; offset++) begin
+        $display(
+            "adapt: SKIP[4] %2d cycles after a capture: %0d rounds, %0d abandoned and recaptured",
+            offset, rounds[offset-FIRST_OFFSET], rounds_reached[offset-FIRST_OFFSET]);
+        check(rounds[offset-FIRST_OFFSET] >= PASSES, $sformatf(
+              "%0d rounds with SKIP[4] %0d cycles after a capture, %0d required",
+              rounds[offset-FIRST_OFFSET],
+              offset,
+              PASSES
+              ));
+      end
+      check(reached >= PASSES, $sformatf(
+            "%0d EN gaps abandoned a capture with the next one in the cycle after, %0d required",
+            reached,
+            PASSES
+            ));
+      check(gbk_ref_adapt_count(COUNT_UPDATES) > 0, "no update was applied");
     endtask
   endclass
 
@@ -2024,6 +2314,7 @@ package gbk_test_adapt_pkg;
     gbk_adapt_commit_offsets_test commit_offsets;
     gbk_adapt_cdr_unlocked_test   cdr_unlocked;
     gbk_adapt_lock_loss_test      lock_loss;
+    gbk_adapt_abandon_test        abandon;
     gbk_adapt_long_run_test       long_run;
     gbk_adapt_freeze_test         freeze;
     gbk_adapt_saturate_test       saturate;
@@ -2053,6 +2344,10 @@ package gbk_test_adapt_pkg;
       "adapt_lock_loss": begin
         lock_loss = new(env);
         return lock_loss;
+      end
+      "adapt_abandon": begin
+        abandon = new(env);
+        return abandon;
       end
       "adapt_long_run": begin
         long_run = new(env);
