@@ -2215,7 +2215,7 @@ m21    gbk_mlse.sv           65     Clear condition inverted        gbk_mlse_s16
 m22    gbk_mlse.sv           93     Start-stage valid shift held    gbk_mlse_s16
 m23    gbk_cdr_loop.sv       313    Judged count subtracted         gbk_tb_cdr_acquire_s16
 m24    gbk_cdr_loop.sv       600    Lock window register held       gbk_tb_cdr_acquire_s16
-m26    gbk_adapt.sv          594    Reset condition inverted        gbk_tb_adapt_random_s16_1
+m26    gbk_adapt.sv          595    Reset condition inverted        gbk_tb_adapt_random_s16_1
 m27    gbk_mon_stats.sv      199    Group hit count held            gbk_tb_mon_random_s16_1
 m29    gbk_mon_stats.sv      346    Window sum held at its clear    gbk_tb_mon_random_s16_2
 m30    gbk_seq.sv            116    Timeout comparison turned       gbk_tb_seq_s16
@@ -2249,7 +2249,7 @@ m48    gbk_cdr_fd.sv         301    Normalizing shift held          gbk_tb_cdr_a
 m49    gbk_cdr_detect.sv     62     Tap multiple 8 taken as 16      gbk_tb_cdr_track_s16
 m50    gbk_cdr_detect.sv     276    Detector term valid held        gbk_tb_cdr_track_s16
 m51    gbk_adapt.sv          111    Age counter loaded with 2       gbk_tb_adapt_random_s16_1
-m52    gbk_adapt.sv          518    Restart on loss of lock         gbk_tb_adapt_lock_loss_s16
+m52    gbk_adapt.sv          519    Restart on loss of lock         gbk_tb_adapt_lock_loss_s16
                                      dropped
 m54    gbk_cal_skew_clip.sv  84     Clip count held in hard reset   gbk_tb_seq_clip_s16                Survives gbk_tb_seq_clip_s16 and
                                                                                                        gbk_tb_cal_skew_lock_loss_s16. Proof
