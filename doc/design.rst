@@ -195,7 +195,10 @@ block starts by adding to zero instead of the stored sum, so the sums are
 never cleared and the sums left by a partial pass or by the first judged
 window do no harm. A flag per loop records that the enable held from the
 write of interleave 0, and only a pass seen whole is counted. Another
-collects the interleaves above the bound over the block.
+collects over the block the windows in which every interleave was heavily
+clipped (for the gain loop, every window with ``T`` of 0) and, in the
+block's fourth window alone, the interleaves above the bound, because only
+that window's sums are complete.
 
 The write stage reads the slot's accumulator a cycle ahead into a register,
 so the selection of one of ``I`` accumulators stays off the update. The new
