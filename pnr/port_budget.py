@@ -11,6 +11,10 @@ import sys
 
 REGISTERS = {"$dff", "$adff", "$sdff", "$dffe", "$adffe", "$sdffe", "$sdffce", "$aldff"}
 
+# The inverter behind a flip-flop that keeps only QN counts as part of the
+# register, as the constraints' clock-to-q allows for it.
+INVERTERS = {"$not", "$_NOT_"}
+
 # A load must be the bare data pin of a register without enable or synchronous
 # reset, because synthesis puts a gate in front of the others.
 PLAIN_LOADS = {("$dff", "D"), ("$adff", "D")}
@@ -107,26 +111,45 @@ class Budget:
             for instance in instances:
                 self.by_instance[instance] = netlist
 
+    @staticmethod
+    def register_output(netlist, bit):
+        """Name of the flip-flop whose Q drives the bit, directly or through
+        one inverter, with a leading ~ for the inverter, else None."""
+        driver = netlist.drivers.get(bit)
+        if driver is None or driver[0] == "port":
+            return None
+        _, cell, pin, index = driver
+        kind = netlist.cell_type(cell)
+        if kind in REGISTERS and pin == "Q":
+            return netlist.names.get(bit, cell)
+        if kind not in INVERTERS or pin != "Y":
+            return None
+        inputs = netlist.module["cells"][cell]["connections"]["A"]
+        if index >= len(inputs) or isinstance(inputs[index], str):
+            return None
+        behind = netlist.drivers.get(inputs[index])
+        if behind is None or behind[0] == "port":
+            return None
+        _, register, register_pin, _ = behind
+        if netlist.cell_type(register) in REGISTERS and register_pin == "Q":
+            return "~" + netlist.names.get(inputs[index], register)
+        return None
+
     def source(self, bit):
-        """Flip-flop behind a net of the top with wires alone between, else None."""
+        """Flip-flop behind a net of the top with wires alone, or one inverter
+        right behind the flip-flop, between, else None."""
         driver = self.top.drivers.get(bit)
         if driver is None or driver[0] == "port":
             return None
         _, name, pin, index = driver
-        kind = self.top.cell_type(name)
-        if kind in REGISTERS and pin == "Q":
-            return self.top.names.get(bit, name)
         inner = self.by_instance.get(name)
         if inner is None:
+            return self.register_output(self.top, bit)
+        found = self.register_output(inner, inner.port_bit(pin, index))
+        if found is None:
             return None
-        inner_bit = inner.port_bit(pin, index)
-        inner_driver = inner.drivers.get(inner_bit)
-        if inner_driver is None or inner_driver[0] == "port":
-            return None
-        _, cell, cell_pin, _ = inner_driver
-        if inner.cell_type(cell) in REGISTERS and cell_pin == "Q":
-            return f"{name}.{inner.names.get(inner_bit, cell)}"
-        return None
+        inverted = found.startswith("~")
+        return ("~" if inverted else "") + f"{name}.{found.lstrip('~')}"
 
     def sinks(self, bit, own):
         """Flip-flops that read a net of the top with wires alone between, or
@@ -229,6 +252,7 @@ def main():
         relaxed_in = {}
         relaxed_out = {}
         evidence = {}
+        inverted = 0
         for port, (direction, width) in netlist.ports().items():
             for index in range(width):
                 proofs = []
@@ -247,6 +271,8 @@ def main():
                     target = relaxed_in if direction == "input" else relaxed_out
                     target.setdefault(port, set()).add(index)
                     evidence.setdefault(port, proofs[0])
+                    if direction == "input" and any(proof.startswith("~") for proof in proofs):
+                        inverted += 1
         write_unit(out_dir, unit, netlist, relaxed_in, relaxed_out)
 
         report.append(f"unit {unit}: {', '.join(instances)}")
@@ -262,7 +288,8 @@ def main():
                           f" (bit {min(table[port])}: {example})")
         inputs = sum(w for d, w in netlist.ports().values() if d == "input")
         outputs = sum(w for d, w in netlist.ports().values() if d == "output")
-        report.append(f"  total: {sum(map(len, relaxed_in.values()))} of {inputs} input bits, "
+        report.append(f"  total: {sum(map(len, relaxed_in.values()))} of {inputs} input bits "
+                      f"({inverted} through an inverter), "
                       f"{sum(map(len, relaxed_out.values()))} of {outputs} output bits")
     (out_dir / "report.txt").write_text("\n".join(report) + "\n")
     sys.stdout.write("\n".join(report) + "\n")
