@@ -26,6 +26,14 @@ export PLACE_DENSITY     = 0.60
 # 8,856 at 16 symbols).
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
+# Hold repair
+# Each of the MLSE tree's 3,584 branch-metric inputs loads a flip-flop
+# directly. With a -min input delay of 0 against the latency of the clock
+# tree, these paths take some 46,000 hold buffers, past the default limit of
+# 20 % of the cell count.
+export HOLD_MAX_BUFFER_PERCENT = 40
+
 # Hooks
-export PRE_CTS_TCL           = $(abspath $(dir $(DESIGN_CONFIG))reset_timing.tcl)
+export PRE_CTS_TCL           = $(abspath $(dir $(DESIGN_CONFIG))pre_cts.tcl)
+export PRE_GLOBAL_ROUTE_TCL  = $(abspath $(dir $(DESIGN_CONFIG))hold_repair.tcl)
 export POST_FINAL_REPORT_TCL = $(abspath $(dir $(DESIGN_CONFIG))corner_report.tcl)
