@@ -1549,13 +1549,25 @@ against a register on the other side, and the path outside the unit gets
 40 % of the period. A port gets 10 % where the elaborated block shows a
 flip-flop on the other side with wires alone between: an input whose net is
 driven by a register output, or an output that is read only by data pins of
-registers without enable or synchronous reset. That covers a clock-to-q of
-about 135 ps at the slow corner, the inverter behind the flops (which have a
-QN output only) and a short wire. A port with any logic between keeps 40 %.
+registers without enable or synchronous reset. An input driven by a register
+through a single inverter right behind its output also gets 10 %, because
+the register is held inverted and the inverter goes into the QN output of
+the flip-flop (section 12.1). That covers a clock-to-q of about 135 ps at
+the slow corner, the inverter behind the flops (which have a QN output only)
+and a short wire. A port with any other logic between keeps 40 %.
 The lists are derived on every run by ``pnr/port_budget.py``, and a unit that
 stands for several instances (the MLSE tree) gets 10 % only on the ports that
 pass at each of them. A path that crosses units is timed only against these
 budgets, and ``make synth`` times the whole block at full width.
+
+Hold repair may add buffers up to 40 % of a unit's cell count, twice the
+router's default. Each input of a unit is timed for hold with a -min delay
+of 0 against the full latency of the unit's own clock tree, so an input that
+loads a flip-flop directly is padded by the whole latency. The MLSE tree's
+3,584 branch-metric inputs load the ``bm_r`` registers directly. They took
+46,356 hold buffers in ``make pnr-unit PNR_UNIT=mlse_tree`` on commit
+``5f68c0c``, and under the default limit repair stopped at 29,264 in
+``make pnr`` on commit ``7c1b3ab``.
 
 Most unit inputs come straight from flip-flops. In ``make pnr``, 123 of the
 adaptation unit's 127 configuration bits do, and the four RESTART bits,
