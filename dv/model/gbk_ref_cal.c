@@ -191,15 +191,20 @@ static int *stored_residue(int loop, int k) {
   return loop == LOOP_OFFSET ? &gbk_m.r.res_offset[k] : &gbk_m.r.res_gain[k];
 }
 
-static int stage_of(int loop, int gear) { return gear ? cal.stage[loop] : STAGES - 1; }
+static int enable_bit(int loop) { return (int)((gbk_m.r.cal_ctrl >> loop) & 1); }
+
+// The stage register clears at the end of a cycle with the enable clear, but
+// the stage already reads 0 in that cycle
+static int stage_of(int loop, int gear) {
+  if (!gear) return STAGES - 1;
+  return enable_bit(loop) ? cal.stage[loop] : 0;
+}
 
 static int slice(int z) { return (z & 0xFF) >> 6; }
 
 static int clamp_settle(int64_t v) {
   return v > SETTLE_MAX ? SETTLE_MAX : v < -SETTLE_MAX ? -SETTLE_MAX : (int)v;
 }
-
-static int enable_bit(int loop) { return (int)((gbk_m.r.cal_ctrl >> loop) & 1); }
 
 static int live_now(int loop) { return cal.live[loop]; }
 
@@ -759,14 +764,16 @@ void gbk_cal_clock(int soft) {
   }
 }
 
+// A settled bit clears at the end of a cycle with its enable clear or soft
+// reset in force, so it still reads set in the first such cycle
 uint32_t gbk_cal_status(void) {
   const regs_t *r = &gbk_m.r;
   int active = (r->cal_ctrl & 7) && !r->soft_reset;
   uint32_t v = cal.sticky & STATUS_SAT;
   for (int loop = 0; loop < LOOPS; loop++)
-    if (cal.settled[loop] && enable_bit(loop) && !r->soft_reset) v |= 1u << loop;
+    if (cal.settled[loop]) v |= 1u << loop;
   if (cal.discarded && active) v |= STATUS_DISCARD;
-  if (skew.settled && ((r->cal_ctrl >> SKEW_EN_BIT) & 1) && !r->soft_reset) v |= SKEW_SETTLED;
+  if (skew.settled) v |= SKEW_SETTLED;
   return v;
 }
 

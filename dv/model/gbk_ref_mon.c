@@ -230,10 +230,15 @@ static void seq_clock(int hard, int soft) {
     return;
   }
 
+  // The drives of the first soft reset cycle still stand, but no phase ends
+  // in a soft reset cycle
   if (seq.busy) {
-    int p = seq.phase;
     set_drives(skip);
     seq.first = 0;
+  }
+
+  if (seq.busy && !soft) {
+    int p = seq.phase;
 
     if (phase_skipped(p, skip)) {
       end_phase();
