@@ -598,6 +598,17 @@ gbk_tb_cal_ownership_s16            S=16                    TRIM and RES written
                                                             subsets. Owned fields keep their live value,
                                                             others land, and TRIM reads equal the trim
                                                             ports
+gbk_tb_cal_settled_edge_s16         S=16                    Sub-ADCs without skew, windows of 2^10, the
+                                                            CDR locked at 0 ppm and all three loops
+                                                            settled. Each enable in turn is cleared by a
+                                                            write followed by a CAL_STATUS read set up
+                                                            in the next cycle, the first with the enable
+                                                            clear, and a soft reset is set with a read
+                                                            set up in its first cycle. The settled bits
+                                                            must read set there and clear in the next
+                                                            read (Grosbeak-RXDSP Interface Datasheet,
+                                                            sections 9.7 and 10.6), and the transfers
+                                                            must complete in their planned cycles
 ==================================  ======================  ============================================  ======
 
 Every test that checks held values also requires that the loops were seen to
@@ -1801,6 +1812,18 @@ gbk_tb_seq_gain_gap_s16       S=16                  A START whose phase 0 ends i
                                                     later set. Four rounds, with gain errors of
                                                     5 % so that one update moves a trim, and the
                                                     trims and residues read after each
+gbk_tb_seq_soft_edge_s16      S=16                  A phase 0 timeout of 100 to 400 cycles, and the
+                                                    end of a sequence with every phase skipped, fall
+                                                    due in the first cycle of a soft reset, three
+                                                    rounds each. SEQ_STATUS read in that cycle shows
+                                                    the phase still in force with no TIMED_OUT or
+                                                    DONE, and after the reset SEQ_STATUS is zero and
+                                                    IRQ_STATUS shows neither cause (Grosbeak-RXDSP
+                                                    Interface Datasheet, section 15.4). Each round
+                                                    is repeated with the event due in the cycle
+                                                    before the soft reset, where the event is
+                                                    recorded and its cause set. The transfers must
+                                                    complete in their planned cycles
 ============================  ====================  ================================================
 
 3.14 Bring-up

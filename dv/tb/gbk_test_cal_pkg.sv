@@ -1419,6 +1419,163 @@ package gbk_test_cal_pkg;
   endclass
 
   // ===========================================================================
+  // Settled bits in the first cycle without their enable
+  // ===========================================================================
+  // With all three loops settled, each enable in turn is cleared by a write
+  // with a CAL_STATUS read set up in the next cycle, the first one with the
+  // enable clear, and a soft reset is set with a read set up in its first
+  // cycle. The settled bits clear only at the end of those cycles, so the
+  // first read must find them set and the read after it clear. The
+  // scoreboard holds every read against the model as well.
+  class gbk_cal_settled_edge_test extends gbk_cal_skew_dd_ppm_test;
+    localparam int SETTLE_LIMIT = 300000;
+    localparam int SETTLE_POLL = 64;
+    localparam int EDGE_SPAN = 32;
+    localparam int ATTEMPTS = 8;
+    localparam bit [2:0] ALL_SETTLED = 3'b111;
+
+    int edges;
+
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    task wait_settled(string what, output bit settled);
+      bit [31:0] status;
+      longint    start = env.cycle;
+      settled = 1'b0;
+      while (env.cycle - start < SETTLE_LIMIT) begin
+        read(ADDR_CAL_STATUS, status);
+        if (status[2:0] == ALL_SETTLED) begin
+          settled = 1'b1;
+          return;
+        end
+        run_cycles(SETTLE_POLL);
+      end
+      env.log.error($sformatf("%s: CAL_STATUS %h, loops not all settled within %0d cycles", what,
+                              status, SETTLE_LIMIT));
+    endtask
+
+    // Reads set up in consecutive access slots after a write, all queued at
+    // once with no idle cycle between them
+    task edge_accesses(bit [15:0] addr, bit [31:0] data, int first_idle,
+                       output gbk_apb_item prior, output gbk_apb_item change,
+                       output gbk_apb_item first, output gbk_apb_item next);
+      prior  = env.apb.post(1'b0, ADDR_CAL_STATUS, 0, 4'h0, 0);
+      change = env.apb.post(1'b1, addr, data, 4'hF, 0);
+      first  = env.apb.post(1'b0, ADDR_CAL_STATUS, 0, 4'h0, first_idle);
+      next   = env.apb.post(1'b0, ADDR_CAL_STATUS, 0, 4'h0, 0);
+      env.apb.wait_all();
+    endtask
+
+    // Placement of the first read's setup phase in the cycle `lag` after the
+    // write's access phase, and the checks of the edge
+    function bit placed(string what, gbk_apb_item prior, gbk_apb_item change,
+                        gbk_apb_item first, gbk_apb_item next, int lag);
+      env.log.checks++;
+      if (change.done_cycle != prior.done_cycle + 2 ||
+          first.done_cycle != change.done_cycle + lag + 1 ||
+          next.done_cycle != first.done_cycle + 2) begin
+        env.log.error($sformatf(
+                      "%s: accesses done in cycles %0d %0d %0d %0d, first read not set up in cycle %0d",
+                      what,
+                      prior.done_cycle,
+                      change.done_cycle,
+                      first.done_cycle,
+                      next.done_cycle,
+                      change.done_cycle + lag
+                      ));
+        return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function void check_edge(string what, bit [2:0] mask, gbk_apb_item first,
+                             gbk_apb_item next);
+      env.log.checks += 2;
+      if ((first.rdata[2:0] & mask) != mask)
+        env.log.error($sformatf(
+                      "%s: CAL_STATUS %h read in cycle %0d, settled bits %b, datasheet %b",
+                      what,
+                      first.rdata,
+                      first.done_cycle - 1,
+                      first.rdata[2:0] & mask,
+                      mask
+                      ));
+      if ((next.rdata[2:0] & mask) != 0)
+        env.log.error($sformatf(
+                      "%s: CAL_STATUS %h read in cycle %0d, settled bits %b, datasheet 000",
+                      what,
+                      next.rdata,
+                      next.done_cycle - 1,
+                      next.rdata[2:0] & mask
+                      ));
+      $display("cal: %s: CAL_STATUS %h in cycle %0d, %h in cycle %0d", what, first.rdata,
+               first.done_cycle - 1, next.rdata, next.done_cycle - 1);
+    endfunction
+
+    // The write completes in cycle t, so the enable is clear from t+1
+    task clear_edge(int loop);
+      string what = $sformatf("enable %0d cleared", loop);
+      for (int attempt = 0; attempt < ATTEMPTS; attempt++) begin
+        gbk_apb_item prior, change, first, next;
+        bit          settled;
+        wait_settled(what, settled);
+        if (!settled) return;
+        wait_quiet(EDGE_SPAN);
+        edge_accesses(ADDR_CAL_CTRL, ctrl_word(loops & ~(1 << loop)), 0, prior, change, first,
+                      next);
+        enable_loops(loops);
+        if (!placed(what, prior, change, first, next, 1)) return;
+        if (!prior.rdata[loop]) continue;
+        check_edge(what, 3'(1 << loop), first, next);
+        edges++;
+        return;
+      end
+      env.log.error($sformatf("%s: settled bit not set before the write in %0d attempts", what,
+                              ATTEMPTS));
+    endtask
+
+    // The CTRL write completes in cycle t, so soft reset is in force from t+3
+    task soft_edge();
+      string what = "soft reset set";
+      for (int attempt = 0; attempt < ATTEMPTS; attempt++) begin
+        gbk_apb_item prior, change, first, next;
+        bit          settled;
+        wait_settled(what, settled);
+        if (!settled) return;
+        wait_quiet(EDGE_SPAN);
+        edge_accesses(ADDR_CTRL, 32'h1, SOFT_RESET_STAGES, prior, change, first, next);
+        write(ADDR_CTRL, 32'h0);
+        if (!placed(what, prior, change, first, next, SOFT_RESET_STAGES + 1)) return;
+        if (prior.rdata[2:0] != ALL_SETTLED) continue;
+        check_edge(what, ALL_SETTLED, first, next);
+        edges++;
+        return;
+      end
+      env.log.error($sformatf("%s: loops not all settled before the write in %0d attempts", what,
+                              ATTEMPTS));
+    endtask
+
+    task body();
+      bit loaded;
+      bit locked;
+
+      open_channel(loaded);
+      if (!loaded) return;
+      lock_and_adapt(locked);
+      if (!locked) return;
+      enable_loops(loops);
+
+      for (int loop = 0; loop < 3; loop++) clear_edge(loop);
+      soft_edge();
+
+      env.log.checks++;
+      if (edges != 4) env.log.error($sformatf("%0d of 4 settled bit edges reached", edges));
+    endtask
+  endclass
+
+  // ===========================================================================
   // Test by name
   // ===========================================================================
   function automatic gbk_test create_test(string name, gbk_env env);
@@ -1432,6 +1589,7 @@ package gbk_test_cal_pkg;
     gbk_cal_dd_residual_test dd_residual;
     gbk_cal_trim_hold_test   trim_hold;
     gbk_cal_lock_loss_test   lock_loss;
+    gbk_cal_settled_edge_test settled_edge;
     case (name)
       "cal_converge": begin
         converge = new(env);
@@ -1472,6 +1630,10 @@ package gbk_test_cal_pkg;
       "cal_lock_loss": begin
         lock_loss = new(env);
         return lock_loss;
+      end
+      "cal_settled_edge": begin
+        settled_edge = new(env);
+        return settled_edge;
       end
       default: return null;
     endcase

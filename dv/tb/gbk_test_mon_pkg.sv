@@ -1245,6 +1245,112 @@ package gbk_test_mon_pkg;
   endclass
 
   // ===========================================================================
+  // Timeout and end of sequence due in the first soft reset cycle
+  // ===========================================================================
+  // The CTRL write that sets soft reset is placed so that a phase 0 timeout,
+  // or the end of a sequence with every phase skipped, falls due in the first
+  // cycle of the soft reset, or one cycle before it. SEQ_STATUS is read in
+  // that first cycle and again once the soft reset is over, with IRQ_STATUS.
+  // An event due in the first soft reset cycle must leave no trace, and one
+  // due in the cycle before must raise its interrupt cause.
+  class gbk_seq_soft_edge_test extends gbk_seq_test;
+    localparam int ROUNDS = 3;
+    localparam int TIMEOUT_MIN = 100;
+    localparam int TIMEOUT_SPREAD = 300;
+    localparam bit [6:0] SKIP_ALL = 7'h7F;
+    localparam int WRITE_TO_FORCE = SOFT_RESET_STAGES + 1;
+
+    int edges;
+
+    function new(gbk_env env);
+      super.new(env);
+    endfunction
+
+    task restore();
+      write(ADDR_CAL_CTRL, CAL_CTRL_RESET);
+      write(ADDR_CDR_CTRL, CDR_CTRL_RESET);
+      write(ADDR_ADAPT_CTRL, ADAPT_CTRL_RESET);
+      write(ADDR_IRQ_STATUS, 32'h30);
+    endtask
+
+    // START completes in cycle t0. A phase 0 timeout falls due in cycle
+    // t0+1+SEQ_TIMEOUT[0], and with every phase skipped the sequence ends in
+    // cycle t0+7. Soft reset is in force from the CTRL write's cycle plus 3.
+    task edge_round(bit sequence_end, int early);
+      int          timeout = TIMEOUT_MIN + $urandom_range(TIMEOUT_SPREAD);
+      int          due = sequence_end ? SEQ_PHASES : timeout + 1;
+      string       what;
+      bit [31:0]   expected;
+      gbk_apb_item start;
+      gbk_apb_item soft_write;
+      gbk_apb_item first;
+
+      what = $sformatf("%s due in %s", sequence_end ? "end of sequence" : "phase 0 timeout",
+                       early ? "the cycle before soft reset" : "the first soft reset cycle");
+      write(ADDR_SEQ_TIMEOUT, 32'(timeout));
+      start      = env.apb.post(1'b1, ADDR_SEQ_CTRL, seq_ctrl(sequence_end ? SKIP_ALL : 7'h00, 1'b0,
+                                                          1'b1), 4'hF, 0);
+      soft_write = env.apb.post(1'b1, ADDR_CTRL, 32'h1, 4'hF, due + early - WRITE_TO_FORCE - 2);
+      first      = env.apb.post(1'b0, ADDR_SEQ_STATUS, 0, 4'h0, SOFT_RESET_STAGES);
+      env.apb.wait_all();
+
+      // The cycle relation of the edge, from the completion cycles
+      env.log.checks++;
+      if (soft_write.done_cycle + WRITE_TO_FORCE != start.done_cycle + due + early ||
+          first.done_cycle != soft_write.done_cycle + WRITE_TO_FORCE + 1) begin
+        env.log.error($sformatf(
+                      "%s: START in cycle %0d, CTRL in %0d, SEQ_STATUS set up in %0d, event due in %0d",
+                      what,
+                      start.done_cycle,
+                      soft_write.done_cycle,
+                      first.done_cycle - 1,
+                      start.done_cycle + due
+                      ));
+        write(ADDR_CTRL, 32'h0);
+        restore();
+        return;
+      end
+
+      // SEQ_STATUS in the first soft reset cycle
+      if (sequence_end)
+        expected = early ? seq_status(6, 0, 1, 0, 0) : seq_status(6, 1, 0, 0, 0);
+      else expected = early ? seq_status(1, 1, 0, 0, 7'h01) : seq_status(0, 1, 0, 0, 0);
+      env.log.checks++;
+      if (first.rdata !== expected)
+        env.log.error($sformatf(
+                      "%s: SEQ_STATUS %h in the first soft reset cycle %0d, datasheet %h",
+                      what,
+                      first.rdata,
+                      first.done_cycle - 1,
+                      expected
+                      ));
+
+      // After the soft reset
+      write(ADDR_CTRL, 32'h0);
+      env.wait_cycles(WRITE_TO_FORCE + 1);
+      expect_status(0, {what, ", after the soft reset"});
+      check_irq_bit(IRQ_SEQ_TIMEOUT, !sequence_end && early == 1, {what, ", SEQ_TIMEOUT"});
+      check_irq_bit(IRQ_SEQ_DONE, sequence_end && early == 1, {what, ", SEQ_DONE"});
+      $display("seq: %s, START in cycle %0d, soft reset from %0d, SEQ_STATUS %h", what,
+               start.done_cycle, soft_write.done_cycle + WRITE_TO_FORCE, first.rdata);
+      if (early == 0) edges++;
+      restore();
+    endtask
+
+    task body();
+      start_channel(0.5, 0);
+      write(ADDR_IRQ_ENABLE, 32'h30);
+      for (int round = 0; round < ROUNDS; round++)
+        for (int kind = 0; kind < 2; kind++)
+          for (int early = 0; early < 2; early++) edge_round(kind == 1, early);
+      env.log.checks++;
+      if (edges != 2 * ROUNDS)
+        env.log.error($sformatf("%0d of %0d edges in the first soft reset cycle reached", edges,
+                                2 * ROUNDS));
+    endtask
+  endclass
+
+  // ===========================================================================
   // Test by name
   // ===========================================================================
   function automatic gbk_test create_test(string name, gbk_env env);
@@ -1258,6 +1364,7 @@ package gbk_test_mon_pkg;
     gbk_mon_random_test   random;
     gbk_seq_test          sequencer;
     gbk_seq_gain_gap_test gain_gap;
+    gbk_seq_soft_edge_test soft_edge;
     case (name)
       "mon_prbs": begin
         prbs = new(env);
@@ -1294,6 +1401,10 @@ package gbk_test_mon_pkg;
       "seq_gain_gap": begin
         gain_gap = new(env);
         return gain_gap;
+      end
+      "seq_soft_edge": begin
+        soft_edge = new(env);
+        return soft_edge;
       end
       "mon_absent": begin
         absent = new(env);
