@@ -919,12 +919,13 @@ level freezes them even when it covers only part of a window.
 
 With CAL_CTRL.GEAR_EN set, each of the offset and gain loops passes through
 four gear stages, 0 to 3, from short windows and high loop gain to the
-tracking stage 3. A loop's stage is 0 in every cycle in which its enable is
-clear and after either reset. A loop that is live (section 9.6) in cycle
-``e`` of a kept window counts that window, and after four counted windows in
-a stage it moves to the next stage from cycle ``e+1``. Stage 3 is kept until
-the loop is disabled or reset. With GEAR_EN clear, both loops act
-as if they were in stage 3.
+tracking stage 3. A loop's stage is cleared to 0 at the end of every cycle
+in which its enable is clear and at either reset, so a pass that starts in
+such a cycle takes its shift from the stage held in that cycle. A loop that
+is live (section 9.6) in cycle ``e`` of a kept window counts that window,
+and after four counted windows in a stage it moves to the next stage from
+cycle ``e+1``. Stage 3 is kept until the loop is disabled or reset. With
+GEAR_EN clear, both loops act as if they were in stage 3.
 
 The window length ``L`` is fixed at the restart that begins the window. It
 comes from the lowest stage ``g`` among the offset and gain loops whose

@@ -193,12 +193,7 @@ static int *stored_residue(int loop, int k) {
 
 static int enable_bit(int loop) { return (int)((gbk_m.r.cal_ctrl >> loop) & 1); }
 
-// The stage register clears at the end of a cycle with the enable clear, but
-// the stage already reads 0 in that cycle
-static int stage_of(int loop, int gear) {
-  if (!gear) return STAGES - 1;
-  return enable_bit(loop) ? cal.stage[loop] : 0;
-}
+static int stage_of(int loop, int gear) { return gear ? cal.stage[loop] : STAGES - 1; }
 
 static int slice(int z) { return (z & 0xFF) >> 6; }
 
