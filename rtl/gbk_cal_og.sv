@@ -490,6 +490,8 @@ module gbk_cal_og
   logic         [     LOOPS-1:0]                  judged_r;
   block_count_t [     LOOPS-1:0]                  block_count_r;
   logic         [     LOOPS-1:0]                  block_above_r;
+  logic         [     LOOPS-1:0]                  block_last;
+  logic         [     LOOPS-1:0]                  outside;
   logic         [     LOOPS-1:0]                  above;
   logic         [     LOOPS-1:0]                  settled_r;
 
@@ -531,11 +533,14 @@ module gbk_cal_og
     end
   end
 
+  // The sums are complete only in the block's fourth window, so the bound
+  // is compared there alone. A void window fails the block wherever it falls.
   always_comb begin
     for (int loop = 0; loop < LOOPS; loop++) begin
-      above[loop] = void_r[loop]
-                 || total_r[loop] > (block_sum_t'(bound_r[loop]) <<< 2)
-                 || total_r[loop] < -(block_sum_t'(bound_r[loop]) <<< 2);
+      block_last[loop] = block_count_r[loop] == block_count_t'(BLOCK_WINDOWS - 1);
+      outside[loop] = total_r[loop] > (block_sum_t'(bound_r[loop]) <<< 2)
+                   || total_r[loop] < -(block_sum_t'(bound_r[loop]) <<< 2);
+      above[loop] = void_r[loop] || (block_last[loop] && outside[loop]);
     end
   end
 
@@ -560,7 +565,7 @@ module gbk_cal_og
           judged_r[loop] <= 1'b1;
           if (judged_r[loop]) begin
             block_count_r[loop] <= block_count_r[loop] + block_count_t'(1);
-            if (block_count_r[loop] == block_count_t'(BLOCK_WINDOWS - 1)) begin
+            if (block_last[loop]) begin
               settled_r[loop]     <= !block_above_r[loop] && !above[loop];
               block_above_r[loop] <= 1'b0;
             end
@@ -669,6 +674,16 @@ module gbk_cal_og
   ) |-> $past(
       judge_r && judge_index_r == INDEX_LAST
   ));
+
+  // Before the fourth window only a void window can fail the block
+  for (genvar loop = 0; loop < LOOPS; loop++) begin : g_block
+    a_bound_at_block_end :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+        block_above_r[loop]
+    ) |-> $past(
+        void_r[loop] || block_last[loop]
+    ));
+  end
 
   a_land_index_shared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
