@@ -1419,6 +1419,387 @@ package gbk_test_cal_pkg;
   endclass
 
   // ===========================================================================
+  // Settle rule on block sums
+  // ===========================================================================
+  // Every word is valid and its symbols alternate between two codes, so every
+  // window mean is zero. One interleave is moved one way in the second window
+  // and back in the third, so the sum of its corrections after the block's
+  // first window lies outside four times the bound and the block sum inside.
+  // The expected trims, residues and settled bits are worked out here from
+  // the datasheet's arithmetic for this case, and the scoreboard compares
+  // every read and trim port with the model as well.
+  class gbk_cal_settle_test extends gbk_cal_test;
+    localparam int WINDOWS = 5;
+    localparam int MOVED = 7;
+    localparam int CODE_ODD = 49;
+    localparam int CODE_EVEN = 14;
+    localparam int WINDOW_LOG2 = 8;
+    localparam longint WINDOW_WORDS = longint'(1) << WINDOW_LOG2;
+    localparam bit [31:0] WINDOW_WORD = 32'h88;
+    localparam int STAGE_WINDOWS = 4;
+    localparam int BLOCK_WINDOWS = 4;
+    localparam int CORRECTION_MAX = 8191;
+    localparam longint ACC_MIN = -(longint'(1) << 17);
+    localparam longint ACC_MAX = (longint'(1) << 17) - 1;
+
+    // Settings of the loop under test
+    int            loop;
+    bit     [31:0] gain_word;
+    bit     [31:0] bound_word;
+    int            shift_field;
+    int            bound;
+    int            move_odd        [WINDOWS+1];
+    int            move_even       [WINDOWS+1];
+
+    // Window timing from the enable write
+    longint        first_restart;
+    int            period;
+
+    // Datasheet expectation after each window, interleave MOVED in [0] and
+    // every other interleave in [1]
+    int            expect_trim     [WINDOWS+1] [2];
+    int            expect_res      [WINDOWS+1] [2];
+    int            expect_q        [WINDOWS+1] [2];
+    int            expect_sum      [WINDOWS+1] [2];
+    bit            expect_settled  [WINDOWS+1];
+    bit            partial_outside;
+
+    function new(gbk_env env);
+      super.new(env);
+      first_restart = -1;
+    endfunction
+
+    virtual function void configure();
+      string name;
+      super.configure();
+      if (!$value$plusargs("LOOP=%s", name)) name = "offset";
+      loop = name == "gain" ? CAL_GAIN : CAL_OFS;
+      foreach (move_odd[j]) begin
+        move_odd[j]  = 0;
+        move_even[j] = 0;
+      end
+
+      // Offset: both codes up by 4, then down by 4, with OFS_SHIFT 15.
+      // Gain: the swing widened by 2 codes each side, then narrowed.
+      if (loop == CAL_OFS) begin
+        gain_word    = 32'h33F;
+        bound_word   = 32'h30A028;
+        move_odd[2]  = 4;
+        move_even[2] = 4;
+        move_odd[3]  = -4;
+        move_even[3] = -4;
+      end else begin
+        gain_word    = 32'h3F3;
+        bound_word   = 32'h302828;
+        move_odd[2]  = 2;
+        move_even[2] = -2;
+        move_odd[3]  = -2;
+        move_even[3] = 2;
+      end
+      shift_field = int'(gain_word >> (4 * loop)) & 15;
+      bound       = int'(bound_word >> (8 * loop)) & 255;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Stimulus
+    // -------------------------------------------------------------------------
+    function longint restart_of(int window);
+      return first_restart + longint'(window - 1) * period;
+    endfunction
+
+    // With every word valid, e = r + 2^L + 8 and the next restart is e+I+6
+    function longint close_of(int window);
+      return restart_of(window) + (1 << WINDOW_LOG2) + 8;
+    endfunction
+
+    // Window whose codes a word offered in the cycle carries, 0 for none
+    function int window_of(longint cycle);
+      longint window;
+      if (first_restart < 0 || cycle < first_restart) return 0;
+      window = 1 + (cycle - first_restart) / period;
+      return window > WINDOWS ? 0 : int'(window);
+    endfunction
+
+    function int code_of(bit moved, bit odd, int window);
+      int code = odd ? CODE_ODD : CODE_EVEN;
+      if (moved) code += odd ? move_odd[window] : move_even[window];
+      return code;
+    endfunction
+
+    function bit [MAX_SYMBOLS*ADC_BITS-1:0] word_at(longint cycle);
+      bit [MAX_SYMBOLS*ADC_BITS-1:0] word = '0;
+      int window = window_of(cycle);
+      for (int n = 0; n < cfg.symbols; n++) begin
+        bit odd = (longint'(n) + cycle) % 2 == 1;
+        word[6*field_of(n, cfg.interleaves)+:6] =
+            6'(code_of(n % cfg.interleaves == MOVED, odd, window));
+      end
+      return word;
+    endfunction
+
+    // Sets the word of each cycle just after the edge before it
+    task drive_codes();
+      forever begin
+        env.adc.hold_data = word_at(env.cycle);
+        @(posedge env.lane.clk);
+        #1;
+      end
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Datasheet arithmetic of the case
+    // -------------------------------------------------------------------------
+    static function int corrected(int code, int ro, int rg);
+      longint p = longint'(16 * (4 * code - 126) + ro) * (4096 + rg);
+      longint z = (p + 32768) >>> 16;
+      return z > 127 ? 127 : z < -128 ? -128 : int'(z);
+    endfunction
+
+    static function int lead(longint value);
+      int position = -1;
+      while (value > 0) begin
+        position++;
+        value = value >> 1;
+      end
+      return position;
+    endfunction
+
+    static function int clamp_correction(longint value);
+      return value > CORRECTION_MAX ? CORRECTION_MAX :
+          value < -CORRECTION_MAX ? -CORRECTION_MAX : int'(value);
+    endfunction
+
+    static function longint clamp_acc(longint value);
+      return value > ACC_MAX ? ACC_MAX : value < ACC_MIN ? ACC_MIN : value;
+    endfunction
+
+    function int residue_of(longint acc);
+      int low = int'(acc & 64'hFFF);
+      return loop == CAL_OFS ? low >> 8 : (low * 41) >> 13;
+    endfunction
+
+    // Both samples of an interleave in a word carry the same code, and half
+    // the words of a window carry each code. Only the loop under test moves
+    // its accumulators, so the other loop's residues stay zero.
+    function void predict();
+      longint acc     [2];
+      int     block   [2];
+      int     judged;
+      bit     settled;
+
+      for (int j = 1; j <= WINDOWS; j++) begin
+        longint total     [2];
+        longint absolute  [2];
+        longint reference;
+        int     stage;
+        int     shift;
+
+        stage = (j - 1) / STAGE_WINDOWS > 3 ? 3 : (j - 1) / STAGE_WINDOWS;
+        shift = shift_field - 3 + stage < 0 ? 0 : shift_field - 3 + stage;
+        for (int c = 0; c < 2; c++) begin
+          int ro = loop == CAL_OFS ? residue_of(acc[c]) : 0;
+          int rg = loop == CAL_GAIN ? residue_of(acc[c]) : 0;
+          int high = corrected(code_of(c == 0, 1'b1, j), ro, rg);
+          int low = corrected(code_of(c == 0, 1'b0, j), ro, rg);
+          total[c]    = WINDOW_WORDS * (high + low);
+          absolute[c] = WINDOW_WORDS * ((high < 0 ? -high : high) + (low < 0 ? -low : low));
+        end
+        reference = absolute[0] + longint'(cfg.interleaves - 1) * absolute[1];
+
+        for (int c = 0; c < 2; c++) begin
+          longint scaled;
+          longint step;
+          if (loop == CAL_OFS) begin
+            scaled = total[c] <<< 11;
+            expect_q[j][c] = clamp_correction((scaled >>> WINDOW_LOG2) >>> 8);
+            step = -(scaled >>> (WINDOW_LOG2 + shift));
+          end else begin
+            scaled = (longint'(cfg.interleaves) * absolute[c] - reference) <<< 20;
+            expect_q[j][c] = clamp_correction((scaled >>> (lead(reference) + 1)) >>> 8);
+            step = -(scaled >>> (lead(reference) + 1 + shift));
+          end
+          acc[c] = clamp_acc(acc[c] + step);
+          expect_trim[j][c] = int'(acc[c] >>> 12);
+          expect_res[j][c] = residue_of(acc[c]);
+        end
+
+        // The first judged window holds the start error and is left out
+        if (j > 1) begin
+          judged++;
+          for (int c = 0; c < 2; c++) begin
+            block[c] += expect_q[j][c];
+            expect_sum[j][c] = block[c];
+          end
+          if (judged % BLOCK_WINDOWS == 0) begin
+            settled = 1'b1;
+            for (int c = 0; c < 2; c++) begin
+              if (block[c] > BLOCK_WINDOWS * bound || -block[c] > BLOCK_WINDOWS * bound)
+                settled = 1'b0;
+              block[c] = 0;
+            end
+          end else begin
+            for (int c = 0; c < 2; c++)
+            if (block[c] > BLOCK_WINDOWS * bound || -block[c] > BLOCK_WINDOWS * bound)
+              partial_outside = 1'b1;
+          end
+        end
+        expect_settled[j] = settled;
+
+        $display(
+            "cal settle: window %0d, interleave %0d: q %0d, block sum %0d, trim %0d, residue %0d",
+            j, MOVED, expect_q[j][0], expect_sum[j][0], expect_trim[j][0], expect_res[j][0]);
+        $display("cal settle: window %0d, the others: q %0d, block sum %0d, trim %0d, residue %0d",
+                 j, expect_q[j][1], expect_sum[j][1], expect_trim[j][1], expect_res[j][1]);
+        $display("cal settle: window %0d, settled %0d", j, expect_settled[j]);
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Reads
+    // -------------------------------------------------------------------------
+    // Read with its setup phase in cycle `from` or just after
+    task read_from(longint from, bit [15:0] addr, output bit [31:0] data, output longint setup);
+      gbk_apb_item item;
+      env.apb.wait_all();
+      env.wait_until(from);
+      item = env.apb.post(1'b0, addr, 0, 4'h0, 0);
+      env.apb.wait_done(item);
+      data  = item.rdata;
+      setup = item.done_cycle - 1;
+    endtask
+
+    function void expect_word(string what, bit [31:0] seen, bit [31:0] expected);
+      env.log.checks++;
+      if (seen !== expected)
+        env.log.error($sformatf("%s: read %h, datasheet %h", what, seen, expected));
+    endfunction
+
+    function bit [31:0] trim_word(int window, int k);
+      int c = k == MOVED ? 0 : 1;
+      return (32'(expect_trim[window][c]) & 32'h3F) << (8 * loop);
+    endfunction
+
+    function bit [31:0] res_word(int window, int k);
+      int c = k == MOVED ? 0 : 1;
+      return (32'(expect_res[window][c]) & 32'hFF) << (16 * loop);
+    endfunction
+
+    function bit [31:0] status_word(int window);
+      return 32'(expect_settled[window]) << loop;
+    endfunction
+
+    task check_interleave(int window, int k);
+      bit [31:0] data;
+      read(ADDR_TRIM + 16'(4 * k), data);
+      expect_word($sformatf("window %0d: TRIM[%0d]", window, k), data, trim_word(window, k));
+      read(ADDR_RES + 16'(4 * k), data);
+      expect_word($sformatf("window %0d: RES[%0d]", window, k), data, res_word(window, k));
+    endtask
+
+    function void check_ports(int window);
+      for (int k = 0; k < cfg.interleaves; k++)
+      for (int kind = 0; kind < 3; kind++) begin
+        int c = k == MOVED ? 0 : 1;
+        int expected = kind == loop ? expect_trim[window][c] : 0;
+        env.log.checks++;
+        if (port_trim(kind, k) != expected)
+          env.log.error($sformatf(
+                        "window %0d: trim %0d of interleave %0d is %0d on its port, datasheet %0d",
+                        window,
+                        kind,
+                        k,
+                        port_trim(
+                            kind, k
+                        ),
+                        expected
+                        ));
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Test
+    // -------------------------------------------------------------------------
+    task body();
+      gbk_apb_item        enable;
+      bit          [31:0] data;
+      longint             setup;
+      bit          [31:0] ctrl = 32'(1 << loop | 1 << CAL_GEAR_BIT);
+
+      period = (1 << WINDOW_LOG2) + cfg.interleaves + 14;
+      predict();
+      env.log.checks++;
+      if (!partial_outside || !expect_settled[WINDOWS])
+        env.log.error($sformatf(
+                      "the case does not separate the rule: a partial sum outside %0d %s, block settled %0d",
+                      BLOCK_WINDOWS * bound,
+                      partial_outside ? "found" : "not found",
+                      expect_settled[WINDOWS]
+                      ));
+
+      @(posedge env.lane.clk);
+      #1;
+      env.adc.force_valid = 1;
+      env.adc.hold_data   = word_at(env.cycle);
+      env.adc.hold        = 1'b1;
+      fork
+        drive_codes();
+      join_none
+
+      // Settings, each read back against the register table
+      write(ADDR_CAL_WINDOW, WINDOW_WORD);
+      write(ADDR_CAL_GAIN, gain_word);
+      write(ADDR_CAL_BOUND, bound_word);
+      expect_read(ADDR_CAL_WINDOW, WINDOW_WORD, "CAL_WINDOW");
+      expect_read(ADDR_CAL_GAIN, gain_word, "CAL_GAIN");
+      expect_read(ADDR_CAL_BOUND, bound_word, "CAL_BOUND");
+      run_words(16);
+
+      // The calibration turns active, and the first window restarts, in the
+      // cycle after the enable's access phase
+      enable = env.apb.post(1'b1, ADDR_CAL_CTRL, ctrl);
+      env.apb.wait_done(enable);
+      first_restart = enable.done_cycle + 1;
+      $display("cal settle: %s loop, CAL_CTRL %h written in cycle %0d, windows of %0d cycles",
+               loop == CAL_OFS ? "offset" : "gain", ctrl, enable.done_cycle, period);
+
+      for (int j = 1; j <= WINDOWS; j++) begin
+        longint close = close_of(j);
+
+        // Settled bit not yet written
+        if (j == WINDOWS) begin
+          read_from(close + cfg.interleaves + 2, ADDR_CAL_STATUS, data, setup);
+          env.log.checks++;
+          if (setup > close + cfg.interleaves + 5)
+            env.log.error($sformatf(
+                          "window %0d: early status read set up in cycle e+%0d", j, setup - close));
+          $display("cal settle: window %0d, CAL_STATUS %h read in cycle e+%0d", j, data,
+                   setup - close);
+          expect_word($sformatf("window %0d: CAL_STATUS read in cycle e+%0d", j, setup - close),
+                      data, status_word(j - 1));
+        end
+
+        // Every residue of the pass has landed from e+I+10
+        read_from(close + cfg.interleaves + 10, ADDR_CAL_STATUS, data, setup);
+        $display("cal settle: window %0d closed in cycle %0d, CAL_STATUS %h read in cycle e+%0d",
+                 j, close, data, setup - close);
+        expect_word($sformatf("window %0d: CAL_STATUS read in cycle e+%0d", j, setup - close), data,
+                    status_word(j));
+        check_interleave(j, MOVED);
+        check_interleave(j, 0);
+        check_interleave(j, cfg.interleaves - 1);
+      end
+      check_ports(WINDOWS);
+
+      // Loop off: the settled bit clears and the codes hold for a full read
+      write(ADDR_CAL_CTRL, CAL_CTRL_RESET);
+      run_cycles(4);
+      expect_read(ADDR_CAL_STATUS, 0, "CAL_STATUS with the loop off");
+      for (int k = 0; k < cfg.interleaves; k++) check_interleave(WINDOWS, k);
+      check_ports(WINDOWS);
+    endtask
+  endclass
+
+  // ===========================================================================
   // Test by name
   // ===========================================================================
   function automatic gbk_test create_test(string name, gbk_env env);
@@ -1432,6 +1813,7 @@ package gbk_test_cal_pkg;
     gbk_cal_dd_residual_test dd_residual;
     gbk_cal_trim_hold_test   trim_hold;
     gbk_cal_lock_loss_test   lock_loss;
+    gbk_cal_settle_test      settle;
     case (name)
       "cal_converge": begin
         converge = new(env);
@@ -1472,6 +1854,10 @@ package gbk_test_cal_pkg;
       "cal_lock_loss": begin
         lock_loss = new(env);
         return lock_loss;
+      end
+      "cal_settle": begin
+        settle = new(env);
+        return settle;
       end
       default: return null;
     endcase
