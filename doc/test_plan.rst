@@ -534,6 +534,7 @@ Plusarg            Default      Meaning
                                 loop is enabled
 +INTERLEAVES=<n>   all          Interleaves of the hand-back cases, the two ends of
                                 the word and n-2 drawn from the seed
++LOOP=<loop>       offset       Loop of the settle test, offset or gain
 =================  ===========  ===================================================
 
 The calibration tests of ``make test`` are listed below. Without +TARGETS a
@@ -598,11 +599,61 @@ gbk_tb_cal_ownership_s16            S=16                    TRIM and RES written
                                                             subsets. Owned fields keep their live value,
                                                             others land, and TRIM reads equal the trim
                                                             ports
+gbk_tb_cal_settle_ofs_s128          S=128                   Offset loop alone. The sum of interleave 7
+                                                            leaves four times OFS_BOUND after the
+                                                            block's first window and ends inside it, so
+                                                            OFS_SETTLED reads set after the block
+gbk_tb_cal_settle_ofs_nomlse_s128   S=128, HAS_MLSE=0       As above, without the MLSE
+gbk_tb_cal_settle_ofs_nomon_s128    S=128, HAS_MONITOR=0    As above, without the monitor
+gbk_tb_cal_settle_gain_s128         S=128                   As gbk_tb_cal_settle_ofs_s128 for the gain
+                                                            loop, GAIN_BOUND and GAIN_SETTLED
+gbk_tb_cal_settle_gain_nomlse_s128  S=128, HAS_MLSE=0       As above, without the MLSE
+gbk_tb_cal_settle_gain_nomon_s128   S=128, HAS_MONITOR=0    As above, without the monitor
 ==================================  ======================  ============================================  ======
 
 Every test that checks held values also requires that the loops were seen to
 run, with the offset residual below three quarters of its start, so that it
 cannot pass on loops that never moved.
+
+The settle tests check the rule of the Grosbeak-RXDSP Interface Datasheet,
+section 9.7, that a loop holds only the block sum of its corrections against
+four times its bound, never the sum after the first, second or third window
+of the block. They run without the channel model. After the hard reset that
+starts the test, CAL_WINDOW is written 0x88 (windows and sub-windows of 256
+words), CAL_GAIN and CAL_BOUND as listed below, and CAL_CTRL with the loop's
+enable and GEAR_EN. Every word is valid, and symbol ``n`` of the word offered
+in cycle ``c`` has code 49 when ``n + c`` is odd and 14 otherwise, so every
+window mean is zero and every pair of neighbouring symbols is a transition.
+Window 1 is judged and left out, and windows 2 to 5 form the first block.
+Only interleave 7 differs from the others, in windows 2 and 3.
+
+========  ========  ==========  =========================  =========================
+Loop      CAL_GAIN  CAL_BOUND   Interleave 7 in window 2   Interleave 7 in window 3
+========  ========  ==========  =========================  =========================
+Offset    0x33F     0x30A028    Codes 53 and 18            Codes 45 and 10
+Gain      0x3F3     0x302828    Codes 51 and 12            Codes 47 and 16
+========  ========  ==========  =========================  =========================
+
+The loop's shift of 15 keeps each update to a small part of a trim step. For
+the offset loop, the corrections ``qo`` of interleave 7 in windows 2 to 5 are
+256, -240, 16 and 16, because the update of window 2 leaves it at trim -1 and
+residue 15, which raises its later corrected samples by one. For the gain
+loop, ``qg`` of interleave 7 is 252, -252, 0 and 0, and that of every other
+interleave -4, 4, 0 and 0. Both bounds are 40, so both limits are 160. The
+test works these figures, the trims, the residues and the settled bits out
+from the datasheet's arithmetic for the case, and fails unless a partial sum
+lies outside the limit while every block sum lies inside.
+
+The windows are placed by the rules of section 9.1 from the access phase of
+the CAL_CTRL write. The first window restarts in the cycle after it, and with
+every word valid a window closes ``2^L + 8`` cycles after its restart and
+the next one restarts ``I + 6`` cycles after the close. After every window
+CAL_STATUS, TRIM and RES of interleaves 0, 7 and ``I-1`` are read from cycle
+``e+I+10`` on and compared with the expectation, and in window 5 CAL_STATUS
+is also read before cycle ``e+I+5``, with the settled bit still clear. The
+loop is then disabled, CAL_STATUS must read zero, and TRIM and RES of every
+interleave and every trim port are compared. The scoreboard compares every
+read and every trim port with the model as well.
 
 The calibration target is checked by the runs of ``make cal-residual``
 named ``gbk_tb_cal_reset_*``. They bring the block up from reset with the
