@@ -13,8 +13,7 @@
 # the wire across the lane. The -min figures are 0: the neighbour may launch
 # at the clock edge with no wire delay, the earliest arrival a hold check
 # has to allow for (synthesis does not time hold; layout does).
-# Before placement, time data pins only, because resets are unbuffered:
-# i_rst_n gets no port delay and is cut below.
+# i_rst_n gets the same budget, on an ideal net (below).
 
 set PERIOD        2409.0
 set IN_MAX_SHARE  0.40
@@ -70,6 +69,12 @@ if {[llength $REG_OUT] > 0} {
   set_output_delay -clock i_clk -max [expr {$REG_MAX_SHARE * $PERIOD}] [get_ports $REG_OUT]
 }
 
-# Timing exceptions, each with its reason.
-# Reason: i_rst_n is unbuffered before placement, so only data pins are timed; its tree, the synchronous resets and the recovery and removal of the one asynchronous clear (PREADY) are timed in layout from clock tree synthesis on.
-set_false_path -from [get_ports i_rst_n]
+# Reset input
+# i_rst_n qualifies APB writes, selects the reset set of the CDR and clears
+# PREADY, so every path from it is timed like a data input. The net itself is
+# ideal (no load, wire or slew) because it has no buffers before placement,
+# and every cell after it is timed. Layout takes an ideal network as an
+# ordinary net, so there the reset is timed as placed and buffered.
+set_input_delay -clock i_clk -max [expr {$IN_MAX_SHARE * $PERIOD}] [get_ports i_rst_n]
+set_input_delay -clock i_clk -min $IN_MIN [get_ports i_rst_n]
+set_ideal_network [get_ports i_rst_n]
