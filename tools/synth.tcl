@@ -234,6 +234,33 @@ foreach u [concat $opt(units) top port] {
 }
 
 # -----------------------------------------------------------------------------
+# Paths from the reset input
+# -----------------------------------------------------------------------------
+# The worst path from i_rst_n of any check, and the worst into an asynchronous
+# set or clear (recovery). Either is "none" if the reset reaches no such end.
+
+proc reset_row {file} {
+  set paths [paths_of $file]
+  set worst ""
+  dict for {end path} $paths {
+    lassign $path start slack levels
+    if {$worst eq "" || $slack < [lindex $worst 1]} { set worst [list $end $slack $levels $start] }
+  }
+  if {$worst eq ""} { return none }
+  lassign $worst end slack levels start
+  return [format "%9.1f %6d  %s -> %s" $slack $levels $start $end]
+}
+
+report_checks -from [get_ports i_rst_n] > $out/reset_path.txt
+set reset_any [reset_row $out/reset_path.txt]
+set reset_async none
+set async_pins [all_registers -async_pins]
+if {[llength $async_pins] > 0} {
+  report_checks -from [get_ports i_rst_n] -to $async_pins > $out/reset_recovery.txt
+  set reset_async [reset_row $out/reset_recovery.txt]
+}
+
+# -----------------------------------------------------------------------------
 # Output ports and their drivers
 # -----------------------------------------------------------------------------
 # Every output of the top must come from a flip-flop, through at most the
@@ -440,6 +467,8 @@ if {[llength $bad_bits] == 0} {
 }
 puts $sum "endpoints     $listed below $opt(listed) ps (endpoints_listed.txt), [llength $listed_unparsed] lines unparsed"
 foreach line [lrange $listed_unparsed 0 4] { puts $sum "endpoints_unparsed_line $line" }
+puts $sum "reset_path    $reset_any (reset_path.txt)"
+puts $sum "reset_recovery $reset_async (reset_recovery.txt)"
 puts $sum [format "path %-20s %-3s %9s %6s  %s" unit way slack levels "start -> end"]
 foreach row $rows { puts $sum "path $row" }
 

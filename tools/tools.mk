@@ -209,6 +209,19 @@ synth:
 	        echo "synth $$build: unit $$unit: worst path in $$slack ps"; fi; \
 	    fi; \
 	  done; \
+	  for key in reset_path reset_recovery; do \
+	    row=$$(grep -E "^$$key " $$sum); slack=$$(echo "$$row" | awk '{ print $$2 }'); \
+	    if [ -z "$$row" ]; then \
+	      echo "synth $$build: FAILED: no $$key line in $$sum"; rc=1; \
+	    elif [ "$$slack" = none ] && [ $$key = reset_recovery ]; then \
+	      echo "synth $$build: $$key: i_rst_n reaches no asynchronous set or clear"; \
+	    elif ! [[ "$$slack" =~ ^-?[0-9]+(\.[0-9]+)?$$ ]]; then \
+	      echo "synth $$build: FAILED: no slack in '$$row'"; rc=1; \
+	    elif awk -v v=$$slack -v g=$(SYNTH_SLACK_GOAL) 'BEGIN { exit !(v < g) }'; then \
+	      echo "synth $$build: FAILED: $$key $$slack ps, below the $(SYNTH_SLACK_GOAL) ps goal:"; echo "  $$row"; rc=1; \
+	    else \
+	      echo "synth $$build: $$key $$slack ps, at least $(SYNTH_SLACK_GOAL) ps"; fi; \
+	  done; \
 	  for key in estimate_lines endpoints; do \
 	    line=$$(grep -E "^$$key " $$sum); \
 	    if ! echo "$$line" | grep -q -E '[0-9]+ read, 0 unparsed|, 0 lines unparsed'; then \
