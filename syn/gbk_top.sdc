@@ -78,9 +78,3 @@ if {[llength $REG_OUT] > 0} {
 set_input_delay -clock i_clk -max [expr {$IN_MAX_SHARE * $PERIOD}] [get_ports i_rst_n]
 set_input_delay -clock i_clk -min $IN_MIN [get_ports i_rst_n]
 set_ideal_network [get_ports i_rst_n]
-
-# Clear arcs
-# PREADY is cleared at once by the reset and must read low at the end of the
-# first reset cycle, so the path through its clear pin to o_pready is timed.
-# Timing leaves arcs through set and clear pins out unless this is set.
-set sta_preset_clear_arcs_enabled 1
