@@ -70,11 +70,14 @@ if {[llength $REG_OUT] > 0} {
 }
 
 # Reset input
-# i_rst_n qualifies APB writes, selects the reset set of the CDR and clears
-# PREADY, so every path from it is timed like a data input. The net itself is
-# ideal (no load, wire or slew) because it has no buffers before placement,
-# and every cell after it is timed. Layout takes an ideal network as an
-# ordinary net, so there the reset is timed as placed and buffered.
+# i_rst_n qualifies APB writes and selects the reset set of the CDR, so its
+# paths are timed like those of a data input, and its clear of PREADY by the
+# recovery check. The net itself is ideal (no load, wire or slew) because it
+# has no buffers before placement, and every cell after it is timed. Layout
+# takes an ideal network as an ordinary net, so there the reset is timed as
+# placed and buffered. The arc through the clear pin of PREADY stays
+# untimed, because timing it would time every reader of PREADY from the
+# reset edge.
 set_input_delay -clock i_clk -max [expr {$IN_MAX_SHARE * $PERIOD}] [get_ports i_rst_n]
 set_input_delay -clock i_clk -min $IN_MIN [get_ports i_rst_n]
 set_ideal_network [get_ports i_rst_n]
