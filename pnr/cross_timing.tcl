@@ -1,0 +1,156 @@
+# =============================================================================
+# cross_timing.tcl : paths between laid-out units, whole block
+# =============================================================================
+
+set cross_dir $::env(CROSS_DIR)
+set repo      [file normalize [file join [file dirname [info script]] ..]]
+set corners   {WC BC}
+
+# -----------------------------------------------------------------------------
+# Libraries and netlists
+# -----------------------------------------------------------------------------
+define_corners {*}$corners
+foreach corner $corners {
+  foreach lib $::env(${corner}_LIB_FILES) {
+    read_liberty -corner $corner $lib
+  }
+}
+
+source [file join $cross_dir units.tcl]
+foreach netlist $UNIT_NETLISTS {
+  read_verilog $netlist
+}
+read_verilog [file join $cross_dir top.v]
+link_design -hier gbk_top
+
+# -----------------------------------------------------------------------------
+# Parasitics of every unit instance
+# -----------------------------------------------------------------------------
+# Nets of the top (wiring, delay lines, branch metrics) are never laid out
+# and keep no parasitics, so they add pin loads alone.
+set unit_of {}
+set boundary {}
+foreach cell [get_cells *] {
+  set box [get_property $cell ref_name]
+  if {![dict exists $UNIT_PARASITICS $box]} {
+    continue
+  }
+  lassign [dict get $UNIT_PARASITICS $box] unit spef
+  set instance [get_full_name $cell]
+  read_spef -path $instance $spef
+  dict set unit_of $instance $unit
+  foreach pin [get_pins -of_objects $cell] {
+    if {[get_name $pin] ni {i_clk}} {
+      lappend boundary $pin
+    }
+  }
+}
+
+# -----------------------------------------------------------------------------
+# Constraints of the block, no unit budget
+# -----------------------------------------------------------------------------
+read_sdc [file join $repo syn gbk_top.sdc]
+read_sdc [file join $repo syn gbk_top_reset.sdc]
+set_propagated_clock [all_clocks]
+
+# -----------------------------------------------------------------------------
+# Worst paths
+# -----------------------------------------------------------------------------
+set report [open [file join $cross_dir crossing.rpt] w]
+set paths  [file join $cross_dir crossing_paths.rpt]
+file delete $paths
+
+proc unit_name {pin} {
+  upvar unit_of unit_of
+  set name [get_full_name $pin]
+  foreach instance [dict keys $unit_of] {
+    if {[string first "$instance/" $name] == 0} {
+      return [dict get $unit_of $instance]
+    }
+  }
+  return top
+}
+
+# One line: label, corner, check, worst slack, failing endpoints, and the
+# unit and pin at each end of the worst path
+proc worst {label corner check options} {
+  upvar report report paths paths unit_of unit_of
+  set min_max [expr {$check eq "setup" ? "max" : "min"}]
+  lappend options -path_delay $min_max -corner $corner
+  set found [find_timing_paths {*}$options -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
+  if {[llength $found] == 0} {
+    puts $report [format "%-18s %-3s %-5s none" $label $corner $check]
+    return
+  }
+  set path [lindex $found 0]
+  set start [get_property $path startpoint]
+  set end   [get_property $path endpoint]
+  set failing [llength [find_timing_paths {*}$options -group_path_count 100000 \
+                          -endpoint_path_count 1 -slack_max 0]]
+  puts $report [format "%-18s %-3s %-5s worst_slack %.2f failing_endpoints %d from %s %s to %s %s" \
+    $label $corner $check [get_property $path slack] $failing \
+    [unit_name $start] [get_full_name $start] [unit_name $end] [get_full_name $end]]
+  set out [open $paths a]
+  puts $out "==== $label $corner $check"
+  close $out
+  report_checks {*}$options -group_path_count 1 -digits 1 -fields {fanout cap slew} >> $paths
+}
+
+puts $report "units_missing [llength $UNITS_MISSING] $UNITS_MISSING"
+puts $report "unit_instances [dict size $unit_of] boundary_pins [llength $boundary]"
+
+# Every path, every path through a port of a unit, and those of the second
+# that run from a register to a register
+set launch  [all_registers -clock_pins]
+set capture [all_registers -data_pins]
+foreach corner $corners {
+  foreach check {setup hold} {
+    worst block $corner $check {}
+    worst crossing $corner $check [list -through $boundary]
+    worst crossing_reg $corner $check [list -from $launch -through $boundary -to $capture]
+  }
+}
+
+# -----------------------------------------------------------------------------
+# Crossings with logic on both sides
+# -----------------------------------------------------------------------------
+# Each crossing from any start, and again from registers alone, because the
+# reset input runs through some of them
+set examples {
+  penable_seq       {-from i_penable -through u_regs/o_seq_cfg* -through u_seq/i_cfg*}
+  set_ahead_cdr     {-through u_coef/o_dfe_set_ahead* -through u_cdr/i_set_ahead*}
+  restart_adapt     {-through u_regs/o_adapt_cfg* -through u_adapt/i_cfg*}
+  residue_corr      {-through u_regs/o_res_* -through u_corr/i_res_*}
+  set_ahead_cdr_reg {-from registers -through u_coef/o_dfe_set_ahead* -through u_cdr/i_set_ahead*}
+  restart_adapt_reg {-from registers -through u_regs/o_adapt_cfg* -through u_adapt/i_cfg*}
+  residue_corr_reg  {-from registers -through u_regs/o_res_* -through u_corr/i_res_*}
+}
+foreach {label patterns} $examples {
+  set options {}
+  foreach {option pattern} $patterns {
+    if {$pattern eq "registers"} {
+      set objects $launch
+    } else {
+      set objects [get_pins -quiet $pattern]
+    }
+    if {[llength $objects] == 0} {
+      set objects [get_ports -quiet $pattern]
+    }
+    if {[llength $objects] == 0} {
+      puts $report [format "%-18s no pins %s" $label $pattern]
+      set options {}
+      break
+    }
+    lappend options $option $objects
+  }
+  if {[llength $options] == 0} {
+    continue
+  }
+  foreach corner $corners {
+    foreach check {setup hold} {
+      worst $label $corner $check $options
+    }
+  }
+}
+
+close $report
