@@ -132,6 +132,31 @@ comma := ,
 space := $(subst ,, )
 
 # -----------------------------------------------------------------------------
+# Crossings: the block assembled from its routed units, timed in laypnr
+# -----------------------------------------------------------------------------
+# gatesyn builds gbk_top with every unit as a box, which leaves the logic in
+# no unit (wiring, delay lines, MLSE branch metrics), and names each box by
+# its parameters; its reference lists the names. pnr/cross_units.py gives each
+# routed unit netlist the name of its box, and pnr/cross_timing.tcl links the
+# block with every unit's parasitics and times it at both corners.
+PNR_CROSS         := build/pnr/cross
+PNR_CROSS_ABS     := $(abspath $(PNR_CROSS))
+PNR_CROSS_GATESYN := gatesyn --top $(TOP) $(PNR_TOP_GENERICS) $(addprefix --lib ,$(SYNTH_LIBS)) \
+                     $(foreach p,$(SYNTH_DONT_USE),--dont-use '$(p)') --sdc $(SDC) \
+                     $(addprefix --blackbox ,$(PNR_BOXES)) --boxes-by-parameters \
+                     --same-polarity --reset i_rst_n --threads $(NPROC) \
+                     --stat $(PNR_CROSS)/synth/cells.txt -o $(PNR_CROSS)/synth/top.v -f $(PNR_FILELIST)
+PNR_CROSS_REF     := gatesyn ref --top $(TOP) $(PNR_TOP_GENERICS) --blackbox "$(PNR_BOXES)" \
+                     --boxes-by-parameters -o $(PNR_CROSS)/synth/ref.v -f $(PNR_FILELIST)
+PNR_UNIT_FINAL     = build/pnr/units/$(1)/orfs/results/asap7/gbk_$(1)_s$(PNR_SYMBOLS)/base/6_final
+PNR_CROSS_UNITS   := $(foreach u,$(PNR_UNITS),$(u)=$(call PNR_UNIT_MODULE,$(u)):$(call \
+                     PNR_UNIT_FINAL,$(u)).v:$(call PNR_UNIT_FINAL,$(u)).spef$(if \
+                     $(PNR_FIXED_$(u)),:$(subst $(space),$(comma),$(strip $(PNR_FIXED_$(u))))))
+PNR_CROSS_STA     := env CROSS_DIR=$(PNR_CROSS_ABS)/sta WC_LIB_FILES="$(SYNTH_LIBS)" \
+                     BC_LIB_FILES="$(subst _SS_,_FF_,$(SYNTH_LIBS))" \
+                     laypnr -no_init -no_splash -threads $(NPROC) -exit $(abspath pnr/cross_timing.tcl)
+
+# -----------------------------------------------------------------------------
 # Equivalence: eqcheck of the routed netlist against the RTL
 # -----------------------------------------------------------------------------
 # eqcheck refuses inputs in its own folder, so they go one folder below.
@@ -178,7 +203,7 @@ PNR_GL_RESET := $(PNR_GL_SIM) -f dv/gl/gl_reset.f $(PNR_GL)/$(TOP)_netlist.v --t
 # reads the results, and any step that did not run leaves a result missing,
 # which fails.
 .PHONY: pnr pnr-all pnr-whole pnr-units pnr-unit pnr-budgets pnr-budget-ref pnr-synth pnr-layout \
-        pnr-eqcheck pnr-gl pnr-check
+        pnr-eqcheck pnr-gl pnr-cross-synth pnr-cross pnr-check
 
 PNR_MAKE := $(MAKE) --no-print-directory PNR_FILELIST=$(PNR_SOURCES)/gbk.f
 
@@ -205,14 +230,15 @@ pnr:
 	  $(PNR_MAKE) pnr-synth && $(PNR_MAKE) pnr-layout && $(PNR_MAKE) pnr-eqcheck; \
 	  $(PNR_MAKE) pnr-gl; \
 	else \
-	  $(PNR_MAKE) pnr-budgets && $(PNR_MAKE) -j$(PNR_JOBS) pnr-all; \
+	  $(PNR_MAKE) pnr-budgets && $(PNR_MAKE) -j$(PNR_JOBS) pnr-all && $(PNR_MAKE) pnr-cross; \
 	fi; \
 	echo "run $$? $$(( $$(date +%s) - start ))" >> $(PNR)/steps.txt; \
 	$(PNR_MAKE) pnr-check
 
 # The whole-block synthesis and its gate-level benches run as one more job
-# beside the units, after the first, which takes longest.
-pnr-all: $(firstword $(addprefix pnr-unit-,$(PNR_UNITS))) pnr-whole \
+# beside the units, after the first, which takes longest, and the synthesis
+# of the logic between the units as another.
+pnr-all: $(firstword $(addprefix pnr-unit-,$(PNR_UNITS))) pnr-whole pnr-cross-synth \
          $(wordlist 2,$(words $(PNR_UNITS)),$(addprefix pnr-unit-,$(PNR_UNITS)))
 pnr-whole:
 	-@$(MAKE) --no-print-directory pnr-synth && $(MAKE) --no-print-directory pnr-gl
@@ -277,6 +303,25 @@ pnr-gl:
 	@sed '/^-f rtl\//d' dv/tb/tb_top.f > $(PNR_GL)/tb.f
 	-$(call pnr_step,gl_smoke,$(PNR_GL)/smoke.log,$(PNR_GL_SMOKE))
 	$(call pnr_step,gl_reset,$(PNR_GL)/reset.log,$(PNR_GL_RESET))
+
+# The crossing steps log to $(PNR_CROSS)/steps.txt, apart from the jobs that
+# run beside them.
+pnr-cross-synth:
+	-@rm -rf $(PNR_CROSS) && mkdir -p $(PNR_CROSS)/synth && : > $(PNR_CROSS)/steps.txt && \
+	$(MAKE) --no-print-directory PNR=$(PNR_CROSS) pnr-cross-synth-steps
+pnr-cross-synth-steps:
+	$(call pnr_step,cross_reference,$(PNR_CROSS)/synth/ref.log,$(PNR_CROSS_REF))
+	$(call pnr_step,cross_synth,$(PNR_CROSS)/synth/gatesyn.log,$(PNR_CROSS_GATESYN) && \
+	  ! grep -E 'SDC-00[26]|\[FLOW-042\]' $(PNR_CROSS)/synth/gatesyn.log)
+
+pnr-cross:
+	@[ -f $(PNR_CROSS)/steps.txt ] || $(MAKE) --no-print-directory pnr-cross-synth
+	@rm -rf $(PNR_CROSS)/sta && mkdir -p $(PNR_CROSS)/sta && cp $(PNR_CROSS)/synth/top.v $(PNR_CROSS)/sta/
+	@$(MAKE) --no-print-directory PNR=$(PNR_CROSS) pnr-cross-steps
+pnr-cross-steps:
+	$(call pnr_step,cross_units,$(PNR_CROSS)/sta/units.log,$(PYTHON) pnr/cross_units.py \
+	  --boxes $(PNR_CROSS)/synth/ref.v.boxes --out $(PNR_CROSS)/sta $(PNR_CROSS_UNITS))
+	$(call pnr_step,cross_timing,$(PNR_CROSS)/sta/timing.log,$(PNR_CROSS_STA))
 
 # -----------------------------------------------------------------------------
 # pnr-check: read the results, write the summary, fail on any miss
@@ -384,6 +429,28 @@ pnr-check:
 	  done; \
 	fi; \
 	\
+	if [ -n "$(PNR_CHECK_UNITS)" ]; then \
+	  rpt=$(PNR_CROSS)/sta/crossing.rpt; \
+	  for step in cross_reference cross_synth cross_units cross_timing; do \
+	    rc=$$(awk -v s=$$step '$$1 == s {print $$2}' $(PNR_CROSS)/steps.txt 2>/dev/null); \
+	    [ "$$rc" = 0 ] || bad "$$step" "exit $${rc:-none}, see $(PNR_CROSS)"; \
+	  done; \
+	  read key missing names < <(grep '^units_missing ' $$rpt 2>/dev/null); \
+	  if ! num "$${missing:-x}"; then bad cross_units "no unit count in $$rpt"; \
+	  elif [ "$$missing" != 0 ]; then bad cross_units "$$missing units timed as empty boxes: $$names"; \
+	  else note cross_units "$$(sed -n 's/^unit_instances \([0-9]*\) boundary_pins \([0-9]*\)$$/\1 unit instances, \2 boundary pins/p' $$rpt)"; fi; \
+	  for label in block crossing crossing_reg penable_seq set_ahead_cdr restart_adapt residue_corr; do \
+	    for c in "WC setup" "WC hold" "BC setup" "BC hold"; do \
+	      set -- $$c; \
+	      line=$$(grep -E "^$$label +($$1 +$$2 |no pins)" $$rpt 2>/dev/null | head -n 1); \
+	      set -- $$line; \
+	      if [ "$$4" != worst_slack ] || ! num "$$5" || ! num "$$7"; then bad "$$label $$c" "no slack in $$rpt: $${line:-no line}"; \
+	      elif awk -v w=$$5 'BEGIN{exit !(w < 0)}'; then bad "$$label $$c" "WNS $$5 ps, $$7 endpoints, $$9 $${10} to $${12} $${13}"; \
+	      else note "$$label $$c" "WNS $$5 ps, $$9 $${10} to $${12} $${13}"; fi; \
+	    done; \
+	  done; \
+	fi; \
+	\
 	if [ -n "$(PNR_CHECK_GL)" ]; then \
 	smoke=$(call pnr_sim_ok,smoke); reset=$(call pnr_sim_ok,reset); \
 	if [ "$$smoke" = pass ]; then note gl_smoke "$$(grep -m1 '^TEST PASSED' $(PNR_GL)/smoke.log)"; \
@@ -392,7 +459,8 @@ pnr-check:
 	else bad gl_reset_from_x "see $(PNR_GL)/reset.log"; fi; \
 	fi; \
 	\
-	while read step rc secs; do note "runtime $$step" "$$secs s (exit $$rc)"; done < <(cat $(PNR)/steps.txt 2>/dev/null); \
+	while read step rc secs; do note "runtime $$step" "$$secs s (exit $$rc)"; done < <(cat $(PNR)/steps.txt \
+	  $(if $(PNR_CHECK_UNITS),$(PNR_CROSS)/steps.txt) 2>/dev/null); \
 	echo "---- pnr summary ($$s) ----"; cat $$s; \
 	if [ -n "$(PNR_CHECK_UNITS)" ]; then \
 	  echo "---- layout table ($(PNR)/layout_table.rst) ----"; \
