@@ -312,7 +312,7 @@ pnr-cross-synth:
 pnr-cross-synth-steps:
 	$(call pnr_step,cross_reference,$(PNR_CROSS)/synth/ref.log,$(PNR_CROSS_REF))
 	$(call pnr_step,cross_synth,$(PNR_CROSS)/synth/gatesyn.log,$(PNR_CROSS_GATESYN) && \
-	  ! grep -E 'SDC-00[26]|\[FLOW-042\]' $(PNR_CROSS)/synth/gatesyn.log)
+	  ! grep -q -E 'SDC-00[26]|\[FLOW-042\]' $(PNR_CROSS)/synth/gatesyn.log)
 
 pnr-cross:
 	@[ -f $(PNR_CROSS)/steps.txt ] || $(MAKE) --no-print-directory pnr-cross-synth
