@@ -115,15 +115,17 @@ foreach corner $corners {
 # Crossings with logic on both sides
 # -----------------------------------------------------------------------------
 # Each crossing from any start, and again from registers alone, because the
-# reset input runs through some of them
+# reset input runs through some of them. The receiving pins alone are named,
+# because their nets have no other driver, and two -through lists on one net
+# find no path.
 set examples {
-  penable_seq       {-from i_penable -through u_regs/o_seq_cfg* -through u_seq/i_cfg*}
-  set_ahead_cdr     {-through u_coef/o_dfe_set_ahead* -through u_cdr/i_set_ahead*}
-  restart_adapt     {-through u_regs/o_adapt_cfg* -through u_adapt/i_cfg*}
-  residue_corr      {-through u_regs/o_res_* -through u_corr/i_res_*}
-  set_ahead_cdr_reg {-from registers -through u_coef/o_dfe_set_ahead* -through u_cdr/i_set_ahead*}
-  restart_adapt_reg {-from registers -through u_regs/o_adapt_cfg* -through u_adapt/i_cfg*}
-  residue_corr_reg  {-from registers -through u_regs/o_res_* -through u_corr/i_res_*}
+  penable_seq       {-from i_penable -through u_seq/i_cfg*}
+  set_ahead_cdr     {-through u_cdr/i_set_ahead*}
+  restart_adapt     {-through u_adapt/i_cfg*}
+  residue_corr      {-through u_corr/i_res_*}
+  set_ahead_cdr_reg {-from registers -through u_cdr/i_set_ahead*}
+  restart_adapt_reg {-from registers -through u_adapt/i_cfg*}
+  residue_corr_reg  {-from registers -through u_corr/i_res_*}
 }
 foreach {label patterns} $examples {
   set options {}
