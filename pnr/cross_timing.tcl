@@ -50,7 +50,6 @@ foreach cell [get_cells *] {
 # Constraints of the block, no unit budget
 # -----------------------------------------------------------------------------
 read_sdc [file join $repo syn gbk_top.sdc]
-read_sdc [file join $repo syn gbk_top_reset.sdc]
 set_propagated_clock [all_clocks]
 
 # -----------------------------------------------------------------------------
