@@ -1393,8 +1393,17 @@ so the step lists each output bit with its driver and fails on any other.
 
 The constraints time every data port against a neighbour clocked by the same
 edge. The block keeps 60 % of the period for its own first and last stage.
-The one timing exception is the cut of ``i_rst_n`` before placement, which
-is taken back before clock tree synthesis, when the reset tree exists.
+The constraints have no timing exception. ``i_rst_n`` has the budget of the
+data inputs on an ideal net, which has no load, wire or slew before the
+reset is buffered, while every cell after it is timed. Synthesis therefore
+times the reset's logic at 128 symbols: the write qualifier of the APB port,
+the reset set that the coefficient bank selects into the CDR, and the
+synchronous resets, and the clear of PREADY by its recovery check. The arc
+through the clear pin to ``o_pready`` is left untimed, because timing it
+would time every reader of PREADY from the reset edge. ``make synth`` fails
+when the worst path from ``i_rst_n`` or the worst recovery path has less than
+the slack goal. Layout takes the ideal net as an ordinary net, so there the
+reset is timed as placed and buffered.
 
 Each of the three shipped builds must meet both of the following at the
 slow corner, and ``make synth`` fails on any miss:
@@ -1582,9 +1591,9 @@ is the exception, with 45 bits of its DFE set and 160 of its MLSE set (205
 of its 788 output bits) read by bare data pins.
 
 PREADY is the one register with an asynchronous clear (``i_rst_n``). Its
-recovery and removal checks are cut with the rest of the reset before clock
-tree synthesis and timed from then on, when the reset has its port delays.
-The layout check fails when a set or clear pin that is not tied off is left
+recovery and removal checks are turned on before clock tree synthesis and
+timed from then on, and the step stops there if ``i_rst_n`` drives pins but
+has no finite setup or hold slack. The layout check fails when a set or clear pin that is not tied off is left
 untimed or has negative recovery or removal slack. In the run below the
 clear has 1,213.0 ps of recovery slack and 27.5 ps of removal slack, the
 worse of the two corners in each case. The equivalence check covers the
