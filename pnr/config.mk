@@ -27,11 +27,13 @@ export PLACE_DENSITY     = 0.60
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Hold repair
-# Each of the MLSE tree's 3,584 branch-metric inputs loads a flip-flop
-# directly. With a -min input delay of 0 against the latency of the clock
-# tree, these paths take some 46,000 hold buffers, past the default limit of
-# 20 % of the cell count.
-export HOLD_MAX_BUFFER_PERCENT = 40
+# An input that loads a flip-flop directly is held against the unit's whole
+# clock tree latency, because its -min delay of 0 is taken from the ideal
+# edge. The MLSE tree's 3,584 branch-metric inputs take some 46,000 hold
+# buffers that way, and the alignment unit's sample inputs some 300, about
+# 42 % of its cells, past the default limit of 20 %. With a limit given,
+# reaching it stops the step, so it is set well above both.
+export HOLD_MAX_BUFFER_PERCENT = 60
 
 # Hooks
 export PRE_CTS_TCL           = $(abspath $(dir $(DESIGN_CONFIG))pre_cts.tcl)
