@@ -434,21 +434,21 @@ module gbk_cdr_loop
   // the add, and the overflow of the add selects last. The tests with and
   // without this cycle's word are selected by the judging compare, because
   // that compare waits on DWELL.
-  localparam int BOUND_BITS = SETTLE_BITS + 2;
-
-  typedef logic signed [BOUND_BITS-1:0] bound_t;
-
-  localparam bound_t SUM_MAX_BOUND = bound_t'(WINDOW_SUM_MAX);
-  localparam bound_t SUM_MIN_BOUND = bound_t'(WINDOW_SUM_MIN);
-
-  function automatic logic bounded(bound_t sum, bound_t share, allowance_t limit_sum);
-    return sum - share <= bound_t'(limit_sum) && -sum - share <= bound_t'(limit_sum);
+  // The bounds are the signs of sum - share - limit - 1 and of
+  // -sum - share - limit - 1, taken as sums of inverted rows. A plain
+  // negate and compare on the window sum ripples through all of its bits.
+  function automatic logic bounded(window_sum_t sum, allowance_t share, allowance_t limit_sum);
+    fast_t high;
+    fast_t low;
+    high = add3_carry(fast_t'(sum), ~fast_t'(share), ~fast_t'(limit_sum), 1'b1);
+    low  = add4(~fast_t'(sum), ~fast_t'(share), ~fast_t'(limit_sum), fast_t'(2));
+    return high[FAST_BITS-1] && low[FAST_BITS-1];
   endfunction
 
   // high is negative exactly when sum_r + D - share - limit <= 0, and low
   // when -(sum_r + D) - share - limit <= 0. over is negative unless the add
   // overflows upwards, and under is negative when it overflows downwards.
-  function automatic logic bounded_added(window_sum_t sum, detect_t addend, bound_t share,
+  function automatic logic bounded_added(window_sum_t sum, detect_t addend, allowance_t share,
                                          allowance_t limit_sum);
     fast_t high;
     fast_t low;
@@ -458,26 +458,26 @@ module gbk_cdr_loop
     low   = add5(~fast_t'(sum), ~fast_t'(addend), ~fast_t'(share), ~fast_t'(limit_sum), fast_t'(3));
     over  = add3(fast_t'(sum), fast_t'(addend), -fast_t'(WINDOW_SUM_MAX) - fast_t'(1));
     under = add3(fast_t'(sum), fast_t'(addend), -fast_t'(WINDOW_SUM_MIN));
-    if (!over[FAST_BITS-1]) return bounded(SUM_MAX_BOUND, share, limit_sum);
-    if (under[FAST_BITS-1]) return bounded(SUM_MIN_BOUND, share, limit_sum);
+    if (!over[FAST_BITS-1]) return bounded(WINDOW_SUM_MAX, share, limit_sum);
+    if (under[FAST_BITS-1]) return bounded(WINDOW_SUM_MIN, share, limit_sum);
     return high[FAST_BITS-1] && low[FAST_BITS-1];
   endfunction
 
-  bound_t mean_share;
-  bound_t limit_share;
-  logic   settle_judged;
-  logic   settle_held;
-  logic   false_judged;
-  logic   false_held;
-  logic   settle;
-  logic   false_lock;
+  allowance_t mean_share;
+  allowance_t limit_share;
+  logic settle_judged;
+  logic settle_held;
+  logic false_judged;
+  logic false_held;
+  logic settle;
+  logic false_lock;
 
-  assign mean_share    = &judged_r ? '0 : bound_t'(i_cfg.mean_limit);
-  assign limit_share   = &judged_r ? '0 : bound_t'(limit);
+  assign mean_share    = &judged_r ? '0 : allowance_t'(i_cfg.mean_limit);
+  assign limit_share   = &judged_r ? '0 : allowance_t'(limit);
   assign settle_judged = bounded_added(sum_r, detect_r, mean_share, settle_limit_r);
-  assign settle_held   = bounded(bound_t'(sum_r), '0, settle_limit_r);
+  assign settle_held   = bounded(sum_r, '0, settle_limit_r);
   assign false_judged  = bounded_added(sum_r, detect_r, limit_share, false_limit_r);
-  assign false_held    = bounded(bound_t'(sum_r), '0, false_limit_r);
+  assign false_held    = bounded(sum_r, '0, false_limit_r);
   assign settle        = judged ? settle_judged : settle_held;
   assign false_lock    = judged ? false_judged : false_held;
 
