@@ -745,8 +745,9 @@ with ACQ_UPDATES in every cycle. In cycle ``U-2`` every sum is scaled by both
 steps of its loop, and the gear selects one of the two results, so the
 compare runs beside the shifts instead of in front of them.
 Every cycle in which the loop is stopped or restarted clears its state,
-which returns it to acquisition without an edge detector, and the sequencer
-restarts a loop simply by freezing it for a cycle or more.
+which returns it to acquisition without an edge detector while ACQ_UPDATES
+is above zero, and the sequencer restarts a loop simply by freezing it for a
+cycle or more. With ACQ_UPDATES at zero it tracks from its first update.
 
 In tracking, each of the 18 coefficients has a 20-bit window sum, which
 holds 4,096 sums of 128 exactly and saturates beyond. The block sums and
