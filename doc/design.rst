@@ -1444,17 +1444,18 @@ paths had +7.0 ps and +14.5 ps in the no-MLSE build, and the tree's product
 outputs (``o_p8``) +70.3 ps and the block's decision outputs (``o_dec``)
 +79.0 ps in both builds with the MLSE, all as built.
 
-The three shipped builds were synthesized at 128 symbols by ``make synth``
-on commit ``7c1b3ab``. The table below gives the size of each build, its
-worst setup slack with an ideal clock and the least slack of the paths that
-the layout estimate lists, at the constraints as written.
+The three shipped builds were synthesized at 128 symbols by ``make
+synth-at`` on commit ``4c9dab3``, one after the other on three threads (273
+s, 87 s and 271 s). The table below gives the size of each build, its worst
+setup slack with an ideal clock and the least slack of the paths that the
+layout estimate lists, at the constraints as written.
 
 ==========  =========  =========  ===============  ===================  =======================
 Build       Cells      Area, um2  Ideal clock, ps  Layout estimate, ps  Outputs from flip-flops
 ==========  =========  =========  ===============  ===================  =======================
-default     2,706,212  374,338.4  +193.5           +259.0 (12 paths)    1,451 of 1,451
-no_mlse     742,594    104,457.1  +143.9           +249.6 (12 paths)    1,451 of 1,451
-no_monitor  2,629,013  361,220.7  +137.4           +298.9 (12 paths)    1,451 of 1,451
+default     2,708,579  374,561.0  +120.9           +304.5 (12 paths)    1,451 of 1,451
+no_mlse     745,294    104,504.6  +120.1           +220.5 (12 paths)    1,451 of 1,451
+no_monitor  2,627,247  361,094.7  +184.9           +315.3 (12 paths)    1,451 of 1,451
 ==========  =========  =========  ===============  ===================  =======================
 
 The tables below give the worst path ending in each unit, with an ideal
@@ -1462,26 +1463,26 @@ clock, for each build. A unit marked above +500 has no endpoint below +500
 ps, and one marked not built is left out of that build. The table for the
 default build comes first.
 
-===========================  ==========  ======  =====================================  ================================================
-Unit                         Slack, ps   Levels  Start point                            End point
-===========================  ==========  ======  =====================================  ================================================
+===========================  ==========  ======  ==========================================  ================================================
+Unit                         Slack, ps   Levels  Start point                                 End point
+===========================  ==========  ======  ==========================================  ================================================
 Alignment                    above +500
 Correction                   above +500
-FFE                          above +500
+FFE                          +498.7      22      ``u_ffe.stage4_code_r[239]``                ``u_ffe.stage5_parts_r[633]``
 DFE                          above +500
 Symbol output                above +500
-MLSE                         +225.9      33      ``u_ffe.g_mlse_copy.y_mlse_r[464]``    ``g_mlse.u_mlse.g_segment[3].u_tree.bm_r[2350]``
+MLSE                         +273.9      33      ``u_ffe.g_mlse_copy.y_mlse_r[880]``         ``g_mlse.u_mlse.g_segment[6].u_tree.bm_r[3176]``
 Sample delay line            above +500
 Decision delay line          above +500
-Coefficient bank             above +500
-Register file                +298.2      11      ``i_penable``                          ``u_regs.res_offset_r[1]``
-Offset and gain calibration  +317.8      35      ``u_cal_og.u_sums.total_r[0]``         ``u_cal_og.diff_r[29]``
+Coefficient bank             +447.1      9       ``i_rst_n``                                 ``u_coef.active_r[75]``
+Register file                +282.0      13      ``i_paddr[6]``                              ``u_regs.u_apb.prdata_r[14]``
+Offset and gain calibration  +273.9      31      ``u_cal_og.u_gain.pending_fraction_r[54]``  ``u_cal_og.u_gain.acc_r[1021]``
 Skew calibration             above +500
-CDR                          +193.5      38      ``u_cdr.u_detect.sum_rows_r[23]``      ``u_cdr.u_loop.proportional_r[18]``
-Adaptation                   +263.8      32      ``u_adapt.candidate_set_r[143]``       ``u_adapt.write_set_r[149]``
-Link monitor                 +272.7      38      ``g_mon.u_mon.u_stats.square_r[590]``  ``g_mon.u_mon.u_stats.group_sum_r[52]``
-Sequencer                    +459.0      31      ``u_seq.phase_r[1]``                   ``u_seq.acquired_r[0]``
-===========================  ==========  ======  =====================================  ================================================
+CDR                          +120.9      36      ``u_regs.g_cfg[30].g_built.value_r[5]``     ``u_cdr.u_loop.u_fd.spread_normal_r[1]``
+Adaptation                   +265.9      24      ``u_adapt.u_burst.phase_r[1]``              ``u_adapt.write_set_r[94]``
+Link monitor                 +268.3      38      ``g_mon.u_mon.u_stats.square_r[814]``       ``g_mon.u_mon.u_stats.group_sum_r[70]``
+Sequencer                    +443.6      12      ``i_rst_n``                                 ``u_seq.phase_r[2]``
+===========================  ==========  ======  ==========================================  ================================================
 
 The table below gives the same for the no-MLSE build.
 
@@ -1496,62 +1497,65 @@ Symbol output                above +500
 MLSE                         not built
 Sample delay line            above +500
 Decision delay line          not built
-Coefficient bank             above +500
-Register file                +194.3      14      ``i_paddr[15]``                             ``u_regs.u_apb.error_r``
-Offset and gain calibration  +266.8      30      ``u_cal_og.u_gain.pending_fraction_r[53]``  ``u_cal_og.u_gain.acc_r[715]``
+Coefficient bank             +433.6      8       ``i_rst_n``                                 ``u_coef.active_r[27]``
+Register file                +138.1      15      ``i_paddr[15]``                             ``u_regs.u_apb.prdata_r[10]``
+Offset and gain calibration  +230.8      29      ``u_cal_og.u_gain.pending_fraction_r[53]``  ``u_cal_og.u_gain.acc_r[93]``
 Skew calibration             above +500
-CDR                          +219.6      33      ``u_regs.g_cfg[30].g_built.value_r[4]``     ``u_cdr.u_loop.u_fd.spread_normal_r[1]``
-Adaptation                   +222.7      23      ``u_regs.g_cfg[25].g_built.value_r[1]``     ``u_adapt.step_sum_r[118]``
-Link monitor                 +143.9      37      ``g_mon.u_mon.u_stats.window_sum_r[0]``     ``g_mon.u_mon.u_stats.lol_event_r``
-Sequencer                    +390.2      29      ``u_seq.phase_r[0]``                        ``u_seq.timer_r[5]``
+CDR                          +120.1      35      ``u_regs.g_cfg[30].g_built.value_r[4]``     ``u_cdr.u_loop.u_fd.spread_normal_r[0]``
+Adaptation                   +217.5      25      ``u_regs.g_cfg[25].g_built.value_r[3]``     ``u_adapt.step_sum_r[118]``
+Link monitor                 +204.8      36      ``g_mon.u_mon.u_stats.window_sum_r[0]``     ``g_mon.u_mon.u_stats.lol_event_r``
+Sequencer                    +477.4      27      ``u_seq.phase_r[0]``                        ``u_seq.timer_r[5]``
 ===========================  ==========  ======  ==========================================  ========================================
 
 The table below gives the same for the no-monitor build.
 
-===========================  ==========  ======  ==================================================  ==================================================
-Unit                         Slack, ps   Levels  Start point                                         End point
-===========================  ==========  ======  ==================================================  ==================================================
+===========================  ==========  ======  ==========================================  =======================================
+Unit                         Slack, ps   Levels  Start point                                 End point
+===========================  ==========  ======  ==========================================  =======================================
 Alignment                    above +500
 Correction                   above +500
-FFE                          +430.6      23      ``u_ffe.stage4_select_r[10]``                       ``u_ffe.stage5_parts_r[6905]``
+FFE                          above +500
 DFE                          above +500
 Symbol output                above +500
-MLSE                         +278.1      27      ``g_mlse.u_mlse.g_block[6].u_block.fwd_l1_r[114]``  ``g_mlse.u_mlse.g_block[6].u_block.fwd_l2_r[314]``
+MLSE                         +235.5      29      ``g_mlse.u_mlse.y_r[928]``                  ``g_mlse.u_mlse.u_prev_tree.bm_r[950]``
 Sample delay line            above +500
 Decision delay line          above +500
 Coefficient bank             above +500
-Register file                +318.6      13      ``i_paddr[15]``                                     ``u_regs.u_apb.prdata_r[7]``
-Offset and gain calibration  +300.6      37      ``u_cal_og.u_sums.total_r[0]``                      ``u_cal_og.diff_r[29]``
+Register file                +242.0      14      ``i_paddr[13]``                             ``u_regs.u_apb.prdata_r[21]``
+Offset and gain calibration  +184.9      30      ``u_cal_og.u_gain.pending_fraction_r[54]``  ``u_cal_og.u_gain.acc_r[219]``
 Skew calibration             above +500
-CDR                          +137.4      42      ``u_cdr.u_detect.sum_rows_r[23]``                   ``u_cdr.u_loop.u_fd.sum_normal_r[1]``
-Adaptation                   +280.2      30      ``u_adapt.candidate_set_r[159]``                    ``u_adapt.write_set_r[166]``
+CDR                          +258.5      39      ``u_cdr.u_detect.sum_rows_r[64]``           ``u_cdr.u_loop.proportional_r[0]``
+Adaptation                   +280.2      32      ``u_adapt.candidate_set_r[151]``            ``u_adapt.write_set_r[157]``
 Link monitor                 not built
-Sequencer                    +492.5      9       ``i_penable``                                       ``u_seq.phase_r[2]``
-===========================  ==========  ======  ==================================================  ==================================================
+Sequencer                    +383.5      30      ``u_seq.phase_r[2]``                        ``u_seq.acquired_r[0]``
+===========================  ==========  ======  ==========================================  =======================================
 
 The table below gives, for each build, the least slack of the paths that the
 layout estimate lists. The estimate lists the latest four paths of each kind
 (port or register to port or register) of each section, so each figure
 covers those paths only.
 
-==========  ============  =====  =========  =====================================  ===================================
-Build       Section       Paths  Least, ps  Start point                            End point
-==========  ============  =====  =========  =====================================  ===================================
-default     gbk_top       12     +259.0     ``g_mon.u_mon.u_stats.word_sum_r[0]``  ``g_mon.u_mon.u_stats.lol_event_r``
-no_mlse     gbk_top       12     +249.6     ``u_cdr.u_detect.prepared_r[231]``     ``u_cdr.u_detect.addend_r[1387]``
-no_monitor  gbk_top       12     +298.9     ``u_adapt.select_r[16]``               ``u_adapt.u_sums.error_sign_r[4]``
-==========  ============  =====  =========  =====================================  ===================================
+==========  =======  =====  =========  =====================================  ===================================
+Build       Section  Paths  Least, ps  Start point                            End point
+==========  =======  =====  =========  =====================================  ===================================
+default     gbk_top  12     +304.5     ``u_adapt.select_r[31]``               ``u_adapt.u_sums.error_sign_r[26]``
+no_mlse     gbk_top  12     +220.5     ``g_mon.u_mon.u_stats.word_sum_r[0]``  ``g_mon.u_mon.u_stats.lol_event_r``
+no_monitor  gbk_top  12     +315.3     ``u_adapt.select_r[24]``               ``u_adapt.u_sums.error_sign_r[0]``
+==========  =======  =====  =========  =====================================  ===================================
 
+The worst path from ``i_rst_n`` has +314.6 ps, +301.4 ps and +282.3 ps in
+the default, no-MLSE and no-monitor builds, and the recovery check of PREADY
++1,084.7 ps, +1,119.4 ps and +1,102.5 ps.
 
-Every build meets the goal in every unit and on every path that the
-estimate lists, so ``make synth`` passes on commit ``7c1b3ab``. The least
-margins are the CDR's +137.4 ps in the no-monitor build and the link
-monitor's +143.9 ps in the no-MLSE build. The frequency detector's
-leading-one detection now starts from the registered mean, and its
-normalized block sum and eye metric are registered a cycle ahead, so the
-cross product starts from registers. On release 1.0 these paths had
--13.1 ps in the no-MLSE build, and after the first of the two changes the
-cross product still had +21.4 to -25.5 ps.
+Every build meets the goal in every unit, on every path that the estimate
+lists and on the reset's paths, so ``make synth`` passes on commit
+``4c9dab3``. The least margins are the CDR's +120.1 ps in the no-MLSE build
+and +120.9 ps in the default build, both from the mean shift of the
+frequency detector's configuration to its normalized eye metric. The CDR
+loop's settle and false-lock bounds on the window sum are formed with the
+prefix adders, like the loop's other sums, because synthesis builds a plain
+subtract and compare there as a ripple.
+
 
 12.2 Layout
 -----------
