@@ -1574,87 +1574,39 @@ the slow corner, the inverter behind the flops (which have a QN output only)
 and a short wire. A port with any other logic between keeps 40 %.
 The lists are derived on every run by ``pnr/port_budget.py``, and a unit that
 stands for several instances (the MLSE tree) gets 10 % only on the ports that
-pass at each of them. A path that crosses units is timed only against these
-budgets, and ``make synth`` times the whole block at full width.
+pass at each of them. ``make pnr`` then times every path between units on
+the block assembled from the routed units, without these budgets.
 
-Hold repair may add buffers up to 40 % of a unit's cell count, twice the
-router's default. Each input of a unit is timed for hold with a -min delay
-of 0 against the full latency of the unit's own clock tree, so an input that
-loads a flip-flop directly is padded by the whole latency. The MLSE tree's
-3,584 branch-metric inputs load the ``bm_r`` registers directly. They took
-46,356 hold buffers in ``make pnr-unit PNR_UNIT=mlse_tree`` on commit
-``5f68c0c``, and under the default limit repair stopped at 29,264 in
-``make pnr`` on commit ``7c1b3ab``.
+Hold repair may add buffers up to 60 % of a unit's cell count
+(``pnr/config.mk``), more than the router's default. Each input of a unit
+is timed for hold with a -min delay of 0 against the full latency of the
+unit's own clock tree, so an input that loads a flip-flop directly is padded
+by the whole latency. The MLSE tree's 3,584 branch-metric inputs load the
+``bm_r`` registers directly, and the README's known issues give the buffer
+counts that set the limit.
 
-Most unit inputs come straight from flip-flops. In ``make pnr``, 123 of the
-adaptation unit's 127 configuration bits do, and the four RESTART bits,
-which the register file gates with the write strobe, keep 40 %. The MLSE
-block's tree products, references and samples come from registers of the
-tree and of the detector. Outputs rarely pass, because almost every register
-that reads them has a synchronous reset or an enable. The coefficient bank
-is the exception, with 45 bits of its DFE set and 160 of its MLSE set (205
-of its 788 output bits) read by bare data pins.
+Most unit inputs come straight from flip-flops. Of the adaptation unit's
+127 configuration bits, 123 do, and the four RESTART bits, which the
+register file gates with the write strobe, keep 40 %. The MLSE block's tree
+products, references and samples come from registers of the tree and of the
+detector. Outputs rarely pass, because almost every register that reads
+them has a synchronous reset or an enable. The coefficient bank is the
+exception, with 45 bits of its DFE set and 160 of its MLSE set (205 of its
+788 output bits) read by bare data pins.
 
 PREADY is the one register with an asynchronous clear (``i_rst_n``). Its
 recovery and removal checks are turned on before clock tree synthesis and
 timed from then on, and the step stops there if ``i_rst_n`` drives pins but
-has no finite setup or hold slack. The layout check fails when a set or clear pin that is not tied off is left
-untimed or has negative recovery or removal slack. In the run below the
-clear has 1,213.0 ps of recovery slack and 27.5 ps of removal slack, the
-worse of the two corners in each case. The equivalence check covers the
-clear. With the clear pin of PREADY tied high in a copy of that run's
-routed register file, it reports ``o_pready`` as different (a check run by
-hand on commit ``05e3304``, not a step of ``make pnr``).
+has no finite setup or hold slack. The layout check fails when a set or
+clear pin that is not tied off is left untimed or has negative recovery or
+removal slack. The equivalence check covers the clear. With the clear pin
+of PREADY tied high in a copy of a routed register file, it reports
+``o_pready`` as different (a check run by hand on commit ``05e3304``, not a
+step of ``make pnr``).
 
-The table below gives every unit as laid out by ``make pnr`` on a clean
-checkout of commit ``7c1b3ab``. Slack is in ps. Every unit routes every net
-with no DRC violation, and its routed netlist was proved equal to its RTL.
-
-===========================  ============  =======  ========  ============  ===  =========  ===========
-Unit                         WC setup      WC hold  BC setup  BC hold       DRC  Area, um2  Equivalence
-===========================  ============  =======  ========  ============  ===  =========  ===========
-MLSE tree                          +791.3     +7.8   +1083.1  -17.3 (fail)    0     21,831  equivalent
-MLSE tree, end given               +783.2    +32.2   +1088.2          +9.7    0     21,931  equivalent
-MLSE block                   -11.7 (fail)    +61.9    +690.9         +19.9    0     14,780  equivalent
-Adaptation                          +30.5    +53.1    +204.6         +15.5    0      3,489  equivalent
-Skew calibration                   +723.8    +42.0   +1037.5         +14.4    0      2,544  equivalent
-CDR                                +220.6    +52.6    +888.8         +16.2    0      2,767  equivalent
-FFE                                +672.8    +62.6   +1137.1         +28.4    0      5,264  equivalent
-Offset and gain calibration        +473.7    +56.5    +787.9         +19.9    0      1,993  equivalent
-Register file                      +134.2    +56.9    +246.6         +13.3    0      1,334  equivalent
-Sequencer                          +463.3    +40.2    +921.5         +13.9    0         70  equivalent
-Link monitor                       +386.3    +62.5    +963.5         +26.9    0      2,668  equivalent
-Correction                         +621.3    +67.0   +1002.5         +19.0    0      1,126  equivalent
-Alignment                         +1028.5    +30.4   +1188.9          +8.9    0         98  equivalent
-Coefficient bank                    +37.0    +42.8    +193.8          +6.9    0        840  equivalent
-DFE                               +1123.5    +57.0   +1223.0         +15.4    0        585  equivalent
-Symbol output                     +1032.6    +21.6   +1187.2          +6.2    0         34  equivalent
-===========================  ============  =======  ========  ============  ===  =========  ===========
-
-Two units miss their corner. The MLSE block misses WC setup by 11.7 ps
-(TNS -288.5 ps) on inputs from the tree's products. Those ports are driven
-by registers that hold the complement of their value, so that the inverting
-output of the flip-flop drives the port (section 12.1), and the budget
-derivation counts the inverter of the RTL behind such a register as logic,
-so 290 of the block's 4,204 input bits keep 10 % and the rest get 40 %. The
-MLSE tree misses BC hold by 17.3 ps (TNS -2,875 ps) because hold repair
-stopped at its buffer limit after 29,264 buffers with 3,588 endpoints still
-short. The tree with a given end state passes at both corners. Every other
-unit meets both corners. The adaptation unit and the coefficient bank keep
-their release 1.0 figures, and the register file's worst WC setup path rose
-from +73.4 to +134.2 ps with the setup-phase decode.
-
-The whole block of the same run synthesizes to 553,602 cells. Its netlist
-passes both gate-level benches. The table below gives each result with the
-number of checks that the bench made. The smoke test runs 500 words, and the
-reset bench starts every flip-flop from X.
-
-=====================  ======  ======
-Gate-level check       Result  Checks
-=====================  ======  ======
-Smoke test, 500 words  pass    18,659
-Reset from X           pass       256
-=====================  ======  ======
+The result of ``make pnr`` (every unit at both corners, the paths between
+units and the gate-level checks of the whole netlist) is given in the
+README, section 4.4, with the commit it ran on.
 
 13. Output ports
 ================
@@ -1729,11 +1681,9 @@ phase of a COMMIT write in cycle ``s`` and the reset in cycle ``s`` or
 ``s+1``, the reset would clear it, and the master would see the write
 complete while nothing was written.
 
-The register file's figures with this write path are those of ``make
-synth`` and ``make pnr`` on commit ``7c1b3ab`` (sections 12.1 and 12.2). At
-full width its worst path runs from ``i_penable`` through the access
-qualifier to a residue register in the default build, and from the address
-to the read response in the other two.
+The register file's synthesis figures with this write path are given in
+section 12.1 and its layout in the README, section 4.4. At full width its
+worst path runs from the address to the read response in every build.
 
 14.2 Soft reset copies
 ----------------------
