@@ -88,10 +88,22 @@ module gbk_cdr_detect
     return prepared;
   endfunction
 
+  // Under reset the register loads the prepared form of DFE_RESET_SET, which
+  // the coefficient bank loads in the same edge. A reset select on i_set_ahead
+  // would put the reset in front of the adds.
+  localparam prepared_t PREPARED_RESET = prepare(DFE_RESET_SET.spec_thresh, DFE_RESET_SET.dfe_tap);
+
+  prepared_t prepared_nxt;
   prepared_t prepared_r;
 
+  assign prepared_nxt = prepare(i_set_ahead.spec_thresh, i_set_ahead.dfe_tap);
+
   always_ff @(posedge i_clk) begin
-    prepared_r <= prepare(i_set_ahead.spec_thresh, i_set_ahead.dfe_tap);
+    if (!i_rst_n) begin
+      prepared_r <= PREPARED_RESET;
+    end else begin
+      prepared_r <= prepared_nxt;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -476,11 +488,11 @@ module gbk_cdr_detect
       sum_rows_r
   ) == check_addend_sum_r);
 
-  // The prepared thresholds belong to the set that travels with the word
+  // The prepared thresholds belong to the set that travels with the word. In
+  // the first cycle after a reset this compares PREPARED_RESET with the
+  // coefficient bank's own reset set.
   a_prepared_set :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n
-  ) |-> prepared_r == prepare(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) prepared_r == prepare(
       i_set.spec_thresh, i_set.dfe_tap
   ));
 

@@ -25,6 +25,7 @@ module gbk_coef
 
     output ffe_set_t  o_ffe_set,
     output dfe_set_t  o_dfe_set,
+    // Set that o_dfe_set takes next, except under reset
     output dfe_set_t  o_dfe_set_ahead,
     output mlse_set_t o_mlse_set,
     output sym_set_t  o_sym_set
@@ -40,28 +41,6 @@ module gbk_coef
 
   // The last two DFE stages derive the thresholds, the rest carry raw fields
   localparam int DFE_RAW_STAGES = DFE_DELAY - 2;
-
-  // ---------------------------------------------------------------------------
-  // Types
-  // ---------------------------------------------------------------------------
-  typedef struct packed {
-    set_id_t                set_id;
-    coef_t [LEVELS-1:0]     level;
-    coef_t [THRESHOLDS-1:0] thresh;
-    coef_t                  dfe_tap;
-    logic                   thresh_prog;
-  } slicer_raw_t;
-
-  typedef struct packed {
-    set_id_t                set_id;
-    coef_t [THRESHOLDS-1:0] midpoint;
-    thresh_t                tap;
-    thresh_t                tap_x3;
-    coef_t [LEVELS-1:0]     level;
-    coef_t                  dfe_tap;
-  } slicer_mid_t;
-
-  typedef logic signed [COEF_BITS:0] level_sum_t;
 
   // ---------------------------------------------------------------------------
   // Group merge
@@ -163,14 +142,6 @@ module gbk_coef
   // ---------------------------------------------------------------------------
   // DFE delay line, raw stages
   // ---------------------------------------------------------------------------
-  localparam slicer_raw_t SLICER_RESET = '{
-      set_id: '0,
-      level: RESET_SET.level,
-      thresh: RESET_SET.thresh,
-      dfe_tap: RESET_SET.dfe_tap,
-      thresh_prog: RESET_SET.thresh_prog
-  };
-
   slicer_raw_t slicer_head;
   slicer_raw_t slicer_raw;
 
@@ -198,21 +169,6 @@ module gbk_coef
   slicer_mid_t slicer_mid_reset;
   slicer_mid_t slicer_mid_r;
 
-  function automatic slicer_mid_t derive_mid(slicer_raw_t raw);
-    slicer_mid_t mid;
-    level_sum_t  level_sum;
-    mid.set_id = raw.set_id;
-    for (int i = 0; i < THRESHOLDS; i++) begin
-      level_sum = level_sum_t'(raw.level[i]) + level_sum_t'(raw.level[i+1]);
-      mid.midpoint[i] = raw.thresh_prog ? raw.thresh[i] : coef_t'(level_sum >>> 1);
-    end
-    mid.tap     = thresh_t'(raw.dfe_tap);
-    mid.tap_x3  = thresh_t'(raw.dfe_tap) + (thresh_t'(raw.dfe_tap) <<< 1);
-    mid.level   = raw.level;
-    mid.dfe_tap = raw.dfe_tap;
-    return mid;
-  endfunction
-
   assign slicer_mid_nxt   = derive_mid(slicer_raw);
   assign slicer_mid_reset = derive_mid(SLICER_RESET);
 
@@ -228,40 +184,23 @@ module gbk_coef
   // DFE delay line, speculative thresholds
   // ---------------------------------------------------------------------------
   dfe_set_t dfe_nxt;
-  dfe_set_t dfe_reset;
   dfe_set_t dfe_r;
 
-  function automatic dfe_set_t derive_spec(slicer_mid_t mid);
-    dfe_set_t spec;
-    thresh_t  midpoint;
-    spec.set_id  = mid.set_id;
-    spec.level   = mid.level;
-    spec.dfe_tap = mid.dfe_tap;
-    for (int i = 0; i < THRESHOLDS; i++) begin
-      midpoint = thresh_t'(mid.midpoint[i]);
-      spec.spec_thresh[0][i] = midpoint - mid.tap_x3;
-      spec.spec_thresh[1][i] = midpoint - mid.tap;
-      spec.spec_thresh[2][i] = midpoint + mid.tap;
-      spec.spec_thresh[3][i] = midpoint + mid.tap_x3;
-    end
-    return spec;
-  endfunction
-
-  assign dfe_nxt   = derive_spec(slicer_mid_r);
-  assign dfe_reset = derive_spec(slicer_mid_reset);
-
-  dfe_set_t dfe_ahead;
-
-  assign dfe_ahead = i_rst_n ? dfe_nxt : dfe_reset;
+  assign dfe_nxt = derive_spec(slicer_mid_r);
 
   always_ff @(posedge i_clk) begin
-    dfe_r <= dfe_ahead;
+    if (!i_rst_n) begin
+      dfe_r <= DFE_RESET_SET;
+    end else begin
+      dfe_r <= dfe_nxt;
+    end
   end
 
-  // The CDR registers its own products of the set from the input of dfe_r,
-  // so its copy holds the same set as o_dfe_set in every cycle.
+  // The reset select is kept off o_dfe_set_ahead, because the CDR adds on that
+  // set for a whole cycle. The CDR loads the prepared form of DFE_RESET_SET
+  // itself, so its products match o_dfe_set in every cycle.
   assign o_dfe_set       = dfe_r;
-  assign o_dfe_set_ahead = dfe_ahead;
+  assign o_dfe_set_ahead = dfe_nxt;
 
   // ---------------------------------------------------------------------------
   // MLSE delay line

@@ -202,6 +202,72 @@ package gbk_pkg;
   localparam coef_set_t RESET_SET = reset_coef_set();
 
   // ---------------------------------------------------------------------------
+  // Slicer set derivation
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    set_id_t                set_id;
+    coef_t [LEVELS-1:0]     level;
+    coef_t [THRESHOLDS-1:0] thresh;
+    coef_t                  dfe_tap;
+    logic                   thresh_prog;
+  } slicer_raw_t;
+
+  typedef struct packed {
+    set_id_t                set_id;
+    coef_t [THRESHOLDS-1:0] midpoint;
+    thresh_t                tap;
+    thresh_t                tap_x3;
+    coef_t [LEVELS-1:0]     level;
+    coef_t                  dfe_tap;
+  } slicer_mid_t;
+
+  typedef logic signed [COEF_BITS:0] level_sum_t;
+
+  // Midpoints and tap multiples
+  function automatic slicer_mid_t derive_mid(slicer_raw_t raw);
+    slicer_mid_t mid;
+    level_sum_t  level_sum;
+    mid.set_id = raw.set_id;
+    for (int i = 0; i < THRESHOLDS; i++) begin
+      level_sum = level_sum_t'(raw.level[i]) + level_sum_t'(raw.level[i+1]);
+      mid.midpoint[i] = raw.thresh_prog ? raw.thresh[i] : coef_t'(level_sum >>> 1);
+    end
+    mid.tap     = thresh_t'(raw.dfe_tap);
+    mid.tap_x3  = thresh_t'(raw.dfe_tap) + (thresh_t'(raw.dfe_tap) <<< 1);
+    mid.level   = raw.level;
+    mid.dfe_tap = raw.dfe_tap;
+    return mid;
+  endfunction
+
+  // Speculative thresholds
+  function automatic dfe_set_t derive_spec(slicer_mid_t mid);
+    dfe_set_t spec;
+    thresh_t  midpoint;
+    spec.set_id  = mid.set_id;
+    spec.level   = mid.level;
+    spec.dfe_tap = mid.dfe_tap;
+    for (int i = 0; i < THRESHOLDS; i++) begin
+      midpoint = thresh_t'(mid.midpoint[i]);
+      spec.spec_thresh[0][i] = midpoint - mid.tap_x3;
+      spec.spec_thresh[1][i] = midpoint - mid.tap;
+      spec.spec_thresh[2][i] = midpoint + mid.tap;
+      spec.spec_thresh[3][i] = midpoint + mid.tap_x3;
+    end
+    return spec;
+  endfunction
+
+  // Slicer fields of the reset set, and the thresholds derived from them
+  localparam slicer_raw_t SLICER_RESET = '{
+      set_id: '0,
+      level: RESET_SET.level,
+      thresh: RESET_SET.thresh,
+      dfe_tap: RESET_SET.dfe_tap,
+      thresh_prog: RESET_SET.thresh_prog
+  };
+
+  localparam dfe_set_t DFE_RESET_SET = derive_spec(derive_mid(SLICER_RESET));
+
+  // ---------------------------------------------------------------------------
   // APB register map, byte addresses
   // ---------------------------------------------------------------------------
   localparam int APB_ADDR_BITS = 16;
