@@ -13,6 +13,7 @@ rtl/gbk_symout.sv
 rtl/gbk_mlse_pkg.sv
 rtl/gbk_mlse_tree.sv
 rtl/gbk_mlse_block.sv
+rtl/gbk_mlse_front.sv
 rtl/gbk_mlse.sv
 rtl/gbk_cdr_pkg.sv
 rtl/gbk_cdr_detect.sv
