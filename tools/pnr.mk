@@ -17,20 +17,31 @@
 PNR_LAYOUT ?= units
 PNR_UNIT   ?=
 
-# Main path and the units beside it. The MLSE is taken as its trees and its
-# block, which hold most of its cells. gbk_mlse around them (branch metrics),
-# the delay lines and the wiring of gbk_top are laid out in no unit. PNR_JOBS
-# units run at once, each on NPROC threads, beside the whole-block synthesis,
-# and they start longest first so that two lanes end close together.
+# Main path, the units beside it, the two delay lines and the soft-reset
+# copies. The MLSE is taken as its trees and its block, which hold most of
+# its cells. gbk_mlse around them (branch metrics) is laid out in no unit,
+# which pnr-check reports as logic left between the units. PNR_JOBS units
+# run at once, each on NPROC threads, beside the whole-block synthesis, and
+# they start longest first so that two lanes end close together.
 PNR_UNITS := mlse_tree mlse_tree_end mlse_block adapt cal_skew cdr ffe cal_og regs seq \
-             mon corr align coef dfe symout
+             mon corr align coef dfe dec_y_delay symout soft_reset dec_delay
 PNR_JOBS  ?= 1
 
 # Module and parameters of each unit; PARAMS_ names the build parameters it takes.
 PNR_MODULE_mlse_tree_end := gbk_mlse_tree
 PNR_MODULE_mlse_tree     := gbk_mlse_tree
+PNR_MODULE_dec_y_delay   := gbk_delay
+PNR_MODULE_dec_delay     := gbk_delay
 PNR_FIXED_mlse_tree      := END_GIVEN=0
 PNR_FIXED_mlse_tree_end  := END_GIVEN=1
+
+# Delay lines at 16 symbols, as gbk_top sizes them from gbk_pkg. The FFE
+# samples and the DFE set (16 x 8 + 165 bits) wait STAGE_SYMOUT - STAGE_DFE
+# cycles, and the DFE decisions (16 x 2 bits) wait MLSE_EXTRA. The values
+# are written out rather than computed, so that an RTL change that moves
+# them leaves the unit matching no instance, which fails pnr-budgets.
+PNR_FIXED_dec_y_delay    := WIDTH=293 DEPTH=4
+PNR_FIXED_dec_delay      := WIDTH=32 DEPTH=7
 PNR_PARAMS_align    := SYMBOLS
 PNR_PARAMS_corr     := SYMBOLS
 PNR_PARAMS_ffe      := SYMBOLS
@@ -116,9 +127,10 @@ PNR_ORFS := $(PNR_BUDGET_ENV) make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_
 # Port budgets: gatesyn's elaborated references of the block and its units
 # -----------------------------------------------------------------------------
 # The block is elaborated with every unit's module as a black box, so that the
-# wiring and logic of gbk_top and gbk_mlse between the units stays visible,
-# and each unit on its own with its layout parameters. pnr/port_budget.py
-# reads both and fails on a unit that it cannot match.
+# wiring of gbk_top and gbk_mlse between the units stays visible, and each
+# unit on its own with its layout parameters. pnr/port_budget.py reads both,
+# and fails on a unit that it cannot match and on a box that is not exactly
+# one unit's.
 PNR_UNIT_MODULE = $(or $(PNR_MODULE_$(1)),gbk_$(1))
 PNR_BOXES       := $(sort $(foreach u,$(PNR_UNITS),$(call PNR_UNIT_MODULE,$(u))))
 PNR_TOP_GENERICS := $(foreach p,$(PNR_PARAMS_),-G $(p)=$(PNR_$(p)))
@@ -126,19 +138,21 @@ PNR_BUDGET_TOP  := gatesyn ref --top $(TOP) $(PNR_TOP_GENERICS) --blackbox "$(PN
                    --json $(PNR_BUDGETS)/top.json -o $(PNR_BUDGETS)/top.v -f $(PNR_FILELIST)
 PNR_BUDGET_REF  := gatesyn ref --top $(PNR_TOP) $(PNR_GENERICS) \
                    --json $(PNR_BUDGETS)/$(PNR_UNIT).json -o $(PNR_BUDGETS)/$(PNR_UNIT).v -f $(PNR_FILELIST)
-PNR_BUDGET_UNITS := $(foreach u,$(PNR_UNITS),$(u)=$(call PNR_UNIT_MODULE,$(u)):$(PNR_BUDGETS)/$(u).json$(if \
-                    $(PNR_FIXED_$(u)),:$(subst $(space),$(comma),$(strip $(PNR_FIXED_$(u))))))
 comma := ,
 space := $(subst ,, )
+PNR_BUDGET_UNITS := $(foreach u,$(PNR_UNITS),$(u)=$(call PNR_UNIT_MODULE,$(u)):$(PNR_BUDGETS)/$(u).json$(if \
+                    $(PNR_FIXED_$(u)),:$(subst $(space),$(comma),$(strip $(PNR_FIXED_$(u))))))
 
 # -----------------------------------------------------------------------------
 # Crossings: the block assembled from its routed units, timed in laypnr
 # -----------------------------------------------------------------------------
-# gatesyn builds gbk_top with every unit as a box, which leaves the logic in
-# no unit (wiring, delay lines, MLSE branch metrics), and names each box by
-# its parameters; its reference lists the names. pnr/cross_units.py gives each
-# routed unit netlist the name of its box, and pnr/cross_timing.tcl links the
-# block with every unit's parasitics and times it at both corners.
+# gatesyn builds gbk_top with every unit as a box, which should leave the
+# wiring between them alone, and names each box by its parameters; its
+# reference lists the names. pnr/cross_units.py gives each routed unit
+# netlist the name of its box, and pnr/cross_timing.tcl links the block with
+# every unit's parasitics and times it at both corners. pnr-check fails on
+# any cell of this synthesis that is no unit box, because that logic would
+# never be laid out.
 PNR_CROSS         := build/pnr/cross
 PNR_CROSS_ABS     := $(abspath $(PNR_CROSS))
 PNR_CROSS_GATESYN := gatesyn --top $(TOP) $(PNR_TOP_GENERICS) $(addprefix --lib ,$(SYNTH_LIBS)) \
@@ -237,7 +251,7 @@ pnr:
 
 # The whole-block synthesis and its gate-level benches run as one more job
 # beside the units, after the first, which takes longest, and the synthesis
-# of the logic between the units as another.
+# of the block around the units as another.
 pnr-all: $(firstword $(addprefix pnr-unit-,$(PNR_UNITS))) pnr-whole pnr-cross-synth \
          $(wordlist 2,$(words $(PNR_UNITS)),$(addprefix pnr-unit-,$(PNR_UNITS)))
 pnr-whole:
@@ -439,12 +453,28 @@ pnr-check:
 	  if ! num "$${missing:-x}"; then bad cross_units "no unit count in $$rpt"; \
 	  elif [ "$$missing" != 0 ]; then bad cross_units "$$missing units timed as empty boxes: $$names"; \
 	  else note cross_units "$$(sed -n 's/^unit_instances \([0-9]*\) boundary_pins \([0-9]*\)$$/\1 unit instances, \2 boundary pins/p' $$rpt)"; fi; \
+	  stat=$(PNR_CROSS)/synth/cells.txt; boxes=$(PNR_CROSS)/synth/ref.v.boxes; outside=$(PNR_CROSS)/synth/outside_units.txt; \
+	  if [ ! -s $$stat ] || [ ! -s $$boxes ]; then bad cross_logic "no cell list ($$stat) or box list ($$boxes)"; \
+	  else \
+	  read total boxed < <(awk -v out=$$outside 'BEGIN { printf "" > out } \
+	    FNR == NR { if ($$1 == "module") { sub(/\(.*/, "", $$2); box[$$2] = 1 } next } \
+	    !seen && $$3 == "cells" { seen = 1; total = $$1; next } \
+	    seen == 1 && NF == 0 { seen = 2 } \
+	    seen == 1 && $$1 ~ /^[0-9]+$$/ { if ($$3 in box) boxed += $$1; else print $$1, $$3 > out } \
+	    END { if (seen) print total, boxed + 0 }' $$boxes $$stat); \
+	  loose=$$(awk '{ n += $$1 } END { print n + 0 }' $$outside); \
+	  if ! num "$${total:-x}" || [ "$${boxed:-0}" = 0 ]; then bad cross_logic "no cell count or no unit box in $$stat"; \
+	  elif [ $$(( boxed + loose )) != "$$total" ]; then bad cross_logic "the cell kinds of $$stat do not add up to $$total"; \
+	  elif [ "$$loose" != 0 ]; then \
+	    bad cross_logic "$$loose of $$total cells lie in no unit, most of them $$(sort -rn $$outside | head -n 3 | awk '{ printf "%s%s %s", sep, $$1, $$2; sep = ", " }') ($$outside)"; \
+	  else note cross_logic "none, $$boxed unit boxes and wiring alone"; fi; \
+	  fi; \
 	  for label in block crossing crossing_reg penable_seq set_ahead_cdr restart_adapt residue_corr; do \
 	    for c in "WC setup" "WC hold" "BC setup" "BC hold"; do \
 	      set -- $$c; \
 	      line=$$(grep -E "^$$label +($$1 +$$2 |no pins)" $$rpt 2>/dev/null | head -n 1); \
 	      set -- $$line; \
-	      if [ "$$4" != worst_slack ] || ! num "$$5" || ! num "$$7"; then bad "$$label $$c" "no slack in $$rpt: $${line:-no line}"; \
+	      if [ "$${4:-}" != worst_slack ] || ! num "$${5:-x}" || ! num "$${7:-x}"; then bad "$$label $$c" "no slack in $$rpt: $${line:-no line}"; \
 	      elif awk -v w=$$5 'BEGIN{exit !(w < 0)}'; then bad "$$label $$c" "WNS $$5 ps, $$7 endpoints, $$9 $${10} to $${12} $${13}"; \
 	      else note "$$label $$c" "WNS $$5 ps, $$9 $${10} to $${12} $${13}"; fi; \
 	    done; \
