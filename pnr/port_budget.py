@@ -246,6 +246,19 @@ def main():
                                      f"does not match the unit's own build")
         units[unit] = (netlist, instances)
 
+    # One unit for every box of the top
+    owners = {}
+    for unit, (_, instances) in units.items():
+        for instance in instances:
+            owners.setdefault(instance, []).append(unit)
+    for name, cell in sorted(top.module["cells"].items()):
+        if cell["type"].startswith("$"):
+            continue
+        claimed = owners.get(name, [])
+        if len(claimed) != 1:
+            raise SystemExit(f"port_budget: box {name} ({cell['type']}) belongs to "
+                             f"{len(claimed)} units: {' '.join(claimed) or 'none'}")
+
     budget = Budget(top, units)
     report = []
     for unit, (netlist, instances) in units.items():
