@@ -18,13 +18,13 @@ PNR_LAYOUT ?= units
 PNR_UNIT   ?=
 
 # Main path, the units beside it, the two delay lines and the soft-reset
-# copies. The MLSE is taken as its trees and its block, which hold most of
-# its cells. gbk_mlse around them (branch metrics) is laid out in no unit,
-# which pnr-check reports as logic left between the units. PNR_JOBS units
-# run at once, each on NPROC threads, beside the whole-block synthesis, and
-# they start longest first so that two lanes end close together.
-PNR_UNITS := mlse_tree mlse_tree_end mlse_block adapt cal_skew cdr ffe cal_og regs seq \
-             mon corr align coef dfe dec_y_delay symout soft_reset dec_delay
+# copies. The MLSE is taken as its trees, its block and its front (branch
+# metrics and word control), so that gbk_mlse holds wiring alone. PNR_JOBS
+# units run at once, each on NPROC threads, beside the whole-block
+# synthesis, and they start longest first so that two lanes end close
+# together.
+PNR_UNITS := mlse_tree mlse_tree_end mlse_block mlse_front adapt cal_skew cdr ffe cal_og \
+             regs seq mon corr align coef dfe dec_y_delay symout soft_reset dec_delay
 PNR_JOBS  ?= 1
 
 # Module and parameters of each unit; PARAMS_ names the build parameters it takes.
@@ -42,21 +42,23 @@ PNR_FIXED_mlse_tree_end  := END_GIVEN=1
 # them leaves the unit matching no instance, which fails pnr-budgets.
 PNR_FIXED_dec_y_delay    := WIDTH=293 DEPTH=4
 PNR_FIXED_dec_delay      := WIDTH=32 DEPTH=7
-PNR_PARAMS_align    := SYMBOLS
-PNR_PARAMS_corr     := SYMBOLS
-PNR_PARAMS_ffe      := SYMBOLS
-PNR_PARAMS_dfe      := SYMBOLS
-PNR_PARAMS_symout   := SYMBOLS
-PNR_PARAMS_cal_og   := SYMBOLS
-PNR_PARAMS_cal_skew := SYMBOLS
-PNR_PARAMS_cdr      := SYMBOLS
-PNR_PARAMS_adapt    := SYMBOLS HAS_MLSE
-PNR_PARAMS_mon      := SYMBOLS
-PNR_PARAMS_regs     := SYMBOLS HAS_MLSE HAS_MONITOR
-PNR_PARAMS_coef     := SYMBOLS HAS_MLSE
-PNR_PARAMS_seq      := HAS_MLSE
+
+PNR_PARAMS_align      := SYMBOLS
+PNR_PARAMS_corr       := SYMBOLS
+PNR_PARAMS_ffe        := SYMBOLS
+PNR_PARAMS_dfe        := SYMBOLS
+PNR_PARAMS_symout     := SYMBOLS
+PNR_PARAMS_cal_og     := SYMBOLS
+PNR_PARAMS_cal_skew   := SYMBOLS
+PNR_PARAMS_cdr        := SYMBOLS
+PNR_PARAMS_adapt      := SYMBOLS HAS_MLSE
+PNR_PARAMS_mon        := SYMBOLS
+PNR_PARAMS_regs       := SYMBOLS HAS_MLSE HAS_MONITOR
+PNR_PARAMS_coef       := SYMBOLS HAS_MLSE
+PNR_PARAMS_seq        := HAS_MLSE
+PNR_PARAMS_mlse_front := SYMBOLS
 # No unit: gbk_top itself
-PNR_PARAMS_         := SYMBOLS HAS_MLSE HAS_MONITOR
+PNR_PARAMS_           := SYMBOLS HAS_MLSE HAS_MONITOR
 
 # Build parameters, for synthesis, the reference and the netlist shell
 PNR_SYMBOLS     := 16
@@ -466,7 +468,7 @@ pnr-check:
 	  if ! num "$${total:-x}" || [ "$${boxed:-0}" = 0 ]; then bad cross_logic "no cell count or no unit box in $$stat"; \
 	  elif [ $$(( boxed + loose )) != "$$total" ]; then bad cross_logic "the cell kinds of $$stat do not add up to $$total"; \
 	  elif [ "$$loose" != 0 ]; then \
-	    bad cross_logic "$$loose of $$total cells lie in no unit, most of them $$(sort -rn $$outside | head -n 3 | awk '{ printf "%s%s %s", sep, $$1, $$2; sep = ", " }') ($$outside)"; \
+	    bad cross_logic "$$loose of $$total cells lie in no unit (largest kinds $$(sort -rn $$outside | head -n 3 | awk '{ printf "%s%s %s", sep, $$1, $$2; sep = ", " }')), see $$outside"; \
 	  else note cross_logic "none, $$boxed unit boxes and wiring alone"; fi; \
 	  fi; \
 	  for label in block crossing crossing_reg penable_seq set_ahead_cdr restart_adapt residue_corr; do \
