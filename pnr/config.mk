@@ -23,8 +23,10 @@ export PLACE_DENSITY     = 0.60
 
 # Pins on every track of the die edge. A unit laid out as its own top can
 # have more ports than every second track holds (a tree of the MLSE has
-# 8,856 at 16 symbols).
+# 8,856 at 16 symbols). pnr/floorplan.tcl reads the pin layers to enlarge
+# the core of a unit whose pins the edge would not hold.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export UNIT_PIN_LAYERS = $(IO_PLACER_H) $(IO_PLACER_V)
 
 # Hold repair
 # An input that loads a flip-flop directly is held against the unit's whole
@@ -36,6 +38,7 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export HOLD_MAX_BUFFER_PERCENT = 60
 
 # Hooks
+export PRE_FLOORPLAN_TCL     = $(abspath $(dir $(DESIGN_CONFIG))floorplan.tcl)
 export PRE_CTS_TCL           = $(abspath $(dir $(DESIGN_CONFIG))pre_cts.tcl)
 export PRE_GLOBAL_ROUTE_TCL  = $(abspath $(dir $(DESIGN_CONFIG))hold_repair.tcl)
 export POST_FINAL_REPORT_TCL = $(abspath $(dir $(DESIGN_CONFIG))corner_report.tcl)

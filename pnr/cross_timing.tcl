@@ -26,8 +26,8 @@ link_design -hier gbk_top
 # -----------------------------------------------------------------------------
 # Parasitics of every unit instance
 # -----------------------------------------------------------------------------
-# Nets of the top (wiring, delay lines, branch metrics) are never laid out
-# and keep no parasitics, so they add pin loads alone.
+# The top must hold wiring alone, which pnr-check confirms. Its nets are
+# never laid out and keep no parasitics, so they add pin loads alone.
 set unit_of {}
 set boundary {}
 foreach cell [get_cells *] {

@@ -28,6 +28,7 @@ NAMES = {
     "mlse_tree": "MLSE tree",
     "mlse_tree_end": "MLSE tree, end given",
     "mlse_block": "MLSE block",
+    "mlse_front": "MLSE front",
 }
 
 COLUMNS = ["Unit", "WC setup", "WC hold", "BC setup", "BC hold",
