@@ -47,7 +47,7 @@ PNR_PARAMS_align      := SYMBOLS
 PNR_PARAMS_corr       := SYMBOLS
 PNR_PARAMS_ffe        := SYMBOLS
 PNR_PARAMS_dfe        := SYMBOLS
-PNR_PARAMS_symout     := SYMBOLS
+PNR_PARAMS_symout     := SYMBOLS HAS_MLSE
 PNR_PARAMS_cal_og     := SYMBOLS
 PNR_PARAMS_cal_skew   := SYMBOLS
 PNR_PARAMS_cdr        := SYMBOLS
@@ -154,7 +154,9 @@ PNR_BUDGET_UNITS := $(foreach u,$(PNR_UNITS),$(u)=$(call PNR_UNIT_MODULE,$(u)):$
 # netlist the name of its box, and pnr/cross_timing.tcl links the block with
 # every unit's parasitics and times it at both corners. pnr-check fails on
 # any cell of this synthesis that is no unit box, because that logic would
-# never be laid out.
+# never be laid out. Tie cells are counted apart: they hold a constant input
+# of a unit (the end vector that the MLSE's own trees do not use) and carry
+# no logic.
 PNR_CROSS         := build/pnr/cross
 PNR_CROSS_ABS     := $(abspath $(PNR_CROSS))
 PNR_CROSS_GATESYN := gatesyn --top $(TOP) $(PNR_TOP_GENERICS) $(addprefix --lib ,$(SYNTH_LIBS)) \
@@ -458,18 +460,19 @@ pnr-check:
 	  stat=$(PNR_CROSS)/synth/cells.txt; boxes=$(PNR_CROSS)/synth/ref.v.boxes; outside=$(PNR_CROSS)/synth/outside_units.txt; \
 	  if [ ! -s $$stat ] || [ ! -s $$boxes ]; then bad cross_logic "no cell list ($$stat) or box list ($$boxes)"; \
 	  else \
-	  read total boxed < <(awk -v out=$$outside 'BEGIN { printf "" > out } \
+	  read total boxed tied < <(awk -v out=$$outside 'BEGIN { printf "" > out } \
 	    FNR == NR { if ($$1 == "module") { sub(/\(.*/, "", $$2); box[$$2] = 1 } next } \
 	    !seen && $$3 == "cells" { seen = 1; total = $$1; next } \
 	    seen == 1 && NF == 0 { seen = 2 } \
-	    seen == 1 && $$1 ~ /^[0-9]+$$/ { if ($$3 in box) boxed += $$1; else print $$1, $$3 > out } \
-	    END { if (seen) print total, boxed + 0 }' $$boxes $$stat); \
+	    seen == 1 && $$1 ~ /^[0-9]+$$/ { if ($$3 in box) boxed += $$1; else if ($$3 ~ /^TIE(HI|LO)x/) tied += $$1; \
+	                                    else print $$1, $$3 > out } \
+	    END { if (seen) print total, boxed + 0, tied + 0 }' $$boxes $$stat); \
 	  loose=$$(awk '{ n += $$1 } END { print n + 0 }' $$outside); \
 	  if ! num "$${total:-x}" || [ "$${boxed:-0}" = 0 ]; then bad cross_logic "no cell count or no unit box in $$stat"; \
-	  elif [ $$(( boxed + loose )) != "$$total" ]; then bad cross_logic "the cell kinds of $$stat do not add up to $$total"; \
+	  elif [ $$(( boxed + tied + loose )) != "$$total" ]; then bad cross_logic "the cell kinds of $$stat do not add up to $$total"; \
 	  elif [ "$$loose" != 0 ]; then \
 	    bad cross_logic "$$loose of $$total cells lie in no unit (largest kinds $$(sort -rn $$outside | head -n 3 | awk '{ printf "%s%s %s", sep, $$1, $$2; sep = ", " }')), see $$outside"; \
-	  else note cross_logic "none, $$boxed unit boxes and wiring alone"; fi; \
+	  else note cross_logic "none, $$boxed unit boxes, $$tied tie cells and wiring alone"; fi; \
 	  fi; \
 	  for label in block crossing crossing_reg penable_seq set_ahead_cdr restart_adapt residue_corr; do \
 	    for c in "WC setup" "WC hold" "BC setup" "BC hold"; do \
