@@ -1,18 +1,22 @@
 // =============================================================================
-// gbk_symout.sv : precoder inverse, Gray decode and output register
+// gbk_symout.sv : decision select, precoder inverse, Gray decode
 // =============================================================================
 
 module gbk_symout
   import gbk_pkg::*;
 #(
-    parameter int SYMBOLS = 128
+    parameter int SYMBOLS  = 128,
+    parameter bit HAS_MLSE = 1'b1
 ) (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
     input  logic                            i_soft_rst,
     input  logic                            i_valid,
-    input  dec_t     [         SYMBOLS-1:0] i_dec,
+    input  dec_t     [         SYMBOLS-1:0] i_dfe_dec,
+    input  dec_t     [         SYMBOLS-1:0] i_mlse_dec,
     input  sym_set_t                        i_set,
+    // Decisions as selected, for the adaptation
+    output dec_t     [         SYMBOLS-1:0] o_dec,
     output logic                            o_sym_valid,
     output logic     [SYMBOLS*DEC_BITS-1:0] o_sym_data
 );
@@ -23,10 +27,20 @@ module gbk_symout
 
   assign clear = !i_rst_n || i_soft_rst;
 
-  // The MLSE or DFE decision is chosen before this unit, by the same bit
-  logic unused_mlse_en;
+  // ---------------------------------------------------------------------------
+  // Decision select
+  // ---------------------------------------------------------------------------
+  // The word's own MODE.MLSE_EN picks the detector
+  dec_t [SYMBOLS-1:0] dec;
 
-  assign unused_mlse_en = i_set.mlse_en;
+  if (HAS_MLSE) begin : g_select
+    assign dec = i_set.mlse_en ? i_mlse_dec : i_dfe_dec;
+  end else begin : g_dfe_only
+    logic unused_mlse;
+
+    assign dec         = i_dfe_dec;
+    assign unused_mlse = ^{i_mlse_dec, i_set.mlse_en};
+  end
 
   // ---------------------------------------------------------------------------
   // Precoder inverse
@@ -39,7 +53,7 @@ module gbk_symout
   dec_t [SYMBOLS-1:0] symbol;
 
   // stream[n] is r[n-1]
-  assign stream = {i_dec, previous_r};
+  assign stream = {dec, previous_r};
 
   always_comb begin
     for (int n = 0; n < SYMBOLS; n++) begin
@@ -47,7 +61,7 @@ module gbk_symout
     end
   end
 
-  assign previous_nxt = i_valid ? i_dec[SYMBOLS-1] : previous_r;
+  assign previous_nxt = i_valid ? dec[SYMBOLS-1] : previous_r;
 
   // ---------------------------------------------------------------------------
   // Gray decode
@@ -79,6 +93,7 @@ module gbk_symout
     end
   end
 
+  assign o_dec       = dec;
   assign o_sym_valid = valid_r;
   assign o_sym_data  = data_r;
 
@@ -103,7 +118,7 @@ module gbk_symout
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_sym_valid));
 
   a_no_x_input :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown({i_dec, i_set}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown({dec, i_set}));
 
   a_no_x_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({o_sym_data, previous_r}));
@@ -119,7 +134,7 @@ module gbk_symout
   a_previous_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !clear && i_valid |=> previous_r == $past(
-      i_dec[SYMBOLS-1]
+      dec[SYMBOLS-1]
   ))
   else $error("precoder neighbour not taken from the word of set %0d", $past(i_set.set_id));
 

@@ -303,6 +303,8 @@ module gbk_top
   // The DFE decisions are delayed to the detector's output cycle, so that
   // the latency is the same with the detector enabled or not.
   logic               sel_valid;
+  dec_t [SYMBOLS-1:0] sel_dfe_dec;
+  dec_t [SYMBOLS-1:0] sel_mlse_dec;
   dec_t [SYMBOLS-1:0] sel_dec;
 
   if (HAS_MLSE) begin : g_mlse
@@ -337,15 +339,16 @@ module gbk_top
         .o_dec     (mlse_dec)
     );
 
-    // The word's own MODE.MLSE_EN picks the detector
-    assign sel_valid = dfe_late_valid;
-    assign sel_dec   = sym_set.mlse_en ? mlse_dec : dfe_late_dec;
+    assign sel_valid    = dfe_late_valid;
+    assign sel_dfe_dec  = dfe_late_dec;
+    assign sel_mlse_dec = mlse_dec;
 
     logic unused_mlse_valid;
     assign unused_mlse_valid = mlse_valid;
   end else begin : g_no_mlse
-    assign sel_valid = dfe_valid;
-    assign sel_dec   = dfe_dec;
+    assign sel_valid    = dfe_valid;
+    assign sel_dfe_dec  = dfe_dec;
+    assign sel_mlse_dec = '0;
 
     logic unused_mlse_inputs;
     assign unused_mlse_inputs = ^{
@@ -357,14 +360,17 @@ module gbk_top
   // Symbol output
   // ---------------------------------------------------------------------------
   gbk_symout #(
-      .SYMBOLS(SYMBOLS)
+      .SYMBOLS (SYMBOLS),
+      .HAS_MLSE(HAS_MLSE)
   ) u_symout (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_soft_rst (soft_rst[SOFT_SYMOUT]),
       .i_valid    (sel_valid),
-      .i_dec      (sel_dec),
+      .i_dfe_dec  (sel_dfe_dec),
+      .i_mlse_dec (sel_mlse_dec),
       .i_set      (sym_set),
+      .o_dec      (sel_dec),
       .o_sym_valid(o_sym_valid),
       .o_sym_data (o_sym_data)
   );
