@@ -2257,9 +2257,12 @@ invert          A ``~`` or ``!`` is dropped
 The table is committed before any of its rows runs, and later rounds only
 add rows. A row leaves the table only when it no longer builds or its line
 is gone, and the table's header gives the reason for each row that left it
-(m10, m25, m28, m53 and m57). A round after the first names its file groups and its line
-filter in a comment line of the table, so that it can be drawn again from
-the same RTL. The rounds are listed below.
+(m25, m28, m53 and m57). A row whose line moves follows it with the same
+fault, and a row returns with its fault when its line returns (m10, the
+reset of the coefficient bank's DFE set register). A round after the first
+names its file groups and its line filter in a comment line of the table,
+so that it can be drawn again from the same RTL. The rounds are listed
+below.
 
 ========  ====  ============================================  ================================================
 Round     Rows  Lines                                         Units
@@ -2298,9 +2301,10 @@ m05    gbk_ffe.sv            239    Stage 5 valid held at its       gbk_tb_rando
                                      clear
 m06    gbk_dfe.sv            114    Decision register held          gbk_tb_datapath_s16
 m07    gbk_dfe.sv            129    Partial-map valid held          gbk_tb_datapath_s16
-m08    gbk_symout.sv         74     Previous symbol held at its     gbk_tb_random_s16_1
+m08    gbk_symout.sv         88     Previous symbol held at its     gbk_tb_random_s16_1
                                      clear
-m09    gbk_coef.sv           130    Set identifier held             gbk_tb_commit_s16
+m09    gbk_coef.sv           109    Set identifier held             gbk_tb_commit_s16
+m10    gbk_coef.sv           192    DFE set reset inverted          gbk_tb_commit_s16
 m11    gbk_regs.sv           157    W1C clear without the byte      gbk_tb_strobe_w1c_s16
                                      strobes
 m12    gbk_regs.sv           504    Shadow held at its reset        gbk_tb_regs_s16
@@ -2313,8 +2317,8 @@ m16    gbk_regs_apb.sv       77     Histogram address decode        gbk_tb_regs_
 m17    gbk_cal_og.sv         380    Gain step one less in place of  gbk_tb_cal_gain_extreme_s16
                                      one more
 m18    gbk_cal_skew.sv       111    Estimator armed flag held       gbk_tb_cal_skew_dd_p300_short_s16
-m21    gbk_mlse.sv           65     Clear condition inverted        gbk_mlse_s16
-m22    gbk_mlse.sv           93     Start-stage valid shift held    gbk_mlse_s16
+m21    gbk_mlse_front.sv     83     Clear condition inverted        gbk_mlse_s16
+m22    gbk_mlse_front.sv     113    Start-stage valid shift held    gbk_mlse_s16
 m23    gbk_cdr_loop.sv       313    Judged count subtracted         gbk_tb_cdr_acquire_s16
 m24    gbk_cdr_loop.sv       600    Lock window register held       gbk_tb_cdr_acquire_s16
 m26    gbk_adapt.sv          595    Reset condition inverted        gbk_tb_adapt_random_s16_1
@@ -2335,10 +2339,10 @@ m35    gbk_ffe.sv            120    Look-ahead comparison turned    gbk_tb_datap
 m36    gbk_ffe.sv            123    Look-ahead code select swapped  gbk_tb_datapath_s16
 m37    gbk_dfe.sv            39     Slicer count taken downwards    gbk_dfe_s16
 m38    gbk_dfe.sv            111    Carry select swapped            gbk_dfe_s16
-m39    gbk_mlse.sv           257    Backward start select swapped   gbk_tb_mlse_chan_a05_s16
+m39    gbk_mlse_front.sv     191    Backward start select swapped   gbk_tb_mlse_chan_a05_s16
 m40    gbk_mlse_pkg.sv       120    Target added to the error       gbk_tb_mlse_chan_a05_s16
-m41    gbk_symout.sv         46     Precoder inverse subtracts      gbk_tb_datapath_s16
-m42    gbk_symout.sv         61     Gray code bit not formed        gbk_tb_datapath_s16
+m41    gbk_symout.sv         60     Precoder inverse subtracts      gbk_tb_datapath_s16
+m42    gbk_symout.sv         75     Gray code bit not formed        gbk_tb_datapath_s16
 m43    gbk_mon_stats.sv      168    Square carry subtracted         gbk_tb_mon_random_s16_1
 m44    gbk_mon_stats.sv      188    Hit carry subtracted            gbk_tb_mon_random_s16_1
 m45    gbk_mon_prbs.sv       191    Bit-error group carry           gbk_tb_mon_resync_s16
@@ -2349,7 +2353,7 @@ m47    gbk_cdr_fd.sv         224    Eye count less the ambiguous    gbk_tb_cdr_a
                                      symbols
 m48    gbk_cdr_fd.sv         301    Normalizing shift held          gbk_tb_cdr_acquire_s16
 m49    gbk_cdr_detect.sv     62     Tap multiple 8 taken as 16      gbk_tb_cdr_track_s16
-m50    gbk_cdr_detect.sv     276    Detector term valid held        gbk_tb_cdr_track_s16
+m50    gbk_cdr_detect.sv     288    Detector term valid held        gbk_tb_cdr_track_s16
 m51    gbk_adapt.sv          111    Age counter loaded with 2       gbk_tb_adapt_random_s16_1
 m52    gbk_adapt.sv          519    Restart on loss of lock         gbk_tb_adapt_lock_loss_s16
                                      dropped
@@ -2370,8 +2374,8 @@ m59    gbk_seq.sv            182    Reset condition inverted        gbk_tb_seq_s
 m60    gbk_seq.sv            199    Acquired flag held              gbk_tb_seq_s16
 m61    gbk_ffe.sv            105    Cursor range test inverted      gbk_tb_datapath_s16
 m62    gbk_ffe.sv            106    Window select arms swapped      gbk_tb_datapath_s16
-m63    gbk_cdr_detect.sv     192    Tap multiple 6 taken as 12      gbk_tb_cdr_track_s16
-m64    gbk_cdr_detect.sv     255    Sample index offset negated     gbk_tb_cdr_track_s16
+m63    gbk_cdr_detect.sv     204    Tap multiple 6 taken as 12      gbk_tb_cdr_track_s16
+m64    gbk_cdr_detect.sv     267    Sample index offset negated     gbk_tb_cdr_track_s16
 m65    gbk_cdr_fd.sv         125    Cross-product row select        gbk_tb_cdr_acquire_s16
                                      swapped
 m66    gbk_cdr_fd.sv         128    Sign row shifted one bit short  gbk_tb_cdr_acquire_s16
