@@ -2349,9 +2349,9 @@ m45    gbk_mon_prbs.sv       191    Bit-error group carry           gbk_tb_mon_r
                                      subtracted
 m46    gbk_mon_prbs.sv       282    Bad-word comparison turned      gbk_tb_mon_prbs_gaps_s16
                                      round
-m47    gbk_cdr_fd.sv         224    Eye count less the ambiguous    gbk_tb_cdr_acquire_s16
+m47    gbk_cdr_fd.sv         226    Eye count less the ambiguous    gbk_tb_cdr_acquire_s16
                                      symbols
-m48    gbk_cdr_fd.sv         301    Normalizing shift held          gbk_tb_cdr_acquire_s16
+m48    gbk_cdr_fd.sv         303    Normalizing shift held          gbk_tb_cdr_acquire_s16
 m49    gbk_cdr_detect.sv     62     Tap multiple 8 taken as 16      gbk_tb_cdr_track_s16
 m50    gbk_cdr_detect.sv     288    Detector term valid held        gbk_tb_cdr_track_s16
 m51    gbk_adapt.sv          111    Age counter loaded with 2       gbk_tb_adapt_random_s16_1

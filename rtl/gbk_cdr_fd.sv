@@ -170,6 +170,7 @@ module gbk_cdr_fd
   // The means are formed for every MEAN_SHIFT and the setting selects one, so
   // it meets only a multiplexer on its way to the registers.
   localparam int MEAN_SHIFTS = 8;
+  localparam int SPREAD_BITS = EYE_BITS + 1;
 
   logic [SUM_MEAN_BITS-1:0] sum_mean_by_shift   [MEAN_SHIFTS];
   logic [     EYE_BITS-1:0] eye_mean_by_shift   [MEAN_SHIFTS];
@@ -185,7 +186,8 @@ module gbk_cdr_fd
         ~(fast_t'(sum_mean_r) >> shift),
         (sum_magnitude & sum_low_mask) >= (sum_mean_r & sum_low_mask)
       ));
-      eye_mean_by_shift[shift] = EYE_BITS'($signed({1'b0, eye_mean_r}) + (eye_distance >>> shift));
+      eye_mean_by_shift[shift] =
+          EYE_BITS'(prefix_add(fast_t'(eye_mean_r), fast_t'(eye_distance) >>> shift));
       spread_mean_by_shift[shift] = EYE_BITS'(add3_carry(
         fast_t'(spread_mean_r),
         fast_t'(spread_magnitude) >> shift,
@@ -222,7 +224,7 @@ module gbk_cdr_fd
       eye_mean_ahead = eye_mean_r;
     end
     eye_ahead  = (count_ahead + EYE_BITS'(i_ambiguous_next)) << 4;
-    spread_nxt = $signed({1'b0, eye_ahead}) - $signed({1'b0, eye_mean_ahead});
+    spread_nxt = SPREAD_BITS'(add3_carry(fast_t'(eye_ahead), ~fast_t'(eye_mean_ahead), '0, 1'b1));
   end
 
   // Block sum, shifts and normals that the next cycle starts from
