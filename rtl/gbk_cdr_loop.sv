@@ -74,11 +74,14 @@ module gbk_cdr_loop
   detect_t detect;
   scaled_t scaled;
 
+  // Carry-save rows and one prefix add, as the loop's other sums
   always_comb begin
-    word_sum = '0;
-    for (int row = 0; row < SUM_ROWS; row++) begin
-      word_sum = word_sum + i_sum_rows[row];
+    fast_pair_t partial;
+    partial = '{sum: fast_t'(i_sum_rows[0]), carry: fast_t'(i_sum_rows[1])};
+    for (int row = 2; row < SUM_ROWS; row++) begin
+      partial = compress(partial.sum, partial.carry, fast_t'(i_sum_rows[row]));
     end
+    word_sum = detect_t'(prefix_add(partial.sum, partial.carry));
   end
 
   assign used   = i_valid && !restart;
