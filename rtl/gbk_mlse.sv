@@ -28,10 +28,12 @@ module gbk_mlse
   // Branch metrics, reference copies and word control
   // ---------------------------------------------------------------------------
   logic                                            prev_valid;
-  mat_t       [MLSE_BLOCK-1:0]                     prev_bm;
-  mat_t       [MLSE_BLOCK-1:0]                     next_bm;
-  mag_vec_t                                        next_end;
-  mat_t       [    BLOCKS-1:0][    MLSE_BLOCK-1:0] own_bm;
+  sample_t    [MLSE_BLOCK-1:0]                     prev_y;
+  ref_table_t                                      prev_target;
+  ref_table_t                                      next_target;
+  ref_table_t                                      end_target;
+  row_split_t                                      end_split;
+  ref_table_t [    BLOCKS-1:0]                     own_target;
 
   vec_t                                            prev_fwd_start;
   vec_t                                            next_bwd_start;
@@ -58,10 +60,12 @@ module gbk_mlse
       .i_y             (i_y),
       .i_set           (i_set),
       .o_prev_valid    (prev_valid),
-      .o_prev_bm       (prev_bm),
-      .o_next_bm       (next_bm),
-      .o_next_end      (next_end),
-      .o_own_bm        (own_bm),
+      .o_prev_y        (prev_y),
+      .o_prev_target   (prev_target),
+      .o_next_target   (next_target),
+      .o_end_target    (end_target),
+      .o_end_split     (end_split),
+      .o_own_target    (own_target),
       .i_prev_fwd_start(prev_fwd_start),
       .i_next_bwd_start(next_bwd_start),
       .i_own_fwd_start (own_fwd_start),
@@ -92,53 +96,59 @@ module gbk_mlse
   gbk_mlse_tree #(
       .END_GIVEN(1'b0)
   ) u_prev_tree (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_soft_rst (i_soft_rst),
-      .i_valid    (prev_valid),
-      .i_bm       (prev_bm),
-      .i_end      ('0),
-      .o_p2       (prev_p2),
-      .o_p4       (prev_p4),
-      .o_p8       (prev_p8),
-      .o_p8_late  (prev_p8_late),
-      .o_fwd_start(prev_fwd_start),
-      .o_bwd_start(prev_bwd_start)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_soft_rst  (i_soft_rst),
+      .i_valid     (prev_valid),
+      .i_y         (prev_y),
+      .i_target    (prev_target),
+      .i_end_target('0),
+      .i_end_split ('0),
+      .o_p2        (prev_p2),
+      .o_p4        (prev_p4),
+      .o_p8        (prev_p8),
+      .o_p8_late   (prev_p8_late),
+      .o_fwd_start (prev_fwd_start),
+      .o_bwd_start (prev_bwd_start)
   );
 
   gbk_mlse_tree #(
       .END_GIVEN(1'b1)
   ) u_next_tree (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_soft_rst (i_soft_rst),
-      .i_valid    (i_valid),
-      .i_bm       (next_bm),
-      .i_end      (next_end),
-      .o_p2       (next_p2),
-      .o_p4       (next_p4),
-      .o_p8       (next_p8),
-      .o_p8_late  (next_p8_late),
-      .o_fwd_start(next_fwd_start),
-      .o_bwd_start(next_bwd_start)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_soft_rst  (i_soft_rst),
+      .i_valid     (i_valid),
+      .i_y         (i_y[MLSE_BLOCK-1:0]),
+      .i_target    (next_target),
+      .i_end_target(end_target),
+      .i_end_split (end_split),
+      .o_p2        (next_p2),
+      .o_p4        (next_p4),
+      .o_p8        (next_p8),
+      .o_p8_late   (next_p8_late),
+      .o_fwd_start (next_fwd_start),
+      .o_bwd_start (next_bwd_start)
   );
 
   for (genvar b = 0; b < BLOCKS; b++) begin : g_segment
     gbk_mlse_tree #(
         .END_GIVEN(1'b0)
     ) u_tree (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_soft_rst (i_soft_rst),
-        .i_valid    (i_valid),
-        .i_bm       (own_bm[b]),
-        .i_end      ('0),
-        .o_p2       (own_p2[b]),
-        .o_p4       (own_p4[b]),
-        .o_p8       (own_p8[b]),
-        .o_p8_late  (own_p8_late[b]),
-        .o_fwd_start(own_fwd_start[b]),
-        .o_bwd_start(own_bwd_start[b])
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_soft_rst  (i_soft_rst),
+        .i_valid     (i_valid),
+        .i_y         (i_y[MLSE_BLOCK*b+:MLSE_BLOCK]),
+        .i_target    (own_target[b]),
+        .i_end_target('0),
+        .i_end_split ('0),
+        .o_p2        (own_p2[b]),
+        .o_p4        (own_p4[b]),
+        .o_p8        (own_p8[b]),
+        .o_p8_late   (own_p8_late[b]),
+        .o_fwd_start (own_fwd_start[b]),
+        .o_bwd_start (own_bwd_start[b])
     );
   end
 

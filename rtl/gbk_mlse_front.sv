@@ -1,5 +1,5 @@
 // =============================================================================
-// gbk_mlse_front.sv : MLSE branch metrics, reference copies and word control
+// gbk_mlse_front.sv : MLSE reference copies, history and word control
 // =============================================================================
 
 module gbk_mlse_front
@@ -18,12 +18,14 @@ module gbk_mlse_front
     input sample_t   [SYMBOLS-1:0] i_y,
     input mlse_set_t               i_set,
 
-    // Branch metrics to the segment trees
-    output logic                                      o_prev_valid,
-    output mat_t     [MLSE_BLOCK-1:0]                 o_prev_bm,
-    output mat_t     [MLSE_BLOCK-1:0]                 o_next_bm,
-    output mag_vec_t                                  o_next_end,
-    output mat_t     [    BLOCKS-1:0][MLSE_BLOCK-1:0] o_own_bm,
+    // Samples and references to the segment trees
+    output logic                        o_prev_valid,
+    output sample_t    [MLSE_BLOCK-1:0] o_prev_y,
+    output ref_table_t                  o_prev_target,
+    output ref_table_t                  o_next_target,
+    output ref_table_t                  o_end_target,
+    output row_split_t                  o_end_split,
+    output ref_table_t [    BLOCKS-1:0] o_own_target,
 
     // Start vectors from the segment trees, cycle 12
     input vec_t              i_prev_fwd_start,
@@ -91,7 +93,10 @@ module gbk_mlse_front
     history_r <= i_y[SYMBOLS-MLSE_BLOCK+:MLSE_BLOCK];
   end
 
-  assign o_prev_valid = history_valid_r;
+  assign o_prev_valid  = history_valid_r;
+  assign o_prev_y      = history_r;
+  assign o_prev_target = target_copy_r[PREV_COPY];
+  assign o_own_target  = target_copy_r[BLOCKS-1:0];
 
   // ---------------------------------------------------------------------------
   // Word control, cycles 7 to 17
@@ -135,6 +140,10 @@ module gbk_mlse_front
     end_split_r   <= row_split(target_copy_r[NEXT_COPY]);
   end
 
+  assign o_next_target = next_target_r;
+  assign o_end_target  = end_target_r;
+  assign o_end_split   = end_split_r;
+
   // ---------------------------------------------------------------------------
   // Samples and references held for the last level
   // ---------------------------------------------------------------------------
@@ -152,28 +161,6 @@ module gbk_mlse_front
 
   assign o_y      = y_r[SAMPLE_STAGE-1];
   assign o_target = target_r[SAMPLE_STAGE-1];
-
-  // ---------------------------------------------------------------------------
-  // Branch metrics
-  // ---------------------------------------------------------------------------
-  // Own segments take their branch metrics in cycle 7. The previous word's
-  // segment is formed in the same cycle with this word's references, and the
-  // next word's first segment in cycle 8, when it reaches the input.
-  always_comb begin
-    for (int n = 0; n < MLSE_BLOCK; n++) begin
-      o_prev_bm[n] = branch_metrics(history_r[n], target_copy_r[PREV_COPY]);
-    end
-    for (int n = 0; n < MLSE_BLOCK; n++) begin
-      o_next_bm[n] = branch_metrics(i_y[n], next_target_r);
-    end
-    o_next_end = row_min_pick(error_magnitudes(i_y[MLSE_BLOCK-1], end_target_r), i_y[MLSE_BLOCK-1],
-                              end_split_r);
-    for (int b = 0; b < BLOCKS; b++) begin
-      for (int n = 0; n < MLSE_BLOCK; n++) begin
-        o_own_bm[b][n] = branch_metrics(i_y[MLSE_BLOCK*b+n], target_copy_r[b]);
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Start vectors of the blocks
@@ -259,14 +246,6 @@ module gbk_mlse_front
   ) && end_target_r == $past(
       check_target_r
   ));
-
-  a_next_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r >= 2 && i_valid |-> squares(
-      o_next_end
-  ) == branch_row_min(
-      i_y[MLSE_BLOCK-1], end_target_r
-  ))
-  else $error("end vector %h differs from the row minimum", o_next_end);
 
   a_no_x_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_valid));

@@ -12,10 +12,14 @@ module gbk_mlse_tree
     input logic i_rst_n,
     input logic i_soft_rst,
 
-    // Branch metrics of the segment, registered here in cycle c
-    input logic                      i_valid,
-    input mat_t     [MLSE_BLOCK-1:0] i_bm,
-    input mag_vec_t                  i_end,
+    // Samples and references of the segment, whose branch metrics are
+    // registered here in cycle c, and the copy and bounds that the end vector
+    // reads (END_GIVEN only)
+    input logic                        i_valid,
+    input sample_t    [MLSE_BLOCK-1:0] i_y,
+    input ref_table_t                  i_target,
+    input ref_table_t                  i_end_target,
+    input row_split_t                  i_end_split,
 
     // Products held for the down-sweep
     output p2_mat_t [ SEGMENT_PAIRS-1:0] o_p2,
@@ -56,9 +60,23 @@ module gbk_mlse_tree
   (* keep *)
   p8_mat_t                                          p8_late_copy_n_r;
 
+  // ---------------------------------------------------------------------------
+  // Branch metrics
+  // ---------------------------------------------------------------------------
+  // They are formed here rather than in the front, so that the hold delay
+  // that an input needs against this unit's clock tree lies in front of the
+  // metric logic and not on top of it.
+  mat_t    [    MLSE_BLOCK-1:0]                     bm_nxt;
+
+  always_comb begin
+    for (int n = 0; n < MLSE_BLOCK; n++) begin
+      bm_nxt[n] = branch_metrics(i_y[n], i_target);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int n = 0; n < MLSE_BLOCK; n++) begin
-      bm_r[n] <= narrow_bm(i_bm[n]);
+      bm_r[n] <= narrow_bm(bm_nxt[n]);
     end
 
     for (int p = 0; p < SEGMENT_PAIRS; p++) begin
@@ -126,10 +144,15 @@ module gbk_mlse_tree
     // vector is ready in cycle c+4, one cycle ahead of the products' chain.
     // It arrives as error magnitudes and is squared in front of the first
     // step, so that cycle c ends the row minimum with one select.
+    mag_vec_t end_nxt;
     mag_vec_t end_r;
 
+    assign end_nxt = row_min_pick(
+        error_magnitudes(i_y[MLSE_BLOCK-1], i_end_target), i_y[MLSE_BLOCK-1], i_end_split
+    );
+
     always_ff @(posedge i_clk) begin
-      end_r          <= i_end;
+      end_r          <= end_nxt;
       bwd_span2_r    <= mat_vec(widen_bm(bm_r[MLSE_BLOCK-2]), squares(end_r));
       bwd_span4_r    <= mat_vec(widen_p2(p2_r[0][SEGMENT_PAIRS-2]), bwd_span2_r);
       bwd_span8_r    <= mat_vec(widen_p4(p4_r[0][SEGMENT_QUADS-2]), bwd_span4_r);
@@ -137,7 +160,7 @@ module gbk_mlse_tree
     end
   end else begin : g_end_formed
     logic unused_end;
-    assign unused_end = ^i_end;
+    assign unused_end = ^{i_end_target, i_end_split};
 
     always_ff @(posedge i_clk) begin
       bwd_span2_r <= row_min(widen_p2(p2_r[0][SEGMENT_PAIRS-1]));
@@ -193,7 +216,19 @@ module gbk_mlse_tree
   endfunction
 
   a_bm_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> symbols_within(i_bm));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> symbols_within(bm_nxt));
+
+  if (END_GIVEN) begin : g_end_check
+    a_end_row_min :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !$isunknown(
+        {i_end_target, i_end_split}
+    ) |-> squares(
+        g_end_given.end_nxt
+    ) == branch_row_min(
+        i_y[MLSE_BLOCK-1], i_end_target
+    ))
+    else $error("end vector %h differs from the row minimum", g_end_given.end_nxt);
+  end
 
   a_p2_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[1] |-> pairs_within(p2_r[0]));
