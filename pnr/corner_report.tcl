@@ -9,13 +9,19 @@ set report [open [file join $::env(REPORTS_DIR) 6_corners.rpt] w]
 set ::sta_recovery_removal_checks_enabled 1
 
 # Slack by corner
+# A corner without a timed path gets the STA's infinite slack (1e30 s),
+# which is written as none, so that it can never read as a slack that is met.
 foreach corner $::env(CORNERS) {
   foreach {check min_max} {setup max hold min} {
     set scene [sta::find_corner $corner]
     set worst [sta::worst_slack_scene $scene $min_max]
     set total [sta::total_negative_slack_scene_cmd $scene $min_max]
-    puts $report [format "corner %-3s %-5s worst_slack %.2f total_negative_slack %.2f" \
-      $corner $check [sta::time_sta_ui $worst] [sta::time_sta_ui $total]]
+    set worst_text none
+    if {abs($worst) < 1e20} {
+      set worst_text [format %.2f [sta::time_sta_ui $worst]]
+    }
+    puts $report [format "corner %-3s %-5s worst_slack %s total_negative_slack %.2f" \
+      $corner $check $worst_text [sta::time_sta_ui $total]]
   }
 }
 
@@ -68,6 +74,21 @@ puts $report [format "async_pins %d tied %d timed %d recovery_slack %s removal_s
   $async_pins $async_tied $async_timed \
   [expr {$async_timed ? [format %.2f $recovery] : "none"}] \
   [expr {$async_timed ? [format %.2f $removal] : "none"}]]
+
+# Constraint gaps
+# Every line of the report that is not a message of the tool itself is
+# counted as a finding: the warnings and the pins, ports or loops they list.
+set setup_file [file join $::env(REPORTS_DIR) 6_check_setup.rpt]
+check_setup -verbose > $setup_file
+set findings 0
+set file [open $setup_file]
+foreach line [split [read $file] \n] {
+  if {[string trim $line] ne "" && ![regexp {^\[(INFO|WARNING) [A-Z]+-[0-9]+\]} $line]} {
+    incr findings
+  }
+}
+close $file
+puts $report "check_setup findings $findings"
 
 close $report
 

@@ -32,7 +32,7 @@ NAMES = {
 }
 
 COLUMNS = ["Unit", "WC setup", "WC hold", "BC setup", "BC hold",
-           "DRC", "Area, um2", "Equivalence"]
+           "Routing", "DRC", "Area, um2", "Equivalence", "Result"]
 
 GL_COLUMNS = ["Gate-level check", "Result", "Checks"]
 
@@ -40,6 +40,9 @@ GL_CHECKS = [
     ("gl_smoke", "Smoke test, 500 words"),
     ("gl_reset_from_x", "Reset from X"),
 ]
+
+# Entries that fail the table
+FAILED = ("FAIL", "not run", "not read")
 
 
 def read_summary(path):
@@ -53,20 +56,38 @@ def read_summary(path):
     return fields
 
 
+def failed(value):
+    return value.startswith("FAIL")
+
+
 def slack(value):
     if value is None:
         return "not run"
     match = re.search(r"WNS (-?[0-9.]+) ps", value)
     if not match:
-        return "not read"
+        return "FAIL" if failed(value) else "not read"
     figure = f"{float(match.group(1)):+.1f}"
-    return figure + (" (fail)" if value.startswith("FAIL") else "")
+    return figure + (" FAIL" if failed(value) else "")
+
+
+def routing(nets, wiring):
+    if nets is None or wiring is None:
+        return "not run"
+    if failed(nets):
+        match = re.search(r"(\d+) of \d+ nets unrouted", nets)
+        return f"{match.group(1)} unrouted FAIL" if match else "FAIL"
+    if failed(wiring):
+        match = re.search(r"(\d+) opens", wiring)
+        return f"{match.group(1)} opens FAIL" if match else "FAIL"
+    return "routed"
 
 
 def drc(value):
     if value is None:
         return "not run"
     match = re.search(r"(\d+) violations", value)
+    if failed(value):
+        return f"{match.group(1)} FAIL" if match else "FAIL"
     return match.group(1) if match else "not read"
 
 
@@ -82,24 +103,30 @@ def area(value):
 def equivalence(value):
     if value is None:
         return "not run"
-    if value.startswith("FAIL"):
-        match = re.search(r"exit (\S+),", value)
-        return f"fail (exit {match.group(1)})" if match else "fail"
+    if failed(value):
+        match = re.search(r"exit ([1-9]\d*|none),", value)
+        return f"FAIL (exit {match.group(1)})" if match else "FAIL"
     return "equivalent"
+
+
+def result(value):
+    if value is None:
+        return "not run"
+    return "pass" if value == "pass" else "FAIL"
 
 
 def simulation(value):
     if value is None:
         return ["not run", "-"]
-    if value.startswith("FAIL"):
-        return ["fail", "-"]
+    if failed(value):
+        return ["FAIL", "-"]
     match = re.search(r"TEST PASSED\b.*\bchecks=(\d+)", value)
     if not match:
         return ["not read", "-"]
     return ["pass", f"{int(match.group(1)):,}"]
 
 
-def table(rows, columns=COLUMNS, right=range(1, 7)):
+def table(rows, columns=COLUMNS, right=(1, 2, 3, 4, 6, 7)):
     widths = [max(len(row[i]) for row in rows + [columns])
               for i in range(len(columns))]
     rule = "  ".join("=" * width for width in widths)
@@ -126,16 +153,17 @@ def main():
     rows = []
     for unit in args.units:
         fields = read_summary(pathlib.Path(args.pnr) / "units" / unit / "summary.txt")
-        equiv = fields.get("equivalence")
         rows.append([
             NAMES.get(unit, unit),
             slack(fields.get("WC setup")),
             slack(fields.get("WC hold")),
             slack(fields.get("BC setup")),
             slack(fields.get("BC hold")),
+            routing(fields.get("routing"), fields.get("wiring")),
             drc(fields.get("router_drc")),
             area(fields.get("area_um2")),
-            equivalence(equiv),
+            equivalence(fields.get("equivalence")),
+            result(fields.get("result")),
         ])
 
     text = table(rows)
@@ -144,6 +172,13 @@ def main():
     top = read_summary(pathlib.Path(args.pnr) / "summary.txt")
     gl_rows = [[name] + simulation(top.get(key)) for key, name in GL_CHECKS]
     text += "\n" + table(gl_rows, GL_COLUMNS, right=[2])
+
+    misses = []
+    for columns, entries in ((COLUMNS, rows), (GL_COLUMNS, gl_rows)):
+        for row in entries:
+            misses += [f"{row[0]}, {column}: {entry}"
+                       for column, entry in zip(columns[1:], row[1:])
+                       if entry.startswith(FAILED) or entry.endswith(FAILED)]
 
     state = pathlib.Path(args.state)
     if state.is_file():
@@ -154,7 +189,10 @@ def main():
                 f"started {lines[0]}.\n\n" + text)
     pathlib.Path(args.out).write_text(text)
     sys.stdout.write(text)
+    for miss in misses:
+        sys.stderr.write(f"layout_table: {miss}\n")
+    return 1 if misses else 0
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())
