@@ -88,6 +88,10 @@ PNR_RUN      ?= make pnr
 PNR_SOURCES  := build/pnr/rtl
 PNR_FILELIST ?= $(FILELIST)
 
+# The units that a run lays out, written at its start. pnr-check reads no
+# result older than this file.
+PNR_RUN_UNITS := build/pnr/units.txt
+
 # Port budgets of each unit, derived from the elaborated block by
 # pnr/port_budget.py and read by the SDC through GBK_PORT_BUDGET
 PNR_BUDGETS     := build/pnr/budgets
@@ -124,6 +128,19 @@ PNR_ORFS := $(PNR_BUDGET_ENV) make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_
             OPENROAD_EXE=$(LAYPNR_EXE) NUM_CORES=$(NPROC) \
             SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) \
             -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
+
+# -----------------------------------------------------------------------------
+# Wiring: laypnr's check of the routed metal for opens
+# -----------------------------------------------------------------------------
+# The count of nets without wire in 6_corners.rpt misses a net that is
+# routed in part, so check_wiring traces every net by its metal.
+define PNR_WIRING_SCRIPT
+read_db $::env(PNR_ODB)
+puts "wiring_faults [check_wiring]"
+endef
+export PNR_WIRING_TCL = $(value PNR_WIRING_SCRIPT)
+PNR_WIRING := env PNR_ODB=$(PNR_RESULTS)/6_final.odb \
+              laypnr -no_init -no_splash -threads $(NPROC) -exit $(abspath $(PNR))/wiring.tcl
 
 # -----------------------------------------------------------------------------
 # Port budgets: gatesyn's elaborated references of the block and its units
@@ -220,8 +237,8 @@ PNR_GL_RESET := $(PNR_GL_SIM) -f dv/gl/gl_reset.f $(PNR_GL)/$(TOP)_netlist.v --t
 # $(PNR)/steps.txt, in place of the line of an earlier run; pnr-check then
 # reads the results, and any step that did not run leaves a result missing,
 # which fails.
-.PHONY: pnr pnr-all pnr-whole pnr-units pnr-unit pnr-budgets pnr-budget-ref pnr-synth pnr-layout \
-        pnr-eqcheck pnr-gl pnr-cross-synth pnr-cross pnr-check
+.PHONY: pnr pnr-all pnr-whole pnr-units pnr-unit pnr-budgets pnr-budgets-steps pnr-budget-ref \
+        pnr-synth pnr-layout pnr-wiring pnr-eqcheck pnr-gl pnr-cross-synth pnr-cross pnr-check
 
 PNR_MAKE := $(MAKE) --no-print-directory PNR_FILELIST=$(PNR_SOURCES)/gbk.f
 
@@ -239,13 +256,14 @@ pnr:
 	@[ -n "$(LAYPNR_EXE)" ] || { echo "pnr: laypnr is not on PATH"; exit 1; }
 	@[ -z "$(PNR_UNIT)" ] || { echo "pnr: for one unit, make pnr-unit PNR_UNIT=$(PNR_UNIT)"; exit 1; }
 	@rm -rf $(PNR) && mkdir -p $(PNR)/synth && : > $(PNR)/steps.txt
+	@printf '%s\n' $(if $(filter whole,$(PNR_LAYOUT)),$(TOP),$(PNR_UNITS)) > $(PNR_RUN_UNITS)
 	@mkdir -p $(PNR_SOURCES) && cp rtl/*.sv $(PNR_SOURCES)/ && \
 	sed 's|^rtl/|$(PNR_SOURCES)/|' $(FILELIST) > $(PNR_SOURCES)/gbk.f && \
 	{ date -u '+%F %T UTC'; git log -1 --format='%H'; git status --short rtl; } > $(PNR_SOURCES)/state.txt
 	@echo "pnr: $(TOP) at $(PNR_SYMBOLS) symbols, laid out $(if $(filter whole,$(PNR_LAYOUT)),whole,unit by unit: $(PNR_UNITS))"
 	@start=$$(date +%s); \
 	if [ "$(PNR_LAYOUT)" = whole ]; then \
-	  $(PNR_MAKE) pnr-synth && $(PNR_MAKE) pnr-layout && $(PNR_MAKE) pnr-eqcheck; \
+	  $(PNR_MAKE) pnr-synth && $(PNR_MAKE) pnr-layout && $(PNR_MAKE) pnr-wiring && $(PNR_MAKE) pnr-eqcheck; \
 	  $(PNR_MAKE) pnr-gl; \
 	else \
 	  $(PNR_MAKE) pnr-budgets && $(PNR_MAKE) -j$(PNR_JOBS) pnr-all && $(PNR_MAKE) pnr-cross; \
@@ -274,11 +292,17 @@ pnr-unit:
 	@rm -rf $(PNR) && mkdir -p $(PNR)/synth && : > $(PNR)/steps.txt
 	@echo "pnr: unit $(PNR_UNIT), $(PNR_TOP) $(PNR_GENERICS)"
 	@[ -f $(PNR_BUDGET_FILE) ] && $(MAKE) --no-print-directory pnr-synth && \
-	$(MAKE) --no-print-directory pnr-layout && $(MAKE) --no-print-directory pnr-eqcheck; \
+	$(MAKE) --no-print-directory pnr-layout && $(MAKE) --no-print-directory pnr-wiring && \
+	$(MAKE) --no-print-directory pnr-eqcheck; \
 	$(MAKE) --no-print-directory pnr-check
 
-# Port budgets of every unit in $(PNR_BUDGETS)
+# Port budgets of every unit in $(PNR_BUDGETS). The exit code goes to
+# build/pnr/steps.txt, as a step's does.
 pnr-budgets:
+	@start=$$(date +%s); $(MAKE) --no-print-directory pnr-budgets-steps; rc=$$?; \
+	touch build/pnr/steps.txt; sed -i '/^budgets /d' build/pnr/steps.txt; \
+	echo "budgets $$rc $$(( $$(date +%s) - start ))" >> build/pnr/steps.txt; exit $$rc
+pnr-budgets-steps:
 	@rm -rf $(PNR_BUDGETS) && mkdir -p $(PNR_BUDGETS)
 	@for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-budget-ref PNR_UNIT=$$unit || exit 1; \
@@ -307,6 +331,10 @@ pnr-layout:
 	@rm -rf $(PNR_WORK) && mkdir -p $(PNR_RESULTS)
 	@cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v && cp $(SDC) $(PNR_RESULTS)/1_2_yosys.sdc
 	$(call pnr_step,layout,$(PNR)/layout.log,cd $(PNR) && MAKEFLAGS= timeout $(PNR_TIMEOUT) $(PNR_ORFS))
+
+pnr-wiring:
+	@printf '%s\n' "$$PNR_WIRING_TCL" > $(PNR)/wiring.tcl
+	$(call pnr_step,wiring,$(PNR)/wiring.log,$(PNR_WIRING))
 
 pnr-eqcheck:
 	@rm -rf $(PNR_EQ) && mkdir -p $(PNR_EQ)/in
@@ -352,20 +380,425 @@ PNR_CHECK_LAYOUT := $(if $(or $(PNR_UNIT),$(filter whole,$(PNR_LAYOUT))),1)
 PNR_CHECK_GL     := $(if $(PNR_UNIT),,1)
 PNR_CHECK_UNITS  := $(if $(PNR_UNIT),,$(filter units,$(PNR_LAYOUT)))
 
+# Steps that must each have one line with exit code 0 in steps.txt
+PNR_CHECK_STEPS  := $(if $(PNR_CHECK_LAYOUT),synth layout wiring reference eqcheck) \
+                    $(if $(PNR_CHECK_UNITS),budgets synth) $(if $(PNR_CHECK_GL),gl_smoke gl_reset run)
+PNR_CROSS_STEPS  := cross_reference cross_synth cross_units cross_timing
+
+# Results of the top that must be newer than the run's unit list
+PNR_CHECK_FRESH  := $(PNR)/steps.txt $(PNR)/synth/gatesyn.log $(PNR_GL)/smoke.log $(PNR_GL)/reset.log \
+                    $(if $(PNR_CHECK_LAYOUT),$(addprefix $(PNR_RESULTS)/6_final.,v sdc spef) \
+                    $(PNR_REPORTS)/6_corners.rpt $(PNR)/wiring.log $(PNR_EQ)/report.json)
+
 # Value of a metric of the flow's JSON logs, or nothing.
 pnr_metric = sed -n 's/^[[:space:]]*"$(1)": *\([-0-9.e+]*\),*$$/\1/p' $(2) | tail -n 1
 
-# A simulation passes as in dv/run_tests.py: exit 0, TEST PASSED with checks, no error.
-define pnr_sim_ok
-$$(grep -q '^gl_$(1) 0 ' $(PNR)/steps.txt && grep -q -E '^TEST PASSED\b.*\bchecks=[1-9]' $(PNR_GL)/$(1).log && \
-  ! grep -q -E '^TEST FAILED|^\s*(%Error|%Fatal|ERROR:|Error:|FATAL:|Fatal:)|error:' $(PNR_GL)/$(1).log && echo pass || echo FAIL)
+# -----------------------------------------------------------------------------
+# Constraints as set: an SDC evaluated against the ports of a netlist
+# -----------------------------------------------------------------------------
+# tclsh sdc_list.tcl SDC NETLIST TOP writes one sorted line for each port
+# bit, clock, uncertainty, port delay (by bit, min or max, rise or fall and
+# clock) and any other command, and for each name that matches no port or
+# clock. Two files that list alike set the same constraints, however they
+# are written, so the routed SDC is compared with syn/gbk_top.sdc this way.
+define PNR_SDC_LIST_SCRIPT
+lassign $argv sdc_file netlist top
+
+# Port bits of the top module
+set bits {}
+set buses {}
+set port_dir {}
+set file [open $netlist]
+set inside 0
+while {[gets $file line] >= 0} {
+  if {!$inside} {
+    set inside [regexp "^\\s*module\\s+${top}\[\\s(;#\]" $line]
+    continue
+  }
+  if {[regexp {^\s*endmodule\M} $line]} {
+    break
+  }
+  if {![regexp {^\s*(input|output|inout)\s+(?:wire\s+)?(?:\[(-?\d+):(-?\d+)\]\s*)?([^;]*);} \
+          $line -> direction msb lsb names]} {
+    continue
+  }
+  foreach name [split $names ,] {
+    set name [string trim $name]
+    if {$msb eq ""} {
+      dict set port_dir $name $direction
+      lappend bits $name
+      continue
+    }
+    set members {}
+    for {set i [expr {min($msb, $lsb)}]} {$i <= max($msb, $lsb)} {incr i} {
+      dict set port_dir "$name\[$i\]" $direction
+      lappend members "$name\[$i\]"
+    }
+    dict set buses $name $members
+    lappend bits {*}$members
+  }
+}
+close $file
+if {[llength $bits] == 0} {
+  puts stderr "no ports of module $top in $netlist"
+  exit 1
+}
+
+# Constraint commands, each recording what it sets
+set sdc [interp create]
+foreach name {bits buses port_dir} {
+  $sdc eval [list set ::$name [set $name]]
+}
+$sdc eval {
+  set clocks {}
+  set clock_ports {}
+  set uncertainty {}
+  set delays {}
+  set other {}
+  set unmatched {}
+
+  proc figure {value} {
+    format %.4f $value
+  }
+
+  proc flat {args} {
+    set out {}
+    foreach arg $args {
+      lappend out {*}$arg
+    }
+    return $out
+  }
+
+  # Names as the STA matches them: a bit, a whole bus, or a pattern with
+  # * and ? in which brackets stand for themselves
+  proc get_ports {args} {
+    set found {}
+    foreach pattern [flat {*}[lsearch -all -inline -not -glob $args -*]] {
+      if {[dict exists $::port_dir $pattern]} {
+        lappend found $pattern
+        continue
+      }
+      if {[dict exists $::buses $pattern]} {
+        lappend found {*}[dict get $::buses $pattern]
+        continue
+      }
+      set hits {}
+      if {[regexp {[*?]} $pattern]} {
+        set glob [string map {\\ \\\\ [ \\[ ] \\]} $pattern]
+        foreach bit $::bits {
+          if {[string match $glob $bit]} {
+            lappend hits $bit
+          }
+        }
+        dict for {bus members} $::buses {
+          if {[string match $glob $bus]} {
+            lappend hits {*}$members
+          }
+        }
+      }
+      if {[llength $hits] == 0} {
+        lappend ::unmatched "port $pattern"
+      }
+      lappend found {*}$hits
+    }
+    lsort -unique $found
+  }
+
+  proc get_clocks {args} {
+    set found {}
+    foreach pattern [flat {*}[lsearch -all -inline -not -glob $args -*]] {
+      set hits [lsearch -all -inline -glob [dict keys $::clocks] $pattern]
+      if {[llength $hits] == 0} {
+        lappend ::unmatched "clock $pattern"
+      }
+      lappend found {*}$hits
+    }
+    return $found
+  }
+
+  proc all_clocks {} {
+    dict keys $::clocks
+  }
+
+  proc all_inputs {args} {
+    lmap bit $::bits {
+      if {[dict get $::port_dir $bit] ne "input"
+          || ("-no_clocks" in $args && $bit in $::clock_ports)} continue
+      set bit
+    }
+  }
+
+  proc all_outputs {args} {
+    lmap bit $::bits {
+      if {[dict get $::port_dir $bit] ne "output"} continue
+      set bit
+    }
+  }
+
+  proc delete_from_list {list objects} {
+    lmap item $list {
+      if {$item in $objects} continue
+      set item
+    }
+  }
+
+  proc create_clock {args} {
+    set name ""
+    set period ""
+    set waveform ""
+    set sources {}
+    for {set i 0} {$i < [llength $args]} {incr i} {
+      switch -- [lindex $args $i] {
+        -name     { set name [lindex $args [incr i]] }
+        -period   { set period [lindex $args [incr i]] }
+        -waveform { set waveform [lindex $args [incr i]] }
+        -add      {}
+        default   { lappend sources {*}[lindex $args $i] }
+      }
+    }
+    if {$name eq ""} {
+      set name [lindex $sources 0]
+    }
+    if {$waveform eq ""} {
+      set waveform [list 0 [expr {$period / 2.0}]]
+    }
+    dict set ::clocks $name "period [figure $period] waveform [join [lmap edge $waveform {
+      figure $edge }]] sources [join [lsort $sources]]"
+    lappend ::clock_ports {*}$sources
+    return $name
+  }
+
+  proc set_clock_uncertainty {args} {
+    set checks {}
+    set rest {}
+    foreach arg $args {
+      switch -- $arg {
+        -setup  { lappend checks setup }
+        -hold   { lappend checks hold }
+        default { lappend rest $arg }
+      }
+    }
+    if {[llength $rest] != 2 || [string match -* [lindex $rest 1]]} {
+      lappend ::other "set_clock_uncertainty $args"
+      return
+    }
+    lassign $rest value objects
+    if {[llength $checks] == 0} {
+      set checks {setup hold}
+    }
+    foreach clock [flat $objects] {
+      foreach check $checks {
+        dict set ::uncertainty "$clock $check" [figure $value]
+      }
+    }
+  }
+
+  # A delay without -add_delay replaces those set before on the port, of
+  # any clock; with it, that of the same clock alone.
+  proc port_delay {direction arguments} {
+    set clock {}
+    set ends {}
+    set edges {}
+    set add 0
+    set rest {}
+    for {set i 0} {$i < [llength $arguments]} {incr i} {
+      set arg [lindex $arguments $i]
+      switch -- $arg {
+        -clock         { lappend clock [lindex $arguments [incr i]] }
+        -reference_pin { lappend clock reference [lindex $arguments [incr i]] }
+        -clock_fall -
+        -level_sensitive -
+        -network_latency_included -
+        -source_latency_included { lappend clock [string range $arg 1 end] }
+        -max           { lappend ends max }
+        -min           { lappend ends min }
+        -rise          { lappend edges rise }
+        -fall          { lappend edges fall }
+        -add_delay     { set add 1 }
+        default        { lappend rest $arg }
+      }
+    }
+    if {[llength $rest] != 2} {
+      lappend ::other "set_${direction}_delay $arguments"
+      return
+    }
+    lassign $rest value objects
+    if {[llength $ends] == 0} {
+      set ends {min max}
+    }
+    if {[llength $edges] == 0} {
+      set edges {rise fall}
+    }
+    set clock [join $clock :]
+    foreach port [flat $objects] {
+      foreach end $ends {
+        foreach edge $edges {
+          set key "$direction $port $end $edge"
+          if {!$add || ![dict exists $::delays $key]} {
+            dict set ::delays $key {}
+          }
+          dict set ::delays $key $clock [figure $value]
+        }
+      }
+    }
+  }
+
+  proc set_input_delay {args} {
+    port_delay input $args
+  }
+
+  proc set_output_delay {args} {
+    port_delay output $args
+  }
+
+  # The flow propagates the clock once the tree is built, and lays out the
+  # reset net as an ordinary one, so neither line is compared.
+  proc current_design {args} {}
+  proc set_propagated_clock {args} {}
+  proc set_ideal_network {args} {}
+
+  proc unknown {args} {
+    lappend ::other [join $args]
+    return
+  }
+}
+
+# One sorted line for each thing set
+$sdc eval [list source $sdc_file]
+set lines {}
+foreach bit $bits {
+  lappend lines "port [dict get $port_dir $bit] $bit"
+}
+dict for {name clock} [$sdc eval {set clocks}] {
+  lappend lines "clock $name $clock"
+}
+dict for {key value} [$sdc eval {set uncertainty}] {
+  lappend lines "uncertainty $key $value"
+}
+dict for {key value} [$sdc eval {set delays}] {
+  dict for {clock figure} $value {
+    lappend lines "delay $key $clock $figure"
+  }
+}
+foreach command [$sdc eval {set other}] {
+  lappend lines "command $command"
+}
+foreach pattern [lsort -unique [$sdc eval {set unmatched}]] {
+  lappend lines "unmatched $pattern"
+}
+puts [join [lsort $lines] \n]
 endef
+export PNR_SDC_LIST_TCL = $(value PNR_SDC_LIST_SCRIPT)
 
 pnr-check:
 	@set -u; fail=0; s=$(PNR_SUMMARY); : > $$s; \
 	note() { printf '%-24s %s\n' "$$1" "$$2" >> $$s; }; \
 	bad() { fail=1; note "$$1" "FAIL: $$2"; }; \
 	num() { [[ "$$1" =~ ^-?[0-9]+(\.[0-9]+)?([eE][-+]?[0-9]+)?$$ ]]; }; \
+	less() { awk -v a="$$1" -v b="$$2" 'BEGIN { exit !(a < b) }'; }; \
+	beyond() { awk -v w="$$1" -v p="$$2" 'BEGIN { exit !(w > p || -w > p) }'; }; \
+	period=; \
+	\
+	steps() { \
+	  local label=$$1 file=$$2 step count rc missing= failed=; shift 2; \
+	  for step in "$$@"; do \
+	    count=$$(grep -c "^$$step " $$file 2>/dev/null); rc=$$(awk -v s=$$step '$$1 == s { print $$2 }' $$file 2>/dev/null); \
+	    if [ "$${count:-0}" = 0 ]; then missing="$$missing $$step"; \
+	    elif [ "$$count" != 1 ] || [ "$$rc" != 0 ]; then failed="$$failed $$step=$$(echo $$rc | tr ' ' ,)"; fi; \
+	  done; \
+	  if [ -n "$$missing$$failed" ]; then \
+	    bad "$$label" "$${failed:+exit codes$$failed}$${failed:+$${missing:+, }}$${missing:+no line for$$missing} in $$file"; \
+	  else note "$$label" "$$* exit 0"; fi; \
+	}; \
+	stale() { local ref=$$1 file out=; shift; for file in "$$@"; do [ -e $$file ] && [ $$file -nt $$ref ] || out="$$out $$file"; done; echo $$out; }; \
+	\
+	slack() { \
+	  local label=$$1 ws=$$2 tns=$$3 where=$$4 text=$$5; \
+	  if [ "$$ws" = none ]; then bad "$$label" "no timed path in $${where##*/}"; \
+	  elif ! num "$$ws" || ! num "$$tns"; then bad "$$label" "no slack in $${where##*/}"; \
+	  elif ! num "$$period" || beyond "$$ws" "$$period"; then \
+	    bad "$$label" "WNS $$ws ps, beyond the clock period ($${period:-unknown} ps), so no path was timed"; \
+	  elif less "$$ws" 0 || less "$$tns" 0; then bad "$$label" "WNS $$ws ps$$text"; \
+	  else note "$$label" "WNS $$ws ps$$text"; fi; \
+	}; \
+	\
+	async() { \
+	  local label=$$1 file=$$2 pins= tied= timed= recovery= removal=; \
+	  read pins tied timed recovery removal < <(sed -n 's/^async_pins \([0-9]*\) tied \([0-9]*\) timed \([0-9]*\) recovery_slack \(\S*\) removal_slack \(\S*\)$$/\1 \2 \3 \4 \5/p' $$file 2>/dev/null); \
+	  if ! num "$${pins:-x}"; then bad "$$label" "no recovery and removal line in $$file"; \
+	  elif [ $$(( pins - tied )) != "$$timed" ]; then bad "$$label" "$$timed of $$(( pins - tied )) set and clear pins timed"; \
+	  elif [ "$$timed" = 0 ]; then note "$$label" "none of $$pins pins to time ($$tied tied off)"; \
+	  elif less "$$recovery" 0 || less "$$removal" 0; then bad "$$label" "recovery $$recovery ps, removal $$removal ps"; \
+	  else note "$$label" "$$timed timed ($$tied tied off), recovery $$recovery ps, removal $$removal ps"; fi; \
+	}; \
+	\
+	setup_findings() { \
+	  local label=$$1 file=$$2 details=$$3 count listed; \
+	  count=$$(sed -n 's/^check_setup findings \([0-9]*\)$$/\1/p' $$file 2>/dev/null); \
+	  listed=$$([ -f $$details ] && grep -v -E '^\[(INFO|WARNING) [A-Z]+-[0-9]+\]' $$details | grep -c -v '^[[:space:]]*$$'); \
+	  if ! num "$${count:-x}" || ! num "$${listed:-x}"; then bad "$$label" "no check_setup count in $$file, or no $$details"; \
+	  elif [ "$$count" != "$$listed" ]; then bad "$$label" "$${file##*/} counts $$count findings, $${details##*/} lists $$listed lines"; \
+	  elif [ "$$count" != 0 ]; then \
+	    bad "$$label" "$$(grep -E '^Warning' $$details | head -n 3 | sed 's/^Warning: //' | paste -s -d ' ') ($$details)"; \
+	  else note "$$label" "none: every port delayed, every register clocked and endpoint timed, no loop"; fi; \
+	}; \
+	\
+	synth_log() { \
+	  local label=$$1 log=$$2; \
+	  if [ ! -s $$log ]; then bad "$$label" "no log $$log"; \
+	  elif grep -q -E 'SDC-00[26]|\[FLOW-042\]' $$log; then \
+	    bad "$$label" "constraints not applied, or the clock relaxed: $$(grep -m 1 -E 'SDC-00[26]|\[FLOW-042\]' $$log | cut -c 1-100)"; \
+	  else note "$$label" "every constraint applied, the clock as set"; fi; \
+	}; \
+	\
+	sim() { \
+	  local label=$$1 log=$$2 errors passed; \
+	  errors=$$(grep -m 1 -E 'TEST FAILED|%Error|%Fatal|ERROR:|Error:|FATAL:|Fatal:|error:' $$log 2>/dev/null); \
+	  passed=$$(grep -m 1 -E '^TEST PASSED\b.*\bchecks=[1-9]' $$log 2>/dev/null); \
+	  if [ ! -s $$log ]; then bad "$$label" "no log $$log"; \
+	  elif [ -n "$$errors" ]; then bad "$$label" "$$(echo "$$errors" | cut -c 1-100) ($$log)"; \
+	  elif [ -z "$$passed" ]; then bad "$$label" "no TEST PASSED line with checks above 0 ($$log)"; \
+	  else note "$$label" "$$passed"; fi; \
+	}; \
+	\
+	list_script=$(PNR)/sdc_list.tcl; printf '%s\n' "$$PNR_SDC_LIST_TCL" > $$list_script; \
+	sdc_list() { env -u GBK_SYNTH_MARGIN $${4:+GBK_PORT_BUDGET=$$4} tclsh $$list_script $$1 $$2 $$3 > $$5 2> $$5.err; }; \
+	describe() { awk '$$1 == "clock" { printf "%sclock %s %s ps", sep, $$2, $$4; sep = ", " } \
+	  $$1 == "uncertainty" { printf "%s%s%s uncertainty %s ps", sep ? sep : "no clock, ", $$2 " ", $$3, $$4; sep = ", " } \
+	  END { if (!sep) printf "no clock" }' $$1; }; \
+	constraints() { \
+	  local prefix=$$1 sdc=$$2 netlist=$$3 top=$$4 budget=$$5 out=$$6 ins outs missing names; \
+	  local expected=$$out.expected.txt routed=$$out.routed.txt diffs=$$out.diff.txt; \
+	  period=; \
+	  if ! sdc_list $(SDC) $$netlist $$top "$$budget" $$expected; then \
+	    for label in clock port_delays constraints; do bad $$prefix$$label "$(SDC) not read against $$netlist: $$(head -c 100 $$expected.err)"; done; return; fi; \
+	  if ! sdc_list $$sdc $$netlist $$top "" $$routed; then \
+	    for label in clock port_delays constraints; do bad $$prefix$$label "$$sdc not read: $$(head -c 100 $$routed.err)"; done; return; fi; \
+	  period=$$(awk '$$1 == "clock" && $$2 == "i_clk" { print $$4 }' $$expected); \
+	  if [ "$$(grep -E '^(clock|uncertainty) ' $$expected)" != "$$(grep -E '^(clock|uncertainty) ' $$routed)" ] || ! num "$${period:-x}"; then \
+	    bad $${prefix}clock "$$(describe $$routed) in $${sdc##*/}, where $(SDC) sets $$(describe $$expected)"; \
+	  else note $${prefix}clock "$$(describe $$routed), as $(SDC) sets"; fi; \
+	  read ins outs missing names < <(awk ' \
+	    $$1 == "clock" { for (i = 3; i <= NF; i++) if ($$i == "sources") while (++i <= NF) clock[$$i] = 1 } \
+	    $$1 == "delay" { delayed[$$3 " " $$4 " " $$5] = 1 } \
+	    $$1 == "port" { direction[$$3] = $$2 } \
+	    END { for (port in direction) { if (port in clock) continue; \
+	            if (direction[port] == "input") ins++; else outs++; \
+	            if (!((port " min rise") in delayed && (port " min fall") in delayed && \
+	                  (port " max rise") in delayed && (port " max fall") in delayed)) { \
+	              if (++missing <= 3) names = names (names ? "," : "") port } } \
+	          print ins + 0, outs + 0, missing + 0, names }' $$routed); \
+	  if [ $$(( ins + outs )) = 0 ]; then bad $${prefix}port_delays "no port of $$top in $$netlist"; \
+	  elif [ "$$missing" != 0 ]; then \
+	    bad $${prefix}port_delays "$$missing of $$(( ins + outs )) ports without a -min or -max delay in $${sdc##*/} ($$names)"; \
+	  elif grep -q '^unmatched ' $$routed; then \
+	    bad $${prefix}port_delays "$${sdc##*/} names what $${netlist##*/} lacks: $$(grep -m 3 '^unmatched ' $$routed | cut -d ' ' -f 2- | paste -s -d ,)"; \
+	  else note $${prefix}port_delays "$$ins inputs and $$outs outputs, each with -min and -max"; fi; \
+	  diff $$expected $$routed > $$diffs; \
+	  if [ -s $$diffs ]; then \
+	    bad $${prefix}constraints "$${sdc##*/} differs from $(SDC) in $$(grep -c '^[<>]' $$diffs) lines, first $$(grep -m 1 '^[<>]' $$diffs | cut -c 1-80) ($$diffs)"; \
+	  else note $${prefix}constraints "$${sdc##*/} sets what $(SDC) sets, $$(grep -c '^delay ' $$routed) port delays and $$(grep -c '^command ' $$routed) other commands"; fi; \
+	}; \
 	\
 	note design "$(PNR_TOP) $(strip $(PNR_GENERICS))"; \
 	if [ -n "$(PNR_UNIT)" ]; then \
@@ -379,6 +812,25 @@ pnr-check:
 	state=$(PNR_SOURCES)/state.txt; \
 	[ -z "$(PNR_UNIT)" ] && [ -f $$state ] && note sources "rtl/ as at $$(head -n 1 $$state), commit $$(sed -n 2p $$state | cut -c1-12) and $$(tail -n +3 $$state | wc -l) files changed"; \
 	\
+	steps steps $(PNR)/steps.txt $(PNR_CHECK_STEPS); \
+	synth_log synth_constraints $(PNR)/synth/gatesyn.log; \
+	read exceptions unreasoned first < <(awk 'FNR == 1 { last = "" } \
+	  /^[[:space:]]*($(SYNTH_EXCEPTIONS))([[:space:]]|$$)/ { n++; if (last !~ /^[[:space:]]*# Reason:/ && !bad++) where = FILENAME ":" FNR } \
+	  NF { last = $$0 } END { print n + 0, bad + 0, where }' syn/*.sdc); \
+	if [ "$${unreasoned:-x}" != 0 ]; then bad exceptions "$${unreasoned:-unknown} of $${exceptions:-?} timing exceptions without a # Reason: line above, first at $${first:-?}"; \
+	elif [ "$$exceptions" = 0 ]; then note exceptions "none in syn/"; \
+	else note exceptions "$$exceptions in syn/, each with a reason"; fi; \
+	if [ -z "$(PNR_UNIT)" ]; then \
+	  want="$$(printf '%s\n' $(if $(filter whole,$(PNR_LAYOUT)),$(TOP),$(PNR_UNITS)) | sort | paste -s -d ' ')"; \
+	  if [ ! -f $(PNR_RUN_UNITS) ]; then bad run_units "no $(PNR_RUN_UNITS), so no run whose results these are"; \
+	  elif [ "$$(sort $(PNR_RUN_UNITS) | paste -s -d ' ')" != "$$want" ]; then \
+	    bad run_units "the run laid out $$(paste -s -d ' ' $(PNR_RUN_UNITS)), not $$want"; \
+	  else note run_units "$$(wc -l < $(PNR_RUN_UNITS)) laid out, run started $$(date -u -r $(PNR_RUN_UNITS) '+%F %T UTC')"; fi; \
+	  old=$$(stale $(PNR_RUN_UNITS) $(PNR_CHECK_FRESH)); \
+	  if [ -n "$$old" ]; then bad fresh "missing, or older than the run's start: $$old"; \
+	  else note fresh "every result newer than the run's start"; fi; \
+	fi; \
+	\
 	if [ -n "$(PNR_CHECK_LAYOUT)" ]; then \
 	report=$(PNR_LOGS)/6_report.json; \
 	cells=$$($(call pnr_metric,finish__design__instance__count__stdcell,$$report)); \
@@ -390,49 +842,63 @@ pnr-check:
 	  note area_um2 "$$area"; note utilization "$$util"; \
 	else bad layout "no cell count, area or utilization in $$report"; fi; \
 	\
+	sdc=$(PNR_RESULTS)/6_final.sdc; net=$(PNR_RESULTS)/6_final.v; \
+	constraints "" $$sdc $$net $(PNR_TOP) "$(PNR_BUDGET_FILE)" $(PNR)/sdc; \
+	if cmp -s $(PNR_RESULTS)/1_2_yosys.sdc $(SDC); then note layout_sdc "1_2_yosys.sdc is $(SDC)"; \
+	else bad layout_sdc "the layout did not start from $(SDC) ($(PNR_RESULTS)/1_2_yosys.sdc)"; fi; \
+	\
 	corners=$(PNR_REPORTS)/6_corners.rpt; \
 	for c in "WC setup" "WC hold" "BC setup" "BC hold"; do \
 	  set -- $$c; \
-	  line=$$(grep -E "^corner $$1 +$$2 +worst_slack" $$corners 2>/dev/null); \
+	  line=$$(grep -E "^corner $$1 +$$2 +worst_slack" $$corners 2>/dev/null | head -n 1); \
 	  ws=$$(echo "$$line" | awk '{print $$5}'); tns=$$(echo "$$line" | awk '{print $$7}'); \
-	  if ! num "$$ws" || ! num "$$tns"; then bad "$$1 $$2" "no slack in $$corners"; \
-	  elif awk -v w=$$ws 'BEGIN{exit !(w < 0)}'; then bad "$$1 $$2" "WNS $$ws ps, TNS $$tns ps"; \
-	  else note "$$1 $$2" "WNS $$ws ps, TNS $$tns ps"; fi; \
+	  if [ -z "$$line" ]; then bad "$$1 $$2" "no line in $${corners##*/}"; \
+	  else slack "$$1 $$2" "$$ws" "$$tns" "$$corners" ", TNS $$tns ps"; fi; \
 	done; \
 	\
 	read nets unrouted < <(sed -n 's/^nets \([0-9]*\) unrouted \([0-9]*\)$$/\1 \2/p' $$corners 2>/dev/null); \
 	if ! num "$${unrouted:-x}"; then bad routing "no net count in $$corners"; \
 	elif [ "$$unrouted" != 0 ]; then bad routing "$$unrouted of $$nets nets unrouted"; \
 	else note routing "all $$nets nets routed"; fi; \
+	faults=$$(sed -n 's/^wiring_faults \([0-9]*\)$$/\1/p' $(PNR)/wiring.log 2>/dev/null); \
+	if ! num "$${faults:-x}"; then bad wiring "no fault count in $(PNR)/wiring.log"; \
+	elif [ "$$faults" != 0 ]; then bad wiring "$$faults opens, dead ends, rings or joints ($(PNR)/wiring.log)"; \
+	else note wiring "no open, dead end, ring or joint"; fi; \
 	\
-	drc=$$($(call pnr_metric,detailedroute__route__drc_errors,$(PNR_LOGS)/5_2_route.json)); \
-	drc_rpt=$$([ -f $(PNR_REPORTS)/5_route_drc.rpt ] && awk 'tolower($$0) ~ /^ *violation type/ {n++} END{print n+0}' $(PNR_REPORTS)/5_route_drc.rpt); \
-	if ! num "$$drc" || ! num "$$drc_rpt"; then bad router_drc "no router DRC count"; \
-	elif [ "$$drc" != 0 ] || [ "$$drc_rpt" != 0 ]; then bad router_drc "$$drc violations"; \
+	route_json=$(PNR_LOGS)/5_2_route.json; drc_file=$(PNR_REPORTS)/5_route_drc.rpt; \
+	drc=$$($(call pnr_metric,detailedroute__route__drc_errors,$$route_json)); \
+	uncounted=$$($(call pnr_metric,detailedroute__route__drc_errors_not_counted,$$route_json)); \
+	drc_rpt=$$([ -f $$drc_file ] && awk 'tolower($$0) ~ /^ *violation type/ {n++} END{print n+0}' $$drc_file); \
+	if [ ! -f $$route_json ]; then bad router_drc "no $$route_json"; \
+	elif ! num "$$drc"; then bad router_drc "no DRC count in $$route_json"; \
+	elif [ ! -f $$drc_file ]; then bad router_drc "no $$drc_file"; \
+	elif [ "$$drc" != "$$drc_rpt" ]; then bad router_drc "$${route_json##*/} counts $$drc violations, $${drc_file##*/} lists $$drc_rpt"; \
+	elif [ "$$drc" != 0 ]; then bad router_drc "$$drc violations"; \
+	elif num "$$uncounted" && [ "$$uncounted" != 0 ]; then bad router_drc "0 violations counted, $$uncounted not counted"; \
 	else note router_drc "0 violations"; fi; \
+	antennas=$$($(call pnr_metric,detailedroute__antenna__violating__nets,$$route_json)); \
+	if ! num "$$antennas"; then bad router_antennas "no antenna count in $$route_json"; \
+	elif [ "$$antennas" != 0 ]; then bad router_antennas "$$antennas nets with antenna violations"; \
+	else note router_antennas "0 nets with antenna violations"; fi; \
 	\
-	sdc=$(PNR_RESULTS)/6_final.sdc; net=$(PNR_RESULTS)/6_final.v; \
-	ins=$$(awk '/^ *input /{ if ($$2 ~ /^\[/) { split($$2, r, /[\[\]:]/); n += r[2]-r[3]+1 } else if ($$2 != "i_clk;") n++ } END{print n+0}' $$net 2>/dev/null); \
-	outs=$$(awk '/^ *output /{ if ($$2 ~ /^\[/) { split($$2, r, /[\[\]:]/); n += r[2]-r[3]+1 } else n++ } END{print n+0}' $$net 2>/dev/null); \
-	ports_ok=1; \
-	for k in "input min $$ins" "input max $$ins" "output min $$outs" "output max $$outs"; do \
-	  set -- $$k; \
-	  got=$$(grep -E "^set_$${1}_delay .* -$$2 " $$sdc 2>/dev/null | sed 's/.*get_ports {\(.*\)}\].*/\1/' | sort -u | wc -l); \
-	  if [ "$${3:-0}" = 0 ] || [ "$$got" != "$${3:-0}" ]; then ports_ok=0; bad port_delays "$$got of $${3:-0} $$1 ports with a -$$2 delay"; fi; \
-	done; \
-	[ $$ports_ok = 1 ] && note port_delays "$$ins inputs and $$outs outputs, each with -min and -max"; \
+	if [ -s $(PNR_RESULTS)/6_final.spef ] && grep -q '^read .*/6_final\.spef' $(PNR_LOGS)/6_report.log 2>/dev/null && \
+	   ! grep -q 'Falling back to global route-based estimates' $(PNR_LOGS)/6_report.log; then \
+	  note parasitics "extracted, 6_final.spef read before the corners were timed"; \
+	else bad parasitics "no 6_final.spef, or the corners were timed without it ($(PNR_LOGS)/6_report.log)"; fi; \
 	\
-	read pins tied timed recovery removal < <(sed -n 's/^async_pins \([0-9]*\) tied \([0-9]*\) timed \([0-9]*\) recovery_slack \(\S*\) removal_slack \(\S*\)$$/\1 \2 \3 \4 \5/p' $$corners 2>/dev/null); \
-	if ! num "$${pins:-x}"; then bad async_pins "no recovery and removal line in $$corners"; \
-	elif [ $$(( pins - tied )) != "$$timed" ]; then bad async_pins "$$timed of $$(( pins - tied )) set and clear pins timed"; \
-	elif [ "$$timed" = 0 ]; then note async_pins "none ($$tied tied off)"; \
-	elif awk -v a=$$recovery -v b=$$removal 'BEGIN{exit !(a < 0 || b < 0)}'; then \
-	  bad async_pins "recovery $$recovery ps, removal $$removal ps"; \
-	else note async_pins "$$timed timed ($$tied tied off), recovery $$recovery ps, removal $$removal ps"; fi; \
+	async async_pins $$corners; \
+	setup_findings check_setup $$corners $(PNR_REPORTS)/6_check_setup.rpt; \
 	\
-	eq=$$(grep -E '^eqcheck ' $(PNR)/steps.txt | awk '{print $$2}'); \
-	if [ "$$eq" = 0 ]; then note equivalence "equivalent (exit 0), routed netlist against RTL"; \
-	else bad equivalence "exit $${eq:-none}, see $(PNR_EQ)/run.log"; fi; \
+	eq_report=$(PNR_EQ)/report.json; \
+	eq=$$(awk '$$1 == "eqcheck" { rc = $$2 } END { print rc }' $(PNR)/steps.txt 2>/dev/null); \
+	verdict=$$(sed -n 's/.*"verdict":"\([A-Z_]*\)".*/\1/p' $$eq_report 2>/dev/null | head -n 1); \
+	code=$$(sed -n 's/.*"exit_code":\([0-9]*\).*/\1/p' $$eq_report 2>/dev/null | head -n 1); \
+	compared=$$(sed -n 's/.*"compare_points_compared":\([0-9]*\).*/\1/p' $$eq_report 2>/dev/null | head -n 1); \
+	if [ "$$eq" != 0 ]; then bad equivalence "exit $${eq:-none}, see $(PNR_EQ)/run.log"; \
+	elif ! cmp -s $(PNR_EQ)/in/routed.v $$net; then bad equivalence "exit 0, but the netlist proved ($(PNR_EQ)/in/routed.v) is not 6_final.v"; \
+	elif [ "$$verdict" != EQUIVALENT ] || [ "$$code" != 0 ] || ! [ "$${compared:-0}" -gt 0 ]; then \
+	  bad equivalence "exit 0, but $$eq_report gives $${verdict:-no verdict}, exit code $${code:-none}, $${compared:-no} points compared"; \
+	else note equivalence "equivalent (exit 0), routed netlist against RTL, $$compared points compared"; fi; \
 	fi; \
 	\
 	if [ -n "$(PNR_CHECK_UNITS)" ]; then \
@@ -440,19 +906,33 @@ pnr-check:
 	  if num "$${cells:-x}"; then note synth_cells "$$cells cells, the whole block as synthesized"; \
 	  else bad synth_cells "no cell count in $(PNR)/synth/cells.txt"; fi; \
 	  for unit in $(PNR_UNITS); do \
-	    unit_summary=$(PNR)/units/$$unit/summary.txt; \
+	    unit_dir=$(PNR)/units/$$unit; unit_summary=$$unit_dir/summary.txt; \
+	    results=$$unit_dir/orfs/results/asap7/gbk_$${unit}_s$(PNR_SYMBOLS)/base; \
+	    reports=$$unit_dir/orfs/reports/asap7/gbk_$${unit}_s$(PNR_SYMBOLS)/base; \
 	    if [ ! -s $$unit_summary ]; then bad "$$unit" "no summary ($$unit_summary)"; continue; fi; \
-	    grep -q 'FAIL' $$unit_summary && fail=1; \
 	    while IFS= read -r line; do printf '%-14s %s\n' "$$unit" "$$line" >> $$s; done < $$unit_summary; \
+	    result=$$(awk 'END { print ($$1 == "result" ? $$2 : "missing") }' $$unit_summary); \
+	    [ "$$result" = pass ] || bad "$$unit" "the unit's summary ends in result $$result, not result pass"; \
+	    old=$$(stale $(PNR_RUN_UNITS) $$unit_summary $$unit_dir/steps.txt $$unit_dir/wiring.log $$unit_dir/eq/report.json \
+	      $$results/6_final.v $$results/6_final.sdc $$results/6_final.spef $$reports/6_corners.rpt $$reports/6_check_setup.rpt); \
+	    [ -z "$$old" ] || bad "$$unit" "results missing, or older than the run's start: $$old"; \
 	  done; \
 	fi; \
 	\
 	if [ -n "$(PNR_CHECK_UNITS)" ]; then \
 	  rpt=$(PNR_CROSS)/sta/crossing.rpt; \
-	  for step in cross_reference cross_synth cross_units cross_timing; do \
-	    rc=$$(awk -v s=$$step '$$1 == s {print $$2}' $(PNR_CROSS)/steps.txt 2>/dev/null); \
-	    [ "$$rc" = 0 ] || bad "$$step" "exit $${rc:-none}, see $(PNR_CROSS)"; \
+	  steps cross_steps $(PNR_CROSS)/steps.txt $(PNR_CROSS_STEPS); \
+	  synth_log cross_synth_constraints $(PNR_CROSS)/synth/gatesyn.log; \
+	  old=$$(stale $(PNR_RUN_UNITS) $(PNR_CROSS)/steps.txt $(PNR_CROSS)/synth/cells.txt $(PNR_CROSS)/synth/ref.v.boxes \
+	    $$rpt $(PNR_CROSS)/sta/check_setup.rpt $(PNR_CROSS)/sta/block.sdc); \
+	  for unit in $(PNR_UNITS); do \
+	    results=$(PNR)/units/$$unit/orfs/results/asap7/gbk_$${unit}_s$(PNR_SYMBOLS)/base; \
+	    for file in $$results/6_final.v $$results/6_final.spef; do \
+	      [ -f $$file ] && [ $$rpt -nt $$file ] || old="$$old $$unit"; \
+	    done; \
 	  done; \
+	  if [ -n "$$old" ]; then bad cross_fresh "missing, or older than the run's start or a unit's layout: $$(echo $$old | tr ' ' '\n' | uniq | paste -s -d ' ')"; \
+	  else note cross_fresh "newer than the run's start and every unit's layout"; fi; \
 	  read key missing names < <(grep '^units_missing ' $$rpt 2>/dev/null); \
 	  if ! num "$${missing:-x}"; then bad cross_units "no unit count in $$rpt"; \
 	  elif [ "$$missing" != 0 ]; then bad cross_units "$$missing units timed as empty boxes: $$names"; \
@@ -474,32 +954,35 @@ pnr-check:
 	    bad cross_logic "$$loose of $$total cells lie in no unit (largest kinds $$(sort -rn $$outside | head -n 3 | awk '{ printf "%s%s %s", sep, $$1, $$2; sep = ", " }')), see $$outside"; \
 	  else note cross_logic "none, $$boxed unit boxes, $$tied tie cells and wiring alone"; fi; \
 	  fi; \
+	  constraints cross_ $(PNR_CROSS)/sta/block.sdc $(PNR_CROSS)/sta/top.v $(TOP) "" $(PNR_CROSS)/sta/sdc; \
 	  for label in block crossing crossing_reg penable_seq set_ahead_cdr restart_adapt residue_corr; do \
 	    for c in "WC setup" "WC hold" "BC setup" "BC hold"; do \
 	      set -- $$c; \
 	      line=$$(grep -E "^$$label +($$1 +$$2 |no pins)" $$rpt 2>/dev/null | head -n 1); \
 	      set -- $$line; \
-	      if [ "$${4:-}" != worst_slack ] || ! num "$${5:-x}" || ! num "$${7:-x}"; then bad "$$label $$c" "no slack in $$rpt: $${line:-no line}"; \
-	      elif awk -v w=$$5 'BEGIN{exit !(w < 0)}'; then bad "$$label $$c" "WNS $$5 ps, $$7 endpoints, $$9 $${10} to $${12} $${13}"; \
-	      else note "$$label $$c" "WNS $$5 ps, $$9 $${10} to $${12} $${13}"; fi; \
+	      if [ -z "$$line" ]; then bad "$$label $$c" "no line in $$rpt"; \
+	      elif [ "$${2:-}" = pins ]; then bad "$$label $$c" "no pins for $${4:-?} in $$rpt"; \
+	      elif [ "$${4:-}" = none ]; then bad "$$label $$c" "no timed path in $$rpt"; \
+	      elif [ "$${4:-}" != worst_slack ]; then bad "$$label $$c" "no slack in $$rpt: $$line"; \
+	      else slack "$$label $$c" "$${5:-x}" 0 "$$rpt" ", $${7:-?} failing endpoints, $${9:-?} $${10:-?} to $${12:-?} $${13:-?}"; fi; \
 	    done; \
 	  done; \
+	  async cross_async_pins $$rpt; \
+	  setup_findings cross_check_setup $$rpt $(PNR_CROSS)/sta/check_setup.rpt; \
 	fi; \
 	\
 	if [ -n "$(PNR_CHECK_GL)" ]; then \
-	smoke=$(call pnr_sim_ok,smoke); reset=$(call pnr_sim_ok,reset); \
-	if [ "$$smoke" = pass ]; then note gl_smoke "$$(grep -m1 '^TEST PASSED' $(PNR_GL)/smoke.log)"; \
-	else bad gl_smoke "see $(PNR_GL)/smoke.log"; fi; \
-	if [ "$$reset" = pass ]; then note gl_reset_from_x "$$(grep -m1 '^TEST PASSED' $(PNR_GL)/reset.log)"; \
-	else bad gl_reset_from_x "see $(PNR_GL)/reset.log"; fi; \
+	  sim gl_smoke $(PNR_GL)/smoke.log; \
+	  sim gl_reset_from_x $(PNR_GL)/reset.log; \
 	fi; \
 	\
+	if [ -n "$(PNR_CHECK_UNITS)" ]; then \
+	  $(PYTHON) pnr/layout_table.py --pnr $(PNR) --state $(PNR_SOURCES)/state.txt --target '$(PNR_RUN)' \
+	    --out $(PNR)/layout_table.rst $(PNR_UNITS) > /dev/null || bad layout_table "a unit with a failed or missing entry, see $(PNR)/layout_table.rst"; \
+	fi; \
 	while read step rc secs; do note "runtime $$step" "$$secs s (exit $$rc)"; done < <(cat $(PNR)/steps.txt \
 	  $(if $(PNR_CHECK_UNITS),$(PNR_CROSS)/steps.txt) 2>/dev/null); \
+	if [ $$fail = 0 ]; then note result pass; else note result FAIL; fi; \
 	echo "---- pnr summary ($$s) ----"; cat $$s; \
-	if [ -n "$(PNR_CHECK_UNITS)" ]; then \
-	  echo "---- layout table ($(PNR)/layout_table.rst) ----"; \
-	  $(PYTHON) pnr/layout_table.py --pnr $(PNR) --state $(PNR_SOURCES)/state.txt --target '$(PNR_RUN)' \
-	    --out $(PNR)/layout_table.rst $(PNR_UNITS) || fail=1; \
-	fi; \
+	if [ -n "$(PNR_CHECK_UNITS)" ]; then echo "---- layout table ($(PNR)/layout_table.rst) ----"; cat $(PNR)/layout_table.rst; fi; \
 	if [ $$fail = 0 ]; then echo "pnr: all checks pass"; else echo "pnr: FAILED"; fi; exit $$fail
