@@ -51,6 +51,8 @@ foreach cell [get_cells *] {
 # -----------------------------------------------------------------------------
 read_sdc [file join $repo syn gbk_top.sdc]
 set_propagated_clock [all_clocks]
+set ::sta_recovery_removal_checks_enabled 1
+write_sdc [file join $cross_dir block.sdc]
 
 # -----------------------------------------------------------------------------
 # Worst paths
@@ -71,17 +73,19 @@ proc unit_name {pin} {
 }
 
 # One line: label, corner, check, worst slack, failing endpoints, and the
-# unit and pin at each end of the worst path
+# unit and pin at each end of the worst path. A group without a timed path,
+# or whose worst slack is the STA's infinity, is written as none.
 proc worst {label corner check options} {
   upvar report report paths paths unit_of unit_of
   set min_max [expr {$check eq "setup" ? "max" : "min"}]
   lappend options -path_delay $min_max -corner $corner
   set found [find_timing_paths {*}$options -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
-  if {[llength $found] == 0} {
+  set path [lindex $found 0]
+  if {[llength $found] == 0 || ![string is double -strict [get_property $path slack]]
+      || abs([get_property $path slack]) >= 1e20} {
     puts $report [format "%-18s %-3s %-5s none" $label $corner $check]
     return
   }
-  set path [lindex $found 0]
   set start [get_property $path startpoint]
   set end   [get_property $path endpoint]
   set failing [llength [find_timing_paths {*}$options -group_path_count 100000 \
@@ -153,5 +157,57 @@ foreach {label patterns} $examples {
     }
   }
 }
+
+# -----------------------------------------------------------------------------
+# Set and clear pins
+# -----------------------------------------------------------------------------
+# A pin tied off by a tie cell is constant and has no check; every other
+# one must show a recovery and a removal slack.
+set async_pins 0
+set async_tied 0
+set async_timed 0
+set recovery 1e30
+set removal 1e30
+foreach pin [all_registers -async_pins] {
+  incr async_pins
+  set tied 0
+  foreach driver [get_pins -quiet -of_objects [get_nets -of_objects $pin] -filter "direction == output"] {
+    if {[string match -nocase "TIE*" [get_property [get_cells -of_objects $driver] ref_name]]} {
+      set tied 1
+    }
+  }
+  if {$tied} {
+    incr async_tied
+    continue
+  }
+  set max_slack [get_property $pin slack_max]
+  set min_slack [get_property $pin slack_min]
+  if {[string is double -strict $max_slack] && [string is double -strict $min_slack]
+      && abs($max_slack) < 1e20 && abs($min_slack) < 1e20} {
+    incr async_timed
+    set recovery [expr {min($recovery, $max_slack)}]
+    set removal [expr {min($removal, $min_slack)}]
+  }
+}
+puts $report [format "async_pins %d tied %d timed %d recovery_slack %s removal_slack %s" \
+  $async_pins $async_tied $async_timed \
+  [expr {$async_timed ? [format %.2f $recovery] : "none"}] \
+  [expr {$async_timed ? [format %.2f $removal] : "none"}]]
+
+# -----------------------------------------------------------------------------
+# Constraint gaps
+# -----------------------------------------------------------------------------
+# Every line that is not a message of the tool itself counts as a finding.
+set setup_file [file join $cross_dir check_setup.rpt]
+check_setup -verbose > $setup_file
+set findings 0
+set file [open $setup_file]
+foreach line [split [read $file] \n] {
+  if {[string trim $line] ne "" && ![regexp {^\[(INFO|WARNING) [A-Z]+-[0-9]+\]} $line]} {
+    incr findings
+  }
+}
+close $file
+puts $report "check_setup findings $findings"
 
 close $report
