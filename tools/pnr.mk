@@ -716,8 +716,8 @@ pnr-check:
 	  local label=$$1 ws=$$2 tns=$$3 where=$$4 text=$$5; \
 	  if [ "$$ws" = none ]; then bad "$$label" "no timed path in $${where##*/}"; \
 	  elif ! num "$$ws" || ! num "$$tns"; then bad "$$label" "no slack in $${where##*/}"; \
-	  elif ! num "$$period" || beyond "$$ws" "$$period"; then \
-	    bad "$$label" "WNS $$ws ps, beyond the clock period ($${period:-unknown} ps), so no path was timed"; \
+	  elif ! num "$$period"; then bad "$$label" "WNS $$ws ps, and no clock period to bound it"; \
+	  elif beyond "$$ws" "$$period"; then bad "$$label" "WNS $$ws ps, beyond the clock period of $$period ps, so no path was timed"; \
 	  elif less "$$ws" 0 || less "$$tns" 0; then bad "$$label" "WNS $$ws ps$$text"; \
 	  else note "$$label" "WNS $$ws ps$$text"; fi; \
 	}; \
@@ -763,8 +763,8 @@ pnr-check:
 	\
 	list_script=$(PNR)/sdc_list.tcl; printf '%s\n' "$$PNR_SDC_LIST_TCL" > $$list_script; \
 	sdc_list() { env -u GBK_SYNTH_MARGIN $${4:+GBK_PORT_BUDGET=$$4} tclsh $$list_script $$1 $$2 $$3 > $$5 2> $$5.err; }; \
-	describe() { awk '$$1 == "clock" { printf "%sclock %s %s ps", sep, $$2, $$4; sep = ", " } \
-	  $$1 == "uncertainty" { printf "%s%s%s uncertainty %s ps", sep ? sep : "no clock, ", $$2 " ", $$3, $$4; sep = ", " } \
+	describe() { awk '$$1 == "clock" { printf "%s%s period %s ps", sep, $$2, $$4; sep = ", " } \
+	  $$1 == "uncertainty" { printf "%s%s %s uncertainty %s ps", sep ? sep : "no clock, ", $$2, $$3, $$4; sep = ", " } \
 	  END { if (!sep) printf "no clock" }' $$1; }; \
 	constraints() { \
 	  local prefix=$$1 sdc=$$2 netlist=$$3 top=$$4 budget=$$5 out=$$6 ins outs missing names; \
@@ -915,7 +915,7 @@ pnr-check:
 	    [ "$$result" = pass ] || bad "$$unit" "the unit's summary ends in result $$result, not result pass"; \
 	    old=$$(stale $(PNR_RUN_UNITS) $$unit_summary $$unit_dir/steps.txt $$unit_dir/wiring.log $$unit_dir/eq/report.json \
 	      $$results/6_final.v $$results/6_final.sdc $$results/6_final.spef $$reports/6_corners.rpt $$reports/6_check_setup.rpt); \
-	    [ -z "$$old" ] || bad "$$unit" "results missing, or older than the run's start: $$old"; \
+	    [ -z "$$old" ] || bad "$$unit" "results missing, or older than the run's start: $$(echo $$old | sed "s|$$unit_dir/||g")"; \
 	  done; \
 	fi; \
 	\
