@@ -391,7 +391,7 @@ PNR_CHECK_FRESH  := $(PNR)/steps.txt $(PNR)/synth/gatesyn.log $(PNR_GL)/smoke.lo
                     $(PNR_REPORTS)/6_corners.rpt $(PNR)/wiring.log $(PNR_EQ)/report.json)
 
 # Value of a metric of the flow's JSON logs, or nothing.
-pnr_metric = sed -n 's/^[[:space:]]*"$(1)": *\([-0-9.e+]*\),*$$/\1/p' $(2) | tail -n 1
+pnr_metric = sed -n 's/^[[:space:]]*"$(1)": *\([-0-9.e+]*\),*$$/\1/p' $(2) 2>/dev/null | tail -n 1
 
 # -----------------------------------------------------------------------------
 # Constraints as set: an SDC evaluated against the ports of a netlist
