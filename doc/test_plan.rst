@@ -2318,7 +2318,7 @@ m17    gbk_cal_og.sv         380    Gain step one less in place of  gbk_tb_cal_g
                                      one more
 m18    gbk_cal_skew.sv       111    Estimator armed flag held       gbk_tb_cal_skew_dd_p300_short_s16
 m21    gbk_mlse_front.sv     85     Clear condition inverted        gbk_mlse_s16
-m22    gbk_mlse_front.sv    118    Start-stage valid shift held    gbk_mlse_s16
+m22    gbk_mlse_front.sv     118    Start-stage valid shift held    gbk_mlse_s16
 m23    gbk_cdr_loop.sv       316    Judged count subtracted         gbk_tb_cdr_acquire_s16
 m24    gbk_cdr_loop.sv       603    Lock window register held       gbk_tb_cdr_acquire_s16
 m26    gbk_adapt.sv          595    Reset condition inverted        gbk_tb_adapt_random_s16_1
@@ -2339,7 +2339,7 @@ m35    gbk_ffe.sv            120    Look-ahead comparison turned    gbk_tb_datap
 m36    gbk_ffe.sv            123    Look-ahead code select swapped  gbk_tb_datapath_s16
 m37    gbk_dfe.sv            39     Slicer count taken downwards    gbk_dfe_s16
 m38    gbk_dfe.sv            111    Carry select swapped            gbk_dfe_s16
-m39    gbk_mlse_front.sv    178    Backward start select swapped   gbk_tb_mlse_chan_a05_s16
+m39    gbk_mlse_front.sv     178    Backward start select swapped   gbk_tb_mlse_chan_a05_s16
 m40    gbk_mlse_pkg.sv       120    Target added to the error       gbk_tb_mlse_chan_a05_s16
 m41    gbk_symout.sv         60     Precoder inverse subtracts      gbk_tb_datapath_s16
 m42    gbk_symout.sv         75     Gray code bit not formed        gbk_tb_datapath_s16
