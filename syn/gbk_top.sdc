@@ -51,22 +51,26 @@ set_output_delay -clock i_clk -min $OUT_MIN $DATA_OUT
 # named by GBK_PORT_BUDGET, which pnr/port_budget.py derives from the
 # elaborated block: REG_IN holds the inputs that a flip-flop of the block
 # drives through wires alone, and REG_OUT the outputs that only data pins of
-# flip-flops without enable or synchronous reset read. Outside the unit such
-# a path holds a clock-to-q (about 135 ps at the slow corner, with the
-# inverter after the QN-only flops) or a setup time, and a wire, so it gets
-# 10% of the period. Whole-block synthesis and layout do not set the
-# variable, and their port delays stay as above.
-set REG_MAX_SHARE 0.10
+# flip-flops without enable or synchronous reset read. Outside the unit an
+# output of REG_OUT holds a wire and a setup time, so it gets 10% of the
+# period. An input of REG_IN waits for the launching unit's clock tree as
+# well as for a clock-to-q (about 135 ps at the slow corner, with the
+# inverter after the QN-only flops) and a wire: on the assembled block the
+# FFE's MLSE samples reach the end tree's pins 366 ps after the ideal edge,
+# so such an input gets 20%. Whole-block synthesis and layout do not set
+# the variable, and their port delays stay as above.
+set REG_IN_MAX_SHARE  0.20
+set REG_OUT_MAX_SHARE 0.10
 set REG_IN  {}
 set REG_OUT {}
 if {[info exists ::env(GBK_PORT_BUDGET)]} {
   source $::env(GBK_PORT_BUDGET)
 }
 if {[llength $REG_IN] > 0} {
-  set_input_delay -clock i_clk -max [expr {$REG_MAX_SHARE * $PERIOD}] [get_ports $REG_IN]
+  set_input_delay -clock i_clk -max [expr {$REG_IN_MAX_SHARE * $PERIOD}] [get_ports $REG_IN]
 }
 if {[llength $REG_OUT] > 0} {
-  set_output_delay -clock i_clk -max [expr {$REG_MAX_SHARE * $PERIOD}] [get_ports $REG_OUT]
+  set_output_delay -clock i_clk -max [expr {$REG_OUT_MAX_SHARE * $PERIOD}] [get_ports $REG_OUT]
 }
 
 # Reset input
