@@ -803,7 +803,8 @@ pnr-check:
 	note design "$(PNR_TOP) $(strip $(PNR_GENERICS))"; \
 	if [ -n "$(PNR_UNIT)" ]; then \
 	  budget=$$(sed -n 's/^# next to flip-flops: //p' $(PNR_BUDGET_FILE) 2>/dev/null); \
-	  if [ -n "$$budget" ]; then note port_budget "10 % for $$budget, 40 % for the rest"; \
+	  share() { awk -v v="$$1" '$$1 == "set" && $$2 == v { printf "%g %%", 100 * $$3 }' $(SDC); }; \
+	  if [ -n "$$budget" ]; then note port_budget "next to flip-flops $$budget; $$(share REG_IN_MAX_SHARE) for such inputs, $$(share REG_OUT_MAX_SHARE) for such outputs, $$(share IN_MAX_SHARE) and $$(share OUT_MAX_SHARE) for the rest"; \
 	  else bad port_budget "no port budget ($(PNR_BUDGET_FILE))"; fi; \
 	fi; \
 	est=$$(sed -n 's/.*\[FLOW-040\].*; \(the clock .*\), by an estimate.*/\1/p' $(PNR)/synth/gatesyn.log 2>/dev/null | tail -n 1); \
