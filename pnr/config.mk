@@ -23,7 +23,7 @@ export PLACE_DENSITY     = 0.60
 
 # Pins on every track of the die edge. A unit laid out as its own top can
 # have more ports than every second track holds (a tree of the MLSE has
-# 8,856 at 16 symbols). pnr/floorplan.tcl reads the pin layers to enlarge
+# 4,604 at 16 symbols). pnr/floorplan.tcl reads the pin layers to enlarge
 # the core of a unit whose pins the edge would not hold.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export UNIT_PIN_LAYERS = $(IO_PLACER_H) $(IO_PLACER_V)
@@ -31,10 +31,10 @@ export UNIT_PIN_LAYERS = $(IO_PLACER_H) $(IO_PLACER_V)
 # Hold repair
 # An input that loads a flip-flop directly is held against the unit's whole
 # clock tree latency, because its -min delay of 0 is taken from the ideal
-# edge. The MLSE tree's 3,584 branch-metric inputs take some 46,000 hold
-# buffers that way, and the alignment unit's sample inputs some 300, about
-# 42 % of its cells, past the default limit of 20 %. With a limit given,
-# reaching it stops the step, so it is set well above both.
+# edge. The alignment unit's sample inputs take some 300 hold buffers that
+# way, about 42 % of its cells before the repair, past the default limit of
+# 20 %, and each MLSE tree some 20,000 to 24,000. With a limit given,
+# reaching it stops the step, so it is set well above the largest share.
 export HOLD_MAX_BUFFER_PERCENT = 60
 
 # Hooks

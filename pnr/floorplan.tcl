@@ -3,10 +3,9 @@
 # =============================================================================
 
 # A unit laid out as its own top can have more pins than the die edge holds
-# at CORE_UTILIZATION (the MLSE front has some 15,700 at 16 symbols). Such a
-# unit gets a core just large enough for its pins to take four fifths of the
-# edge tracks, to leave the router some tracks between them. Every other
-# unit keeps CORE_UTILIZATION. Pins go on every track (PLACE_PINS_ARGS).
+# at CORE_UTILIZATION. Such a unit gets a core just large enough for its pins
+# to take four fifths of the edge tracks, to leave the router some tracks
+# between them. Every other unit keeps CORE_UTILIZATION. Pins go on every track (PLACE_PINS_ARGS).
 set pin_share 0.8
 
 set block [ord::get_db_block]
