@@ -18,8 +18,8 @@ PNR_LAYOUT ?= units
 PNR_UNIT   ?=
 
 # Main path, the units beside it, the two delay lines and the soft-reset
-# copies. The MLSE is taken as its trees, its block and its front (branch
-# metrics and word control), so that gbk_mlse holds wiring alone. PNR_JOBS
+# copies. The MLSE is taken as its trees, its block and its front (reference
+# copies and word control), so that gbk_mlse holds wiring alone. PNR_JOBS
 # units run at once, each on NPROC threads, beside the whole-block
 # synthesis, and they start longest first so that two lanes end close
 # together.
