@@ -2319,8 +2319,8 @@ m17    gbk_cal_og.sv         380    Gain step one less in place of  gbk_tb_cal_g
 m18    gbk_cal_skew.sv       111    Estimator armed flag held       gbk_tb_cal_skew_dd_p300_short_s16
 m21    gbk_mlse_front.sv     85     Clear condition inverted        gbk_mlse_s16
 m22    gbk_mlse_front.sv     118    Start-stage valid shift held    gbk_mlse_s16
-m23    gbk_cdr_loop.sv       316    Judged count subtracted         gbk_tb_cdr_acquire_s16
-m24    gbk_cdr_loop.sv       603    Lock window register held       gbk_tb_cdr_acquire_s16
+m23    gbk_cdr_loop.sv       321    Judged count subtracted         gbk_tb_cdr_acquire_s16
+m24    gbk_cdr_loop.sv       608    Lock window register held       gbk_tb_cdr_acquire_s16
 m26    gbk_adapt.sv          595    Reset condition inverted        gbk_tb_adapt_random_s16_1
 m27    gbk_mon_stats.sv      199    Group hit count held            gbk_tb_mon_random_s16_1
 m29    gbk_mon_stats.sv      346    Window sum held at its clear    gbk_tb_mon_random_s16_2
@@ -2379,9 +2379,9 @@ m64    gbk_cdr_detect.sv     267    Sample index offset negated     gbk_tb_cdr_t
 m65    gbk_cdr_fd.sv         125    Cross-product row select        gbk_tb_cdr_acquire_s16
                                      swapped
 m66    gbk_cdr_fd.sv         128    Sign row shifted one bit short  gbk_tb_cdr_acquire_s16
-m67    gbk_cdr_loop.sv       346    Window sum limits swapped at    gbk_tb_cdr_steps_sat_s16
+m67    gbk_cdr_loop.sv       351    Window sum limits swapped at    gbk_tb_cdr_steps_sat_s16
                                      saturation
-m68    gbk_cdr_loop.sv       485    False-lock judged and held      gbk_tb_cdr_acquire_s16
+m68    gbk_cdr_loop.sv       490    False-lock judged and held      gbk_tb_cdr_acquire_s16
                                      tests swapped
 m69    gbk_mlse_pkg.sv       201    Second-best compare inverted    gbk_tb_mlse_reorder_s16
 m70    gbk_mlse_pkg.sv       208    End-vector bound clamp          gbk_mlse_s16

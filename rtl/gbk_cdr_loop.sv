@@ -74,17 +74,22 @@ module gbk_cdr_loop
   detect_t detect;
   scaled_t scaled;
 
-  // Carry-save rows and one prefix add, as the loop's other sums
-  always_comb begin
-    fast_pair_t partial;
-    partial = '{sum: fast_t'(i_sum_rows[0]), carry: fast_t'(i_sum_rows[1])};
-    for (int row = 2; row < SUM_ROWS; row++) begin
-      partial = compress(partial.sum, partial.carry, fast_t'(i_sum_rows[row]));
-    end
-    word_sum = detect_t'(prefix_add(partial.sum, partial.carry));
-  end
+  // Carry-save tree and one prefix add, as the loop's other sums
+  detect_t rows_sum;
+  detect_t rows_carry;
 
-  assign used   = i_valid && !restart;
+  gbk_csa_tree #(
+      .ROWS (SUM_ROWS),
+      .WIDTH(DETECT_BITS)
+  ) u_word_tree (
+      .i_row  (i_sum_rows),
+      .o_sum  (rows_sum),
+      .o_carry(rows_carry)
+  );
+
+  assign word_sum = detect_t'(prefix_add(fast_t'(rows_sum), fast_t'(rows_carry)));
+
+  assign used = i_valid && !restart;
   assign detect = used ? word_sum <<< WORD_SHIFT : '0;
   assign scaled = scaled_t'(detect) <<< GAIN_BITS;
 
