@@ -25,7 +25,7 @@ module gbk_mlse
   localparam int BLOCKS = SYMBOLS / MLSE_BLOCK;
 
   // ---------------------------------------------------------------------------
-  // Branch metrics, reference copies and word control
+  // Samples, reference copies and word control
   // ---------------------------------------------------------------------------
   logic                                            prev_valid;
   sample_t    [MLSE_BLOCK-1:0]                     prev_y;

@@ -63,9 +63,9 @@ module gbk_mlse_tree
   // ---------------------------------------------------------------------------
   // Branch metrics
   // ---------------------------------------------------------------------------
-  // They are formed here rather than in the front, so that the hold delay
-  // that an input needs against this unit's clock tree lies in front of the
-  // metric logic and not on top of it.
+  // They are formed right behind the inputs, so that the metric logic's own
+  // delay covers part of the hold margin that an input needs against this
+  // unit's clock tree.
   mat_t    [    MLSE_BLOCK-1:0]                     bm_nxt;
 
   always_comb begin
@@ -220,9 +220,7 @@ module gbk_mlse_tree
 
   if (END_GIVEN) begin : g_end_check
     a_end_row_min :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !$isunknown(
-        {i_end_target, i_end_split}
-    ) |-> squares(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> squares(
         g_end_given.end_nxt
     ) == branch_row_min(
         i_y[MLSE_BLOCK-1], i_end_target
