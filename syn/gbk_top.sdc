@@ -74,7 +74,7 @@ if {[llength $REG_OUT] > 0} {
 }
 
 # Reset input
-# i_rst_n qualifies APB writes and selects the reset set of the CDR, so its
+# i_rst_n qualifies APB writes and drives the synchronous resets, so its
 # paths are timed like those of a data input, and its clear of PREADY by the
 # recovery check. The net itself is ideal (no load, wire or slew) because it
 # has no buffers before placement, and every cell after it is timed. Layout
