@@ -12,14 +12,14 @@ Grosbeak-RXDSP Microarchitecture
 The block is split into the units below. Each unit is one or more ``gbk_``
 modules, and the shared parameters and types live in ``gbk_pkg``.
 
-==========================  ==============  ===========================================================
+==========================  ==============  ===============================================================
 Unit                        Module          Job
-==========================  ==============  ===========================================================
+==========================  ==============  ===============================================================
 Sample alignment            gbk_align       Reorder sub-ADC outputs, convert codes, zero bubbles
 Correction                  gbk_corr        Fine offset and gain residues per interleave
 FFE                         gbk_ffe         12-tap feed-forward equalizer across the word
 DFE                         gbk_dfe         Speculative slicers, log-depth look-ahead, word carry
-Symbol output               gbk_symout      Precoder inverse, Gray decode, output register
+Symbol output               gbk_symout      Decision select, precoder inverse, Gray decode, output register
 Coefficient bank            gbk_coef        Active set, derived thresholds, per-unit delay lines
 Register file               gbk_regs        APB4 slave, shadows, trims, residues, status, interrupt
 Soft reset copies           gbk_soft_reset  Registered copies of CTRL.SOFT_RESET, one for each unit
@@ -32,7 +32,7 @@ CDR                         gbk_cdr         Phase and frequency detectors, loop,
 Adaptation                  gbk_adapt       Capture, sign correlation and integrators (section 7)
 Link monitor                gbk_mon         Error statistics and PRBS checker (section 10)
 Sequencer                   gbk_seq         Phase order, timeouts and enables (section 11)
-==========================  ==============  ===========================================================
+==========================  ==============  ===============================================================
 
 2. Pipeline
 ===========
@@ -449,49 +449,60 @@ by the residual runs at 128 symbols, not by this computation.
 The detector is split into the modules below. Its behaviour is given in the
 interface datasheet, section 13, and this section covers how it is built.
 
-==============  ==================================================================
+==============  ========================================================================
 Module          Contents
-==============  ==================================================================
-gbk_mlse        Branch metrics, previous word's segment, control, block wiring
-gbk_mlse_tree   One segment's products over spans 2, 4 and 8, start vectors
+==============  ========================================================================
+gbk_mlse        Instances of the front, the trees and the blocks, and their wiring
+gbk_mlse_front  Reference copies, previous word's segment, word control, samples and
+                references held for the blocks, start-vector selection
+gbk_mlse_tree   One segment's branch metrics, products over spans 2, 4 and 8, start
+                vectors, and in the end tree the next word's end vector
 gbk_mlse_block  One block's down-sweep, second branch metrics, decisions
 gbk_mlse_pkg    Metric widths, min-plus products, four-way minimum
-==============  ==================================================================
+==============  ========================================================================
 
 The coefficient bank derives the 16 references in the last two stages of the
 MLSE delay line (alpha products, then the sums), so they reach the detector
-in cycle 5, one cycle ahead of the word's FFE outputs. The detector
-registers them in cycle 6 as one copy for each segment tree (section 6.4).
+in cycle 5, one cycle ahead of the word's FFE outputs. The front registers
+them in cycle 6 as one copy for each segment tree (section 6.4).
 
 6.1 Segments and blocks
 -----------------------
 
 The extended word of ``S + 32`` symbols is cut into ``S/16 + 2`` segments of
-16 symbols. Each segment has a tree (``gbk_mlse_tree``) that forms the
-min-plus products over aligned spans of 2, 4 and 8 symbols, 14 matrix
-products in all, and beside them the two vectors that start from equal
-metrics at the segment's far end, one level per cycle. The forward start
-vector of a segment is the warm-up of the block after it, and its backward
-start vector the traceback of the block before it. The previous word's
+16 symbols. Each segment has a tree (``gbk_mlse_tree``) that registers the
+segment's branch metrics from its samples and its copy of the references.
+From them it forms the min-plus products over aligned spans of 2, 4 and 8
+symbols, 14 matrix products in all, and beside them the two vectors that
+start from equal metrics at the segment's far end, one level per cycle. The
+forward start vector of a segment is the warm-up of the block after it, and
+its backward start vector the traceback of the block before it. The front
+keeps the previous word's last segment for its tree. The previous word's
 segment only needs its forward vector and the next word's segment only its
-backward vector, so synthesis keeps 12 and 11 of their products.
+backward vector, so synthesis of the whole block keeps 12 and 11 of their
+products.
 
-Each block (``gbk_mlse_block``) receives its two start vectors in cycle 12
-and runs a four-level down-sweep, spans 8, 4, 2 and 1, over its own
-segment's products. The forward and backward vectors of all 16 symbols are
-registered in cycle 16 and the decisions in cycle 17.
+Each block (``gbk_mlse_block``) receives its two start vectors in cycle 12,
+as the front selects them, and runs a four-level down-sweep, spans 8, 4, 2
+and 1, over its own segment's products. The forward and backward vectors of
+all 16 symbols are registered in cycle 16 and the decisions in cycle 17.
 
 The next word reaches the detector one cycle after the word itself, so its
-segment's branch metrics are registered in cycle 8. Its last symbol's row
-minimum is registered in the same cycle, which brings its backward start
-vector to cycle 12 with the others. Of two references ``a`` and ``b`` with
-``a < b``, the sample ``y`` is nearer to ``a`` (or tied) exactly when
-``2y <= a + b``, so the bounds of each pair are registered from the
-references in cycle 7, as the next word's samples arrive. The row minimum is then one select of
-the symbol's error magnitudes by the sample's side of each bound. Equal
-references always select the lower index, which keeps the select one-hot on
-every tie. The selected magnitudes are squared in cycle 9, in front of the
-add of the first backward step.
+segment's branch metrics are registered in cycle 8 by the end tree
+(``gbk_mlse_tree`` with ``END_GIVEN`` set). The end tree registers the end
+vector, the row minimum of that segment's last symbol, in the same cycle,
+which brings its backward start vector to cycle 12 with the others. Of two
+references ``a`` and ``b`` with ``a < b``, the sample ``y`` is nearer to
+``a`` (or tied) exactly when ``2y <= a + b``, so the front registers the
+bounds of each pair (``end_split_r``) from the references in cycle 7, as the
+next word's samples arrive, and passes them to the end tree with a copy of
+the references of their own (``end_target_r``). The row minimum is then one
+select of the symbol's error magnitudes by the sample's side of each bound.
+Equal references always select the lower index, which keeps the select
+one-hot on every tie. The selected magnitudes are squared in cycle 9, in
+front of the add of the first backward step. The other trees leave the end
+inputs unused and take the row minimum of their last span-2 product
+instead.
 
 6.2 Stages
 ----------
@@ -519,8 +530,9 @@ Cycle      Work
 Products are held from the cycle they are formed to the level that reads
 them: span 2 for six cycles, span 4 for four and span 8 for two or three. The
 single-symbol matrices would need eight cycles of 224 bits per symbol, so the
-samples (8 bits per symbol) and the references are held to cycle 13 instead,
-and the branch metrics are formed a second time over two cycles.
+front holds the samples (8 bits per symbol) and the references to cycle 13
+instead, and the blocks form the branch metrics a second time over two
+cycles.
 
 6.3 Metric widths
 -----------------
@@ -554,27 +566,28 @@ each of the first 16 samples also feeds the next word's segment and its row
 minimum. With one register behind each of these signals the branch metric
 paths had ample slack with an ideal clock, but lost most of it to wire load
 in the layout estimate. The detector therefore reads the registers below,
-each of which drives a single segment, or the detector alone.
+each of which drives a single tree, or the detector alone. All but the
+sample copy of the FFE are in ``gbk_mlse_front``.
 
-=========================  ======  =====================================================
+=========================  ======  ================================================================
 Register                   Cycle   Readers
-=========================  ======  =====================================================
-``target_copy_r[b]``       6       Branch metrics of segment ``b``, 16 symbols
-``target_copy_r[S/16]``    6       Previous word's segment, and the reference delay line
+=========================  ======  ================================================================
+``target_copy_r[b]``       6       Branch metrics in the tree of segment ``b``, 16 symbols
+``target_copy_r[S/16]``    6       Previous word's tree, and the reference delay line
 ``target_copy_r[S/16+1]``  6       The two copies below, and the end vector's bounds
-``next_target_r``          7       Branch metrics of the next word's segment
-``end_target_r``           7       Error magnitudes of the next word's last symbol
+``next_target_r``          7       Branch metrics in the end tree
+``end_target_r``           7       Error magnitudes of the next word's last symbol, in the end tree
 ``y_mlse_r`` (FFE)         6       The detector only, never the DFE, CDR or delay lines
-=========================  ======  =====================================================
+=========================  ======  ================================================================
 
 The coefficient bank sends the MLSE set in cycle 5, one stage earlier than
 the other units' sets. The copies then hold the word's own set in cycle 6,
 so every decision of a word still depends on one set (interface datasheet,
 section 13.6) and the latency is unchanged. Every copy carries the ``keep``
 attribute, because synthesis otherwise joins registers that always hold
-equal values. Assertions in ``gbk_mlse`` check each reference copy against
-the set it was loaded from, and one in ``gbk_ffe`` checks the sample copy
-against the main output.
+equal values. Assertions in ``gbk_mlse_front`` check each reference copy
+against the set it was loaded from, and one in ``gbk_ffe`` checks the sample
+copy against the main output.
 
 The second branch metrics still read the one reference register at the end
 of the delay line, in cycle 13. Kept copies of it, one for each block, were
@@ -582,34 +595,35 @@ tried in a synthesis of the detector alone and left those paths with less
 slack, not more.
 
 The deepest logic is the branch metric cycle of each segment, which chains
-the error, its clamp and the square. The blocks split the same work over
-cycles 14 and 15, and the next word's last row minimum stops at the clamp
-and one select, so neither adds to it. The block magnitudes take 1,792
-registers a block (7 bits for each of 256 branch metrics), of which holding
-the samples one cycle less returns 128. The held products over spans 2 and 4
-make up about half of the detector's registers.
+the error, its clamp and the square. It is placed in the tree, right behind
+the tree's inputs, because the layout pads every unit input for hold against
+the unit's own clock tree (section 12.2). There the logic's own delay counts
+toward that hold margin, while a unit input that loads a register directly
+would be padded by the whole latency on top of the logic in front of it. The
+blocks split the same work over cycles 14 and 15, and the next word's last
+row minimum stops at the clamp and one select, so neither adds to it.
 
-The table below gives the detector's worst paths in ``make synth`` of the
-no-monitor build, on the RTL of commit ``25942e6``. An ideal-clock figure
-above 500 ps means the path is not listed in ``endpoints_listed.txt``. The
-layout estimate reports only the four worst paths of each kept module, so it
-gives a figure for the detector's worst path and for the block's.
+The block magnitudes take 1,792 registers a block (7 bits for each of 256
+branch metrics), of which holding the samples one cycle less returns 128.
+The held products over spans 2 and 4 make up about half of the detector's
+registers. Built as its own top at 16 symbols, the tree synthesizes to
+132,323 cells, the end tree to 134,156 and the block to 88,738, and the front
+to 7,837 (``make pnr`` on ``ab633f9``). The trees and the block are the
+largest units of the layout (section 12.2).
 
-=============================================  ===========  ===============
-Path                                           Ideal (ps)   Estimate (ps)
-=============================================  ===========  ===============
-Own segments' branch metrics (``bm_r``)        +368.3       +14.1
-Previous word's branch metrics                 +252.7       not reported
-Next word's end vector (``end_r``)             above +500   not reported
-Next word's first backward step, with squares  +305.2       not reported
-Block down-sweep, level 2                      +286.7       +203.3
-Block branch metrics, magnitudes and squares   above +500   not reported
-=============================================  ===========  ===============
+The table below gives the detector's worst paths in ``make synth`` on commit
+``ab633f9``. The previous word's branch metrics start at the held samples
+(``y_r``), because synthesis merges the register of the previous word's
+segment with the first stage of ``y_r``, which loads the same samples.
 
-The own segments' branch metrics are now the detector's worst path by the
-layout estimate. Their launching registers start about 385 ps late in the
-estimate's clock tree, and the error, clamp and square fill the rest of the
-cycle.
+==========  ==========================================  =========  ==========================================  =========
+Build       Worst path, ideal clock                     Slack, ps  Least of the layout estimate's paths        Slack, ps
+==========  ==========================================  =========  ==========================================  =========
+Default     Own segment's branch metrics from the       +178.2     Own segment's branch metrics from a         +218.1
+            FFE's sample copy                                      reference copy
+No monitor  Previous word's branch metrics from the     +224.6     Own segment's branch metrics from a         +236.2
+            held samples                                           reference copy
+==========  ==========================================  =========  ==========================================  =========
 
 7. Adaptation
 =============
@@ -988,10 +1002,10 @@ takes only the values 0, 2b, 8b, -2b, -4b, -6b, -8b, -10b, -12b and -18b. The
 nine nonzero multiples are prepared a cycle ahead with the thresholds, and
 each symbol's tap row is a select among them. A word therefore has 2S + 1
 rows (257 at 128 symbols), and one carry-save tree reduces them to eight rows
-at the 20-bit width of the word sum, which the loop adds in cycle 9. The
-detector carries the last three outputs of the previous valid word and
-slices them again with the current word's set, so a word boundary needs no
-stored decisions.
+at the 20-bit width of the word sum. The loop compresses the eight rows to
+two and adds them once in cycle 9 (section 9.6). The detector carries the
+last three outputs of the previous valid word and slices them again with the
+current word's set, so a word boundary needs no stored decisions.
 
 9.2 Loop filter
 ---------------
@@ -1153,19 +1167,26 @@ Every path that ends in the CDR starts at a flip-flop at the top level. The
 samples come from the FFE output register, the slicer set from the
 coefficient bank and the settings straight from the register file's
 configuration registers, so a port path of the CDR taken alone is judged in
-the full-design run of ``make synth``. When the CDR is synthesized alone, its
-inputs are given 10 % of the period, which stands in for the launching
-register and the wire.
+the full-design run of ``make synth``. When the CDR is laid out alone, those
+inputs are given 20 % of the period, which stands in for the launching
+unit's clock tree, its register and the wire (section 12.2).
 
 The detector's first cycle (cycle 7) does not add the slicer set. The
-coefficient bank also gives out the input of its DFE set register, and the
-detector registers from it the threshold sums of the plain slice, the near
-bounds (each threshold minus and plus MARGIN) and the nine nonzero multiples
-of the tap. That register is loaded in the same edge as the bank's own, so it
-holds the prepared form of the word's own set, and the assertion
-``a_prepared_set`` compares it with the set on ``i_set`` in every cycle.
-DFE_SUB still gates the tap rows in cycle 7, because a register write reaches
-the detector in the cycle after it completes.
+coefficient bank also gives out the set that its DFE set register loads next
+outside reset (``o_dfe_set_ahead``), and the detector registers from it the
+threshold sums of the plain slice, the near bounds (each threshold minus and
+plus MARGIN) and the nine nonzero multiples of the tap (``prepared_r``). That
+register is loaded in the same edge as the bank's own, so it holds the
+prepared form of the word's own set. Under hard reset the bank loads
+``DFE_RESET_SET`` and the detector ``PREPARED_RESET``, its prepared form.
+``gbk_pkg`` derives ``DFE_RESET_SET`` from ``RESET_SET`` with the functions
+that the bank's delay line uses, so both registers load constants, and the
+reset drives only the select in front of each. The assertion
+``a_prepared_set`` compares ``prepared_r`` with the prepared form of the set
+on ``i_set`` in every cycle. No valid word reads the register in the first
+cycle after a reset, so that cycle of the assertion is what checks
+``PREPARED_RESET``. DFE_SUB still gates the tap rows in cycle 7, because a
+register write reaches the detector in the cycle after it completes.
 
 The detector's second cycle (cycle 8) is a single carry-save tree from all
 2S + 1 rows of the word straight to the eight rows that the loop takes. At
@@ -1196,8 +1217,11 @@ saturation values.
 These sums are written as 3:2 carry-save steps and a Kogge-Stone carry
 network (``gbk_cdr_pkg``), because synthesis builds plain adds there as
 ripple chains of full adders, which miss the clock. The window sums
-themselves are added the same way before they saturate, and the frequency
-detector takes the same functions for its adds.
+themselves are added the same way before they saturate. The word sum of
+cycle 9 is the same kind of add: ``gbk_csa_tree`` compresses the detector's
+eight rows to two in four levels, and the prefix adder adds them once. The frequency
+detector takes the same functions for all of its adds, the eye mean update
+and the eye metric (``spread_nxt``) included.
 
 In the frequency detector the leading-one positions of the two means are
 registered one-hot. Because a block close loads them from the mean
@@ -1218,10 +1242,12 @@ position registers. The two products are summed as partial-product rows in
 one carry-save tree, with the subtracted product and the sign rows taken by
 inversion and their ones collected in one more row (assertion
 ``a_cross_product``). Each running mean moves by the floor of its distance
-over ``2^s``, which is taken as ``(x >> s) - (m >> s)`` less a borrow of the
-low ``s`` bits, so the new mean is a single add of three terms and a carry.
-Every result of these adds is the same in every cycle and bit as that of the
-plain adds.
+over ``2^s``. For the means of the magnitudes of the block sum and of the
+eye metric that floor is taken as ``(x >> s) - (m >> s)`` less a borrow of
+the low ``s`` bits, so the new mean is a single add of three terms and a
+carry. The eye mean adds the registered eye metric, which is already its
+distance, shifted right by ``s`` in one prefix add. Every result of these
+adds is the same in every cycle and bit as that of the plain adds.
 
 The CDR's worst endpoints in each shipped build are listed in section 12.1.
 
@@ -1397,14 +1423,13 @@ edge. The block keeps 60 % of the period for its own first and last stage.
 The constraints have no timing exception. ``i_rst_n`` has the budget of the
 data inputs on an ideal net, which has no load, wire or slew before the
 reset is buffered, while every cell after it is timed. Synthesis therefore
-times the reset's logic at 128 symbols: the write qualifier of the APB port,
-the reset set that the coefficient bank selects into the CDR, and the
-synchronous resets, and the clear of PREADY by its recovery check. The arc
-through the clear pin to ``o_pready`` is left untimed, because timing it
-would time every reader of PREADY from the reset edge. ``make synth`` fails
-when the worst path from ``i_rst_n`` or the worst recovery path has less than
-the slack goal. Layout takes the ideal net as an ordinary net, so there the
-reset is timed as placed and buffered.
+times the reset's logic at 128 symbols: the write qualifier of the APB port
+and the synchronous resets, and the clear of PREADY by its recovery check.
+The arc through the clear pin to ``o_pready`` is left untimed, because
+timing it would time every reader of PREADY from the reset edge. ``make
+synth`` fails when the worst path from ``i_rst_n`` or the worst recovery
+path has less than the slack goal. Layout takes the ideal net as an ordinary
+net, so there the reset is timed as placed and buffered.
 
 Each of the three shipped builds must meet both of the following at the
 slow corner, and ``make synth`` fails on any miss:
@@ -1444,155 +1469,217 @@ paths had +7.0 ps and +14.5 ps in the no-MLSE build, and the tree's product
 outputs (``o_p8``) +70.3 ps and the block's decision outputs (``o_dec``)
 +79.0 ps in both builds with the MLSE, all as built.
 
-The three shipped builds were synthesized at 128 symbols by ``make
-synth-at`` on commit ``4c9dab3``, one after the other on three threads (273
-s, 87 s and 271 s). The table below gives the size of each build, its worst
-setup slack with an ideal clock and the least slack of the paths that the
-layout estimate lists, at the constraints as written.
+``make synth`` on commit ``ab633f9`` built the three shipped builds at 128
+symbols, one after the other on eight threads beside a run of ``make pnr``
+(292 s, 112 s and 324 s). The table below gives the size of each build, its
+worst setup slack with an ideal clock, the least slack of the paths that the
+layout estimate lists and the worst paths from ``i_rst_n``, at the
+constraints as written.
 
-==========  =========  =========  ===============  ===================  =======================
-Build       Cells      Area, um2  Ideal clock, ps  Layout estimate, ps  Outputs from flip-flops
-==========  =========  =========  ===============  ===================  =======================
-default     2,708,579  374,561.0  +120.9           +304.5 (12 paths)    1,451 of 1,451
-no_mlse     745,294    104,504.6  +120.1           +220.5 (12 paths)    1,451 of 1,451
-no_monitor  2,627,247  361,094.7  +184.9           +315.3 (12 paths)    1,451 of 1,451
-==========  =========  =========  ===============  ===================  =======================
+==========  =========  =========  ===============  ===================  ==========  ============  =======================
+Build       Cells      Area, um2  Ideal clock, ps  Layout estimate, ps  Reset, ps   Recovery, ps  Outputs from flip-flops
+==========  =========  =========  ===============  ===================  ==========  ============  =======================
+default     2,711,072  374,429.6  +178.2           +218.1 (12 paths)     +281.0      +1117.5       1,451 of 1,451
+no_mlse       748,338  104,832.9  +263.0           +282.5 (12 paths)     +359.2      +1116.7       1,451 of 1,451
+no_monitor  2,624,118  360,867.9  +184.3           +236.2 (12 paths)     +231.9      +1203.5       1,451 of 1,451
+==========  =========  =========  ===============  ===================  ==========  ============  =======================
 
-The tables below give the worst path ending in each unit, with an ideal
-clock, for each build. A unit marked above +500 has no endpoint below +500
-ps, and one marked not built is left out of that build. The table for the
-default build comes first.
+The tables below give the worst path ending in each unit with an ideal
+clock, and the least slack of the layout estimate's paths that end in the
+unit, for each build. A unit marked above +500 has no endpoint below +500
+ps, one marked not built is left out of that build, and one marked not
+listed has no path in the estimate. The table for the default build comes
+first.
 
-===========================  ==========  ======  ==========================================  ================================================
-Unit                         Slack, ps   Levels  Start point                                 End point
-===========================  ==========  ======  ==========================================  ================================================
-Alignment                    above +500
-Correction                   above +500
-FFE                          +498.7      22      ``u_ffe.stage4_code_r[239]``                ``u_ffe.stage5_parts_r[633]``
-DFE                          above +500
-Symbol output                above +500
-MLSE                         +273.9      33      ``u_ffe.g_mlse_copy.y_mlse_r[880]``         ``g_mlse.u_mlse.g_segment[6].u_tree.bm_r[3176]``
-Sample delay line            above +500
-Decision delay line          above +500
-Coefficient bank             +447.1      9       ``i_rst_n``                                 ``u_coef.active_r[75]``
-Register file                +282.0      13      ``i_paddr[6]``                              ``u_regs.u_apb.prdata_r[14]``
-Offset and gain calibration  +273.9      31      ``u_cal_og.u_gain.pending_fraction_r[54]``  ``u_cal_og.u_gain.acc_r[1021]``
-Skew calibration             above +500
-CDR                          +120.9      36      ``u_regs.g_cfg[30].g_built.value_r[5]``     ``u_cdr.u_loop.u_fd.spread_normal_r[1]``
-Adaptation                   +265.9      24      ``u_adapt.u_burst.phase_r[1]``              ``u_adapt.write_set_r[94]``
-Link monitor                 +268.3      38      ``g_mon.u_mon.u_stats.square_r[814]``       ``g_mon.u_mon.u_stats.group_sum_r[70]``
-Sequencer                    +443.6      12      ``i_rst_n``                                 ``u_seq.phase_r[2]``
-===========================  ==========  ======  ==========================================  ================================================
+===========================  ===============  ======  ==========================================  ================================================  ============
+Unit                         Ideal clock, ps  Levels  Start point                                 End point                                         Estimate, ps
+===========================  ===============  ======  ==========================================  ================================================  ============
+Alignment                    above +500                                                                                                             not listed
+Correction                   above +500                                                                                                             not listed
+FFE                          above +500                                                                                                             not listed
+DFE                          above +500                                                                                                             not listed
+Symbol output                above +500                                                                                                             not listed
+MLSE                         +178.2           35      ``u_ffe.g_mlse_copy.y_mlse_r[944]``         ``g_mlse.u_mlse.g_segment[7].u_tree.bm_r[1496]``  +218.1
+Sample delay line            above +500                                                                                                             not listed
+Decision delay line          above +500                                                                                                             not listed
+Coefficient bank             above +500                                                                                                             not listed
+Register file                +281.0           15      ``i_rst_n``                                 ``u_regs.res_gain_r[0]``                          not listed
+Offset and gain calibration  +205.9           32      ``u_cal_og.u_gain.pending_fraction_r[54]``  ``u_cal_og.u_gain.acc_r[49]``                     +288.2
+Skew calibration             above +500                                                                                                             not listed
+CDR                          +206.9           31      ``u_cdr.u_loop.detect_r[19]``               ``u_cdr.u_loop.u_fd.sum_mean_r[17]``              not listed
+Adaptation                   +240.3           25      ``u_regs.g_cfg[25].g_built.value_r[2]``     ``u_adapt.step_sum_r[116]``                       +222.4
+Link monitor                 +260.5           38      ``g_mon.u_mon.u_stats.square_r[814]``       ``g_mon.u_mon.u_stats.group_sum_r[70]``           +288.3
+Sequencer                    +465.3           12      ``i_rst_n``                                 ``u_seq.completed_r[0]``                          not listed
+===========================  ===============  ======  ==========================================  ================================================  ============
 
 The table below gives the same for the no-MLSE build.
 
-===========================  ==========  ======  ==========================================  ========================================
-Unit                         Slack, ps   Levels  Start point                                 End point
-===========================  ==========  ======  ==========================================  ========================================
-Alignment                    above +500
-Correction                   above +500
-FFE                          above +500
-DFE                          above +500
-Symbol output                above +500
+===========================  ===============  ======  ==========================================  =======================================  ============
+Unit                         Ideal clock, ps  Levels  Start point                                 End point                                Estimate, ps
+===========================  ===============  ======  ==========================================  =======================================  ============
+Alignment                    above +500                                                                                                    not listed
+Correction                   above +500                                                                                                    not listed
+FFE                          above +500                                                                                                    not listed
+DFE                          above +500                                                                                                    not listed
+Symbol output                above +500                                                                                                    not listed
 MLSE                         not built
-Sample delay line            above +500
+Sample delay line            above +500                                                                                                    not listed
 Decision delay line          not built
-Coefficient bank             +433.6      8       ``i_rst_n``                                 ``u_coef.active_r[27]``
-Register file                +138.1      15      ``i_paddr[15]``                             ``u_regs.u_apb.prdata_r[10]``
-Offset and gain calibration  +230.8      29      ``u_cal_og.u_gain.pending_fraction_r[53]``  ``u_cal_og.u_gain.acc_r[93]``
-Skew calibration             above +500
-CDR                          +120.1      35      ``u_regs.g_cfg[30].g_built.value_r[4]``     ``u_cdr.u_loop.u_fd.spread_normal_r[0]``
-Adaptation                   +217.5      25      ``u_regs.g_cfg[25].g_built.value_r[3]``     ``u_adapt.step_sum_r[118]``
-Link monitor                 +204.8      36      ``g_mon.u_mon.u_stats.window_sum_r[0]``     ``g_mon.u_mon.u_stats.lol_event_r``
-Sequencer                    +477.4      27      ``u_seq.phase_r[0]``                        ``u_seq.timer_r[5]``
-===========================  ==========  ======  ==========================================  ========================================
+Coefficient bank             above +500                                                                                                    not listed
+Register file                +318.0           16      ``i_paddr[15]``                             ``u_regs.u_apb.prdata_r[4]``             +285.5
+Offset and gain calibration  +292.3           30      ``u_cal_og.u_gain.pending_fraction_r[54]``  ``u_cal_og.u_gain.acc_r[373]``           not listed
+Skew calibration             +471.9           10      ``i_rst_n``                                 ``u_cal_skew.acc_r[750]``                +299.9
+CDR                          +263.0           32      ``u_ffe.y_r[114]``                          ``u_cdr.u_detect.addend_r[193]``         +282.5
+Adaptation                   +269.0           33      ``u_adapt.candidate_set_r[103]``            ``u_adapt.write_set_r[110]``             not listed
+Link monitor                 +341.6           39      ``g_mon.u_mon.u_stats.square_r[899]``       ``g_mon.u_mon.u_stats.group_sum_r[89]``  not listed
+Sequencer                    above +500                                                                                                    not listed
+===========================  ===============  ======  ==========================================  =======================================  ============
 
 The table below gives the same for the no-monitor build.
 
-===========================  ==========  ======  ==========================================  =======================================
-Unit                         Slack, ps   Levels  Start point                                 End point
-===========================  ==========  ======  ==========================================  =======================================
-Alignment                    above +500
-Correction                   above +500
-FFE                          above +500
-DFE                          above +500
-Symbol output                above +500
-MLSE                         +235.5      29      ``g_mlse.u_mlse.y_r[928]``                  ``g_mlse.u_mlse.u_prev_tree.bm_r[950]``
-Sample delay line            above +500
-Decision delay line          above +500
-Coefficient bank             above +500
-Register file                +242.0      14      ``i_paddr[13]``                             ``u_regs.u_apb.prdata_r[21]``
-Offset and gain calibration  +184.9      30      ``u_cal_og.u_gain.pending_fraction_r[54]``  ``u_cal_og.u_gain.acc_r[219]``
-Skew calibration             above +500
-CDR                          +258.5      39      ``u_cdr.u_detect.sum_rows_r[64]``           ``u_cdr.u_loop.proportional_r[0]``
-Adaptation                   +280.2      32      ``u_adapt.candidate_set_r[151]``            ``u_adapt.write_set_r[157]``
+===========================  ===============  ======  ==========================================  ========================================  ============
+Unit                         Ideal clock, ps  Levels  Start point                                 End point                                 Estimate, ps
+===========================  ===============  ======  ==========================================  ========================================  ============
+Alignment                    above +500                                                                                                     not listed
+Correction                   above +500                                                                                                     not listed
+FFE                          +499.7           16      ``u_ffe.stage4_window_r[1008]``             ``u_ffe.stage5_parts_r[6847]``            not listed
+DFE                          above +500                                                                                                     not listed
+Symbol output                above +500                                                                                                     +291.6
+MLSE                         +224.6           30      ``g_mlse.u_mlse.u_front.y_r[936]``          ``g_mlse.u_mlse.u_prev_tree.bm_r[1328]``  +236.2
+Sample delay line            above +500                                                                                                     not listed
+Decision delay line          above +500                                                                                                     not listed
+Coefficient bank             above +500                                                                                                     not listed
+Register file                +231.9           13      ``i_rst_n``                                 ``u_regs.trim_gain_r[6]``                 not listed
+Offset and gain calibration  +184.3           32      ``u_cal_og.u_gain.pending_fraction_r[54]``  ``u_cal_og.u_gain.acc_r[319]``            +306.2
+Skew calibration             above +500                                                                                                     not listed
+CDR                          +285.2           30      ``u_cdr.u_loop.detect_r[1]``                ``u_cdr.u_loop.u_fd.sum_mean_r[17]``      not listed
+Adaptation                   +244.8           31      ``u_adapt.u_burst.burst_sum_r[69]``         ``u_adapt.write_set_r[110]``              +240.7
 Link monitor                 not built
-Sequencer                    +383.5      30      ``u_seq.phase_r[2]``                        ``u_seq.acquired_r[0]``
-===========================  ==========  ======  ==========================================  =======================================
-
-The table below gives, for each build, the least slack of the paths that the
-layout estimate lists. The estimate lists the latest four paths of each kind
-(port or register to port or register) of each section, so each figure
-covers those paths only.
-
-==========  =======  =====  =========  =====================================  ===================================
-Build       Section  Paths  Least, ps  Start point                            End point
-==========  =======  =====  =========  =====================================  ===================================
-default     gbk_top  12     +304.5     ``u_adapt.select_r[31]``               ``u_adapt.u_sums.error_sign_r[26]``
-no_mlse     gbk_top  12     +220.5     ``g_mon.u_mon.u_stats.word_sum_r[0]``  ``g_mon.u_mon.u_stats.lol_event_r``
-no_monitor  gbk_top  12     +315.3     ``u_adapt.select_r[24]``               ``u_adapt.u_sums.error_sign_r[0]``
-==========  =======  =====  =========  =====================================  ===================================
-
-The worst path from ``i_rst_n`` has +314.6 ps, +301.4 ps and +282.3 ps in
-the default, no-MLSE and no-monitor builds, and the recovery check of PREADY
-+1,084.7 ps, +1,119.4 ps and +1,102.5 ps.
-
-Every build meets the goal in every unit, on every path that the estimate
-lists and on the reset's paths, so ``make synth`` passes on commit
-``4c9dab3``. The least margins are the CDR's +120.1 ps in the no-MLSE build
-and +120.9 ps in the default build, both from the mean shift of the
-frequency detector's configuration to its normalized eye metric. The CDR
-loop's settle and false-lock bounds on the window sum are formed with the
-prefix adders, like the loop's other sums, because synthesis builds a plain
-subtract and compare there as a ripple.
+Sequencer                    +474.3           25      ``u_seq.phase_r[1]``                        ``u_seq.acquired_r[1]``                   not listed
+===========================  ===============  ======  ==========================================  ========================================  ============
 
 
 12.2 Layout
 -----------
 
-``make pnr`` lays out the 16-symbol build unit by unit with the constraints
-of synthesis, at the WC and BC corners. Every port of a unit is timed
-against a register on the other side, and the path outside the unit gets
-40 % of the period. A port gets 10 % where the elaborated block shows a
-flip-flop on the other side with wires alone between: an input whose net is
-driven by a register output, or an output that is read only by data pins of
-registers without enable or synchronous reset. An input driven by a register
-through a single inverter right behind its output also gets 10 %, because
-the register is held inverted and the inverter goes into the QN output of
-the flip-flop (section 12.1). That covers a clock-to-q of about 135 ps at
-the slow corner, the inverter behind the flops (which have a QN output only)
-and a short wire. A port with any other logic between keeps 40 %.
-The lists are derived on every run by ``pnr/port_budget.py``, and a unit that
-stands for several instances (the MLSE tree) gets 10 % only on the ports that
-pass at each of them. ``make pnr`` then times every path between units on
-the block assembled from the routed units, without these budgets.
+A block past 40,000 cells may be laid out at reduced sizes or unit by unit.
+``make pnr`` lays out the 16-symbol default build unit by unit, at the WC
+and BC corners, and every unit is laid out whole at the full 16-symbol size.
+The units are listed below in the order of ``PNR_UNITS`` (``tools/pnr.mk``),
+which starts the longest first. Each unit takes the build parameters that
+it needs (``SYMBOLS=16``, ``HAS_MLSE=1``, ``HAS_MONITOR=1``) and the fixed
+parameters in the table.
 
-Hold repair may add buffers up to 60 % of a unit's cell count
-(``pnr/config.mk``), more than the router's default. Each input of a unit
-is timed for hold with a -min delay of 0 against the full latency of the
-unit's own clock tree, so an input that loads a flip-flop directly is padded
-by the whole latency. The MLSE tree's 3,584 branch-metric inputs load the
-``bm_r`` registers directly, and the README's known issues give the buffer
-counts that set the limit.
+=============  ==============================  ==============================================
+Unit           Module and fixed parameters     Instances
+=============  ==============================  ==============================================
+mlse_tree      gbk_mlse_tree, END_GIVEN=0      ``g_mlse.u_mlse.g_segment[0].u_tree``,
+                                               ``g_mlse.u_mlse.u_prev_tree``
+mlse_tree_end  gbk_mlse_tree, END_GIVEN=1      ``g_mlse.u_mlse.u_next_tree``
+mlse_block     gbk_mlse_block                  ``g_mlse.u_mlse.g_block[0].u_block``
+mlse_front     gbk_mlse_front                  ``g_mlse.u_mlse.u_front``
+adapt          gbk_adapt                       ``u_adapt``
+cal_skew       gbk_cal_skew                    ``u_cal_skew``
+cdr            gbk_cdr                         ``u_cdr``
+ffe            gbk_ffe                         ``u_ffe``
+cal_og         gbk_cal_og                      ``u_cal_og``
+regs           gbk_regs                        ``u_regs``
+seq            gbk_seq                         ``u_seq``
+mon            gbk_mon                         ``g_mon.u_mon``
+corr           gbk_corr                        ``u_corr``
+align          gbk_align                       ``u_align``
+coef           gbk_coef                        ``u_coef``
+dfe            gbk_dfe                         ``u_dfe``
+dec_y_delay    gbk_delay, WIDTH=293 DEPTH=4    ``u_dec_y_delay``
+symout         gbk_symout                      ``u_symout``
+soft_reset     gbk_soft_reset                  ``u_soft_reset``
+dec_delay      gbk_delay, WIDTH=32 DEPTH=7     ``g_mlse.u_dec_delay``
+=============  ==============================  ==============================================
+
+Each unit is synthesized and laid out as its own top with the settings of
+``pnr/config.mk`` and the constraints of synthesis, and its routed netlist
+is proved equal to its RTL. A unit that stands for several instances is laid
+out once. The trees are laid out with every output, although the block reads
+only one start vector from each neighbour word's tree. The widths and depths
+of the two delay lines are written out rather than computed, so that an RTL
+change that resizes either leaves the unit matching no instance, which fails
+the port budgets. The whole block is synthesized as well, and its netlist
+runs the gate-level smoke test and the reset-from-X check.
+
+Every unit is placed at a ``CORE_UTILIZATION`` of 45 % with its pins on
+every track of the die edge, unless its pins would then take more than 80 %
+of the edge's tracks. For such a unit ``pnr/floorplan.tcl`` lowers
+``CORE_UTILIZATION`` to the value at which the pins take 80 % of the tracks,
+which leaves the router some tracks between them. The track pitch is the
+largest of the pin layers' (``UNIT_PIN_LAYERS`` in ``pnr/config.mk``).
+
+The block around the units must hold wiring and tie cells alone. The flow
+synthesizes ``gbk_top`` with every unit as a box, and the check fails on any
+cell of that netlist that is neither a unit box nor a tie cell, because such
+logic would never be laid out. The tie cells hold constant inputs of units,
+such as the end-vector inputs of the trees that form their own backward
+vector.
+
+Every port of a unit is timed against a register on the other side, and the
+path outside the unit gets 40 % of the period. Where the elaborated block
+shows a flip-flop on the other side with wires alone between, an input gets
+20 % and an output 10 %. Such an input's net is driven by a register output,
+directly or through a single inverter right behind it (the register is held
+inverted and the inverter goes into the QN output of the flip-flop, section
+12.1), and such an output is read only by data pins of registers without
+enable or synchronous reset. Outside the unit an output of that kind holds a
+short wire and a setup time. An input of that kind also waits for the
+launching unit's clock tree, a clock-to-q of about 135 ps at the slow corner
+and the launching unit's output buffer. On the assembled block the FFE's
+MLSE samples reach the end tree's pins 366 ps after the ideal edge, 15 % of
+the period (``make pnr`` on ``515d09f``). A port with any other logic
+between keeps 40 %. The lists are derived on every run by
+``pnr/port_budget.py`` from the block elaborated with every unit's module as
+a black box and from each unit elaborated alone. The step fails on a unit
+that matches no instance and on a box of the block that does not belong to
+exactly one unit. A unit that stands for several instances (the MLSE tree)
+gets the shorter budget only on the ports that pass at each of them.
 
 Most unit inputs come straight from flip-flops. Of the adaptation unit's
 127 configuration bits, 123 do, and the four RESTART bits, which the
 register file gates with the write strobe, keep 40 %. The MLSE block's tree
-products, references and samples come from registers of the tree and of the
-detector. Outputs rarely pass, because almost every register that reads
+products, references and samples come from registers of the trees and of
+the front. Outputs rarely pass, because almost every register that reads
 them has a synchronous reset or an enable. The coefficient bank is the
 exception, with 45 bits of its DFE set and 160 of its MLSE set (205 of its
 788 output bits) read by bare data pins.
+
+The paths between units are timed on the block assembled from the routed
+units, without the port budgets. Each unit's routed netlist takes the name
+of its box in the synthesis above and is linked with its own parasitics, and
+the block is timed at both corners with the constraints of synthesis and
+propagated clocks. The nets of the top are never laid out and carry pin
+loads alone. Every flip-flop lies in a unit, under that unit's own clock
+tree, and the trees of different units are not balanced against each other.
+The check fails on a negative worst setup or hold slack at either corner
+over every path of the block, every path through a pin of a unit, and those
+of them that run from register to register, and over four crossings with
+logic on both sides: ``i_penable`` into the sequencer's configuration, the
+DFE set ahead into the CDR, the configuration into the adaptation (with its
+RESTART bits) and the residues into the correction. It also fails when a
+unit is timed as an empty box or a crossing step exits with an error.
+For each unit and for the assembled block the check also evaluates the
+routed constraints against those of synthesis, so a changed clock, clock
+uncertainty or port delay fails it, and it fails on a step without a zero
+exit code, a proved netlist that differs from the routed one, any finding
+of the timer's constraint check or of the wiring check, and a result older
+than the run's start. The tools' README lists every check.
+
+Hold repair may add buffers up to 60 % of a unit's cell count
+(``HOLD_MAX_BUFFER_PERCENT`` in ``pnr/config.mk``), more than the router's
+default. Each input of a unit is timed for hold with a -min delay of 0
+against the full latency of the unit's own clock tree, so an input that
+loads a flip-flop directly is padded by the whole latency. The MLSE trees
+form their branch metrics right behind their inputs, so that the metric
+logic's own delay covers part of that padding (section 6.4). The flow passes
+no buffer limit to its repair procedure, so
+``pnr/hold_repair.tcl`` wraps the procedure to add one. The README's known
+issues give the buffer counts.
 
 PREADY is the one register with an asynchronous clear (``i_rst_n``). Its
 recovery and removal checks are turned on before clock tree synthesis and
@@ -1681,9 +1768,9 @@ phase of a COMMIT write in cycle ``s`` and the reset in cycle ``s`` or
 ``s+1``, the reset would clear it, and the master would see the write
 complete while nothing was written.
 
-The register file's synthesis figures with this write path are given in
-section 12.1 and its layout in the README, section 4.4. At full width its
-worst path runs from the address to the read response in every build.
+The register file's synthesis figures with this write path, its worst path
+at full width in each build among them, are given in section 12.1 and its
+layout in the README, section 4.4.
 
 14.2 Soft reset copies
 ----------------------
@@ -1723,7 +1810,7 @@ that every leaf holds the same value and that it follows CTRL.SOFT_RESET by
 exactly ``SOFT_RESET_DEPTH`` cycles.
 
 Each unit's soft reset input is driven by a flip-flop with wires alone
-between, so the layout gives it 10 % of the period as its port budget
+between, so the layout gives it 20 % of the period as its port budget
 (section 12.2) and no soft reset net fans out to every unit. ``make
 pnr-budgets`` on commit ``70a726e`` traced the soft reset input of every
 unit to its own leaf, the MLSE's two trees and its block to the MLSE's leaf.
