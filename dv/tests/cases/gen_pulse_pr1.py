@@ -12,6 +12,7 @@ the response the MLSE detector assumes.
 Run from the repo root as
     python3 dv/tests/cases/gen_pulse_pr1.py 0.3 dv/tests/cases/pulse_pr1_a03.txt
     python3 dv/tests/cases/gen_pulse_pr1.py 0.5 dv/tests/cases/pulse_pr1_a05.txt
+    python3 dv/tests/cases/gen_pulse_pr1.py 0.8 dv/tests/cases/pulse_pr1_a08.txt
 """
 
 import argparse
