@@ -95,6 +95,7 @@ module gbk_tb_top #(
     env  = new(cfg, lane, bus);
     test = gbk_test_pkg::create_test(cfg.test_name, env);
     if (test == null) test = gbk_test_mlse_pkg::create_test(cfg.test_name, env);
+    if (test == null) test = gbk_test_mlse_edge_pkg::create_test(cfg.test_name, env);
     if (test == null) test = gbk_test_cdr_pkg::create_test(cfg.test_name, env);
     if (test == null) test = gbk_test_cal_pkg::create_test(cfg.test_name, env);
     if (test == null) test = gbk_test_adapt_pkg::create_test(cfg.test_name, env);

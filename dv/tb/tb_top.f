@@ -8,6 +8,7 @@ dv/tb/gbk_lane_if.sv
 dv/tb/gbk_tb_pkg.sv
 dv/tb/gbk_test_pkg.sv
 dv/tb/gbk_test_mlse_pkg.sv
+dv/tb/gbk_test_mlse_edge_pkg.sv
 dv/tb/gbk_test_cdr_pkg.sv
 dv/tb/gbk_test_cal_pkg.sv
 dv/tb/gbk_test_adapt_pkg.sv
