@@ -925,10 +925,10 @@ forming the neighbours' spans with that word's references, so a commit in
 traffic is checked against one set per word.
 
 Most tests drive a 1 + alpha D channel from the channel model. The pulse files
-``pulse_pr1_a03.txt`` and ``pulse_pr1_a05.txt`` in ``dv/tests/cases/`` are
-written by ``gen_pulse_pr1.py`` beside them. The channel has no jitter and PI
-code 0, the data are random, the FFE is a unit main tap, the levels are -72,
--24, 24 and 72, and ALPHA is 19 or 32. The noise is given in LSB rms by
+``pulse_pr1_a03.txt``, ``pulse_pr1_a05.txt`` and ``pulse_pr1_a08.txt`` in
+``dv/tests/cases/`` are written by ``gen_pulse_pr1.py`` beside them. The
+channel has no jitter and PI code 0, the data are random, the FFE is a unit
+main tap, the levels are -72, -24, 24 and 72, and ALPHA is 19, 32 or 51. The noise is given in LSB rms by
 ``+NOISE`` and the channel's seed by ``+SEED``, and each test prints its
 symbol error rate against the transmitted symbols. The tests are listed below
 with the rows of the design review (Grosbeak-RXDSP Design Review) that they
@@ -983,6 +983,36 @@ gbk_tb_mlse_reorder_s16           S=16                200 sets of 100 words with
                                                       with the channel's four levels in an order
                                                       that has a falling pair and ALPHA 1.0, read
                                                       back from ACT_LEVELS, ACT_ALPHA and ACT_MODE
+gbk_tb_mlse_word_end_s16          S=16                1 + 0.8 D at 2.0 LSB with the MLSE on. Each
+                                                      word's source checked against the
+                                                      datasheet's detector. MLSE and DFE must
+                                                      differ at the last and first symbols, and
+                                                      each neighbour span must change decisions,
+                                                      in 1 of 50 words
+gbk_tb_mlse_word_end_s128         S=128               As above, at the product width
+gbk_tb_mlse_edge_bubble_s16       S=16                Runs of 1 to 8 words between 1 to 3 bubbles,
+                                                      MLSE on. A zero span, or the word beyond the
+                                                      bubble, in place of the missing neighbour
+                                                      must change decisions
+gbk_tb_mlse_edge_bubble_s128      S=128               As above, at the product width
+gbk_tb_mlse_switch_s16            S=16                MLSE_EN switched by MODE commits back to
+                                                      back (4 words a setting), alone and with
+                                                      ALPHA, with and without the precoder. Each
+                                                      word's source and the carry checked, MODE,
+                                                      ACT_MODE and ACT_ALPHA read back, latency 18
+gbk_tb_mlse_switch_s128           S=128               As above, at the product width
+gbk_tb_mlse_switch_nomlse_s16     S=16, HAS_MLSE=0    As above with MLSE_EN written 1: it reads
+                                                      zero in MODE and ACT_MODE, ALPHA works as in
+                                                      the MLSE build, every word from the DFE,
+                                                      latency 11
+gbk_tb_mlse_switch_nomlse_s128    S=128, HAS_MLSE=0   As above, at the product width
+gbk_tb_mlse_swap_s16              S=16                ALPHA, LEVELS and main FFE tap swaps with     7
+                                                      the MLSE on, 1 to 12 words a set, two
+                                                      commits two cycles apart, back-to-back
+                                                      swaps. The neighbour's references in place
+                                                      of the word's must change decisions on both
+                                                      sides
+gbk_tb_mlse_swap_s128             S=128               As above, at the product width                7
 ================================  ==================  ============================================  ======
 
 At alpha 1.0 every reference is the sum of two levels, so ``ref[j][i]``
