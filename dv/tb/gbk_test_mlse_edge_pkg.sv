@@ -117,29 +117,11 @@ package gbk_test_mlse_edge_pkg;
       return set;
     endfunction
 
-    static function void take_groups(gbk_coef_set into, gbk_coef_set from, bit [4:0] groups);
-      if (groups[GROUP_FFE]) begin
-        into.tap    = from.tap;
-        into.cursor = from.cursor;
-      end
-      if (groups[GROUP_DFE]) into.dfe_tap = from.dfe_tap;
-      if (groups[GROUP_SLICER]) begin
-        into.level  = from.level;
-        into.thresh = from.thresh;
-      end
-      if (groups[GROUP_MLSE]) into.alpha = from.alpha;
-      if (groups[GROUP_MODE]) begin
-        into.precode     = from.precode;
-        into.mlse_en     = from.mlse_en;
-        into.thresh_prog = from.thresh_prog;
-      end
-    endfunction
-
     // The shadow keeps MLSE_EN as written, so that a build without the MLSE
     // can count the words that asked for the detector
     function void write_shadow(gbk_coef_set set, bit [4:0] groups, int idle = -1);
       post_set(set, groups, idle);
-      take_groups(shadow, set, groups);
+      shadow.take_groups(set, groups);
     endfunction
 
     function void post_commit(bit [4:0] groups, int idle = -1);
@@ -169,7 +151,7 @@ package gbk_test_mlse_edge_pkg;
           active = copy_set(commits[applied].shadow);
         end else begin
           active = copy_set(active);
-          take_groups(active, commits[applied].shadow, commits[applied].groups);
+          active.take_groups(commits[applied].shadow, commits[applied].groups);
         end
         applied++;
       end
@@ -695,7 +677,7 @@ package gbk_test_mlse_edge_pkg;
     function void write_moved(gbk_coef_set set, bit [4:0] groups, int idle);
       if (groups[GROUP_FFE]) begin
         post_write(ADDR_FFE_TAP + 16'(4 * set.cursor), 32'(8'(set.tap[set.cursor])), 4'hF, idle);
-        take_groups(shadow, set, 5'(1 << GROUP_FFE));
+        shadow.take_groups(set, 5'(1 << GROUP_FFE));
       end
       write_shadow(set, groups & ~5'(1 << GROUP_FFE), idle);
     endfunction

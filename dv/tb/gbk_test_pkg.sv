@@ -108,6 +108,25 @@ package gbk_test_pkg;
     function bit [31:0] mode_word();
       return {29'd0, thresh_prog, mlse_en, precode};
     endfunction
+
+    // The groups of a commit taken from another set
+    function void take_groups(gbk_coef_set from, bit [4:0] groups);
+      if (groups[GROUP_FFE]) begin
+        tap    = from.tap;
+        cursor = from.cursor;
+      end
+      if (groups[GROUP_DFE]) dfe_tap = from.dfe_tap;
+      if (groups[GROUP_SLICER]) begin
+        level  = from.level;
+        thresh = from.thresh;
+      end
+      if (groups[GROUP_MLSE]) alpha = from.alpha;
+      if (groups[GROUP_MODE]) begin
+        precode     = from.precode;
+        mlse_en     = from.mlse_en;
+        thresh_prog = from.thresh_prog;
+      end
+    endfunction
   endclass
 
   // ===========================================================================
@@ -1235,29 +1254,11 @@ package gbk_test_pkg;
       return set;
     endfunction
 
-    static function void take_groups(gbk_coef_set into, gbk_coef_set from, bit [4:0] groups);
-      if (groups[GROUP_FFE]) begin
-        into.tap    = from.tap;
-        into.cursor = from.cursor;
-      end
-      if (groups[GROUP_DFE]) into.dfe_tap = from.dfe_tap;
-      if (groups[GROUP_SLICER]) begin
-        into.level  = from.level;
-        into.thresh = from.thresh;
-      end
-      if (groups[GROUP_MLSE]) into.alpha = from.alpha;
-      if (groups[GROUP_MODE]) begin
-        into.precode     = from.precode;
-        into.mlse_en     = from.mlse_en;
-        into.thresh_prog = from.thresh_prog;
-      end
-    endfunction
-
     task commit(bit [31:0] data, bit [3:0] strb);
       bit [4:0] groups = strb[0] ? data[4:0] : 5'd0;
       write(ADDR_COMMIT, data, strb);
       if (groups != 0) begin
-        take_groups(active, shadow, groups);
+        active.take_groups(shadow, groups);
         set_id_expected = (set_id_expected + 1) % (1 << SET_ID_BITS);
       end
     endtask
