@@ -5,6 +5,7 @@
 set cross_dir $::env(CROSS_DIR)
 set repo      [file normalize [file join [file dirname [info script]] ..]]
 set corners   {WC BC}
+source [file join [file dirname [info script]] report_procs.tcl]
 
 # -----------------------------------------------------------------------------
 # Libraries and netlists
@@ -161,53 +162,12 @@ foreach {label patterns} $examples {
 # -----------------------------------------------------------------------------
 # Set and clear pins
 # -----------------------------------------------------------------------------
-# A pin tied off by a tie cell is constant and has no check; every other
-# one must show a recovery and a removal slack.
-set async_pins 0
-set async_tied 0
-set async_timed 0
-set recovery 1e30
-set removal 1e30
-foreach pin [all_registers -async_pins] {
-  incr async_pins
-  set tied 0
-  foreach driver [get_pins -quiet -of_objects [get_nets -of_objects $pin] -filter "direction == output"] {
-    if {[string match -nocase "TIE*" [get_property [get_cells -of_objects $driver] ref_name]]} {
-      set tied 1
-    }
-  }
-  if {$tied} {
-    incr async_tied
-    continue
-  }
-  set max_slack [get_property $pin slack_max]
-  set min_slack [get_property $pin slack_min]
-  if {[string is double -strict $max_slack] && [string is double -strict $min_slack]
-      && abs($max_slack) < 1e20 && abs($min_slack) < 1e20} {
-    incr async_timed
-    set recovery [expr {min($recovery, $max_slack)}]
-    set removal [expr {min($removal, $min_slack)}]
-  }
-}
-puts $report [format "async_pins %d tied %d timed %d recovery_slack %s removal_slack %s" \
-  $async_pins $async_tied $async_timed \
-  [expr {$async_timed ? [format %.2f $recovery] : "none"}] \
-  [expr {$async_timed ? [format %.2f $removal] : "none"}]]
+puts $report [async_pins_line]
 
 # -----------------------------------------------------------------------------
 # Constraint gaps
 # -----------------------------------------------------------------------------
-# Every line that is not a message of the tool itself counts as a finding.
 set setup_file [file join $cross_dir check_setup.rpt]
-check_setup -verbose > $setup_file
-set findings 0
-set file [open $setup_file]
-foreach line [split [read $file] \n] {
-  if {[string trim $line] ne "" && ![regexp {^\[(INFO|WARNING) [A-Z]+-[0-9]+\]} $line]} {
-    incr findings
-  }
-}
-close $file
-puts $report "check_setup findings $findings"
+puts $report [check_setup_line $setup_file]
 
 close $report
