@@ -25,6 +25,7 @@ Register file               gbk_regs        APB4 slave, shadows, trims, residues
 Soft reset copies           gbk_soft_reset  Registered copies of CTRL.SOFT_RESET, one for each unit
 Delay line                  gbk_delay       Valid-qualified pipeline delay of words
 Coefficient delay line      gbk_coef_line   Delay of a set field group, reset to its reset value
+Carry-save tree             gbk_csa_tree    Rows reduced to two by 3:2 compressors, shared by several units
 Offset and gain estimators  gbk_cal_og      Window, sums, update pass, trims and residues (section 5)
 Skew estimator              gbk_cal_skew    Error against neighbour decisions, delay codes (section 8)
 MLSE                        gbk_mlse        Windowed min-plus detector (section 6)
@@ -1599,7 +1600,7 @@ dec_delay      gbk_delay, WIDTH=32 DEPTH=7     ``g_mlse.u_dec_delay``
 Each unit is synthesized and laid out as its own top with the settings of
 ``pnr/config.mk`` and the constraints of synthesis, and its routed netlist
 is proved equal to its RTL. A unit that stands for several instances is laid
-out once. The trees are laid out with every output, although the block reads
+out once. The trees are laid out with every output, although the front reads
 only one start vector from each neighbour word's tree. The widths and depths
 of the two delay lines are written out rather than computed, so that an RTL
 change that resizes either leaves the unit matching no instance, which fails
@@ -1630,24 +1631,27 @@ inverted and the inverter goes into the QN output of the flip-flop, section
 enable or synchronous reset. Outside the unit an output of that kind holds a
 short wire and a setup time. An input of that kind also waits for the
 launching unit's clock tree, a clock-to-q of about 135 ps at the slow corner
-and the launching unit's output buffer. On the assembled block the FFE's
-MLSE samples reach the end tree's pins 366 ps after the ideal edge, 15 % of
-the period (``make pnr`` on ``515d09f``). A port with any other logic
-between keeps 40 %. The lists are derived on every run by
-``pnr/port_budget.py`` from the block elaborated with every unit's module as
-a black box and from each unit elaborated alone. The step fails on a unit
+and the launching unit's output buffer. On the block assembled by ``make
+pnr`` on ``515d09f`` the FFE's MLSE samples reached the first cell inside
+the MLSE trees and front 277 to 410 ps after the ideal edge (11.5 to 17 %
+of the period). They were timed by hand on that run's results, not by a
+step of ``make pnr``. A port with any other logic between keeps 40 %. The
+lists are derived on every run by ``pnr/port_budget.py`` from the block
+elaborated with every unit's module as a black box and from each unit
+elaborated alone. The step fails on a unit
 that matches no instance and on a box of the block that does not belong to
 exactly one unit. A unit that stands for several instances (the MLSE tree)
 gets the shorter budget only on the ports that pass at each of them.
 
-Most unit inputs come straight from flip-flops. Of the adaptation unit's
-127 configuration bits, 123 do, and the four RESTART bits, which the
-register file gates with the write strobe, keep 40 %. The MLSE block's tree
-products, references and samples come from registers of the trees and of
-the front. Outputs rarely pass, because almost every register that reads
-them has a synchronous reset or an enable. The coefficient bank is the
-exception, with 45 bits of its DFE set and 160 of its MLSE set (205 of its
-788 output bits) read by bare data pins.
+Most unit inputs come straight from flip-flops. In ``make pnr-budgets`` on
+commit ``7d9d01f``, 123 of the adaptation unit's 127 configuration bits do,
+and the four RESTART bits, which the register file gates with the write
+strobe, keep 40 %. The MLSE block's tree products, references and samples
+come from registers of the trees and of the front. Outputs rarely pass,
+because almost every register that reads them has a synchronous reset or an
+enable. The coefficient bank is the exception, with 45 bits of its DFE set
+and 160 of its MLSE set (205 of its 788 output bits) read by bare data pins
+in the same run.
 
 The paths between units are timed on the block assembled from the routed
 units, without the port budgets. Each unit's routed netlist takes the name
@@ -1671,7 +1675,7 @@ of the timer's constraint check or of the wiring check, and a result older
 than the run's start. The tools' README lists every check.
 
 Hold repair may add buffers up to 60 % of a unit's cell count
-(``HOLD_MAX_BUFFER_PERCENT`` in ``pnr/config.mk``), more than the router's
+(``HOLD_MAX_BUFFER_PERCENT`` in ``pnr/config.mk``), more than the flow's
 default. Each input of a unit is timed for hold with a -min delay of 0
 against the full latency of the unit's own clock tree, so an input that
 loads a flip-flop directly is padded by the whole latency. The MLSE trees
@@ -1812,6 +1816,7 @@ exactly ``SOFT_RESET_DEPTH`` cycles.
 Each unit's soft reset input is driven by a flip-flop with wires alone
 between, so the layout gives it 20 % of the period as its port budget
 (section 12.2) and no soft reset net fans out to every unit. ``make
-pnr-budgets`` on commit ``70a726e`` traced the soft reset input of every
-unit to its own leaf, the MLSE's two trees and its block to the MLSE's leaf.
+pnr-budgets`` on commit ``7d9d01f`` traced the soft reset input of each
+unit of the layout outside the MLSE to a leaf of its own, and those of the
+MLSE's front, trees and block to the MLSE's one leaf.
 
