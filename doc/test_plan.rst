@@ -917,12 +917,13 @@ gbk_tb_cal_skew_lock_loss_s128    S=128   -300    As above, at the product width
 3.9 MLSE detector
 -----------------
 
-The MLSE tests are classes of ``gbk_test_mlse_pkg`` on the same testbench,
-and every output word is compared bit-exact with the reference model. The
-model decides a word whose own set has MODE.MLSE_EN with the windowed
-detector of the datasheet (Grosbeak-RXDSP Interface Datasheet, section 13),
-forming the neighbours' spans with that word's references, so a commit in
-traffic is checked against one set per word.
+The MLSE tests are classes of ``gbk_test_mlse_pkg`` and
+``gbk_test_mlse_edge_pkg`` on the same testbench, and every output word is
+compared bit-exact with the reference model. The model decides a word whose
+own set has MODE.MLSE_EN with the windowed detector of the datasheet
+(Grosbeak-RXDSP Interface Datasheet, section 13), forming the neighbours'
+spans with that word's references, so a commit in traffic is checked
+against one set per word.
 
 Most tests drive a 1 + alpha D channel from the channel model. The pulse files
 ``pulse_pr1_a03.txt``, ``pulse_pr1_a05.txt`` and ``pulse_pr1_a08.txt`` in
@@ -2179,10 +2180,8 @@ counter after 2^24 cycles, are not waived and count as misses.
 The tests that ``make coverage`` leaves out, which ``make test`` still runs,
 are listed in section 6.3 with their reasons.
 
-The figures of ``make coverage`` are given in the README, section 4. The
-line figure before waivers is listed in ``dv/tests/known_issues.txt`` as
-``coverage_line_raw`` with its reason, so a figure below the goal there is
-reported as a known issue and does not fail the target. The report also
+The figures of ``make coverage`` are given in the README, section 4. No
+coverage figure is listed in ``dv/tests/known_issues.txt``. The report also
 gives the cover-point bins hit against the total. An unhit bin is reported
 and does not fail the target.
 
@@ -2286,13 +2285,14 @@ invert          A ``~`` or ``!`` is dropped
 
 The table is committed before any of its rows runs, and later rounds only
 add rows. A row leaves the table only when it no longer builds or its line
-is gone, and the table's header gives the reason for each row that left it
-(m25, m28, m53 and m57). A row whose line moves follows it with the same
-fault, and a row returns with its fault when its line returns (m10, the
-reset of the coefficient bank's DFE set register). A round after the first
-names its file groups and its line filter in a comment line of the table,
-so that it can be drawn again from the same RTL. The rounds are listed
-below.
+is gone. The table's header gives the reason for m25, m28, m53 and m57.
+Rows m19 and m20 left when the blind skew form took their lines with it,
+and the header does not name them. A row whose line moves follows it with
+the same fault, and a row returns with its fault when its line returns
+(m10, the reset of the coefficient bank's DFE set register). A round after
+the first names its file groups and its line filter in a comment line of
+the table, so that it can be drawn again from the same RTL. The rounds are
+listed below with the rows that each still has in the table.
 
 ========  ====  ============================================  ================================================
 Round     Rows  Lines                                         Units
@@ -2302,7 +2302,7 @@ Round     Rows  Lines                                         Units
 r2        16    Lines that add, shift, multiply, compare,     Alignment, correction, FFE, DFE, MLSE, symbol
                 select or invert, two a unit, eight           output, monitor statistics and PRBS checker
                 operators                                     (m31 to m46)
-r3        12    Lines changed since commit ``a048614``, two   CDR frequency detector and detector, adaptation,
+r3        10    Lines changed since commit ``a048614``, two   CDR frequency detector and detector, adaptation,
                 a group                                       skew, calibration, register file (m47 to m58)
 r4        2     Every statement line                          Sequencer (m59 and m60)
 r5        10    Lines changed since commit ``b40aa89`` that   FFE, CDR detector, frequency detector and loop,
