@@ -67,9 +67,9 @@ No.   Failing case                                    Severity  Fix             
                                                                 is not shipped (section 5).                        residual 65,536 cycles after the sequencer enables
                                                                                                                    the offset loop, from reset at 128 symbols.
 9     An MLSE min-plus level was estimated at 1.8 to  Moderate  Four-way minimum by six parallel comparisons, and  Synthesis timing of the MLSE at full width (make
-      2.5 ns, and the start-vector cycle chained two            start vectors built up the tree one level per      synth, README, section 4) and the layout of the
-      levels.                                                   cycle.                                             MLSE block alone (make pnr, README, section
-                                                                                                                   4.4).
+      2.5 ns, and the start-vector cycle chained two            start vectors built up the tree one level per      synth, README, section 4) and the layouts of the
+      levels.                                                   cycle.                                             MLSE's front, trees and block, each a unit of its
+                                                                                                                   own (make pnr, README, section 4.4).
 10    The correction chained an offset subtract and   Moderate  Offset folded into the product as a constant row,  Synthesis timing of the correction at full width
       a gain multiply in one cycle (about 2.0 ns).              final add in the next cycle.                       (make synth).
 11    The CDR loop filter chained an add, a clamp     Moderate  Phase sum and clamped alternatives formed in       Synthesis timing of the CDR at full width (make
