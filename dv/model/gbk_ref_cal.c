@@ -788,3 +788,25 @@ int gbk_ref_cal_window_left(void) {
   if (!cal.open || cal.full) return -1;
   return (1 << cal.log2) - cal.words + COUNT_WAIT;
 }
+
+int64_t gbk_ref_cal_close_cycle(void) { return cal.full ? (int64_t)cal.close : -1; }
+
+int gbk_ref_cal_window_kept(void) { return cal.full ? cal.keep : -1; }
+
+// -----------------------------------------------------------------------------
+// Settle blocks
+// -----------------------------------------------------------------------------
+int gbk_ref_cal_block_position(int loop) {
+  if (loop == SKEW_EN_BIT) return skew.updates == 0 ? -1 : skew.block_updates;
+  if (loop < 0 || loop >= LOOPS) return -1;
+  return cal.started[loop] ? cal.block_windows[loop] : -1;
+}
+
+int gbk_ref_cal_settle_due(int loop) {
+  if (loop == SKEW_EN_BIT)
+    return skew.settle_due && skew.settle_cycle == gbk_m.cycle ? skew.settle_value : -1;
+  if (loop < 0 || loop >= LOOPS) return -1;
+  return cal.settle_due[loop] ? cal.settle_value[loop] : -1;
+}
+
+int64_t gbk_ref_cal_skew_update_cycle(void) { return skew.pending ? (int64_t)skew.update : -1; }

@@ -38,6 +38,21 @@ uint32_t gbk_cal_irq_events(void);
 int gbk_ref_cal_window_age(void);
 int gbk_ref_cal_window_left(void);
 
+// Close cycle of the window that last became full and whether it is kept,
+// -1 while a window is counting
+int64_t gbk_ref_cal_close_cycle(void);
+int gbk_ref_cal_window_kept(void);
+
+// Judged windows (loops 0 and 1) or counted updates (loop 2) in the current
+// settle block, -1 while the next one is left out of the test
+int gbk_ref_cal_block_position(int loop);
+
+// Settled bit written at the end of this cycle, -1 when none is due
+int gbk_ref_cal_settle_due(int loop);
+
+// Cycle of the skew update in flight, -1 when none is
+int64_t gbk_ref_cal_skew_update_cycle(void);
+
 #ifdef __cplusplus
 }
 #endif
