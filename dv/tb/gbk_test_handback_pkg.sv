@@ -9,6 +9,13 @@ package gbk_test_handback_pkg;
   import gbk_test_pkg::*;
   import gbk_test_cal_pkg::*;
 
+  // Window and settle block reports of the model, used to place stimulus
+  import "DPI-C" function longint gbk_ref_cal_close_cycle();
+  import "DPI-C" function int gbk_ref_cal_window_kept();
+  import "DPI-C" function int gbk_ref_cal_block_position(input int loop);
+  import "DPI-C" function int gbk_ref_cal_settle_due(input int loop);
+  import "DPI-C" function longint gbk_ref_cal_skew_update_cycle();
+
   localparam int ENABLE_ALL = 7;
   localparam int PORT_HISTORY = 256;
 
@@ -880,11 +887,548 @@ package gbk_test_handback_pkg;
   endclass
 
   // ===========================================================================
+  // Enables cleared at a window close and at a settle block's end
+  // ===========================================================================
+  // A case clears OFS_EN, GAIN_EN, SKEW_EN or every enable so that f, the
+  // first cycle with the enable clear, is x-1, x, x+1 or x+2. The edge x is
+  // a window close e, or the settle cycle of a block, e+I+5 for the offset
+  // and gain loops and e+8 for the skew loop. The tracker gives e, and the
+  // block count of the datasheet's rules, held against the model's in every
+  // cycle, picks the window that ends a block. CAL_STATUS is
+  // read with its setup in f, or in f+1 when f is the settle cycle, and
+  // again later with the enable still clear or just set again. The enables
+  // are set again four cycles after f, or once the window's residue changes
+  // have landed. RES of the watched interleaves is read before the window,
+  // and TRIM and RES once its changes have landed.
+  class gbk_block_edge_test extends gbk_handback_test;
+    localparam int FIRST_OFFSET = -1;
+    localparam int LAST_OFFSET = 2;
+    localparam int PROBES = 1024;
+    localparam int SEARCH_WINDOWS = 200;
+    localparam int PASS_OFFSET = 5;
+    localparam int LAND_DELAY = 5;
+    localparam int SKEW_UPDATE = 7;
+    localparam int SKEW_SETTLE = 8;
+    localparam int RELIVE = 6;
+
+    typedef enum int {
+      EDGE_CLOSE,
+      EDGE_BLOCK
+    } edge_e;
+
+    // Model reports, by the cycle in which they hold
+    longint       probe_cycle  [PROBES];
+    int           probe_due    [PROBES] [3];
+    longint       probe_close  [PROBES];
+    int           probe_kept   [PROBES];
+    longint       probe_skew   [PROBES];
+
+    // Block positions by the datasheet's rules
+    bit     [7:0] ctrl_before;
+    bit           pass_ok      [     2];
+    int           judged       [     2];
+    bit           skew_due;
+    longint       skew_close;
+    int           skew_updates;
+    int           skew_block;
+
+    int           watch        [     $];
+    int           cal_bound;
+    int           planned;
+    int           placed;
+    int           read_set     [     3];
+    int           rises        [     3];
+    int           overridden   [     3];
+    int           kept_updates [     2];
+    int           held_fields  [     2];
+    int           dropped;
+    int           delay_moves;
+
+    function new(gbk_env env);
+      super.new(env);
+      cal_bound   = -1;
+      ctrl_before = 8'h10;
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      if (!$value$plusargs("GEAR=%d", gear)) gear = 1;
+      void'($value$plusargs("CAL_BOUND=%h", cal_bound));
+    endfunction
+
+    // Interleaves 0 to 3 and I-1 always, the others all or drawn at random
+    // with +INTERLEAVES=n
+    function void pick_watch();
+      int count;
+      watch.delete();
+      if (!$value$plusargs("INTERLEAVES=%d", count) || count >= cfg.interleaves) begin
+        for (int k = 0; k < cfg.interleaves; k++) watch.push_back(k);
+        return;
+      end
+      for (int k = 0; k < 4; k++) watch.push_back(k);
+      watch.push_back(cfg.interleaves - 1);
+      while (watch.size() < count) begin
+        int k = $urandom_range(cfg.interleaves - 2, 4);
+        bit seen = 1'b0;
+        foreach (watch[i]) if (watch[i] == k) seen = 1'b1;
+        if (!seen) watch.push_back(k);
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Model reports
+    // -------------------------------------------------------------------------
+    // The model has taken every cycle before env.cycle
+    task probe();
+      forever begin
+        int slot;
+        @(tracker.stepped);
+        slot              = int'(env.cycle % PROBES);
+        probe_cycle[slot] = env.cycle;
+        for (int loop = 0; loop < 3; loop++) probe_due[slot][loop] = gbk_ref_cal_settle_due(loop);
+        probe_close[slot] = gbk_ref_cal_close_cycle();
+        probe_kept[slot]  = gbk_ref_cal_window_kept();
+        probe_skew[slot]  = gbk_ref_cal_skew_update_cycle();
+        count_blocks();
+      end
+    endtask
+
+    // Block position of each loop after the cycle that the tracker has just
+    // taken, counted from the enables on the bus and the tracked closes, with
+    // the keep of a window and the skew loop's acceptance from the model, and
+    // held against the model's own position. -1 while the next judged window
+    // or update is left out.
+    function int position(int loop);
+      if (loop == CAL_SKEW) return skew_updates == 0 ? -1 : skew_block;
+      return judged[loop] == 0 ? -1 : (judged[loop] - 1) % 4;
+    endfunction
+
+    function void count_blocks();
+      longint       c = env.cycle - 1;
+      longint       close = tracker.last_close;
+      longint       pass_end = close + PASS_OFFSET + cfg.interleaves - 1;
+      bit     [7:0] ctrl = ctrl_before;
+      bit           active = tracker.active_before;
+      ctrl_before = tracker.cal_ctrl;
+      if (c < 0) return;
+
+      // Offset and gain: a kept window whose pass ran with the enable set
+      for (int loop = 0; loop < 2; loop++) begin
+        if (c == close) pass_ok[loop] = active;
+        else if (c > close && c <= pass_end)
+          pass_ok[loop] &= active && (c < close + PASS_OFFSET || ctrl[loop]);
+        if (c == pass_end && pass_ok[loop] && probe_kept[slot_of(close+1)] == 1) judged[loop]++;
+        if (!ctrl[loop]) judged[loop] = 0;
+      end
+
+      // Skew: an accepted close, and its update unless SKEW_EN clears first
+      if (c == close && active && ctrl[CAL_SKEW]) begin
+        if (probe_skew[slot_of(close+1)] == close + SKEW_UPDATE) begin
+          skew_due   = 1'b1;
+          skew_close = close;
+        end else begin
+          skew_block = 0;
+        end
+      end
+      if (!ctrl[CAL_SKEW]) skew_due = 1'b0;
+      if (skew_due && c == skew_close + SKEW_UPDATE) begin
+        skew_due = 1'b0;
+        if (skew_updates > 0) skew_block = (skew_block + 1) % 4;
+        if (skew_updates < 255) skew_updates++;
+      end
+      if (!ctrl[CAL_SKEW]) begin
+        skew_updates = 0;
+        skew_block   = 0;
+      end
+
+      for (int loop = 0; loop < 3; loop++) begin
+        int model = gbk_ref_cal_block_position(loop);
+        int rules = position(loop);
+        env.log.checks++;
+        if (model != rules)
+          env.log.error($sformatf(
+                        "cycle %0d: block position of loop %0d, model %0d, datasheet %0d",
+                        c,
+                        loop,
+                        model,
+                        rules
+                        ));
+      end
+    endfunction
+
+    function int slot_of(longint cycle);
+      int slot = int'(cycle % PROBES);
+      if (probe_cycle[slot] != cycle)
+        env.log.error($sformatf("no model report of cycle %0d is kept", cycle));
+      return slot;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Case helpers
+    // -------------------------------------------------------------------------
+    static function int loop_of(int mask);
+      case (mask)
+        1:       return CAL_OFS;
+        2:       return CAL_GAIN;
+        4:       return CAL_SKEW;
+        default: return -1;
+      endcase
+    endfunction
+
+    // Settled bits that a close case needs set before its clear
+    static function bit [2:0] needed(int mask);
+      return mask == ENABLE_ALL ? 3'b011 : 3'(mask);
+    endfunction
+
+    function int lead();
+      return 2 * (watch.size() + 1) + 12;
+    endfunction
+
+    // Cycle in which the settled bit of a block's last window is written
+    function longint edge_cycle(edge_e kind, int mask, longint close);
+      if (kind == EDGE_CLOSE) return close;
+      return mask == 4 ? close + SKEW_SETTLE : close + cfg.interleaves + PASS_OFFSET;
+    endfunction
+
+    // Whether the pass of the window closing in `close` updates interleave k
+    // of a cleared offset or gain loop. The loop was live up to f-1, so once
+    // set again in cycle `restart` it is live from max(restart+2, f+6).
+    function bit updates(edge_e kind, int mask, longint close, longint f, longint restart,
+                         bit quick, int k);
+      longint update = close + PASS_OFFSET + k;
+      longint live = restart + 2 > f + RELIVE ? restart + 2 : f + RELIVE;
+      if (kind == EDGE_CLOSE && mask == ENABLE_ALL) return 1'b0;
+      if (update < f) return 1'b1;
+      return quick && update >= live;
+    endfunction
+
+    function bit port_held(int kind, int k, longint from, longint to);
+      for (longint c = from + 1; c <= to; c++)
+      if (tracker.port_at(c, kind, k) != tracker.port_at(from, kind, k)) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // Close cycle of a usable window, the settled bits and the residues read
+    // before it. A close case needs the settled bits of its enables set. A
+    // block case needs the loop's block at its fourth window, a kept window
+    // for the offset and gain loops and an accepted one for the skew loop.
+    task find_window(edge_e kind, int mask, output longint close, output bit [31:0] status,
+                     output longint read_at, ref int res_before[2][MAX_INTERLEAVES]);
+      int loop = loop_of(mask);
+      close = -1;
+      for (int tries = 0; tries < SEARCH_WINDOWS; tries++) begin
+        longint      candidate = -1;
+        gbk_apb_item poll;
+        gbk_apb_item res_items      [$];
+        while (candidate < 0) begin
+          next_cycle();
+          candidate = tracker.predicted_close;
+          if (candidate <= last_used_close || candidate - env.cycle < lead()) candidate = -1;
+        end
+        last_used_close = candidate;
+        if (kind == EDGE_BLOCK && position(loop) != 3) continue;
+
+        read_at = env.cycle;
+        poll = env.apb.post(1'b0, ADDR_CAL_STATUS, 0, 4'h0, 0);
+        foreach (watch[i])
+        res_items.push_back(env.apb.post(1'b0, ADDR_RES + 16'(4 * watch[i]), 0, 4'h0, 0));
+        env.apb.wait_all();
+        status = poll.rdata;
+        if (kind == EDGE_CLOSE && (status[2:0] & needed(mask)) != needed(mask)) continue;
+        foreach (watch[i]) begin
+          res_before[CAL_OFS][watch[i]]  = res_field(res_items[i].rdata, CAL_OFS);
+          res_before[CAL_GAIN][watch[i]] = res_field(res_items[i].rdata, CAL_GAIN);
+        end
+
+        if (kind == EDGE_BLOCK) begin
+          int slot;
+          wait_cycle(candidate + 2);
+          slot = slot_of(candidate + 1);
+          if (probe_close[slot] != candidate) begin
+            env.log.error($sformatf(
+                          "window closing in cycle %0d by the tracker closes in %0d in the model",
+                          candidate,
+                          probe_close[slot]
+                          ));
+            continue;
+          end
+          if (loop != CAL_SKEW && probe_kept[slot] != 1) continue;
+          if (loop == CAL_SKEW && probe_skew[slot] != candidate + SKEW_UPDATE) continue;
+        end
+        close = candidate;
+        return;
+      end
+      env.log.error(
+          $sformatf(
+          "no usable window in %0d for a %s case of enables %0d", SEARCH_WINDOWS, kind.name(), mask
+          ));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // One case
+    // -------------------------------------------------------------------------
+    task run_case(edge_e kind, int mask, int offset, bit quick);
+      string              what;
+      int                 loop = loop_of(mask);
+      longint             close;
+      longint             read_at;
+      longint             x;
+      longint             f;
+      longint             first_setup;
+      longint             second_setup;
+      longint             restart;
+      longint             landed;
+      int                 first_idle;
+      int                 due;
+      bit          [31:0] status;
+      int                 res_before           [2] [MAX_INTERLEAVES];
+      gbk_apb_item        clear;
+      gbk_apb_item        first;
+      gbk_apb_item        set;
+      gbk_apb_item        second;
+      gbk_apb_item        trim_items           [$];
+      gbk_apb_item        res_items            [$];
+
+      planned++;
+      what = $sformatf(
+          "case %0d (%s, enables %0d cleared, f = x%s%0d, set again %s)",
+          planned,
+          kind == EDGE_CLOSE ? "window close" : "block end",
+          mask,
+          offset < 0 ? "" : "+",
+          offset,
+          quick ? "in f+4" : "after the pass"
+      );
+      settle_agent();
+      find_window(kind, mask, close, status, read_at, res_before);
+      if (close < 0) return;
+      x            = edge_cycle(kind, mask, close);
+      f            = x + offset;
+      first_idle   = kind == EDGE_BLOCK && offset == 0 ? 1 : 0;
+      first_setup  = f + first_idle;
+      restart      = quick ? first_setup + 4 : longint'(1) << 62;
+      second_setup = first_setup + (quick ? 4 : 2);
+
+      // The clear, the reads and the set, back to back
+      wait_cycle(f - 2);
+      if (env.cycle != f - 2 || !agent_idle()) begin
+        env.log.error($sformatf("%s: the agent is not free in cycle %0d", what, f - 2));
+        return;
+      end
+      clear = env.apb.post(1'b1, ADDR_CAL_CTRL, ctrl_word(loops & ~mask), 4'hF, 0);
+      first = env.apb.post(1'b0, ADDR_CAL_STATUS, 0, 4'h0, first_idle);
+      if (quick) set = env.apb.post(1'b1, ADDR_CAL_CTRL, ctrl_word(loops), 4'hF, 0);
+      second = env.apb.post(1'b0, ADDR_CAL_STATUS, 0, 4'h0, 0);
+      env.apb.wait_all();
+      env.log.checks++;
+      if (clear.done_cycle != f - 1 || first.done_cycle != first_setup + 1 ||
+          second.done_cycle != second_setup + 1 || (quick && set.done_cycle != restart - 1)) begin
+        env.log.error($sformatf(
+                      "%s: transfers done in cycles %0d %0d %0d %0d, planned %0d %0d %0d %0d",
+                      what,
+                      clear.done_cycle,
+                      first.done_cycle,
+                      quick ? set.done_cycle : -1,
+                      second.done_cycle,
+                      f - 1,
+                      first_setup + 1,
+                      quick ? restart - 1 : -1,
+                      second_setup + 1
+                      ));
+        return;
+      end
+      $display("block_edge: %s, close %0d, edge %0d, clear done %0d", what, close, x, f - 1);
+
+      // The model's window and block against the datasheet's rules
+      if (kind == EDGE_CLOSE) begin
+        longint model_close = probe_close[slot_of(close-1)];
+        env.log.checks++;
+        if (model_close != close)
+          env.log.error($sformatf(
+                        "%s: the model closes the window in cycle %0d, the tracker in %0d",
+                        what,
+                        model_close,
+                        close
+                        ));
+      end
+      due = loop < 0 ? -1 : probe_due[slot_of(x)][loop];
+      if (kind == EDGE_BLOCK) begin
+        env.log.checks++;
+        if ((offset < 0) != (due < 0))
+          env.log.error($sformatf(
+                        "%s: the model %s a settled bit in cycle %0d",
+                        what,
+                        due < 0 ? "writes no" : "writes",
+                        x
+                        ));
+        if (offset == 0 && due == 1) overridden[loop]++;
+      end
+      if (kind == EDGE_CLOSE && mask[CAL_SKEW]) begin
+        longint update = probe_skew[slot_of(close+1)];
+        env.log.checks++;
+        if (offset <= 0 && update >= 0)
+          env.log.error($sformatf("%s: the model accepts a window closing with SKEW_EN clear", what
+                        ));
+        if (offset > 0 && update == close + SKEW_UPDATE) dropped++;
+      end
+
+      // Settled bits in f, or f+1 in the settle cycle, and later
+      for (int bit_index = 0; bit_index < 3; bit_index++) begin
+        int expected;
+        if (!mask[bit_index]) continue;
+        if (kind == EDGE_CLOSE || offset < 0) expected = status[bit_index];
+        else if (offset == 0) expected = 0;
+        else expected = due;
+        expect_value($sformatf(
+                     "%s: settled bit %0d set up in cycle %0d", what, bit_index, first_setup),
+                     first.rdata[bit_index], expected);
+        expect_value($sformatf(
+                     "%s: settled bit %0d set up in cycle %0d", what, bit_index, second_setup),
+                     second.rdata[bit_index], 0);
+        if (kind == EDGE_CLOSE && first.rdata[bit_index]) read_set[bit_index]++;
+        if (kind == EDGE_BLOCK && offset > 0 && first.rdata[bit_index] && !status[bit_index])
+          rises[bit_index]++;
+      end
+
+      // TRIM and RES once every change of the pass has landed
+      landed = close + PASS_OFFSET + cfg.interleaves + LAND_DELAY;
+      if (landed < f + 2) landed = f + 2;
+      wait_cycle(landed);
+      foreach (watch[i]) begin
+        trim_items.push_back(env.apb.post(1'b0, ADDR_TRIM + 16'(4 * watch[i]), 0, 4'h0, 0));
+        res_items.push_back(env.apb.post(1'b0, ADDR_RES + 16'(4 * watch[i]), 0, 4'h0, 0));
+      end
+      env.apb.wait_all();
+      foreach (watch[i]) begin
+        int k = watch[i];
+        check_trim_read(trim_items[i], k, what);
+        for (int field = 0; field < 2; field++) begin
+          int now = res_field(res_items[i].rdata, field);
+          if (!mask[field]) continue;
+          if (updates(kind, mask, close, f, restart, quick, k)) begin
+            if (now != res_before[field][k]) kept_updates[field]++;
+            continue;
+          end
+          held_fields[field]++;
+          expect_value($sformatf("%s: RES[%0d] field %0d, not updated", what, k, field), now,
+                       res_before[field][k]);
+          env.log.checks++;
+          if (!port_held(field, k, read_at, res_items[i].done_cycle))
+            env.log.error($sformatf(
+                          "%s: trim port %0d of interleave %0d moved, not updated", what, field, k
+                          ));
+        end
+      end
+
+      // Delay codes hold unless the block's last update was made
+      if (mask[CAL_SKEW]) begin
+        bit moved = 1'b0;
+        for (int k = 0; k < cfg.interleaves; k++)
+        if (!port_held(2, k, read_at, landed)) moved = 1'b1;
+        if (kind == EDGE_BLOCK && offset >= 0) begin
+          if (moved) delay_moves++;
+        end else begin
+          env.log.checks++;
+          if (moved) env.log.error($sformatf("%s: a delay code moved", what));
+        end
+      end
+
+      // Set again after the pass
+      if (!quick) begin
+        repeat ($urandom_range(16)) next_cycle();
+        enable_loops(loops);
+      end
+      placed++;
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Test
+    // -------------------------------------------------------------------------
+    task body();
+      bit    locked;
+      int    enables = loops & ENABLE_ALL;
+      string names  [3] = '{"offset", "gain", "skew"};
+
+      start_channel();
+      tracker = new(env, win_log2);
+      fork
+        tracker.run();
+        probe();
+      join_none
+      pick_watch();
+      write_loop_settings();
+      if (cal_bound >= 0) write(ADDR_CAL_BOUND, 32'(cal_bound));
+      take_snapshot("start");
+      start_residual = residual();
+      report("at start", start_residual);
+
+      enable_loops(enables);
+      run_cycles(8 << win_log2);
+      if (enables[CAL_SKEW]) lock_cdr(0.0, LOCK_LIMIT, LOCK_POLL, locked);
+
+      for (int round = 0; round < 2; round++)
+        for (int offset = FIRST_OFFSET; offset <= LAST_OFFSET; offset++) begin
+          for (int loop = 0; loop < 3; loop++)
+          if (enables[loop]) begin
+            run_case(EDGE_CLOSE, 1 << loop, offset, round == 0);
+            run_case(EDGE_BLOCK, 1 << loop, offset, round == 0);
+          end
+          run_case(EDGE_CLOSE, enables, offset, round == 0);
+        end
+
+      stop_loops();
+      take_snapshot("end");
+      require_progress("end");
+
+      $display("block_edge: %0d of %0d cases placed, %0d windows", placed, planned,
+               tracker.windows);
+      env.log.checks++;
+      if (placed != planned) env.log.error($sformatf("%0d of %0d cases placed", placed, planned));
+      for (int loop = 0; loop < 3; loop++) begin
+        if (!enables[loop]) continue;
+        $display(
+            "block_edge: %s loop, %0d close reads set, %0d block values read set, %0d settle writes overridden",
+            names[loop], read_set[loop], rises[loop], overridden[loop]);
+        env.log.checks += 3;
+        if (read_set[loop] == 0)
+          env.log.error($sformatf(
+                        "%s loop: no settled bit read set in its first clear cycle", names[loop]));
+        if (rises[loop] == 0)
+          env.log.error($sformatf("%s loop: no block end read setting the settled bit", names[loop]
+                        ));
+        if (overridden[loop] == 0)
+          env.log.error($sformatf(
+                        "%s loop: no clear met a block that would set the bit", names[loop]));
+      end
+      for (int field = 0; field < 2; field++) begin
+        if (!enables[field]) continue;
+        $display("block_edge: %s residues, %0d held, %0d updated and moved", names[field],
+                 held_fields[field], kept_updates[field]);
+        env.log.checks += 2;
+        if (held_fields[field] == 0)
+          env.log.error($sformatf("%s loop: no interleave was left without its update", names[field]
+                        ));
+        if (kept_updates[field] == 0)
+          env.log.error($sformatf(
+                        "%s loop: no residue moved in a pass with the enable cleared", names[field]
+                        ));
+      end
+      if (enables[CAL_SKEW]) begin
+        $display("block_edge: %0d skew updates dropped, %0d block ends moved a delay code",
+                 dropped, delay_moves);
+        env.log.checks++;
+        if (dropped == 0) env.log.error("no accepted skew window had its update dropped");
+      end
+    endtask
+  endclass
+
+  // ===========================================================================
   // Test by name
   // ===========================================================================
   function automatic gbk_test create_test(string name, gbk_env env);
-    gbk_handback_test handback;
-    gbk_handover_test handover;
+    gbk_handback_test   handback;
+    gbk_handover_test   handover;
+    gbk_block_edge_test block_edge;
     case (name)
       "cal_handback": begin
         handback = new(env);
@@ -893,6 +1437,10 @@ package gbk_test_handback_pkg;
       "cal_handover": begin
         handover = new(env);
         return handover;
+      end
+      "cal_block_edge": begin
+        block_edge = new(env);
+        return block_edge;
       end
       default: return null;
     endcase
