@@ -533,7 +533,10 @@ Plusarg            Default      Meaning
 +SKEW_SHIFT=<n>    reset        CAL_GAIN.SKEW_SHIFT written just before the skew
                                 loop is enabled
 +INTERLEAVES=<n>   all          Interleaves of the hand-back cases, the two ends of
-                                the word and n-2 drawn from the seed
+                                the word and n-2 drawn from the seed. In the
+                                block-edge tests, interleaves 0 to 3 and ``I-1``
+                                and n-5 drawn from the seed
++CAL_BOUND=<hex>   reset        CAL_BOUND word of the block-edge tests
 +LOOP=<loop>       offset       Loop of the settle test, offset or gain
 =================  ===========  ===================================================
 
@@ -860,6 +863,110 @@ gbk_tb_cal_handover_s16           S=16    Every cycle from ``e+3`` to ``e+18``, 
 gbk_tb_cal_handover_s128          S=128   Every cycle from ``e+3`` to ``e+74``, one event of
                                           each kind per cycle with the enables taken in
                                           turn, 216 events
+================================  ======  ==================================================
+
+Enables cleared at a window close or a block end
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The block-edge tests clear one calibration enable, or every enable, so that
+``f``, the first cycle with the enable clear, falls one cycle before an edge
+``x``, in it, or one or two cycles after it (Grosbeak-RXDSP Interface
+Datasheet, sections 9.1, 9.3, 9.6 to 9.8, 10.3, 10.5 and 10.6). The edge is a
+window close ``e``, or the cycle at whose end a block's settled bit is
+written, which is ``e+I+5`` for the offset and gain loops and ``e+8`` for the
+skew loop. The write's access phase is in ``f-1``, so the four offsets also
+place the access phase itself one cycle before, in and one cycle after the
+edge. The runs start from random errors with all three loops enabled,
+windows of 256 words, sub-windows of 16 words, GEAR_EN set, the reset
+CAL_GAIN and CAL_BOUND, and the CDR locked at 0 ppm. With WIN_LOG2 at 8 every
+window holds 256 words in any gear stage.
+
+The close cycle comes from the window tracker of the hand-back tests and is
+compared with the model's. The test counts the block position of each loop
+itself, by the rules of the Interface Datasheet, sections 9.7 and 10.6, from
+the enables on the bus and the tracked closes. It takes only the keep of a
+window and the acceptance of a skew window from the model, and it compares
+its count with the model's in every cycle. A block case takes the window
+that is the fourth of its block. A close case takes a window before which
+the settled bits of the cleared loops read set.
+
+In each case CAL_STATUS and RES of the watched interleaves are read before
+the window. After the CAL_CTRL write, CAL_STATUS is read with its setup in
+``f``, or in ``f+1`` when ``f`` is the settle cycle itself, and read again
+two or four cycles later. In the first of the two passes over the cases the
+enables are set again by a write whose access phase is in ``f+3`` (``f+4``
+for a clear in the settle cycle), between the two reads. In the second they
+are set again 0 to 16 cycles after the window's residue changes have landed.
+TRIM and RES of the watched interleaves are read once those changes have
+landed. The outcomes that the Interface Datasheet gives are listed below. In
+every case the settled bit of a cleared loop reads clear from ``f+1`` until
+the loop settles again.
+
+=============  ===========  ==============  ==================================================
+Loops cleared  Edge         ``f``           Outcome
+=============  ===========  ==============  ==================================================
+Offset or      Close        ``e-1``         The loop is not live in ``e`` and its gear stage
+gain                                        there is 0, so the window does not count for the
+                                            gear and the pass takes the stage 0 shift
+Offset or      Close        ``e`` to        The pass takes the shift of the stage held in
+gain                        ``e+2``         ``e``
+Offset or      Close        ``e-1`` to      Set again in ``r``, the loop is live from
+gain                        ``e+2``         ``max(r+2, f+6)``, so with the set in ``f+4``
+                                            interleaves 0 to ``f-e`` (none for ``e-1``) are
+                                            not updated and the window is judged and left
+                                            out unless ``f`` is ``e+2``. Set again after the
+                                            pass, no interleave is updated and the window is
+                                            not judged
+Offset or      Block end    ``e+I+4``       The window is not judged, no settled bit is
+gain                                        written and interleave ``I-1`` is not updated.
+                                            The bit reads its old value in ``f``
+Offset or      Block end    ``e+I+5``       Every interleave is updated and the window is
+gain                                        judged. The clear overrides the settled bit's
+                                            write, so the bit reads clear in ``e+I+6``
+Offset or      Block end    ``e+I+6``,      The bit takes the block's value at the end of
+gain                        ``e+I+7``       ``e+I+5`` and reads it in ``f``
+Skew           Close        ``e-1``, ``e``  SKEW_EN is clear in ``e``, so the window is
+                                            discarded and no delay code moves
+Skew           Close        ``e+1``,        The window may be accepted, but its update is
+                            ``e+2``         dropped and no delay code moves
+Skew           Block end    ``e+7``         The block's fourth update is dropped, no delay
+                                            code moves and SKEW_SETTLED is not written
+Skew           Block end    ``e+8``         The update is made and reaches ``o_trim_delay``
+                                            in ``e+9``. The clear overrides the SKEW_SETTLED
+                                            write, so the bit reads clear in ``e+9``
+Skew           Block end    ``e+9``,        SKEW_SETTLED takes the block's value at the end
+                            ``e+10``        of ``e+8`` and reads it in ``f``
+All three      Close        ``e-1``, ``e``  The calibration is not active in ``e``, the
+                                            window is abandoned and the next one begins at
+                                            the set. No trim, residue or delay code moves
+All three      Close        ``e+1``,        The window closes and its pass is abandoned in
+                            ``e+2``         ``f``. No trim, residue or delay code moves
+=============  ===========  ==============  ==================================================
+
+Besides the scoreboard, which compares every trim port, read and symbol with
+the model, the test checks the CAL_STATUS reads, the RES reads and the trim
+ports of the interleaves that must not be updated, and the delay codes
+against the table. It also checks that TRIM reads equal the trim ports, that
+every transfer completes in its planned cycle, that the model has a settled
+bit due at a block end exactly where the table has a write, and that the
+model accepts no window that closes with SKEW_EN clear. A run fails unless
+every case was placed. For each loop, at least one close case must read the
+settled bit set in ``f``, at least one block case must read the bit rise to
+the block's value in ``f``, and at least one clear in the settle cycle must
+meet a block whose write would have set the bit. For the offset and gain
+loops, at least one interleave must be held and the residue of at least one
+updated interleave must move, and at least one accepted skew window must
+have its update dropped. The tests are listed below.
+
+================================  ======  ==================================================
+Test                              Build   Content
+================================  ======  ==================================================
+gbk_tb_cal_block_edge_s16         S=16    56 cases, every interleave watched. For each
+                                          offset and each way of setting the enables again,
+                                          a close case and a block case per loop and a
+                                          close case with every enable
+gbk_tb_cal_block_edge_s128        S=128   As above, with interleaves 0 to 3, 63 and one
+                                          drawn from the seed watched (+INTERLEAVES=6)
 ================================  ======  ==================================================
 
 Trim outputs held through hand-overs
