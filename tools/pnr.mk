@@ -187,7 +187,7 @@ PNR_UNIT_FINAL     = build/pnr/units/$(1)/orfs/results/asap7/gbk_$(1)_s$(PNR_SYM
 PNR_CROSS_UNITS   := $(foreach u,$(PNR_UNITS),$(u)=$(call PNR_UNIT_MODULE,$(u)):$(call \
                      PNR_UNIT_FINAL,$(u)).v:$(call PNR_UNIT_FINAL,$(u)).spef$(if \
                      $(PNR_FIXED_$(u)),:$(subst $(space),$(comma),$(strip $(PNR_FIXED_$(u))))))
-PNR_CROSS_STA     := env CROSS_DIR=$(PNR_CROSS_ABS)/sta WC_LIB_FILES="$(SYNTH_LIBS)" \
+PNR_CROSS_STA     := env CROSS_DIR=$(PNR_CROSS_ABS)/sta PYTHON=$(PYTHON) WC_LIB_FILES="$(SYNTH_LIBS)" \
                      BC_LIB_FILES="$(subst _SS_,_FF_,$(SYNTH_LIBS))" \
                      laypnr -no_init -no_splash -threads $(NPROC) -exit $(abspath pnr/cross_timing.tcl)
 
@@ -938,6 +938,14 @@ pnr-check:
 	  if ! num "$${missing:-x}"; then bad cross_units "no unit count in $$rpt"; \
 	  elif [ "$$missing" != 0 ]; then bad cross_units "$$missing units timed as empty boxes: $$names"; \
 	  else note cross_units "$$(sed -n 's/^unit_instances \([0-9]*\) boundary_pins \([0-9]*\)$$/\1 unit instances, \2 boundary pins/p' $$rpt)"; fi; \
+	  read key k1 unannotated k2 loaded k3 partial < <(grep '^parasitics ' $$rpt 2>/dev/null); \
+	  read_warnings=$$(grep -c -E '^\[WARNING STA-(3280|3192|1647|1654)\]' $(PNR_CROSS)/sta/timing.log 2>/dev/null); \
+	  if ! num "$${partial:-x}" || ! num "$${loaded:-x}" || ! num "$${unannotated:-x}"; then bad cross_parasitics "no annotation count in $$rpt"; \
+	  elif [ "$$partial" != 0 ] || [ "$$loaded" != 0 ]; then \
+	    bad cross_parasitics "$$partial drivers whose parasitics miss a load, $$loaded with loads and no parasitics"; \
+	  elif ! num "$${read_warnings:-x}" || [ "$$read_warnings" != 0 ]; then \
+	    bad cross_parasitics "$${read_warnings:-no} warnings of summed, unjoined or unmatched parasitics in $(PNR_CROSS)/sta/timing.log"; \
+	  else note cross_parasitics "every load joined to its driver, $$unannotated drivers without parasitics or loads"; fi; \
 	  stat=$(PNR_CROSS)/synth/cells.txt; boxes=$(PNR_CROSS)/synth/ref.v.boxes; outside=$(PNR_CROSS)/synth/outside_units.txt; \
 	  if [ ! -s $$stat ] || [ ! -s $$boxes ]; then bad cross_logic "no cell list ($$stat) or box list ($$boxes)"; \
 	  else \
