@@ -1653,16 +1653,20 @@ The paths between units are timed on the block assembled from the routed
 units, without the port budgets. Each unit's routed netlist takes the name
 of its box in the synthesis above and is linked with its own parasitics, and
 the block is timed at both corners with the constraints of synthesis and
-propagated clocks. The nets of the top are never laid out and carry pin
-loads alone. Every flip-flop lies in a unit, under that unit's own clock
-tree, and the trees of different units are not balanced against each other.
+propagated clocks. The port nets of all units on one net of the top are
+joined into a single network where their ports meet, so each load is reached
+through the wire of the driving unit and of its own. The nets of the top are
+never laid out and carry pin loads alone. Every flip-flop lies in a unit,
+under that unit's own clock tree, and the trees of different units are not
+balanced against each other.
 The check fails on a negative worst setup or hold slack at either corner
 over every path of the block, every path through a pin of a unit, and those
 of them that run from register to register, and over four crossings with
 logic on both sides: ``i_penable`` into the sequencer's configuration, the
 DFE set ahead into the CDR, the configuration into the adaptation (with its
 RESTART bits) and the residues into the correction. It also fails when a
-unit is timed as an empty box or a crossing step exits with an error.
+unit is timed as an empty box, when the parasitics of a net miss a load or
+are summed from several entries, or when a crossing step exits with an error.
 For each unit and for the assembled block the check also evaluates the
 routed constraints against those of synthesis, so a changed clock, clock
 uncertainty or port delay fails it, and it fails on a step without a zero

@@ -30,6 +30,7 @@ link_design -hier gbk_top
 # The top must hold wiring alone, which pnr-check confirms. Its nets are
 # never laid out and keep no parasitics, so they add pin loads alone.
 set unit_of {}
+set unit_spef {}
 set boundary {}
 foreach cell [get_cells *] {
   set box [get_property $cell ref_name]
@@ -38,14 +39,95 @@ foreach cell [get_cells *] {
   }
   lassign [dict get $UNIT_PARASITICS $box] unit spef
   set instance [get_full_name $cell]
-  read_spef -path $instance $spef
   dict set unit_of $instance $unit
+  dict set unit_spef $instance $spef
   foreach pin [get_pins -of_objects $cell] {
     if {[get_name $pin] ni {i_clk}} {
       lappend boundary $pin
     }
   }
 }
+
+# Unit instances, and what each net of the top meets
+proc write_connections {path unit_spef} {
+  set out [open $path w]
+  dict for {instance spef} $unit_spef {
+    puts $out "instance\t$instance\t$spef"
+  }
+  foreach net [get_nets *] {
+    puts $out "net\t[get_full_name $net]"
+    foreach pin [get_pins -quiet -of_objects $net] {
+      set cell [get_property $pin instance]
+      if {[get_property $pin is_hierarchical]} {
+        if {![dict exists $unit_spef [get_full_name $cell]]} {
+          error "[get_full_name $pin] is a pin of [get_full_name $cell], which is no unit"
+        }
+        puts $out "unit\t[get_full_name $cell]\t[get_property $pin name]"
+      } else {
+        puts $out "cell\t[get_full_name $pin]\t[get_property $pin direction]\t[get_property $cell ref_name]"
+      }
+    }
+    foreach port [get_ports -quiet -of_objects $net] {
+      puts $out "port\t[get_full_name $port]\t[get_property $port direction]"
+    }
+  }
+  close $out
+}
+
+# A port net of a unit, read under its instance, is the top's net that the
+# port meets, and the files of all units on that net would each add a
+# network of their own, none joined to the driver. So the units' files are
+# read without their port nets, and those nets come from one file of the
+# top, in which the ports on each net of the top are joined.
+set connections [file join $cross_dir connections.txt]
+write_connections $connections $unit_spef
+exec $::env(PYTHON) [file join $repo pnr cross_parasitics.py] --connections $connections \
+  --design gbk_top --out [file join $cross_dir parasitics] >@ stdout 2>@ stderr
+source [file join $cross_dir parasitics parasitics.tcl]
+dict for {instance copy} $UNIT_SPEF_COPIES {
+  read_spef -path $instance $copy
+}
+read_spef $TOP_SPEF
+
+# Drivers whose nets have no parasitics, or parasitics that miss a load. A
+# driver without parasitics passes only where its net reaches no other pin
+# (an unused adder output, say), and one whose name is not found is counted
+# as loaded.
+set annotation_file [file join $cross_dir parasitics annotation.rpt]
+report_parasitic_annotation -report_unannotated > $annotation_file
+set file [open $annotation_file]
+set annotation [split [read $file] \n]
+close $file
+set counts {unannotated none partial none}
+set listed {unannotated {} partial {}}
+set kind ""
+foreach line $annotation {
+  if {[regexp {^Found (\d+) (partially )?unannotated} $line -> count partially]} {
+    set kind [expr {$partially eq "" ? "unannotated" : "partial"}]
+    dict set counts $kind $count
+    continue
+  }
+  if {$kind ne "" && [string trim $line] ne ""} {
+    dict lappend listed $kind [string trim $line]
+  }
+}
+set loaded 0
+foreach name [dict get $listed unannotated] {
+  set object [get_pins -quiet $name]
+  if {$object eq ""} {
+    set object [get_ports -quiet $name]
+  }
+  if {$object eq ""} {
+    incr loaded
+    continue
+  }
+  set net [get_nets -quiet -of_objects $object]
+  if {$net ne "" && [llength [get_pins -of_objects $net]] + [llength [get_ports -quiet -of_objects $net]] > 1} {
+    incr loaded
+  }
+}
+set annotation_line [format "parasitics unannotated_drivers %s with_loads %d partial_drivers %s" \
+  [dict get $counts unannotated] $loaded [dict get $counts partial]]
 
 # -----------------------------------------------------------------------------
 # Constraints of the block, no unit budget
@@ -102,6 +184,7 @@ proc worst {label corner check options} {
 
 puts $report "units_missing [llength $UNITS_MISSING] $UNITS_MISSING"
 puts $report "unit_instances [dict size $unit_of] boundary_pins [llength $boundary]"
+puts $report $annotation_line
 
 # Every path, every path through a port of a unit, and those of the second
 # that run from a register to a register
