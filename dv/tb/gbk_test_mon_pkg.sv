@@ -882,6 +882,362 @@ package gbk_test_mon_pkg;
   endclass
 
   // ===========================================================================
+  // EN cleared inside an MSE window and set again, against an independent
+  // count of the words that reach the statistics
+  // ===========================================================================
+  // Words flow in every cycle, so a window opened by an EN write completing
+  // in cycle r closes at the end of cycles r + k 2^MSE_LOG2. Each round clears
+  // EN so that it first reads clear in cycle `offset` of a window (1 is the
+  // cycle of its first word, 2^MSE_LOG2 the cycle of its close), keeps it
+  // clear for `span` cycles and sets it again.
+  class gbk_mon_en_window_test extends gbk_mon_base;
+    localparam int STAT_DELAY = 14;
+    localparam int MARGIN = 3;
+    localparam int LOG2_SIZES[4] = '{0, 2, 4, 6};
+    localparam int SPANS[4] = '{2, 3, 8, 0};
+    localparam int SPAN_WITH_READS = 6;
+    localparam real NOISE_LSB = 2.0;
+
+    // Statistics as the bus writes and the offered words predict them
+    bit     [31:0] ctrl;
+    bit            en_before;
+    longint        clear_cycle;
+    longint        binned_words;
+    int            window_words;
+    int            closes;
+    bit            lol;
+    bit            offered_at[longint];
+    int            closes_at[longint];
+    bit            lol_at[longint];
+    int            abandoned_at[longint];
+
+    // MON_MSE by the number of closes before it, and what was compared
+    bit     [31:0] mse_of_epoch[int];
+    int            epoch_matches;
+    int            lol_set_checked;
+    int            lol_clear_checked;
+    longint        total_berr;
+    int            rounds_in_window;
+
+    function new(gbk_env env);
+      super.new(env);
+      ctrl        = MON_CTRL_RESET;
+      clear_cycle = -1;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Prediction, one cycle at a time
+    // -------------------------------------------------------------------------
+    task track_loop();
+      forever begin
+        @(negedge env.lane.clk);
+        if (env.cycle > 0) track(env.last);
+      end
+    endtask
+
+    // MON_LOL is zero, so every close with a nonzero sum sets LOL. The CDR
+    // is never enabled, so LOCKED adds nothing.
+    function void track(cycle_sample_t s);
+      longint c = s.cycle;
+      bit     en = ctrl[0];
+      bit     arrives;
+      offered_at[c] = s.rst_n === 1'b1 && s.adc_valid === 1'b1;
+      arrives = en && offered_at.exists(c - STAT_DELAY) && offered_at[c-STAT_DELAY];
+      if (c == clear_cycle) binned_words = 0;
+      if (arrives) binned_words++;
+      if (en && arrives) begin
+        window_words++;
+        if (window_words >= 1 << ctrl[11:8]) begin
+          closes++;
+          window_words = 0;
+          lol          = 1'b1;
+        end
+      end else if (!en) begin
+        if (en_before) abandoned_at[c] = window_words;
+        window_words = 0;
+        lol          = 1'b0;
+      end
+      en_before    = en;
+      closes_at[c] = closes;
+      lol_at[c]    = lol;
+
+      // A MON_CTRL write of this cycle is in force from the next
+      if (s.rst_n === 1'b1 && s.psel === 1'b1 && s.penable === 1'b1 && s.pready === 1'b1 &&
+          s.pwrite === 1'b1 && s.paddr == ADDR_MON_CTRL) begin
+        for (int b = 0; b < 4; b++) if (s.pstrb[b]) ctrl[8*b+:8] = s.pwdata[8*b+:8];
+        if (s.pstrb[0] && s.pwdata[3]) clear_cycle = c + 1;
+      end
+    endfunction
+
+    // Number of closes, or -1 when one falls near the read
+    function int steady_closes(longint done);
+      for (longint c = done - MARGIN; c <= done; c++)
+      if (!closes_at.exists(c) || closes_at[c] != closes_at[done-MARGIN]) return -1;
+      return closes_at[done-MARGIN];
+    endfunction
+
+    function int steady_lol(longint done);
+      for (longint c = done - MARGIN; c <= done; c++)
+      if (!lol_at.exists(c) || lol_at[c] != lol_at[done-MARGIN]) return -1;
+      return int'(lol_at[done-MARGIN]);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Checks without the model
+    // -------------------------------------------------------------------------
+    // MON_MSE changes only at a close, so two reads between the same closes
+    // must agree, and it is nonzero once a window has closed
+    function void check_mse(gbk_apb_item item, string what);
+      int epoch = steady_closes(item.done_cycle);
+      env.log.checks++;
+      if (!cfg.has_monitor) begin
+        if (item.rdata != 0)
+          env.log.error($sformatf("%s: MON_MSE %h without the monitor", what, item.rdata));
+        return;
+      end
+      if (epoch < 0) return;
+      if (epoch > 0 && item.rdata == 0)
+        env.log.error($sformatf("%s: MON_MSE zero after %0d closed windows", what, epoch));
+      if (mse_of_epoch.exists(epoch)) begin
+        epoch_matches++;
+        if (item.rdata != mse_of_epoch[epoch])
+          env.log.error($sformatf(
+                        "%s: MON_MSE %h at cycle %0d, %h earlier with no window closed between",
+                        what,
+                        item.rdata,
+                        item.done_cycle,
+                        mse_of_epoch[epoch]
+                        ));
+      end else begin
+        mse_of_epoch[epoch] = item.rdata;
+      end
+    endfunction
+
+    // The checker stays synchronized, and LOL follows the closes and EN
+    function void check_status(gbk_apb_item item, string what);
+      int lol_expected = steady_lol(item.done_cycle);
+      bit [31:0] expected;
+      env.log.checks++;
+      if (!cfg.has_monitor) begin
+        if (item.rdata != 0)
+          env.log.error($sformatf("%s: MON_STATUS %h without the monitor", what, item.rdata));
+        return;
+      end
+      if (item.rdata[0] !== 1'b1)
+        env.log.error($sformatf(
+                      "%s: PRBS checker not synchronized at cycle %0d", what, item.done_cycle));
+      if (lol_expected < 0) return;
+      if (lol_expected) lol_set_checked++;
+      else lol_clear_checked++;
+      expected = {30'd0, 1'(lol_expected), 1'b1};
+      if (item.rdata !== expected)
+        env.log.error($sformatf(
+                      "%s: MON_STATUS %h at cycle %0d, predicted %h",
+                      what,
+                      item.rdata,
+                      item.done_cycle,
+                      expected
+                      ));
+    endfunction
+
+    task read_mse(string what, int idle = -1);
+      gbk_apb_item item = env.apb.post(1'b0, ADDR_MON_MSE, 0, 4'h0, idle);
+      env.apb.wait_done(item);
+      check_mse(item, what);
+    endtask
+
+    task read_status(string what, int idle = -1);
+      gbk_apb_item item = env.apb.post(1'b0, ADDR_MON_STATUS, 0, 4'h0, idle);
+      env.apb.wait_done(item);
+      check_status(item, what);
+    endtask
+
+    // Every bin with EN clear: S symbols for every word binned since CLEAR
+    task check_bins(string what);
+      gbk_apb_item entries[MON_HIST_ENTRIES];
+      longint total = 0;
+      longint level_total[LEVELS];
+      for (int i = 0; i < MON_HIST_ENTRIES; i++)
+        entries[i] = env.apb.post(1'b0, ADDR_MON_HIST + 16'(4 * i));
+      env.apb.wait_all();
+      foreach (level_total[l]) level_total[l] = 0;
+      for (int i = 0; i < MON_HIST_ENTRIES; i++) begin
+        total += entries[i].rdata;
+        level_total[i/MON_HIST_BINS] += entries[i].rdata;
+      end
+      env.log.checks++;
+      if (total != (cfg.has_monitor ? cfg.symbols * binned_words : 0))
+        env.log.error(
+            $sformatf(
+            "%s: %0d symbols in the bins, %0d words binned since CLEAR", what, total, binned_words
+            ));
+      if (!cfg.has_monitor) return;
+      env.log.checks++;
+      if (binned_words == 0) env.log.error($sformatf("%s: no word binned", what));
+      foreach (level_total[l]) begin
+        env.log.checks++;
+        if (level_total[l] == 0)
+          env.log.error($sformatf("%s: every bin of level %0d empty", what, l));
+      end
+    endtask
+
+    // Counter snapshot against the channel's own count
+    task check_counters(longint first, longint snap_cycle, string what);
+      longint bits, berr, serr, exp_bits, exp_berr, exp_serr;
+      read_snapshot(bits, berr, serr);
+      sum_range(first - 2, snap_cycle - 3, exp_bits, exp_berr, exp_serr);
+      if (!cfg.has_monitor) begin
+        exp_bits = 0;
+        exp_berr = 0;
+        exp_serr = 0;
+      end
+      total_berr += exp_berr;
+      env.log.checks += 4;
+      if (bits != exp_bits || berr != exp_berr || serr != exp_serr)
+        env.log.error($sformatf(
+                      "%s: snapshot bits %0d berr %0d serr %0d, channel count %0d %0d %0d",
+                      what,
+                      bits,
+                      berr,
+                      serr,
+                      exp_bits,
+                      exp_berr,
+                      exp_serr
+                      ));
+      if (cfg.has_monitor && bits == 0) env.log.error($sformatf("%s: no bit counted", what));
+    endtask
+
+    // -------------------------------------------------------------------------
+    // Stimulus
+    // -------------------------------------------------------------------------
+    task next_cycle();
+      @(posedge env.lane.clk);
+      #1;
+    endtask
+
+    // Posts a write set up in cycle `setup`, so that it completes in the next
+    function gbk_apb_item post_at(longint setup, bit [31:0] value);
+      if (env.cycle != setup)
+        env.log.error($sformatf("MON_CTRL write due in cycle %0d set up at %0d", setup, env.cycle));
+      return env.apb.post(1'b1, ADDR_MON_CTRL, value, 4'hF, 0);
+    endfunction
+
+    task round(int index, int mse_log2, int offset, int span);
+      int           size = 1 << mse_log2;
+      bit    [31:0] on = mon_ctrl(1'b1, 1'b1, mse_log2, index % 4);
+      bit    [31:0] off = mon_ctrl(1'b0, 1'b1, mse_log2, index % 4);
+      int           in_window = (offset - 1) % size;
+      string        what;
+      longint start, base, setup, enabled, snap;
+      gbk_apb_item clear, set, mse, status;
+
+      what = $sformatf("window of %0d, EN clear from cycle %0d for %0d", size, offset, span);
+
+      // A window opens with the bins and counters cleared, and runs for two
+      // windows at least
+      ctrl_write(on | MON_CLEAR, start, 0);
+      while (env.cycle < start + 2 * size + 4) next_cycle();
+      read_mse({what, ", before"}, 0);
+      read_status({what, ", before"}, 0);
+
+      // EN clear, the reads while it is clear, EN set again
+      env.apb.wait_all();
+      base  = start + size * ((env.cycle + 4 - start + size - 1) / size);
+      setup = base + offset - 2;
+      while (env.cycle < setup) next_cycle();
+      clear = post_at(setup, off);
+      if (span >= SPAN_WITH_READS) begin
+        mse    = env.apb.post(1'b0, ADDR_MON_MSE, 0, 4'h0, 0);
+        status = env.apb.post(1'b0, ADDR_MON_STATUS, 0, 4'h0, 0);
+        set    = env.apb.post(1'b1, ADDR_MON_CTRL, on, 4'hF, span - SPAN_WITH_READS);
+      end else begin
+        set = env.apb.post(1'b1, ADDR_MON_CTRL, on, 4'hF, span - 2);
+      end
+      env.apb.wait_all();
+      enabled = set.done_cycle;
+      env.log.checks += 2;
+      if (clear.done_cycle != base + offset - 1 || enabled != clear.done_cycle + span)
+        env.log.error($sformatf(
+                      "%s: EN written clear in cycle %0d and set in %0d, window closed in %0d",
+                      what,
+                      clear.done_cycle,
+                      enabled,
+                      base
+                      ));
+      if (!abandoned_at.exists(base + offset) || abandoned_at[base+offset] != in_window)
+        env.log.error($sformatf(
+                      "%s: predicted window not at %0d words when EN cleared", what, in_window));
+      if (in_window > 0) rounds_in_window++;
+      if (span >= SPAN_WITH_READS) begin
+        check_mse(mse, {what, ", EN clear"});
+        check_status(status, {what, ", EN clear"});
+      end
+      $display("mon: %s: EN clear in cycles %0d to %0d with %0d words of the window in", what,
+               clear.done_cycle + 1, enabled, in_window);
+
+      // Before and after the first close of the new window, then later
+      read_status({what, ", EN set again"}, 0);
+      read_mse({what, ", EN set again"}, 0);
+      while (env.cycle < enabled + size + MARGIN - 1) next_cycle();
+      read_mse({what, ", first window after EN"}, 0);
+      read_status({what, ", first window after EN"}, 0);
+      env.wait_cycles(3 * size + 20);
+      read_mse({what, ", later windows"});
+      read_status({what, ", later windows"});
+      check_irq_bit(IRQ_LOL, cfg.has_monitor != 0, {what, ", LOL"});
+      write(ADDR_IRQ_STATUS, 32'h1C0);
+
+      // EN clear holds the bins, then every read against the prediction
+      ctrl_write(off | MON_SNAPSHOT, snap, 0);
+      env.wait_cycles(MARGIN + 1);
+      check_bins(what);
+      read_mse({what, ", end"});
+      read_status({what, ", end"});
+      check_counters(start, snap, what);
+    endtask
+
+    task body();
+      longint done;
+      int     index = 0;
+      start_channel(NOISE_LSB, 0);
+      fork
+        track_loop();
+      join_none
+      write(ADDR_MON_LOL, 32'h0);
+      write(ADDR_IRQ_ENABLE, 32'h40);
+      ctrl_write(mon_ctrl(1'b0, 1'b1, 0, 0), done);
+      run_words(40);
+      if (cfg.has_monitor) wait_sync(100);
+
+      for (int s = 0; s < 4; s++) begin
+        int size = 1 << LOG2_SIZES[s];
+        int offsets[6] = '{1, 2, size / 2 + 1, size - 1, size, size + 1};
+        bit taken[int];
+        foreach (offsets[k]) begin
+          int span = SPANS[index%4] > 0 ? SPANS[index%4] : 2 * size + 3;
+          if (offsets[k] < 1 || taken.exists(offsets[k])) continue;
+          taken[offsets[k]] = 1'b1;
+          round(index, LOG2_SIZES[s], offsets[k], span);
+          index++;
+        end
+      end
+
+      // The comparisons above must have met each case
+      if (!cfg.has_monitor) return;
+      env.log.checks += 5;
+      if (epoch_matches == 0) env.log.error("no two MON_MSE reads between the same closes");
+      if (lol_set_checked == 0) env.log.error("MON_STATUS.LOL never checked while set");
+      if (lol_clear_checked == 0) env.log.error("MON_STATUS.LOL never checked while clear");
+      if (rounds_in_window == 0) env.log.error("EN never cleared with words in the window");
+      if (total_berr == 0) env.log.error("no bit error in the run, raise the noise");
+      $display("mon: %0d rounds, %0d with words in the window, %0d MON_MSE reads matched",
+               index, rounds_in_window, epoch_matches);
+      $display("mon: LOL read %0d times set and %0d times clear, %0d bit errors",
+               lol_set_checked, lol_clear_checked, total_berr);
+    endtask
+  endclass
+
+  // ===========================================================================
   // Sequencer: timeouts, skip bits, settled phases and resets in a sequence
   // ===========================================================================
   class gbk_seq_test extends gbk_mon_base;
@@ -1365,6 +1721,7 @@ package gbk_test_mon_pkg;
     gbk_seq_test          sequencer;
     gbk_seq_gain_gap_test gain_gap;
     gbk_seq_soft_edge_test soft_edge;
+    gbk_mon_en_window_test en_window;
     case (name)
       "mon_prbs": begin
         prbs = new(env);
@@ -1409,6 +1766,10 @@ package gbk_test_mon_pkg;
       "mon_absent": begin
         absent = new(env);
         return absent;
+      end
+      "mon_en_window": begin
+        en_window = new(env);
+        return en_window;
       end
       default: return null;
     endcase
