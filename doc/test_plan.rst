@@ -1787,6 +1787,20 @@ gbk_tb_mon_reset_s16          S=16                  Three rounds of a hard reset
 gbk_tb_mon_absent_s16         S=16, HAS_MONITOR=0   Every monitor register and bin reads zero
                                                     after writes of all ones and 2,000 words of
                                                     traffic, and the three causes stay clear
+gbk_tb_mon_en_window_s16      S=16                  EN cleared inside an MSE window and set again,
+                                                    19 rounds over windows of 1, 4, 16 and 64
+                                                    words with PRBS_EN set throughout and MON_LOL
+                                                    at zero. EN first reads clear in the cycle of
+                                                    the window's first word, its second, its
+                                                    middle, its last two and the cycle after its
+                                                    close, and stays clear for 2, 3, 8 or twice the
+                                                    window plus 3 cycles. MON_MSE and MON_STATUS
+                                                    are read before, while EN is clear, before and
+                                                    after the first close with EN set again, and
+                                                    later. With EN clear at the end of each round
+                                                    every bin, the counter snapshot and
+                                                    IRQ_STATUS.LOL are read (below)
+gbk_tb_mon_en_window_nomon    S=16, HAS_MONITOR=0   As above, where every monitor read must be zero
 gbk_tb_mon_random_s16_1       S=16                  Steps of 5 to 45 words with random MON_CTRL
                                                     values and strobes (EN, PRBS_EN, MSE_LOG2,
                                                     HIST_SHIFT, SNAPSHOT, CLEAR), MON_LOL, random
@@ -1821,6 +1835,29 @@ The loss-of-lock test reads MON_STATUS between two CDR_STATUS reads and
 counts the read only when both show the same LOCKED, so LOL is checked
 against LOCKED without the model. A lock window of 128 cycles is far longer
 than the reads.
+
+The EN test predicts the error statistics from the bus and the offered words
+alone. A MON_CTRL write completing in cycle ``t`` is in force from cycle
+``t+1``, and the word offered in cycle ``c`` reaches the statistics at the end
+of cycle ``c+14`` when EN is set in that cycle. Words are offered in every
+cycle, so each EN write is placed at a chosen word of the window, and the
+round fails unless the prediction holds that many words when EN clears. The
+following must then hold without the model:
+
+* The 64 bins add up to S times the words that reached the statistics since
+  the round's CLEAR, and every level has a nonzero bin.
+* Two MON_MSE reads with no window close predicted within three cycles of
+  either read, nor between them, return the same value, and a read after a
+  close is nonzero.
+* MON_STATUS.LOL is set after a close and clear from the first cycle with EN
+  clear until the first close after EN is set again, where no close lies
+  within three cycles of the read. MON_STATUS.0 stays set.
+* The counter snapshot equals the channel's own count, as in the PRBS tests,
+  and a run without a bit error fails.
+
+The model checks the value of every read, among them the MON_MSE of the
+first window after EN is set again, which must hold only the words of that
+window.
 
 3.13 Sequencer
 --------------
