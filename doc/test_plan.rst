@@ -2390,7 +2390,7 @@ m23    gbk_cdr_loop.sv       321    Judged count subtracted         gbk_tb_cdr_a
 m24    gbk_cdr_loop.sv       608    Lock window register held       gbk_tb_cdr_acquire_s16
 m26    gbk_adapt.sv          595    Reset condition inverted        gbk_tb_adapt_random_s16_1
 m27    gbk_mon_stats.sv      199    Group hit count held            gbk_tb_mon_random_s16_1
-m29    gbk_mon_stats.sv      346    Window sum held at its clear    gbk_tb_mon_random_s16_2
+m29    gbk_mon_stats.sv      346    Window sum held at its clear    gbk_tb_mon_en_window_s16
 m30    gbk_seq.sv            116    Timeout comparison turned       gbk_tb_seq_s16
                                      round
 m31    gbk_align.sv          45     Sign bit of the sample not      gbk_tb_bubble_clip_s16
