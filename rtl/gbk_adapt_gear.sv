@@ -190,7 +190,21 @@ module gbk_adapt_gear
     a_stopped_cleared :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stop[loop] |=> acq_count_r[loop] == '0 && window_count_r[loop] == '0 && !settled_r[loop]);
+
+    // A + G is registered from the window sum of the cycle before the update,
+    // and cleared_r follows keep_clear alone, so the second of two counted
+    // updates in a row would miss the first, or land in the window that the
+    // first closed. One capture in flight keeps counted updates a processing
+    // time apart (formal proof adapt_gap).
+    a_counted_spaced :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_counted[loop] |=> !i_counted[loop]);
   end
+
+  // Sums and freeze bits of the capture stay put from U-2 to the update
+  a_sums_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_counted != '0 |-> $stable(
+      {i_sums, i_frozen}
+  ));
 
   a_no_x :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({o_tracking, o_settled}));
