@@ -769,9 +769,14 @@ freeze bits of a capture are held from cycle ``U-2``, and a window sum moves
 only in an update cycle, so ``A + G`` is registered in cycle ``U-1``. A window
 cleared in cycle ``U-1`` is accounted for in cycle ``U`` by a registered flag
 per loop, which selects ``G`` alone, so the RESTART decode of an APB write
-reaches no adder. The update cycle then compares ``A'`` with the settle bound
-and its negative and ANDs the results over the loop, which needs no
-magnitude. The bound is LIMIT times the build constant
+reaches no adder. The flag follows the clear condition and not a window
+close. That is exact because the engine holds one capture in flight, so
+counted updates are at least the processing time apart and none falls in
+the cycle after a close. The formal proof ``adapt_gap`` shows that no loop
+has counted updates in consecutive cycles, and that the sums and freeze bits
+do not change in an update cycle, for every input sequence. The update
+cycle then compares ``A'`` with the settle bound and its negative and ANDs
+the results over the loop, which needs no magnitude. The bound is LIMIT times the build constant
 ``max(1, S/16)``, which is a wired shift at 16 and 128 symbols, and its
 largest value (524,280) still fits the 20-bit window sum. The window counts
 are 12 bits wide, because WIN_LOG2 is held to 12 by the register file.

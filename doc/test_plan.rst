@@ -457,6 +457,14 @@ adapt_m25    gbk_adapt, S=16,     Yosys equivalence    Induction             ``g
                                                                              the proof shows that its start value is
                                                                              not seen after the first cycle that
                                                                              follows a reset (mutant m25, section 5)
+adapt_gap    gbk_adapt, S=16,     SymbiYosys, smtbmc   k-induction, depth    At the ports of ``gbk_adapt_gear``, no
+             HAS_MLSE=1           with Yices           24, closes at 4       loop has counted updates in two
+                                                                             consecutive cycles, and the block sums
+                                                                             and freeze bits do not change in the
+                                                                             cycle of a counted update. Every input
+                                                                             is free, with a hard reset in the first
+                                                                             cycle, and neither property is
+                                                                             qualified by a reset
 mon_count    gbk_mon, S=16, the   SymbiYosys, smtbmc   k-induction, depth 4  Every PRBS counter, histogram bin, window
              PRBS checker's       with Yices                                 sum and MON_MSE takes its old value plus
              smallest width                                                  the word's count, or its maximum where
@@ -2483,7 +2491,7 @@ test             The tests of                      Every test passes (section 1.
 mutants          Every row of the mutant table     Every row killed or waived (section 5)
                  and one baseline run of each
                  named test
-formal           The eight proofs of section 3.7   Every proof passes
+formal           The nine proofs of section 3.7    Every proof passes
 coverage         Verilator builds, then the        90 % of lines and of branches, before and after
                  tests of section 6.3              the waivers, or a listed known issue (section 4.1)
 ===============  ================================  ==================================================
