@@ -851,9 +851,10 @@ pnr-check:
 	corners=$(PNR_REPORTS)/6_corners.rpt; \
 	for c in "WC setup" "WC hold" "BC setup" "BC hold"; do \
 	  set -- $$c; \
-	  line=$$(grep -E "^corner $$1 +$$2 +worst_slack" $$corners 2>/dev/null | head -n 1); \
+	  line=$$(grep -E "^corner $$1 +$$2 +worst_slack" $$corners 2>/dev/null); \
 	  ws=$$(echo "$$line" | awk '{print $$5}'); tns=$$(echo "$$line" | awk '{print $$7}'); \
 	  if [ -z "$$line" ]; then bad "$$1 $$2" "no line in $${corners##*/}"; \
+	  elif [ "$$(echo "$$line" | wc -l)" != 1 ]; then bad "$$1 $$2" "$$(echo "$$line" | wc -l) lines in $${corners##*/}"; \
 	  else slack "$$1 $$2" "$$ws" "$$tns" "$$corners" ", TNS $$tns ps"; fi; \
 	done; \
 	\
@@ -895,10 +896,11 @@ pnr-check:
 	verdict=$$(sed -n 's/.*"verdict":"\([A-Z_]*\)".*/\1/p' $$eq_report 2>/dev/null | head -n 1); \
 	code=$$(sed -n 's/.*"exit_code":\([0-9]*\).*/\1/p' $$eq_report 2>/dev/null | head -n 1); \
 	compared=$$(sed -n 's/.*"compare_points_compared":\([0-9]*\).*/\1/p' $$eq_report 2>/dev/null | head -n 1); \
+	comparable=$$(sed -n 's/.*"compare_points_comparable":\([0-9]*\).*/\1/p' $$eq_report 2>/dev/null | head -n 1); \
 	if [ "$$eq" != 0 ]; then bad equivalence "exit $${eq:-none}, see $(PNR_EQ)/run.log"; \
 	elif ! cmp -s $(PNR_EQ)/in/routed.v $$net; then bad equivalence "exit 0, but the netlist proved ($(PNR_EQ)/in/routed.v) is not 6_final.v"; \
-	elif [ "$$verdict" != EQUIVALENT ] || [ "$$code" != 0 ] || ! [ "$${compared:-0}" -gt 0 ]; then \
-	  bad equivalence "exit 0, but $$eq_report gives $${verdict:-no verdict}, exit code $${code:-none}, $${compared:-no} points compared"; \
+	elif [ "$$verdict" != EQUIVALENT ] || [ "$$code" != 0 ] || ! [ "$${compared:-0}" -gt 0 ] || [ "$$compared" != "$$comparable" ]; then \
+	  bad equivalence "exit 0, but $$eq_report gives $${verdict:-no verdict}, exit code $${code:-none}, $${compared:-no} of $${comparable:-no} points compared"; \
 	else note equivalence "equivalent (exit 0), routed netlist against RTL, $$compared points compared"; fi; \
 	fi; \
 	\
@@ -941,28 +943,33 @@ pnr-check:
 	  stat=$(PNR_CROSS)/synth/cells.txt; boxes=$(PNR_CROSS)/synth/ref.v.boxes; outside=$(PNR_CROSS)/synth/outside_units.txt; \
 	  if [ ! -s $$stat ] || [ ! -s $$boxes ]; then bad cross_logic "no cell list ($$stat) or box list ($$boxes)"; \
 	  else \
-	  read total boxed tied < <(awk -v out=$$outside 'BEGIN { printf "" > out } \
+	  read total boxed tied section sections < <(awk -v out=$$outside 'BEGIN { printf "" > out } \
 	    FNR == NR { if ($$1 == "module") { sub(/\(.*/, "", $$2); box[$$2] = 1 } next } \
+	    $$1 == "===" { sections++; if (!seen) section = $$2 } \
 	    !seen && $$3 == "cells" { seen = 1; total = $$1; next } \
 	    seen == 1 && NF == 0 { seen = 2 } \
 	    seen == 1 && $$1 ~ /^[0-9]+$$/ { if ($$3 in box) boxed += $$1; else if ($$3 ~ /^TIE(HI|LO)x/) tied += $$1; \
 	                                    else print $$1, $$3 > out } \
-	    END { if (seen) print total, boxed + 0, tied + 0 }' $$boxes $$stat); \
+	    END { if (seen) print total, boxed + 0, tied + 0, section, sections + 0 }' $$boxes $$stat); \
 	  loose=$$(awk '{ n += $$1 } END { print n + 0 }' $$outside); \
 	  if ! num "$${total:-x}" || [ "$${boxed:-0}" = 0 ]; then bad cross_logic "no cell count or no unit box in $$stat"; \
+	  elif [ "$$section" != $(TOP) ] || [ "$$sections" != 1 ]; then \
+	    bad cross_logic "$$stat counts $${sections:-no} modules, the first $${section:-unnamed}, where $(TOP) alone is expected"; \
 	  elif [ $$(( boxed + tied + loose )) != "$$total" ]; then bad cross_logic "the cell kinds of $$stat do not add up to $$total"; \
 	  elif [ "$$loose" != 0 ]; then \
 	    bad cross_logic "$$loose of $$total cells lie in no unit (largest kinds $$(sort -rn $$outside | head -n 3 | awk '{ printf "%s%s %s", sep, $$1, $$2; sep = ", " }')), see $$outside"; \
 	  else note cross_logic "none, $$boxed unit boxes, $$tied tie cells and wiring alone"; fi; \
 	  fi; \
 	  constraints cross_ $(PNR_CROSS)/sta/block.sdc $(PNR_CROSS)/sta/top.v $(TOP) "" $(PNR_CROSS)/sta/sdc; \
-	  for label in block crossing crossing_reg penable_seq set_ahead_cdr restart_adapt residue_corr; do \
+	  for label in block crossing crossing_reg penable_seq set_ahead_cdr restart_adapt residue_corr \
+	               set_ahead_cdr_reg restart_adapt_reg residue_corr_reg; do \
 	    for c in "WC setup" "WC hold" "BC setup" "BC hold"; do \
 	      set -- $$c; \
-	      line=$$(grep -E "^$$label +($$1 +$$2 |no pins)" $$rpt 2>/dev/null | head -n 1); \
+	      line=$$(grep -E "^$$label +($$1 +$$2 |no pins)" $$rpt 2>/dev/null); lines=$$(echo "$$line" | wc -l); \
 	      set -- $$line; \
 	      if [ -z "$$line" ]; then bad "$$label $$c" "no line in $$rpt"; \
-	      elif [ "$${2:-}" = pins ]; then bad "$$label $$c" "no pins for $${4:-?} in $$rpt"; \
+	      elif [ "$$lines" != 1 ]; then bad "$$label $$c" "$$lines lines in $$rpt"; \
+	      elif [ "$${2:-} $${3:-}" = "no pins" ]; then bad "$$label $$c" "no pins for $${4:-?} in $$rpt"; \
 	      elif [ "$${4:-}" = none ]; then bad "$$label $$c" "no timed path in $$rpt"; \
 	      elif [ "$${4:-}" != worst_slack ]; then bad "$$label $$c" "no slack in $$rpt: $$line"; \
 	      else slack "$$label $$c" "$${5:-x}" 0 "$$rpt" ", $${7:-?} failing endpoints, $${9:-?} $${10:-?} to $${12:-?} $${13:-?}"; fi; \
