@@ -45,7 +45,7 @@ PNR_FIXED_dec_delay      := WIDTH=32 DEPTH=7
 
 PNR_PARAMS_align      := SYMBOLS
 PNR_PARAMS_corr       := SYMBOLS
-PNR_PARAMS_ffe        := SYMBOLS
+PNR_PARAMS_ffe        := SYMBOLS HAS_MLSE
 PNR_PARAMS_dfe        := SYMBOLS
 PNR_PARAMS_symout     := SYMBOLS HAS_MLSE
 PNR_PARAMS_cal_og     := SYMBOLS
@@ -168,7 +168,8 @@ PNR_BUDGET_UNITS := $(foreach u,$(PNR_UNITS),$(u)=$(call PNR_UNIT_MODULE,$(u)):$
 # gatesyn builds gbk_top with every unit as a box, which should leave the
 # wiring between them alone, and names each box by its parameters; its
 # reference lists the names. pnr/cross_units.py gives each routed unit
-# netlist the name of its box, and pnr/cross_timing.tcl links the block with
+# netlist the name of its box, whose parameters must be exactly those that
+# the unit is built with, and pnr/cross_timing.tcl links the block with
 # every unit's parasitics and times it at both corners. pnr-check fails on
 # any cell of this synthesis that is no unit box, because that logic would
 # never be laid out. Tie cells are counted apart: they hold a constant input
@@ -184,9 +185,12 @@ PNR_CROSS_GATESYN := gatesyn --top $(TOP) $(PNR_TOP_GENERICS) $(addprefix --lib 
 PNR_CROSS_REF     := gatesyn ref --top $(TOP) $(PNR_TOP_GENERICS) --blackbox "$(PNR_BOXES)" \
                      --boxes-by-parameters -o $(PNR_CROSS)/synth/ref.v -f $(PNR_FILELIST)
 PNR_UNIT_FINAL     = build/pnr/units/$(1)/orfs/results/asap7/gbk_$(1)_s$(PNR_SYMBOLS)/base/6_final
+# Every parameter that a unit is built with, as NAME=VALUE,...
+PNR_UNIT_PARAMS    = $(subst $(space),$(comma),$(strip $(foreach p,$(PNR_PARAMS_$(1)),$(p)=$(PNR_$(p))) \
+                     $(PNR_FIXED_$(1))))
 PNR_CROSS_UNITS   := $(foreach u,$(PNR_UNITS),$(u)=$(call PNR_UNIT_MODULE,$(u)):$(call \
                      PNR_UNIT_FINAL,$(u)).v:$(call PNR_UNIT_FINAL,$(u)).spef$(if \
-                     $(PNR_FIXED_$(u)),:$(subst $(space),$(comma),$(strip $(PNR_FIXED_$(u))))))
+                     $(call PNR_UNIT_PARAMS,$(u)),:$(call PNR_UNIT_PARAMS,$(u))))
 PNR_CROSS_STA     := env CROSS_DIR=$(PNR_CROSS_ABS)/sta WC_LIB_FILES="$(SYNTH_LIBS)" \
                      BC_LIB_FILES="$(subst _SS_,_FF_,$(SYNTH_LIBS))" \
                      laypnr -no_init -no_splash -threads $(NPROC) -exit $(abspath pnr/cross_timing.tcl)
