@@ -13,31 +13,35 @@ from port_budget import box_parameters, parse_value
 
 def parse_unit(spec):
     unit, rest = spec.split("=", 1)
-    module, netlist, spef, *fixed_text = rest.split(":")
-    fixed = {}
-    for item in ",".join(fixed_text).split(","):
+    module, netlist, spef, *params_text = rest.split(":")
+    params = {}
+    for item in ",".join(params_text).split(","):
         if item:
             key, value = item.split("=", 1)
-            fixed[key] = parse_value(value)
-    return unit, module, pathlib.Path(netlist), pathlib.Path(spef), fixed
+            params[key] = parse_value(value)
+    return unit, module, pathlib.Path(netlist), pathlib.Path(spef), params
 
 
 def match_boxes(units, variants):
-    """Box name of the block for each unit, by module and fixed parameters."""
+    """Box name of the block for each unit. A box's parameters must be exactly
+    those that the unit is built with, so that the routed netlist linked in
+    its place is the logic of the instance."""
     found = {}
     for box, (module, values) in sorted(variants.items()):
-        owners = [unit for unit, unit_module, _, _, fixed in units
-                  if unit_module == module
-                  and all(values.get(key) == value for key, value in fixed.items())]
+        owners = [unit for unit, unit_module, _, _, params in units
+                  if unit_module == module and values == params]
         if len(owners) != 1:
+            built = "; ".join(f"{unit} {params}" for unit, unit_module, _, _, params in units
+                              if unit_module == module)
             raise SystemExit(f"cross_units: box {box} ({module} {values}) "
-                             f"matches {len(owners)} units: {' '.join(owners) or 'none'}")
+                             f"matches {len(owners)} units: {' '.join(owners) or 'none'}"
+                             f" (units of {module}: {built or 'none'})")
         found.setdefault(owners[0], []).append(box)
 
     # A module that no instance gives parameters keeps its own name
     boxed = {module for module, _ in variants.values()}
-    for unit, module, _, _, fixed in units:
-        if unit not in found and module not in boxed and not fixed:
+    for unit, module, _, _, params in units:
+        if unit not in found and module not in boxed and not params:
             found[unit] = [module]
     return found
 
@@ -55,7 +59,8 @@ def main():
     parser.add_argument("--boxes", required=True, help="box list of the block, by parameters")
     parser.add_argument("--out", required=True)
     parser.add_argument("units", nargs="+",
-                        help="unit=module:netlist:spef[:NAME=VALUE,...] for each unit laid out")
+                        help="unit=module:netlist:spef[:NAME=VALUE,...] for each unit laid out, "
+                             "with every parameter it is built with")
     args = parser.parse_args()
 
     out_dir = pathlib.Path(args.out)
