@@ -6,6 +6,10 @@ source [file join [file dirname [info script]] report_procs.tcl]
 
 set report [open [file join $::env(REPORTS_DIR) 6_corners.rpt] w]
 
+# Constraints as timed, which the check compares with 6_final.sdc, because a
+# hook of this stage could change them after that file was written
+write_sdc [file join $::env(REPORTS_DIR) 6_timed.sdc]
+
 # Recovery and removal are on by default; set here so that the slack below
 # never leaves them out.
 set ::sta_recovery_removal_checks_enabled 1

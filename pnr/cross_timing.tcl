@@ -47,6 +47,39 @@ foreach cell [get_cells *] {
   }
 }
 
+# Parasitics as read. A driver without parasitics whose net reaches another
+# pin means that its unit's file was not read for that net. The adders'
+# unused carry outputs drive nets with no other pin, which carry none, so
+# they are not counted.
+set annotation_file [file join $cross_dir annotation.rpt]
+report_parasitic_annotation -report_unannotated > $annotation_file
+set unannotated 0
+set unannotated_loaded 0
+set file [open $annotation_file]
+set section ""
+while {[gets $file line] >= 0} {
+  if {[regexp {^Found \d+ (unannotated|partially)} $line -> section]} {
+    continue
+  }
+  set name [string trim $line]
+  if {$section ne "unannotated" || $name eq ""} {
+    continue
+  }
+  incr unannotated
+  set pin [get_pins -quiet $name]
+  if {[llength $pin] == 0} {
+    incr unannotated_loaded
+    continue
+  }
+  foreach other [get_pins -quiet -of_objects [get_nets -quiet -of_objects $pin]] {
+    if {[get_full_name $other] ne [get_full_name $pin]} {
+      incr unannotated_loaded
+      break
+    }
+  }
+}
+close $file
+
 # -----------------------------------------------------------------------------
 # Constraints of the block, no unit budget
 # -----------------------------------------------------------------------------
@@ -102,6 +135,7 @@ proc worst {label corner check options} {
 
 puts $report "units_missing [llength $UNITS_MISSING] $UNITS_MISSING"
 puts $report "unit_instances [dict size $unit_of] boundary_pins [llength $boundary]"
+puts $report "unannotated_drivers $unannotated with_loads $unannotated_loaded"
 
 # Every path, every path through a port of a unit, and those of the second
 # that run from a register to a register
