@@ -849,6 +849,12 @@ pnr-check:
 	\
 	sdc=$(PNR_RESULTS)/6_final.sdc; net=$(PNR_RESULTS)/6_final.v; \
 	constraints "" $$sdc $$net $(PNR_TOP) "$(PNR_BUDGET_FILE)" $(PNR)/sdc; \
+	timed=$(PNR_REPORTS)/6_timed.sdc; \
+	if [ ! -s $$timed ]; then bad timed_constraints "no $$timed"; \
+	elif ! sdc_list $$timed $$net $(PNR_TOP) "" $(PNR)/sdc.timed.txt; then bad timed_constraints "$$timed not read: $$(head -c 100 $(PNR)/sdc.timed.txt.err)"; \
+	elif ! cmp -s $(PNR)/sdc.routed.txt $(PNR)/sdc.timed.txt; then \
+	  bad timed_constraints "the corners were timed with constraints other than those of 6_final.sdc ($$(diff $(PNR)/sdc.routed.txt $(PNR)/sdc.timed.txt | grep -c '^[<>]') lines differ)"; \
+	else note timed_constraints "the corners were timed with the constraints of 6_final.sdc"; fi; \
 	if cmp -s $(PNR_RESULTS)/1_2_yosys.sdc $(SDC); then note layout_sdc "1_2_yosys.sdc is $(SDC)"; \
 	else bad layout_sdc "the layout did not start from $(SDC) ($(PNR_RESULTS)/1_2_yosys.sdc)"; fi; \
 	\
@@ -944,6 +950,10 @@ pnr-check:
 	  if ! num "$${missing:-x}"; then bad cross_units "no unit count in $$rpt"; \
 	  elif [ "$$missing" != 0 ]; then bad cross_units "$$missing units timed as empty boxes: $$names"; \
 	  else note cross_units "$$(sed -n 's/^unit_instances \([0-9]*\) boundary_pins \([0-9]*\)$$/\1 unit instances, \2 boundary pins/p' $$rpt)"; fi; \
+	  read key drivers key loaded < <(grep '^unannotated_drivers ' $$rpt 2>/dev/null); \
+	  if ! num "$${loaded:-x}"; then bad cross_parasitics "no count of drivers without parasitics in $$rpt"; \
+	  elif [ "$$loaded" != 0 ]; then bad cross_parasitics "$$loaded drivers without parasitics on nets with a load ($(PNR_CROSS)/sta/annotation.rpt)"; \
+	  else note cross_parasitics "every net with a load inside the units has its parasitics ($$drivers drivers of unloaded nets have none)"; fi; \
 	  stat=$(PNR_CROSS)/synth/cells.txt; boxes=$(PNR_CROSS)/synth/ref.v.boxes; outside=$(PNR_CROSS)/synth/outside_units.txt; \
 	  if [ ! -s $$stat ] || [ ! -s $$boxes ]; then bad cross_logic "no cell list ($$stat) or box list ($$boxes)"; \
 	  else \
