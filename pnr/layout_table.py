@@ -41,6 +41,12 @@ GL_CHECKS = [
     ("gl_reset_from_x", "Reset from X"),
 ]
 
+# Groups of the block assembled from the routed units, and the other
+# entries of its check
+CROSSING_GROUPS = ["block", "crossing", "crossing_reg", "penable_seq", "set_ahead_cdr",
+                   "restart_adapt", "residue_corr", "set_ahead_cdr_reg", "restart_adapt_reg",
+                   "residue_corr_reg"]
+
 # Entries that fail the table
 FAILED = ("FAIL", "not run", "not read")
 
@@ -50,7 +56,7 @@ def read_summary(path):
     if not path.is_file():
         return fields
     for line in path.read_text().splitlines():
-        match = re.match(r"(\S+(?: (?:setup|hold))?)\s{2,}(.*)$", line)
+        match = re.match(r"(\S+(?: (?:WC|BC))?(?: (?:setup|hold))?)\s{2,}(.*)$", line)
         if match:
             fields[match.group(1)] = match.group(2).strip()
     return fields
@@ -67,7 +73,7 @@ def slack(value):
     if not match:
         return "FAIL" if failed(value) else "not read"
     figure = f"{float(match.group(1)):+.1f}"
-    return figure + (" FAIL" if failed(value) else "")
+    return figure + (" FAIL" if failed(value) or float(match.group(1)) < 0 else "")
 
 
 def routing(nets, wiring):
@@ -166,10 +172,31 @@ def main():
             result(fields.get("result")),
         ])
 
+    # The block assembled from the routed units, whose nets between the units
+    # are not laid out: its slack over every path, and the result of every
+    # crossing check
+    top = read_summary(pathlib.Path(args.pnr) / "summary.txt")
+    crossing = {key: value for key, value in top.items()
+                if key.startswith("cross_") or key.rsplit(" ", 2)[0] in CROSSING_GROUPS}
+    if not crossing:
+        crossing_result = "not run"
+    elif any(failed(value) for value in crossing.values()):
+        crossing_result = "FAIL"
+    else:
+        crossing_result = "pass"
+    rows.append([
+        "Assembled block",
+        slack(top.get("block WC setup")),
+        slack(top.get("block WC hold")),
+        slack(top.get("block BC setup")),
+        slack(top.get("block BC hold")),
+        "-", "-", "-", "-",
+        crossing_result,
+    ])
+
     text = table(rows)
 
     # Gate-level benches of the whole-block netlist
-    top = read_summary(pathlib.Path(args.pnr) / "summary.txt")
     gl_rows = [[name] + simulation(top.get(key)) for key, name in GL_CHECKS]
     text += "\n" + table(gl_rows, GL_COLUMNS, right=[2])
 
