@@ -1661,14 +1661,17 @@ over every path of the block, every path through a pin of a unit, and those
 of them that run from register to register, and over four crossings with
 logic on both sides: ``i_penable`` into the sequencer's configuration, the
 DFE set ahead into the CDR, the configuration into the adaptation (with its
-RESTART bits) and the residues into the correction. It also fails when a
-unit is timed as an empty box or a crossing step exits with an error.
-For each unit and for the assembled block the check also evaluates the
-routed constraints against those of synthesis, so a changed clock, clock
-uncertainty or port delay fails it, and it fails on a step without a zero
-exit code, a proved netlist that differs from the routed one, any finding
-of the timer's constraint check or of the wiring check, and a result older
-than the run's start. The tools' README lists every check.
+RESTART bits) and the residues into the correction, the last three also from
+registers alone. It also fails when a unit is timed as an empty box, when a
+net with a load inside a unit is left without the unit's parasitics, when a
+box's parameters are not exactly those that its unit is built with, and when
+a crossing step exits with an error. For each unit and for the assembled
+block the check also evaluates the routed constraints, and those with which
+the corners were timed, against those of synthesis, so a changed clock,
+clock uncertainty or port delay fails it, and it fails on a step without a
+zero exit code, a proved netlist that differs from the routed one, any
+finding of the timer's constraint check or of the wiring check, and a result
+older than the run's start. The tools' README lists every check.
 
 Hold repair may add buffers up to 60 % of a unit's cell count
 (``HOLD_MAX_BUFFER_PERCENT`` in ``pnr/config.mk``), more than the router's
