@@ -45,7 +45,7 @@ PNR_FIXED_dec_delay      := WIDTH=32 DEPTH=7
 
 PNR_PARAMS_align      := SYMBOLS
 PNR_PARAMS_corr       := SYMBOLS
-PNR_PARAMS_ffe        := SYMBOLS
+PNR_PARAMS_ffe        := SYMBOLS HAS_MLSE
 PNR_PARAMS_dfe        := SYMBOLS
 PNR_PARAMS_symout     := SYMBOLS HAS_MLSE
 PNR_PARAMS_cal_og     := SYMBOLS
@@ -168,7 +168,8 @@ PNR_BUDGET_UNITS := $(foreach u,$(PNR_UNITS),$(u)=$(call PNR_UNIT_MODULE,$(u)):$
 # gatesyn builds gbk_top with every unit as a box, which should leave the
 # wiring between them alone, and names each box by its parameters; its
 # reference lists the names. pnr/cross_units.py gives each routed unit
-# netlist the name of its box, and pnr/cross_timing.tcl links the block with
+# netlist the name of its box, whose parameters must be exactly those that
+# the unit is built with, and pnr/cross_timing.tcl links the block with
 # every unit's parasitics and times it at both corners. pnr-check fails on
 # any cell of this synthesis that is no unit box, because that logic would
 # never be laid out. Tie cells are counted apart: they hold a constant input
@@ -184,9 +185,12 @@ PNR_CROSS_GATESYN := gatesyn --top $(TOP) $(PNR_TOP_GENERICS) $(addprefix --lib 
 PNR_CROSS_REF     := gatesyn ref --top $(TOP) $(PNR_TOP_GENERICS) --blackbox "$(PNR_BOXES)" \
                      --boxes-by-parameters -o $(PNR_CROSS)/synth/ref.v -f $(PNR_FILELIST)
 PNR_UNIT_FINAL     = build/pnr/units/$(1)/orfs/results/asap7/gbk_$(1)_s$(PNR_SYMBOLS)/base/6_final
+# Every parameter that a unit is built with, as NAME=VALUE,...
+PNR_UNIT_PARAMS    = $(subst $(space),$(comma),$(strip $(foreach p,$(PNR_PARAMS_$(1)),$(p)=$(PNR_$(p))) \
+                     $(PNR_FIXED_$(1))))
 PNR_CROSS_UNITS   := $(foreach u,$(PNR_UNITS),$(u)=$(call PNR_UNIT_MODULE,$(u)):$(call \
                      PNR_UNIT_FINAL,$(u)).v:$(call PNR_UNIT_FINAL,$(u)).spef$(if \
-                     $(PNR_FIXED_$(u)),:$(subst $(space),$(comma),$(strip $(PNR_FIXED_$(u))))))
+                     $(call PNR_UNIT_PARAMS,$(u)),:$(call PNR_UNIT_PARAMS,$(u))))
 PNR_CROSS_STA     := env CROSS_DIR=$(PNR_CROSS_ABS)/sta PYTHON=$(PYTHON) WC_LIB_FILES="$(SYNTH_LIBS)" \
                      BC_LIB_FILES="$(subst _SS_,_FF_,$(SYNTH_LIBS))" \
                      laypnr -no_init -no_splash -threads $(NPROC) -exit $(abspath pnr/cross_timing.tcl)
@@ -845,15 +849,22 @@ pnr-check:
 	\
 	sdc=$(PNR_RESULTS)/6_final.sdc; net=$(PNR_RESULTS)/6_final.v; \
 	constraints "" $$sdc $$net $(PNR_TOP) "$(PNR_BUDGET_FILE)" $(PNR)/sdc; \
+	timed=$(PNR_REPORTS)/6_timed.sdc; \
+	if [ ! -s $$timed ]; then bad timed_constraints "no $$timed"; \
+	elif ! sdc_list $$timed $$net $(PNR_TOP) "" $(PNR)/sdc.timed.txt; then bad timed_constraints "$$timed not read: $$(head -c 100 $(PNR)/sdc.timed.txt.err)"; \
+	elif ! cmp -s $(PNR)/sdc.routed.txt $(PNR)/sdc.timed.txt; then \
+	  bad timed_constraints "the corners were timed with constraints other than those of 6_final.sdc ($$(diff $(PNR)/sdc.routed.txt $(PNR)/sdc.timed.txt | grep -c '^[<>]') lines differ)"; \
+	else note timed_constraints "the corners were timed with the constraints of 6_final.sdc"; fi; \
 	if cmp -s $(PNR_RESULTS)/1_2_yosys.sdc $(SDC); then note layout_sdc "1_2_yosys.sdc is $(SDC)"; \
 	else bad layout_sdc "the layout did not start from $(SDC) ($(PNR_RESULTS)/1_2_yosys.sdc)"; fi; \
 	\
 	corners=$(PNR_REPORTS)/6_corners.rpt; \
 	for c in "WC setup" "WC hold" "BC setup" "BC hold"; do \
 	  set -- $$c; \
-	  line=$$(grep -E "^corner $$1 +$$2 +worst_slack" $$corners 2>/dev/null | head -n 1); \
+	  line=$$(grep -E "^corner $$1 +$$2 +worst_slack" $$corners 2>/dev/null); \
 	  ws=$$(echo "$$line" | awk '{print $$5}'); tns=$$(echo "$$line" | awk '{print $$7}'); \
 	  if [ -z "$$line" ]; then bad "$$1 $$2" "no line in $${corners##*/}"; \
+	  elif [ "$$(echo "$$line" | wc -l)" != 1 ]; then bad "$$1 $$2" "$$(echo "$$line" | wc -l) lines in $${corners##*/}"; \
 	  else slack "$$1 $$2" "$$ws" "$$tns" "$$corners" ", TNS $$tns ps"; fi; \
 	done; \
 	\
@@ -895,10 +906,11 @@ pnr-check:
 	verdict=$$(sed -n 's/.*"verdict":"\([A-Z_]*\)".*/\1/p' $$eq_report 2>/dev/null | head -n 1); \
 	code=$$(sed -n 's/.*"exit_code":\([0-9]*\).*/\1/p' $$eq_report 2>/dev/null | head -n 1); \
 	compared=$$(sed -n 's/.*"compare_points_compared":\([0-9]*\).*/\1/p' $$eq_report 2>/dev/null | head -n 1); \
+	comparable=$$(sed -n 's/.*"compare_points_comparable":\([0-9]*\).*/\1/p' $$eq_report 2>/dev/null | head -n 1); \
 	if [ "$$eq" != 0 ]; then bad equivalence "exit $${eq:-none}, see $(PNR_EQ)/run.log"; \
 	elif ! cmp -s $(PNR_EQ)/in/routed.v $$net; then bad equivalence "exit 0, but the netlist proved ($(PNR_EQ)/in/routed.v) is not 6_final.v"; \
-	elif [ "$$verdict" != EQUIVALENT ] || [ "$$code" != 0 ] || ! [ "$${compared:-0}" -gt 0 ]; then \
-	  bad equivalence "exit 0, but $$eq_report gives $${verdict:-no verdict}, exit code $${code:-none}, $${compared:-no} points compared"; \
+	elif [ "$$verdict" != EQUIVALENT ] || [ "$$code" != 0 ] || ! [ "$${compared:-0}" -gt 0 ] || [ "$$compared" != "$$comparable" ]; then \
+	  bad equivalence "exit 0, but $$eq_report gives $${verdict:-no verdict}, exit code $${code:-none}, $${compared:-no} of $${comparable:-no} points compared"; \
 	else note equivalence "equivalent (exit 0), routed netlist against RTL, $$compared points compared"; fi; \
 	fi; \
 	\
@@ -949,28 +961,33 @@ pnr-check:
 	  stat=$(PNR_CROSS)/synth/cells.txt; boxes=$(PNR_CROSS)/synth/ref.v.boxes; outside=$(PNR_CROSS)/synth/outside_units.txt; \
 	  if [ ! -s $$stat ] || [ ! -s $$boxes ]; then bad cross_logic "no cell list ($$stat) or box list ($$boxes)"; \
 	  else \
-	  read total boxed tied < <(awk -v out=$$outside 'BEGIN { printf "" > out } \
+	  read total boxed tied section sections < <(awk -v out=$$outside 'BEGIN { printf "" > out } \
 	    FNR == NR { if ($$1 == "module") { sub(/\(.*/, "", $$2); box[$$2] = 1 } next } \
+	    $$1 == "===" { sections++; if (!seen) section = $$2 } \
 	    !seen && $$3 == "cells" { seen = 1; total = $$1; next } \
 	    seen == 1 && NF == 0 { seen = 2 } \
 	    seen == 1 && $$1 ~ /^[0-9]+$$/ { if ($$3 in box) boxed += $$1; else if ($$3 ~ /^TIE(HI|LO)x/) tied += $$1; \
 	                                    else print $$1, $$3 > out } \
-	    END { if (seen) print total, boxed + 0, tied + 0 }' $$boxes $$stat); \
+	    END { if (seen) print total, boxed + 0, tied + 0, section, sections + 0 }' $$boxes $$stat); \
 	  loose=$$(awk '{ n += $$1 } END { print n + 0 }' $$outside); \
 	  if ! num "$${total:-x}" || [ "$${boxed:-0}" = 0 ]; then bad cross_logic "no cell count or no unit box in $$stat"; \
+	  elif [ "$$section" != $(TOP) ] || [ "$$sections" != 1 ]; then \
+	    bad cross_logic "$$stat counts $${sections:-no} modules, the first $${section:-unnamed}, where $(TOP) alone is expected"; \
 	  elif [ $$(( boxed + tied + loose )) != "$$total" ]; then bad cross_logic "the cell kinds of $$stat do not add up to $$total"; \
 	  elif [ "$$loose" != 0 ]; then \
 	    bad cross_logic "$$loose of $$total cells lie in no unit (largest kinds $$(sort -rn $$outside | head -n 3 | awk '{ printf "%s%s %s", sep, $$1, $$2; sep = ", " }')), see $$outside"; \
 	  else note cross_logic "none, $$boxed unit boxes, $$tied tie cells and wiring alone"; fi; \
 	  fi; \
 	  constraints cross_ $(PNR_CROSS)/sta/block.sdc $(PNR_CROSS)/sta/top.v $(TOP) "" $(PNR_CROSS)/sta/sdc; \
-	  for label in block crossing crossing_reg penable_seq set_ahead_cdr restart_adapt residue_corr; do \
+	  for label in block crossing crossing_reg penable_seq set_ahead_cdr restart_adapt residue_corr \
+	               set_ahead_cdr_reg restart_adapt_reg residue_corr_reg; do \
 	    for c in "WC setup" "WC hold" "BC setup" "BC hold"; do \
 	      set -- $$c; \
-	      line=$$(grep -E "^$$label +($$1 +$$2 |no pins)" $$rpt 2>/dev/null | head -n 1); \
+	      line=$$(grep -E "^$$label +($$1 +$$2 |no pins)" $$rpt 2>/dev/null); lines=$$(echo "$$line" | wc -l); \
 	      set -- $$line; \
 	      if [ -z "$$line" ]; then bad "$$label $$c" "no line in $$rpt"; \
-	      elif [ "$${2:-}" = pins ]; then bad "$$label $$c" "no pins for $${4:-?} in $$rpt"; \
+	      elif [ "$$lines" != 1 ]; then bad "$$label $$c" "$$lines lines in $$rpt"; \
+	      elif [ "$${2:-} $${3:-}" = "no pins" ]; then bad "$$label $$c" "no pins for $${4:-?} in $$rpt"; \
 	      elif [ "$${4:-}" = none ]; then bad "$$label $$c" "no timed path in $$rpt"; \
 	      elif [ "$${4:-}" != worst_slack ]; then bad "$$label $$c" "no slack in $$rpt: $$line"; \
 	      else slack "$$label $$c" "$${5:-x}" 0 "$$rpt" ", $${7:-?} failing endpoints, $${9:-?} $${10:-?} to $${12:-?} $${13:-?}"; fi; \
