@@ -40,10 +40,7 @@ module gbk_soft_reset
     end else begin
       root_r <= {ROOTS{i_request}};
       for (int leaf = 0; leaf < SOFT_LEAVES; leaf++) begin
-        leaf_r[leaf][0] <= root_r[ROOT_OF[leaf]];
-        for (int stage = 1; stage < LEAF_STAGES; stage++) begin
-          leaf_r[leaf][stage] <= leaf_r[leaf][stage-1];
-        end
+        leaf_r[leaf] <= LEAF_STAGES'({leaf_r[leaf], root_r[ROOT_OF[leaf]]});
       end
     end
   end
