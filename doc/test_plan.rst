@@ -473,6 +473,15 @@ skew_m54     gbk_cal_skew, S=8    SymbiYosys, smtbmc   k-induction, depth    Two
                                                                              the heavy flags, and ``locked_all_r`` is
                                                                              clear wherever those differ, so no window
                                                                              is accepted on a held count
+cal_pass     gbk_cal_og, S=16     SymbiYosys, smtbmc   k-induction, depth 4  In an update pass the read slot takes
+                                  with Yices                                 the interleave after that of the read
+                                                                             stage, and the read stage holds the one
+                                                                             after that of the scale stage, which the
+                                                                             accumulators write. An update therefore
+                                                                             never meets the interleave that its
+                                                                             read-ahead register loads for the next
+                                                                             slot, and ``gbk_cal_acc`` has no bypass
+                                                                             for that case. Every input is free
 ===========  ===================  ===================  ====================  ==========================================
 
 The scripts of adapt_m25 and skew_m54 stop with an error, which fails the
@@ -2483,7 +2492,7 @@ test             The tests of                      Every test passes (section 1.
 mutants          Every row of the mutant table     Every row killed or waived (section 5)
                  and one baseline run of each
                  named test
-formal           The eight proofs of section 3.7   Every proof passes
+formal           The nine proofs of section 3.7    Every proof passes
 coverage         Verilator builds, then the        90 % of lines and of branches, before and after
                  tests of section 6.3              the waivers, or a listed known issue (section 4.1)
 ===============  ================================  ==================================================

@@ -10,7 +10,7 @@ FORMAL_TIMEOUT ?= 600
 # -----------------------------------------------------------------------------
 # Proofs
 # -----------------------------------------------------------------------------
-FORMAL_PROOFS ?= coef_swap dfe_eqy dfe_bmc dfe_prove cdr_step adapt_m25 mon_count skew_m54
+FORMAL_PROOFS ?= coef_swap dfe_eqy dfe_bmc dfe_prove cdr_step adapt_m25 mon_count skew_m54 cal_pass
 
 FORMAL_coef_swap := sby -f -d $(FORMAL_DIR)/coef_swap formal/coef_swap/coef_swap.sby
 FORMAL_dfe_eqy   := eqy -f -d $(FORMAL_DIR)/dfe_eqy   formal/dfe_eqy/gbk_dfe.eqy
@@ -20,6 +20,7 @@ FORMAL_cdr_step  := sby -f -d $(FORMAL_DIR)/cdr_step  formal/cdr_step/cdr_step.s
 FORMAL_adapt_m25 := $(PYTHON) formal/adapt_m25/adapt_m25.py $(FORMAL_DIR)/adapt_m25
 FORMAL_mon_count := sby -f -d $(FORMAL_DIR)/mon_count formal/mon_count/mon_count.sby
 FORMAL_skew_m54  := $(PYTHON) formal/skew_m54/skew_m54.py $(FORMAL_DIR)/skew_m54
+FORMAL_cal_pass  := sby -f -d $(FORMAL_DIR)/cal_pass  formal/cal_pass/cal_pass.sby
 
 # -----------------------------------------------------------------------------
 # Run all in parallel, one line each

@@ -83,7 +83,6 @@ module gbk_cal_acc
 
   acc_t  [INTERLEAVES-1:0] acc_r;
   acc_t                    acc_ahead_r;
-  acc_t                    acc_bypass_r;
   acc_t  [INTERLEAVES-1:0] acc_view;
   logic                    write_r;
   logic  [ INDEX_BITS-1:0] write_index_r;
@@ -102,7 +101,7 @@ module gbk_cal_acc
   assign step_high = i_step_limit[1];
   assign step_low = i_step_limit[0];
 
-  assign acc_old = acc_ahead_r | acc_bypass_r;
+  assign acc_old = acc_ahead_r;
   assign acc_sum = wide_t'(acc_old) - wide_t'(i_step);
   assign acc_new = step_high ? ACC_MIN : step_low ? ACC_MAX : clamp_acc(acc_sum);
   assign update = i_write && i_live;
@@ -114,32 +113,21 @@ module gbk_cal_acc
   // ---------------------------------------------------------------------------
   // The slot's accumulator is read a cycle ahead, so that the 64-way select
   // stays off the update. The register takes the value that the slot will
-  // see in the next cycle, with loads and the write in flight applied. An
-  // update of that same interleave in this cycle goes to acc_bypass_r
-  // instead, and the other register is zero, so the two are joined by an OR
-  // and no select loads the update's first gates. While the loop is not live
+  // see in the next cycle, with loads and the write in flight applied. The
+  // update in this cycle never belongs to that interleave, because the pass
+  // takes a new interleave in every slot. While the loop is not live
   // the register takes the accumulator as loaded a cycle earlier. That is
   // the value the first live cycle needs, because the register file owns
   // the stored values from the first of the two enabled cycles before it,
   // and the loop goes live only after its last residue change has landed
   // at least a cycle earlier.
-  logic ahead_same;
-
-  assign ahead_same = update && i_index == i_index_ahead;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      acc_ahead_r  <= '0;
-      acc_bypass_r <= '0;
+      acc_ahead_r <= '0;
+    end else if (!i_live) begin
+      acc_ahead_r <= acc_r[i_index_ahead];
     end else begin
-      acc_bypass_r <= ahead_same ? acc_new : '0;
-      if (!i_live) begin
-        acc_ahead_r <= acc_r[i_index_ahead];
-      end else if (ahead_same) begin
-        acc_ahead_r <= '0;
-      end else begin
-        acc_ahead_r <= acc_view[i_index_ahead];
-      end
+      acc_ahead_r <= acc_view[i_index_ahead];
     end
   end
 
@@ -312,6 +300,10 @@ module gbk_cal_acc
 
   a_live_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_live |-> i_en);
+
+  // The read ahead holds no bypass for the interleave being updated
+  a_ahead_other :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) update |-> i_index != i_index_ahead);
 
   a_residue_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
