@@ -2182,6 +2182,9 @@ Unreachable default        The ``default`` of a ``case`` over an enumerated valu
                            whose every value has its own item
 =========================  ==========================================================
 
+A function whose arms are to be counted assigns its result in each arm and
+returns it once at its end, as the field select of the register file does.
+
 Points that a test could reach but none does, such as the saturation of a
 counter after 2^24 cycles, are not waived and count as misses.
 
@@ -2189,11 +2192,8 @@ The tests that ``make coverage`` leaves out, which ``make test`` still runs,
 are listed in section 6.3 with their reasons.
 
 The figures of ``make coverage`` are given in the README, section 4. The
-line figure before waivers is listed in ``dv/tests/known_issues.txt`` as
-``coverage_line_raw`` with its reason, so a figure below the goal there is
-reported as a known issue and does not fail the target. The report also
-gives the cover-point bins hit against the total. An unhit bin is reported
-and does not fail the target.
+report also gives the cover-point bins hit against the total. An unhit bin
+is reported and does not fail the target.
 
 4.2 Cover points of the main path
 ---------------------------------

@@ -416,16 +416,20 @@ module gbk_regs
       REG_ACT_MODE
   };
 
+  // The items assign a result instead of returning, because Verilator counts
+  // no line coverage in a case item that ends in return.
   function automatic set_field_e set_field_of(reg_e id);
+    set_field_e field;
     case (id)
-      REG_FFE_CURSOR, REG_ACT_FFE_CURSOR: return FIELD_FFE_CURSOR;
-      REG_DFE_TAP, REG_ACT_DFE_TAP:       return FIELD_DFE_TAP;
-      REG_LEVELS, REG_ACT_LEVELS:         return FIELD_LEVELS;
-      REG_THRESH, REG_ACT_THRESH:         return FIELD_THRESH;
-      REG_ALPHA, REG_ACT_ALPHA:           return FIELD_ALPHA;
-      REG_MODE, REG_ACT_MODE:             return FIELD_MODE;
-      default:                            return FIELD_FFE_TAP;
+      REG_FFE_CURSOR, REG_ACT_FFE_CURSOR: field = FIELD_FFE_CURSOR;
+      REG_DFE_TAP, REG_ACT_DFE_TAP:       field = FIELD_DFE_TAP;
+      REG_LEVELS, REG_ACT_LEVELS:         field = FIELD_LEVELS;
+      REG_THRESH, REG_ACT_THRESH:         field = FIELD_THRESH;
+      REG_ALPHA, REG_ACT_ALPHA:           field = FIELD_ALPHA;
+      REG_MODE, REG_ACT_MODE:             field = FIELD_MODE;
+      default:                            field = FIELD_FFE_TAP;
     endcase
+    return field;
   endfunction
 
   function automatic word_t read_set(coef_set_t set, set_field_e field,
