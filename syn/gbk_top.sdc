@@ -55,10 +55,11 @@ set_output_delay -clock i_clk -min $OUT_MIN $DATA_OUT
 # output of REG_OUT holds a wire and a setup time, so it gets 10% of the
 # period. An input of REG_IN waits for the launching unit's clock tree as
 # well as for a clock-to-q (about 135 ps at the slow corner, with the
-# inverter after the QN-only flops) and a wire: on the assembled block the
-# FFE's MLSE samples reach the end tree's pins 366 ps after the ideal edge,
-# so such an input gets 20%. Whole-block synthesis and layout do not set
-# the variable, and their port delays stay as above.
+# inverter after the QN-only flops) and a wire: on one assembled block the
+# FFE's MLSE samples reached the first cells of the MLSE trees and front
+# 277 to 410 ps after the ideal edge, so such an input gets 20%.
+# Whole-block synthesis and layout do not set the variable, and their port
+# delays stay as above.
 set REG_IN_MAX_SHARE  0.20
 set REG_OUT_MAX_SHARE 0.10
 set REG_IN  {}
