@@ -200,7 +200,7 @@ module gbk_adapt_gear
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_counted[loop] |=> !i_counted[loop]);
   end
 
-  // Sums and freeze bits of the capture stay put from U-2 to the update
+  // Sums and freeze bits of the capture held into the update cycle
   a_sums_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_counted != '0 |-> $stable(
       {i_sums, i_frozen}
